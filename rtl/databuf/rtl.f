@@ -1,0 +1,1 @@
+rtl/databuf/mhn_data_buffer.sv

@@ -1,0 +1,1 @@
+rtl/memory/mhn_mem_master.sv

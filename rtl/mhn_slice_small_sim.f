@@ -1,0 +1,2 @@
++define+MHN_SMALL
+-f rtl/mhn_slice_sim.f
