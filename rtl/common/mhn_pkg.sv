@@ -398,9 +398,12 @@ package mhn_pkg;
   } hid_event_t;
 
   // data buffer
+  // bind names a line the i/o slave reserved earlier instead of taking a free one
   typedef struct packed {
-    logic             valid;
-    logic [TXN_W-1:0] hid;
+    logic                 valid;
+    logic [TXN_W-1:0]     hid;
+    logic                 bind_line;
+    logic [DB_LINE_W-1:0] line;
   } db_alloc_req_t;
 
   typedef struct packed {
