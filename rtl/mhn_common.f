@@ -2,3 +2,5 @@ rtl/common/mhn_pkg.sv
 rtl/common/mhn_reset_sync.sv
 rtl/common/mhn_fifo.sv
 rtl/common/mhn_rr_arbiter.sv
+rtl/common/mhn_ram_sp.sv
+rtl/common/mhn_ram_1r1w.sv
