@@ -1,0 +1,50 @@
+PYTHON ?= python3
+VENV := build/venv
+VENV_PYTHON := $(VENV)/bin/python
+TOP := mhn_slice
+
+# shipped builds: synthesis list and simulation list (adds macro models and checkers)
+BUILDS := default small
+RTL_default := rtl/mhn_slice.f
+RTL_small := rtl/mhn_slice_small.f
+SIM_default := rtl/mhn_slice_sim.f
+SIM_small := rtl/mhn_slice_small_sim.f
+
+LINT_WAIVERS := rtl/lint_waivers.vlt
+ELAB_DIR := build/elab
+
+.PHONY: all deps lint test elab model $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: lint test elab
+
+deps: $(VENV)/.installed
+
+$(VENV)/.installed: dv/requirements.txt
+	$(PYTHON) -m venv $(VENV)
+	$(VENV_PYTHON) -m pip install --quiet --disable-pip-version-check -r dv/requirements.txt
+	touch $@
+
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(SIM_$*)
+	slang --quiet -Werror --top $(TOP) -f $(SIM_$*)
+
+test: deps
+	$(VENV_PYTHON) dv/run_tests.py
+
+# Undriven bits show up as constant x after read_slang, which check does not
+# report, so they are found in the RTLIL dump instead.
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@mkdir -p $(ELAB_DIR)
+	yosys -q -l $(ELAB_DIR)/$*.log -p "read_slang -f $(SIM_$*) --top $(TOP); \
+		hierarchy -check -top $(TOP); proc; check -assert -nolatches; \
+		opt_clean; write_rtlil $(ELAB_DIR)/$*.il"
+	@if grep -nE "^  connect .*[0-9]+'[01]*x" $(ELAB_DIR)/$*.il; then \
+		echo "elab $*: undriven bits above"; exit 1; fi
+	@echo "elab $*: no latch, loop, undriven or multiply driven net"
+
+model:
+	$(MAKE) -C model

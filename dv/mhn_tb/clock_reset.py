@@ -1,0 +1,64 @@
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotb.utils import get_sim_time
+
+PERIOD_NS = 3.0
+
+
+class ClockReset:
+    """Clock and active-low reset of the slice.
+
+    Every model that holds state registers a hook with add_hook. The hook is
+    called with True when rst_n falls and with False when it rises, so the
+    testbench resets its models together with the slice.
+    """
+
+    def __init__(self, dut, period_ns=PERIOD_NS):
+        self.dut = dut
+        self.clk = dut.clk
+        self.rst_n = dut.rst_n
+        self.period_ns = period_ns
+        self.in_reset = True
+        self.reset_count = 0
+        self._hooks = []
+        self._clock = None
+
+    def start(self):
+        self.rst_n.value = 0
+        self._clock = Clock(self.clk, self.period_ns, unit="ns")
+        self._clock.start(start_high=False)
+
+    def add_hook(self, hook):
+        self._hooks.append(hook)
+
+    @property
+    def cycle(self):
+        return int(get_sim_time("ps") // int(self.period_ns * 1000))
+
+    async def cycles(self, count):
+        await ClockCycles(self.clk, count)
+
+    async def reset(self, cycles=8, offset_ns=None):
+        """Assert rst_n, hold it for whole cycles, release it after a falling edge.
+
+        Assertion is asynchronous: offset_ns places it inside the current
+        cycle (default right away), which is how a reset lands in mid-traffic.
+        """
+        if offset_ns:
+            await Timer(offset_ns, unit="ns")
+        self.rst_n.value = 0
+        self.in_reset = True
+        self.reset_count += 1
+        for hook in self._hooks:
+            hook(True)
+        await ClockCycles(self.clk, cycles)
+        await FallingEdge(self.clk)
+        self.rst_n.value = 1
+        self.in_reset = False
+        for hook in self._hooks:
+            hook(False)
+        await RisingEdge(self.clk)
+
+    def reset_soon(self, cycles=8, offset_ns=None):
+        return cocotb.start_soon(self.reset(cycles, offset_ns))

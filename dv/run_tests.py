@@ -1,0 +1,288 @@
+"""Builds the Verilator models and runs every cocotb test, one simulator per test."""
+
+import argparse
+import ast
+import concurrent.futures
+import fnmatch
+import multiprocessing
+import os
+import resource
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+import zlib
+from dataclasses import dataclass
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parent.parent
+DV = ROOT / "dv"
+SIM_DIR = ROOT / "build" / "sim"
+WAIVERS = ROOT / "rtl" / "lint_waivers.vlt"
+
+BUILD_LISTS = {
+    "default": "rtl/mhn_slice_sim.f",
+    "small": "rtl/mhn_slice_small_sim.f",
+}
+
+# random initial state and assertions on, warnings left to make lint
+VERILATOR_ARGS = [
+    "--assert",
+    "--x-initial", "unique",
+    "--x-assign", "unique",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+]
+PLUSARGS = ["+verilator+rand+reset+2"]
+DEFAULT_TIMEOUT = 900
+
+
+@dataclass(frozen=True)
+class TestCase:
+    build: str
+    toplevel: str
+    directory: str
+    module: str
+    name: str
+    seed: int
+    timeout: int
+    extra_sources: tuple = ()
+    parameters: tuple = ()
+
+    @property
+    def short_name(self):
+        return f"{self.module}.{self.name}"
+
+    @property
+    def full_name(self):
+        return f"{self.build}/{self.short_name}/s{self.seed}"
+
+
+def module_constants(path):
+    """Literal module-level settings and the names of the cocotb and pyuvm tests."""
+    tree = ast.parse(path.read_text(), filename=str(path))
+    constants, tests = {}, []
+    for node in tree.body:
+        if isinstance(node, ast.Assign) and len(node.targets) == 1 and isinstance(node.targets[0], ast.Name):
+            try:
+                constants[node.targets[0].id] = ast.literal_eval(node.value)
+            except ValueError:
+                pass
+        if isinstance(node, (ast.FunctionDef, ast.AsyncFunctionDef, ast.ClassDef)):
+            for decorator in node.decorator_list:
+                target = decorator.func if isinstance(decorator, ast.Call) else decorator
+                label = ast.unparse(target)
+                if label in ("cocotb.test", "pyuvm.test", "test"):
+                    name = node.name
+                    if isinstance(decorator, ast.Call):
+                        for keyword in decorator.keywords:
+                            if keyword.arg == "name":
+                                name = ast.literal_eval(keyword.value)
+                    tests.append(name)
+    return constants, tests
+
+
+def discover(builds):
+    """Top-level tests in dv/tests run on every build; a unit's tests in
+    dv/unit/<unit> run on the default build against mhn_<unit>. A module can
+    set TOPLEVEL, BUILDS, SEEDS, TIMEOUT, SOURCES and PARAMETERS."""
+    cases = []
+    groups = [(path, "mhn_slice", ("default", "small")) for path in sorted((DV / "tests").glob("test_*.py"))]
+    for path in sorted((DV / "unit").glob("*/test_*.py")):
+        groups.append((path, f"mhn_{path.parent.name}", ("default",)))
+    for path, toplevel, default_builds in groups:
+        constants, tests = module_constants(path)
+        toplevel = constants.get("TOPLEVEL", toplevel)
+        sources = tuple(str((path.parent / source).resolve()) for source in constants.get("SOURCES", ()))
+        parameters = tuple(sorted(constants.get("PARAMETERS", {}).items()))
+        for build in constants.get("BUILDS", default_builds):
+            if build not in builds:
+                continue
+            for name in tests:
+                for seed in constants.get("SEEDS", [zlib.crc32(f"{path.stem}.{name}".encode()) % 100000 + 1]):
+                    cases.append(
+                        TestCase(
+                            build, toplevel, str(path.parent), path.stem, name, seed,
+                            constants.get("TIMEOUT", DEFAULT_TIMEOUT), sources, parameters,
+                        )
+                    )
+    return cases
+
+
+def build_dir(case):
+    return SIM_DIR / case.build / case.toplevel
+
+
+def build_model(build, toplevel, sources, parameters, waves):
+    directory = SIM_DIR / build / toplevel
+    directory.mkdir(parents=True, exist_ok=True)
+    runner = get_runner("verilator")
+    waiver = [str(WAIVERS)] if WAIVERS.exists() else []
+    started = time.monotonic()
+    try:
+        runner.build(
+            sources=list(sources),
+            hdl_toplevel=toplevel,
+            build_dir=directory,
+            cwd=ROOT,
+            build_args=VERILATOR_ARGS + waiver + ["-f", BUILD_LISTS[build]],
+            parameters=dict(parameters),
+            waves=waves,
+            log_file=directory / "build.log",
+        )
+    except (RuntimeError, SystemExit) as error:
+        return False, f"{error} (log: {(directory / 'build.log').relative_to(ROOT)})"
+    return True, f"{time.monotonic() - started:.0f} s"
+
+
+def run_case(case, waves):
+    run_dir = SIM_DIR / case.build / "run" / f"{case.short_name}.s{case.seed}"
+    run_dir.mkdir(parents=True, exist_ok=True)
+    results = run_dir / "results.xml"
+    log = run_dir / "sim.log"
+    results.unlink(missing_ok=True)
+
+    # The limit is inherited by the simulator, so a hung model is killed.
+    used = int(resource.getrusage(resource.RUSAGE_SELF).ru_utime + resource.getrusage(resource.RUSAGE_SELF).ru_stime)
+    resource.setrlimit(resource.RLIMIT_CPU, (used + case.timeout, resource.RLIM_INFINITY))
+
+    sys.path[:] = [case.directory, str(DV)] + [p for p in sys.path if p not in (case.directory, str(DV))]
+    os.environ["MHN_BUILD"] = case.build
+    runner = get_runner("verilator")
+    started = time.monotonic()
+    try:
+        runner.test(
+            test_module=case.module,
+            hdl_toplevel=case.toplevel,
+            hdl_toplevel_lang="verilog",
+            build_dir=build_dir(case),
+            test_dir=run_dir,
+            test_filter=f"^{case.module}\\.{case.name}$",
+            seed=case.seed,
+            plusargs=PLUSARGS + [f"+verilator+seed+{case.seed}"],
+            results_xml=str(results),
+            log_file=log,
+            waves=waves,
+        )
+    except (RuntimeError, SystemExit):
+        pass
+    elapsed = time.monotonic() - started
+    return case, outcome(results, log), elapsed
+
+
+def outcome(results, log):
+    if not results.exists():
+        return "FAIL", "no results (simulator crashed or was killed)"
+    cases = ElementTree.parse(results).getroot().iter("testcase")
+    verdicts = []
+    for testcase in cases:
+        if testcase.find("failure") is not None or testcase.find("error") is not None:
+            verdicts.append("FAIL")
+        elif testcase.find("skipped") is not None:
+            verdicts.append("SKIP")
+        else:
+            verdicts.append("PASS")
+    if len(verdicts) != 1:
+        return "FAIL", f"{len(verdicts)} results where one test was selected"
+    return verdicts[0], ""
+
+
+def load_known_issues(path):
+    issues = {}
+    if not path.exists():
+        return issues
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        name, _, reason = line.partition(" ")
+        issues[name] = reason.strip()
+    return issues
+
+
+def known_issue(case, issues):
+    for pattern in issues:
+        if fnmatch.fnmatch(case.full_name, pattern) or fnmatch.fnmatch(case.short_name, pattern):
+            return pattern
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--builds", default=os.environ.get("BUILDS", "default,small"))
+    parser.add_argument("--tests", default=os.environ.get("TESTS", ""), help="comma-separated glob patterns")
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "0")) or os.cpu_count())
+    parser.add_argument("--waves", action="store_true", default=os.environ.get("WAVES", "0") == "1")
+    args = parser.parse_args()
+
+    builds = [b for b in args.builds.split(",") if b]
+    cases = discover(builds)
+    if args.tests:
+        patterns = args.tests.split(",")
+        cases = [
+            c for c in cases
+            if any(fnmatch.fnmatch(c.full_name, p) or fnmatch.fnmatch(c.short_name, p) or p == c.module for p in patterns)
+        ]
+    if not cases:
+        print("no test selected")
+        print("0 passed, 1 failed")
+        return 1
+
+    issues = load_known_issues(DV / "known_issues.txt")
+    failed_builds = {}
+    for key in sorted({(c.build, c.toplevel, c.extra_sources, c.parameters) for c in cases}):
+        build, toplevel, sources, parameters = key
+        ok, note = build_model(build, toplevel, sources, parameters, args.waves)
+        print(f"{'BUILT' if ok else 'BUILD FAILED'} {build}/{toplevel} {note}", flush=True)
+        if not ok:
+            failed_builds[(build, toplevel)] = note
+
+    counts = {"PASS": 0, "FAIL": 0, "SKIP": 0}
+    known_failed, known_passed = [], []
+
+    def record(case, verdict, note, elapsed):
+        issue = known_issue(case, issues)
+        label = verdict
+        if issue and verdict == "FAIL":
+            known_failed.append(case.full_name)
+            label = "KNOWN FAIL"
+        elif issue and verdict == "PASS":
+            known_passed.append(case.full_name)
+            counts["PASS"] += 1
+            label = "PASS (listed as known issue)"
+        else:
+            counts[verdict] += 1
+        detail = f" {note}" if note else ""
+        print(f"{label:<6} {case.full_name} {elapsed:.1f} s{detail}", flush=True)
+
+    runnable = []
+    for case in cases:
+        if (case.build, case.toplevel) in failed_builds:
+            record(case, "FAIL", "model did not build", 0.0)
+        else:
+            runnable.append(case)
+
+    context = multiprocessing.get_context("fork")
+    with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs, mp_context=context) as pool:
+        futures = [pool.submit(run_case, case, args.waves) for case in runnable]
+        for future in concurrent.futures.as_completed(futures):
+            case, (verdict, note), elapsed = future.result()
+            if verdict == "FAIL" and not note:
+                note = f"(log: {(SIM_DIR / case.build / 'run' / f'{case.short_name}.s{case.seed}' / 'sim.log').relative_to(ROOT)})"
+            record(case, verdict, note, elapsed)
+
+    if known_failed:
+        print(f"known issues failed as listed: {len(known_failed)}")
+    if known_passed:
+        print(f"known issues that now pass: {', '.join(known_passed)}")
+    summary = f"{counts['PASS']} passed, {counts['FAIL']} failed"
+    if counts["SKIP"]:
+        summary += f", {counts['SKIP']} skipped"
+    print(summary)
+    return 1 if counts["FAIL"] else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

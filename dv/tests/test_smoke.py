@@ -1,0 +1,44 @@
+import cocotb
+import pyuvm
+from cocotb.triggers import RisingEdge
+
+from mhn_tb import MhnTest, regs
+from mhn_tb.ports import OUTPUTS, TOP_PORTS
+
+VALID_OUTPUTS = ["snp_valid", "rsp_out_valid", "dat_out_valid", "m_axi_awvalid", "m_axi_wvalid",
+                 "m_axi_arvalid", "s_axi_bvalid", "s_axi_rvalid"]
+READY_OUTPUTS = ["req_ready", "rsp_in_ready", "dat_in_ready", "m_axi_bready", "m_axi_rready",
+                 "s_axi_awready", "s_axi_wready", "s_axi_arready"]
+
+
+def unknown_outputs(dut):
+    return [name for name in OUTPUTS if not getattr(dut, name).value.is_resolvable]
+
+
+@pyuvm.test()
+class SmokeTest(MhnTest):
+    """Reset, init walk, status read, and every output known after reset."""
+
+    async def run_phase(self):
+        self.raise_objection()
+        env = self.env
+        dut = env.dut
+
+        widths = {name: len(getattr(dut, name)) for name, _, _ in TOP_PORTS}
+        wrong = {name: (widths[name], width) for name, width, _ in TOP_PORTS if widths[name] != width}
+        assert not wrong, f"port widths differ from the interface (actual, expected): {wrong}"
+
+        await env.start()
+        await RisingEdge(dut.clk)
+        assert not unknown_outputs(dut), f"unknown after reset: {unknown_outputs(dut)}"
+        busy = [name for name in VALID_OUTPUTS if int(getattr(dut, name).value)]
+        assert not busy, f"valid asserted right after reset: {busy}"
+
+        init_cycles = await env.wait_init()
+        self.logger.info("REQ ready %d cycles after reset", init_cycles)
+        assert not unknown_outputs(dut), f"unknown after init walk: {unknown_outputs(dut)}"
+
+        status = await env.apb.read(regs.STATUS)
+        self.logger.info("status %#010x", status)
+        assert status & regs.STATUS_INIT_DONE, f"init walk done but status reads {status:#010x}"
+        self.drop_objection()
