@@ -14,7 +14,7 @@ import zlib
 from dataclasses import dataclass
 from pathlib import Path
 
-from cocotb_tools.runner import get_runner
+from cocotb_tools.runner import Verilator, get_runner
 
 ROOT = Path(__file__).resolve().parent.parent
 DV = ROOT / "dv"
@@ -39,6 +39,19 @@ PLUSARGS = ["+verilator+rand+reset+2"]
 DEFAULT_TIMEOUT = 900
 
 
+class TopPortsVerilator(Verilator):
+    """Verilator runner that makes only the top module visible to cocotb.
+
+    The stock runner passes --public-flat-rw, which keeps every internal net
+    and slows the model down; tests of the slice see its ports only.
+    """
+
+    def _build_command(self):
+        commands = super()._build_command()
+        commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+        return commands
+
+
 @dataclass(frozen=True)
 class TestCase:
     build: str
@@ -50,10 +63,13 @@ class TestCase:
     timeout: int
     extra_sources: tuple = ()
     parameters: tuple = ()
+    internals: bool = False
+    unit: str = ""
 
     @property
     def short_name(self):
-        return f"{self.module}.{self.name}"
+        prefix = f"{self.unit}/" if self.unit else ""
+        return f"{prefix}{self.module}.{self.name}"
 
     @property
     def full_name(self):
@@ -86,13 +102,14 @@ def module_constants(path):
 
 def discover(builds):
     """Top-level tests in dv/tests run on every build; a unit's tests in
-    dv/unit/<unit> run on the default build against mhn_<unit>. A module can
-    set TOPLEVEL, BUILDS, SEEDS, TIMEOUT, SOURCES and PARAMETERS."""
+    dv/unit/<unit> run on the default build against mhn_<unit> and may see
+    internal signals. A module can set TOPLEVEL, BUILDS, SEEDS, TIMEOUT,
+    SOURCES, PARAMETERS and INTERNALS."""
     cases = []
-    groups = [(path, "mhn_slice", ("default", "small")) for path in sorted((DV / "tests").glob("test_*.py"))]
+    groups = [(path, "mhn_slice", ("default", "small"), False) for path in sorted((DV / "tests").glob("test_*.py"))]
     for path in sorted((DV / "unit").glob("*/test_*.py")):
-        groups.append((path, f"mhn_{path.parent.name}", ("default",)))
-    for path, toplevel, default_builds in groups:
+        groups.append((path, f"mhn_{path.parent.name}", ("default",), True))
+    for path, toplevel, default_builds, internals in groups:
         constants, tests = module_constants(path)
         toplevel = constants.get("TOPLEVEL", toplevel)
         sources = tuple(str((path.parent / source).resolve()) for source in constants.get("SOURCES", ()))
@@ -106,20 +123,39 @@ def discover(builds):
                         TestCase(
                             build, toplevel, str(path.parent), path.stem, name, seed,
                             constants.get("TIMEOUT", DEFAULT_TIMEOUT), sources, parameters,
+                            constants.get("INTERNALS", internals),
+                            path.parent.name if internals else "",
                         )
                     )
     return cases
 
 
-def build_dir(case):
-    return SIM_DIR / case.build / case.toplevel
+def model_key(case):
+    return case.build, case.toplevel, case.extra_sources, case.parameters, case.internals
 
 
-def build_model(build, toplevel, sources, parameters, waves):
-    directory = SIM_DIR / build / toplevel
+def model_name(key, waves):
+    _, toplevel, sources, parameters, internals = key
+    name = toplevel if internals else f"{toplevel}.ports"
+    if sources or parameters:
+        name += f".{zlib.crc32(repr((sources, parameters)).encode()):08x}"
+    return name + (".waves" if waves else "")
+
+
+def build_model(key, waves):
+    build, toplevel, sources, parameters, internals = key
+    directory = SIM_DIR / build / model_name(key, waves)
     directory.mkdir(parents=True, exist_ok=True)
-    runner = get_runner("verilator")
     waiver = [str(WAIVERS)] if WAIVERS.exists() else []
+    if internals:
+        runner = get_runner("verilator")
+    else:
+        runner = TopPortsVerilator()
+        public = directory / "public.vlt"
+        text = f'`verilator_config\npublic_flat_rw -module "{toplevel}" -var "*"\n'
+        if not public.exists() or public.read_text() != text:
+            public.write_text(text)
+        waiver.append(str(public))
     started = time.monotonic()
     try:
         runner.build(
@@ -157,7 +193,7 @@ def run_case(case, waves):
             test_module=case.module,
             hdl_toplevel=case.toplevel,
             hdl_toplevel_lang="verilog",
-            build_dir=build_dir(case),
+            build_dir=SIM_DIR / case.build / model_name(model_key(case), waves),
             test_dir=run_dir,
             test_filter=f"^{case.module}\\.{case.name}$",
             seed=case.seed,
@@ -232,12 +268,11 @@ def main():
 
     issues = load_known_issues(DV / "known_issues.txt")
     failed_builds = {}
-    for key in sorted({(c.build, c.toplevel, c.extra_sources, c.parameters) for c in cases}):
-        build, toplevel, sources, parameters = key
-        ok, note = build_model(build, toplevel, sources, parameters, args.waves)
-        print(f"{'BUILT' if ok else 'BUILD FAILED'} {build}/{toplevel} {note}", flush=True)
+    for key in sorted({model_key(c) for c in cases}):
+        ok, note = build_model(key, args.waves)
+        print(f"{'BUILT' if ok else 'BUILD FAILED'} {key[0]}/{model_name(key, args.waves)} {note}", flush=True)
         if not ok:
-            failed_builds[(build, toplevel)] = note
+            failed_builds[key] = note
 
     counts = {"PASS": 0, "FAIL": 0, "SKIP": 0}
     known_failed, known_passed = [], []
@@ -259,7 +294,7 @@ def main():
 
     runnable = []
     for case in cases:
-        if (case.build, case.toplevel) in failed_builds:
+        if model_key(case) in failed_builds:
             record(case, "FAIL", "model did not build", 0.0)
         else:
             runnable.append(case)
