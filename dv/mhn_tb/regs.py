@@ -1,2 +1,31 @@
-STATUS = 0x0004
-STATUS_INIT_DONE = 1 << 0
+STATUS = 0x0000
+STATUS_SLICE_ID = 0x3
+STATUS_INIT_DONE = 1 << 8
+
+BUILD = 0x0004
+IRQ_STATUS = 0x0008
+IRQ_ENABLE = 0x000C
+
+
+def build_fields(value):
+    return {
+        "trackers": value & 0xFF,
+        "set_bits": value >> 8 & 0xF,
+        "reserved": value >> 12 & 0x3,
+        "trace_state": value >> 16 & 1,
+        "trace_hash": value >> 17 & 1,
+        "shared": value >> 24 & 0xFF,
+    }
+
+
+class Irq:
+    SF_CORRECTED = 1 << 0
+    SF_UNCORRECTED = 1 << 1
+    MEM_READ_ERROR = 1 << 2
+    MEM_WRITE_ERROR = 1 << 3
+    POISON_FULL = 1 << 4
+    PROTOCOL = 1 << 5
+    CONFIG = 1 << 6
+    TRACE_TRIGGERED = 1 << 8
+    TRACE_FROZEN = 1 << 9
+    TRACE_OVERFLOW = 1 << 10

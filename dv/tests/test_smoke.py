@@ -2,7 +2,7 @@ import cocotb
 import pyuvm
 from cocotb.triggers import RisingEdge
 
-from mhn_tb import MhnTest, regs
+from mhn_tb import MhnTest, TbConfig, regs
 from mhn_tb.ports import OUTPUTS, TOP_PORTS
 
 VALID_OUTPUTS = ["snp_valid", "rsp_out_valid", "dat_out_valid", "m_axi_awvalid", "m_axi_wvalid",
@@ -18,6 +18,9 @@ def unknown_outputs(dut):
 @pyuvm.test()
 class SmokeTest(MhnTest):
     """Reset, init walk, status read, and every output known after reset."""
+
+    def configure(self):
+        return TbConfig(slice_id=2)
 
     async def run_phase(self):
         self.raise_objection()
@@ -40,5 +43,17 @@ class SmokeTest(MhnTest):
 
         status = await env.apb.read(regs.STATUS)
         self.logger.info("status %#010x", status)
-        assert status & regs.STATUS_INIT_DONE, f"init walk done but status reads {status:#010x}"
+        assert status & regs.STATUS_INIT_DONE, f"REQ ready but STATUS reads {status:#010x}"
+        assert status & regs.STATUS_SLICE_ID == 2, f"STATUS reads {status:#010x} with strap 2"
+
+        build = env.build_config
+        fields = regs.build_fields(await env.apb.read(regs.BUILD))
+        expected = {
+            "trackers": build.trackers,
+            "set_bits": build.sf_sets.bit_length() - 1,
+            "reserved": build.reserved_per_requester,
+            "shared": build.trackers - 17 * build.reserved_per_requester,
+        }
+        wrong = {name: (fields[name], value) for name, value in expected.items() if fields[name] != value}
+        assert not wrong, f"BUILD fields differ (read, expected): {wrong}"
         self.drop_objection()
