@@ -106,6 +106,1052 @@ and which responses and data from the clusters must echo.
 A home txn_id is not given to a new transaction until the data for every
 WbPull that named it has arrived.
 
+Ports
+-----
+
+Every cluster-side channel is a single valid/ready port that carries one
+message per cycle, except RSP in, which carries up to two. The interconnect
+outside the slice multiplexes the 16 clusters onto REQ, RSP in and DAT in,
+replicates a multicast snoop to its targets, and carries data from an owner
+straight to a requester. Owner-to-requester data never passes through the
+slice. Fields that a message does not use are driven as 0 by the slice and
+ignored by it on its inputs.
+
+Handshake rules
+~~~~~~~~~~~~~~~
+
+A message moves on a rising edge of ``clk`` at which its valid and ready are
+both high. The rules below hold on every valid/ready port, in both directions,
+and on the AXI4 ports as the AXI4 protocol states them.
+
+* Once valid is high it stays high, and every payload field stays unchanged,
+  until the message moves.
+* A sender must not wait for ready before raising valid. A receiver may raise
+  ready before valid.
+* Ready may fall at any time while valid is low.
+
+The slice relies on the interconnect to deliver the messages of one channel
+between one cluster and the slice in the order they were sent. Different
+channels have no order between them, and each may delay a message for any
+time.
+
+Clock, reset and status
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - The only clock, 333 MHz (3.0 ns).
+   * - ``rst_n``
+     - in
+     - 1
+     - Active-low reset. Assertion acts at once. Release passes through a
+       two-stage synchronizer inside the slice.
+   * - ``strap_slice_id``
+     - in
+     - 2
+     - Slice index, shown in STATUS.SLICE_ID. It must be held constant while
+       ``rst_n`` is high.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, the OR of IRQ_STATUS AND IRQ_ENABLE, registered.
+
+REQ (cluster to home)
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``req_valid``
+     - in
+     - 1
+     - A request is presented.
+   * - ``req_ready``
+     - out
+     - 1
+     - The slice takes the request.
+   * - ``req_opcode``
+     - in
+     - 4
+     - 0 ReadShared, 1 ReadExclusive, 2 Upgrade, 3 WriteBack, 4 CleanEvict,
+       5 Atomic, 6 CreditReturn. Codes 7 to 15 are unknown opcodes.
+   * - ``req_src``
+     - in
+     - 4
+     - Requesting cluster.
+   * - ``req_txn_id``
+     - in
+     - 8
+     - The requester's txn_id, echoed in the response.
+   * - ``req_addr``
+     - in
+     - 48
+     - Byte address. Bits 5:0 are ignored except for an Atomic, whose
+       address is the byte address of its operand, aligned to its size.
+       Ignored for CreditReturn.
+   * - ``req_credited``
+     - in
+     - 1
+     - The request spends a credit from a CreditGrant.
+   * - ``req_amo_op``
+     - in
+     - 4
+     - Atomic only. 0 swap, 1 add, 2 and, 3 or, 4 xor, 5 smin, 6 smax,
+       7 umin, 8 umax, 9 compare-and-swap. Codes 10 to 15 are unknown.
+   * - ``req_amo_size``
+     - in
+     - 1
+     - Atomic only. 0 for 32 bits, 1 for 64 bits.
+   * - ``req_operand``
+     - in
+     - 128
+     - Atomic only. Bits 63:0 hold the operand (bits 31:0 for 32 bits). For
+       compare-and-swap, bits 63:0 hold the compare value and bits 127:64 the
+       swap value (bits 31:0 and 95:64 for 32 bits).
+
+``req_ready`` is low while the slice is in reset and during the filter init
+walk. After the walk it is low only in these cases:
+
+* for one cycle to let an I/O line request into admission, in the cycle after
+  a cycle in which an I/O line request waited and REQ moved a message, so REQ
+  is never held two cycles in a row for the I/O port;
+* while the Retry queue (16 Retries) is full;
+* while the queue of WbPulls that answer forced WriteBacks is full.
+
+Both queues drain onto RSP out, so with ``rsp_out_ready`` held high they fill
+only under a burst of refusals.
+
+SNP (home to cluster)
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``snp_valid``
+     - out
+     - 1
+     - A snoop is presented.
+   * - ``snp_ready``
+     - in
+     - 1
+     - The interconnect takes the snoop.
+   * - ``snp_opcode``
+     - out
+     - 2
+     - 0 Invalidate, 1 FwdShared, 2 FwdExclusive.
+   * - ``snp_targets``
+     - out
+     - 16
+     - Invalidate: every cluster to invalidate, at least one. Forward: the
+       owner, one-hot.
+   * - ``snp_txn_id``
+     - out
+     - 8
+     - Home txn_id of the transaction or back-invalidation slot.
+   * - ``snp_addr``
+     - out
+     - 48
+     - Line address with bits 5:0 at 0.
+   * - ``snp_fwd_home``
+     - out
+     - 1
+     - Forward only. The owner sends the data to the home on DAT in.
+   * - ``snp_fwd_cluster``
+     - out
+     - 4
+     - Forward with ``snp_fwd_home`` low. The requester that receives the data.
+   * - ``snp_fwd_txn_id``
+     - out
+     - 8
+     - Forward with ``snp_fwd_home`` low. The requester's txn_id, which the
+       owner puts on the data.
+
+RSP in (cluster to home)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+RSP in carries up to two responses per beat on lanes 0 and 1, with one ready
+for both. Either lane may be valid alone. Two responses in one beat are
+handled as if lane 0 came first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``rsp_in_ready``
+     - out
+     - 1
+     - The slice takes both lanes.
+   * - ``rsp_in{k}_valid``
+     - in
+     - 1
+     - Lane k (0 or 1) holds a response.
+   * - ``rsp_in{k}_opcode``
+     - in
+     - 3
+     - 0 InvAck, 1 FwdAck clean, 2 FwdAck dirty, 3 FwdAck miss, 4 CompAck.
+       Codes 5 to 7 are unknown opcodes.
+   * - ``rsp_in{k}_src``
+     - in
+     - 4
+     - Responding cluster.
+   * - ``rsp_in{k}_txn_id``
+     - in
+     - 8
+     - Home txn_id being answered.
+
+DAT in (cluster to home)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``dat_in_valid``
+     - in
+     - 1
+     - A line is presented.
+   * - ``dat_in_ready``
+     - out
+     - 1
+     - The slice takes the line.
+   * - ``dat_in_src``
+     - in
+     - 4
+     - Sending cluster.
+   * - ``dat_in_txn_id``
+     - in
+     - 8
+     - Home txn_id named by the WbPull or the forward, or 0xFF (discard).
+   * - ``dat_in_data``
+     - in
+     - 512
+     - The line. Byte k of the line is ``data[8k+7:8k]``.
+
+``rsp_in_ready`` and ``dat_in_ready`` are high in every cycle in which the
+slice is out of reset, including the init walk. The slice never
+back-pressures them, because every message that can bring data back is sent
+only after a data buffer line has been reserved for it.
+
+RSP out (home to cluster)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``rsp_out_valid``
+     - out
+     - 1
+     - A response is presented.
+   * - ``rsp_out_ready``
+     - in
+     - 1
+     - The interconnect takes the response.
+   * - ``rsp_out_opcode``
+     - out
+     - 3
+     - 0 Retry, 1 CreditGrant, 2 GrantM, 3 Nack, 4 WbPull, 5 Comp.
+   * - ``rsp_out_dst``
+     - out
+     - 4
+     - Destination cluster.
+   * - ``rsp_out_txn_id``
+     - out
+     - 8
+     - The requester's txn_id of the request answered.
+   * - ``rsp_out_home_txn_id``
+     - out
+     - 8
+     - See the table below.
+   * - ``rsp_out_inv_valid``
+     - out
+     - 1
+     - WbPull only. The WriteBack answered an Invalidate.
+   * - ``rsp_out_inv_txn_id``
+     - out
+     - 8
+     - WbPull with ``rsp_out_inv_valid`` high. Home txn_id of that Invalidate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Opcode
+     - ``rsp_out_txn_id``
+     - ``rsp_out_home_txn_id``
+     - Answer expected from the cluster
+   * - Retry
+     - The refused request
+     - 0xFF
+     - None. A CreditGrant follows.
+   * - CreditGrant
+     - 0
+     - 0xFF
+     - One credited REQ message.
+   * - GrantM
+     - The Upgrade
+     - The transaction
+     - CompAck with that id.
+   * - Nack
+     - The Upgrade
+     - 0xFF
+     - None. The cluster may send ReadExclusive.
+   * - WbPull
+     - The WriteBack
+     - The id its data must carry, or 0xFF
+     - One DAT in message with that id, 0xFF included.
+   * - Comp
+     - The CleanEvict
+     - 0xFF
+     - None.
+
+DAT out (home to cluster)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``dat_out_valid``
+     - out
+     - 1
+     - A line is presented.
+   * - ``dat_out_ready``
+     - in
+     - 1
+     - The interconnect takes the line.
+   * - ``dat_out_opcode``
+     - out
+     - 2
+     - 0 DataS, 1 DataE, 2 AtomicData.
+   * - ``dat_out_dst``
+     - out
+     - 4
+     - Destination cluster.
+   * - ``dat_out_txn_id``
+     - out
+     - 8
+     - The requester's txn_id.
+   * - ``dat_out_home_txn_id``
+     - out
+     - 8
+     - DataS and DataE: the home txn_id that CompAck must carry. AtomicData:
+       0xFF.
+   * - ``dat_out_data``
+     - out
+     - 512
+     - DataS and DataE: the line. AtomicData: the old value zero-extended in
+       bits 63:0 (bits 31:0 for 32 bits), the rest 0.
+   * - ``dat_out_error``
+     - out
+     - 1
+     - The data came from a failed or poisoned memory read. When it is high
+       ``dat_out_data`` has no defined value.
+
+Memory AXI4 master
+~~~~~~~~~~~~~~~~~~
+
+The memory port is an AXI4 master with 512-bit data and 5-bit IDs. Every
+transfer is one beat of one whole line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Signals
+     - Use
+   * - ``m_axi_awid``, ``m_axi_arid`` (5)
+     - Any of the 32 IDs. The memory must keep AXI4 order per ID and may
+       reorder between IDs.
+   * - ``m_axi_awaddr``, ``m_axi_araddr`` (48)
+     - Line address, bits 5:0 at 0.
+   * - ``m_axi_awlen``, ``m_axi_arlen`` (8)
+     - 0 (one beat).
+   * - ``m_axi_awsize``, ``m_axi_arsize`` (3)
+     - 6 (64 bytes).
+   * - ``m_axi_awburst``, ``m_axi_arburst`` (2)
+     - 1 (INCR).
+   * - ``m_axi_awlock``, ``m_axi_arlock``
+     - 0.
+   * - ``m_axi_awcache``, ``m_axi_arcache`` (4)
+     - 0b0010 (normal, non-cacheable, non-bufferable), so that B reports
+       the result at the memory.
+   * - ``m_axi_awprot``, ``m_axi_arprot`` (3)
+     - 0.
+   * - ``m_axi_wdata`` (512), ``m_axi_wstrb`` (64), ``m_axi_wlast``
+     - The line, all strobes high for a full line and the written bytes for a
+       partial one. ``wlast`` is 1. W may move before, with or after its AW.
+   * - ``m_axi_bid``, ``m_axi_bresp`` (2)
+     - Write result. ``m_axi_bready`` is high in every cycle out of reset.
+   * - ``m_axi_rid``, ``m_axi_rdata`` (512), ``m_axi_rresp`` (2), ``m_axi_rlast``
+     - Read data. ``m_axi_rready`` is low while the data buffer has no line
+       for the data.
+
+I/O AXI4 slave
+~~~~~~~~~~~~~~
+
+The I/O port is an AXI4 slave with 128-bit data and 8-bit IDs. It has the
+five AXI4 channels with the signals listed and no QoS, region or user
+signals.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Signals
+     - Use
+   * - ``s_axi_awid``, ``s_axi_arid`` (8)
+     - Transaction ID.
+   * - ``s_axi_awaddr``, ``s_axi_araddr`` (48)
+     - Start byte address, any alignment.
+   * - ``s_axi_awlen``, ``s_axi_arlen`` (8)
+     - Beats minus one. INCR up to 256 beats, WRAP 2, 4, 8 or 16 beats,
+       FIXED up to 16 beats.
+   * - ``s_axi_awsize``, ``s_axi_arsize`` (3)
+     - Bytes per beat as a power of two, at most 4 (16 bytes).
+   * - ``s_axi_awburst``, ``s_axi_arburst`` (2)
+     - 0 FIXED, 1 INCR, 2 WRAP. Code 3 is treated as INCR.
+   * - ``s_axi_awlock``, ``s_axi_arlock``
+     - Ignored. An exclusive access is done as a normal one and answered
+       with OKAY, which tells the master that it failed.
+   * - ``s_axi_awcache``, ``s_axi_arcache``, ``s_axi_awprot``, ``s_axi_arprot``
+     - Ignored.
+   * - ``s_axi_wdata`` (128), ``s_axi_wstrb`` (16), ``s_axi_wlast``
+     - Write data. Strobes outside the lanes that a narrow beat addresses are
+       ignored.
+   * - ``s_axi_bid``, ``s_axi_bresp`` (2)
+     - Write response, OKAY or SLVERR.
+   * - ``s_axi_rid``, ``s_axi_rdata`` (128), ``s_axi_rresp`` (2), ``s_axi_rlast``
+     - Read data, OKAY or SLVERR per beat. All 16 byte lanes carry the bytes
+       at their addresses, and the master uses the lanes the beat addresses.
+
+``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` are low during reset
+and the init walk, and may be low at any time after it. ``s_axi_wready`` is
+low for beats whose AW has not yet moved, so W never runs ahead of AW.
+The use of the port is specified under I/O port.
+
+APB4
+~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1
+     - APB4 control.
+   * - ``apb_paddr``
+     - in
+     - 16
+     - Byte offset in the register map.
+   * - ``apb_pwdata``, ``apb_prdata``
+     - in, out
+     - 32
+     - Write and read data.
+   * - ``apb_pstrb``
+     - in
+     - 4
+     - Byte write strobes.
+   * - ``apb_pprot``
+     - in
+     - 3
+     - Ignored.
+   * - ``apb_pready``
+     - out
+     - 1
+     - End of the access phase. See the register map for wait states.
+   * - ``apb_pslverr``
+     - out
+     - 1
+     - Unmapped offset, or a write to a read-only register.
+
+Coherence protocol
+------------------
+
+The cluster protocol is MESI over the four cluster channels. The slice keeps
+one directory entry per line that a cluster may hold and answers each request
+from that entry, as the PicoLink coherency manager does (PicoLink Glossary,
+CM and Directory). The slice serializes the transactions of one line in its
+own accept order, and that order is the coherence order of the line (PicoLink
+Glossary, Serialization point).
+
+Directory
+~~~~~~~~~
+
+A directory entry holds a tag, a state and a 16-bit presence vector, with bit
+c for cluster c.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - State
+     - Meaning
+   * - I
+     - No entry. No cluster holds the line.
+   * - S{P}
+     - Clean copies may be held by the clusters in P. Memory is current.
+   * - E{o}
+     - Cluster o may hold the line in E or M. Memory may be stale.
+
+Clean evictions are silent, and a store to an E line makes it M without a
+message (PicoLink Glossary, Silent transition). P and o therefore
+over-approximate the real holders, E means E or M, and a cluster can be
+snooped for a line it no longer holds. It then answers with InvAck or FwdAck
+miss.
+
+The filter has ``SF_SETS`` sets of 16 ways. The set index is the low
+SET_BITS bits of the line address (``addr[17:6]`` at full size, ``addr[13:6]``
+for ``MHN_SMALL``) and the tag is the rest. A lookup matches the tag in all 16
+ways, whatever the way masks. A request that allocates an entry uses only the
+ways of its requester's partition (WAY_MASK). The victim is the
+lowest-numbered invalid way of the mask, and when there is none, the way that
+the pseudo-LRU tree picks among the ways of the mask.
+
+The pseudo-LRU state of a set is a tree of 15 bits. Node 0 is the root, node
+n has children 2n + 1 (lower ways) and 2n + 2 (higher ways), and node 7 + k
+chooses between ways 2k and 2k + 1. A bit of 0 points to the lower half. The
+victim walk starts at the root and follows each bit, except that it takes the
+other half when the half the bit points to holds no way of the mask. Every
+lookup that finds or allocates an entry sets each bit on the path of its way
+to point away from that way. The bits are 0 after reset.
+
+Holding the line
+~~~~~~~~~~~~~~~~
+
+Same-line transactions are served one at a time in accept order. A line has
+at most one active transaction, and the other accepted requests for the line
+wait in its chain. The active transaction looks the line up, and the lookup
+writes the entry that the transaction leaves behind. The transaction then
+holds the line until it retires, so no other transaction looks the line up
+in the meantime. A transaction retires when all of these have happened:
+
+* its grant, completion or I/O response has been sent;
+* its CompAck, if the grant gives a copy, has arrived;
+* every acknowledgment it waits for (InvAck, FwdAck, or a forced WriteBack in
+  place of an InvAck) has arrived;
+* the data for every WbPull it issued, and the home copy of forwarded data,
+  has arrived;
+* its memory write, if any, has been handed to the memory master.
+
+Retirement releases the next request of the chain, which then looks the line
+up. A line is "recorded" when its entry holds it, when the pending
+acknowledgments of its active transaction include it, or when a
+back-invalidation slot holds it. Every copy held by a cluster is recorded.
+
+No grant leaves before every acknowledgment of its transaction has arrived.
+The grants are DataS, DataE, GrantM and AtomicData, and the release of I/O
+read data and the commit of an I/O write.
+
+Decision table
+~~~~~~~~~~~~~~
+
+In the table, r is the requester, P a presence set, and o a cluster recorded
+as owner with o different from r. "r removed" means that S{P} becomes S{P
+minus r} (I when that is empty), E{r} becomes I, and every other entry is
+unchanged. ReadOnce and WriteUnique come from the I/O port, whose requester
+is never recorded in the directory.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 16 30 12 16
+
+   * - Request
+     - Entry at lookup
+     - Snoops
+     - Data and response to r
+     - Memory write
+     - Entry after
+   * - ReadShared
+     - I
+     - none
+     - Memory, DataE
+     - none
+     - E{r}, allocated
+   * - ReadShared
+     - E{r}
+     - none
+     - Memory, DataE
+     - none
+     - E{r}
+   * - ReadShared
+     - S{P}, P minus r empty
+     - none
+     - Memory, DataE
+     - none
+     - E{r}
+   * - ReadShared
+     - S{P}, P minus r not empty
+     - none
+     - Memory, DataS
+     - none
+     - S{P + r}
+   * - ReadShared
+     - E{o}
+     - FwdShared to o, data to r
+     - o sends the data to r. After FwdAck miss, memory and DataS.
+     - home copy, if FwdAck dirty
+     - S{o, r}
+   * - ReadExclusive
+     - I
+     - none
+     - Memory, DataE
+     - none
+     - E{r}, allocated
+   * - ReadExclusive
+     - E{r}
+     - none
+     - Memory, DataE
+     - none
+     - E{r}
+   * - ReadExclusive
+     - S{P}
+     - Invalidate P minus r, if not empty
+     - Memory read at once, DataE after the last acknowledgment
+     - none
+     - E{r}
+   * - ReadExclusive
+     - E{o}
+     - FwdExclusive to o, data to r
+     - o sends the data to r. After FwdAck miss, memory and DataE.
+     - none
+     - E{r}
+   * - Upgrade
+     - S{P} with r in P
+     - Invalidate P minus r, if not empty
+     - GrantM after the last acknowledgment
+     - none
+     - E{r}
+   * - Upgrade
+     - E{r}
+     - none
+     - GrantM
+     - none
+     - E{r}
+   * - Upgrade
+     - any entry that does not record r
+     - none
+     - Nack
+     - none
+     - unchanged
+   * - WriteBack (voluntary)
+     - E{r}
+     - none
+     - WbPull naming its own home txn_id
+     - the line
+     - I
+   * - WriteBack (voluntary)
+     - any other
+     - none
+     - WbPull naming 0xFF
+     - none
+     - r removed
+   * - CleanEvict
+     - any
+     - none
+     - Comp
+     - none
+     - r removed
+   * - Atomic
+     - I
+     - none
+     - Memory, ALU, AtomicData
+     - the new line
+     - I
+   * - Atomic
+     - S{P}
+     - Invalidate P (r included)
+     - Memory read at once, ALU after the last acknowledgment, AtomicData
+     - the new line
+     - I
+   * - Atomic
+     - E{o} or E{r}
+     - Invalidate the owner
+     - Forced WriteBack data, or memory read after InvAck. ALU, AtomicData.
+     - the new line
+     - I
+   * - ReadOnce
+     - I or S{P}
+     - none
+     - Memory, I/O read data
+     - none
+     - unchanged, nothing allocated
+   * - ReadOnce
+     - E{o}
+     - FwdShared to o, data to the home
+     - o's data from DAT in. After FwdAck miss, memory.
+     - the line, if FwdAck dirty
+     - S{o}
+   * - WriteUnique
+     - I or S{P}
+     - Invalidate P (S only)
+     - Commit after the last acknowledgment
+     - the written bytes (WSTRB)
+     - I
+   * - WriteUnique
+     - E{o}
+     - Invalidate o
+     - Commit after the acknowledgment
+     - see below
+     - I
+
+Only ReadShared and ReadExclusive allocate. An allocation that finds every
+way of the mask valid evicts the victim into a back-invalidation slot (see
+Back-invalidation).
+
+A full-line WriteUnique writes its line to memory whatever o answers, and a
+forced WriteBack's data is discarded. A partial WriteUnique on E{o} merges
+the forced WriteBack's data under the written bytes and writes the full line,
+or after an InvAck writes only the written bytes with WSTRB. A partial
+WriteUnique on I or S{P} writes only the written bytes.
+
+Answers to snoops
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Answer
+     - Effect on the transaction
+   * - InvAck
+     - One acknowledgment.
+   * - Forced WriteBack
+     - One acknowledgment, see WriteBack classification. Its data is used when
+       the writer is the recorded owner (E{o} at lookup), and discarded when
+       the writer was recorded only as a sharer, because memory is current
+       for an S line.
+   * - FwdAck clean, data to r
+     - The owner sent the data to r. The home sends no data.
+   * - FwdAck dirty, data to r
+     - As clean. After a FwdShared the owner also sends the home copy on DAT
+       in, which is written to memory. After a FwdExclusive no home copy is
+       sent.
+   * - FwdAck clean or dirty, data to the home
+     - The data arrives on DAT in. Dirty data is written to memory.
+   * - FwdAck miss
+     - The owner did not hold the line. The home reads memory and sends DataS
+       (ReadShared), DataE (ReadExclusive) or the I/O read data (ReadOnce).
+
+The home copy and the FwdAck may arrive in either order. The transaction
+waits for both.
+
+WriteBack classification
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A cluster in M answers an Invalidate with a WriteBack, which is the
+Invalidate's implicit acknowledgment (PicoLink Glossary, Implicit InvAck).
+The slice tells forced from voluntary WriteBacks by its outstanding-Invalidate
+state, never by txn_id (PicoLink Glossary, Forced WriteBack). A WriteBack
+always carries a txn_id from the cluster's own pool.
+
+A WriteBack is classified when it arrives on REQ. It is forced when the line's
+active transaction or back-invalidation slot has an Invalidate to the
+WriteBack's source whose acknowledgment has not arrived. A forced WriteBack
+is that acknowledgment. It takes no tracker, is never refused, and is not
+an acceptance for admission. If it was sent credited, the credit is returned
+and the tracker that was set aside for it is freed. The home answers it with a
+WbPull whose ``rsp_out_inv_txn_id`` names the Invalidate, and whose
+``rsp_out_home_txn_id`` names the transaction (data used) or 0xFF (data
+discarded).
+
+Every other WriteBack is voluntary and is admitted like any request. An
+outstanding Forward does not make a WriteBack forced, because the owner
+answers a Forward with FwdAck.
+
+WriteBacks waiting in the chain
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before a snoop goes to a cluster, the home checks the line's chain for a
+voluntary WriteBack from that cluster. When one waits there, no snoop is sent
+to that cluster and the WriteBack stands in for its answer. The home sends the
+WriteBack's WbPull at once, with ``rsp_out_inv_valid`` low and with the
+transaction's home txn_id when the cluster is the recorded owner, else 0xFF.
+
+The transaction then proceeds as if the cluster had answered.
+
+* In place of an Invalidate, the WriteBack counts as a forced WriteBack.
+* In place of a FwdShared to r, it counts as FwdAck dirty with the data at the
+  home. The home sends the data to r as DataS and writes it to memory.
+* In place of a FwdExclusive, the home sends the data to r as DataE and writes
+  nothing.
+* In place of a FwdShared to the home (ReadOnce), the data goes to the I/O
+  port and to memory.
+
+When the WriteBack is later released from the chain it retires without a
+lookup, makes no change to the entry and sends no second WbPull. Every
+WriteBack message gets exactly one WbPull. The same check is made before a
+back-invalidation slot sends its Invalidates.
+
+Data buffer reservation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A message that may bring data back is sent only after a data buffer line has
+been reserved for the data, so DAT in never waits. These messages are a
+FwdShared (to r or to the home), an Invalidate to a recorded owner, and a
+WbPull whose data is used. A FwdExclusive brings no data back. A WbPull that
+names 0xFF needs no line. Memory read data takes a line when it arrives, or
+uses the line its transaction already holds.
+
+Atomics
+~~~~~~~
+
+An Atomic runs after the slice has taken the line from every holder, so it
+works on the only copy. The operand is the naturally aligned 32- or 64-bit
+little-endian word at ``req_addr``, within the line. Address bits below the
+size are ignored. The operations are these, with ``old`` the word before and
+``op`` the operand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Code
+     - Operation
+     - New value
+   * - 0
+     - swap
+     - op
+   * - 1
+     - add
+     - old + op, wrapping
+   * - 2, 3, 4
+     - and, or, xor
+     - old AND op, old OR op, old XOR op
+   * - 5, 6
+     - smin, smax
+     - Signed minimum or maximum of old and op
+   * - 7, 8
+     - umin, umax
+     - Unsigned minimum or maximum of old and op
+   * - 9
+     - compare-and-swap
+     - The swap value when old equals the compare value, else old
+
+The new line is written to memory with all strobes high, even when the value
+did not change, and AtomicData returns ``old``. AtomicData needs no CompAck
+and the line is left in I.
+
+Cluster obligations
+~~~~~~~~~~~~~~~~~~~
+
+The slice is correct only with clusters that follow these rules. The
+testbench's cluster models follow them, and the slice's protocol checks log
+the violations it can see (see Errors).
+
+1. A cluster answers every snoop at once from its current state, transient
+   states included, and never waits for a request of its own to complete.
+   The answers are given in the table below.
+2. A cluster answers DataS, DataE, GrantM and data forwarded by an owner with
+   CompAck carrying the home txn_id that came with the grant
+   (``dat_out_home_txn_id``, ``rsp_out_home_txn_id``, or the forward's
+   ``snp_txn_id``). Nack, Comp, WbPull and AtomicData need no CompAck.
+3. An owner that sends data to a requester puts on it the requester's txn_id
+   (``snp_fwd_txn_id``) and the snoop's home txn_id. The requester installs
+   the line in S after a FwdShared and in M after a FwdExclusive.
+4. A line received for a ReadExclusive, from memory, from a pulled WriteBack
+   or from an owner, is always installed in M, so its eviction always writes
+   back.
+5. A cluster has at most one request outstanding per line, and it sends no
+   request for a line until every WriteBack it sent for that line has
+   received its WbPull (PicoLink Glossary, Outstanding transaction). The I/O
+   port is exempt, because the chain orders its requests to one line.
+6. A WriteBack is sent only from M, and the cluster keeps the data until the
+   WbPull arrives. It answers every WbPull with one DAT in message carrying
+   the named id, 0xFF included.
+7. While a WriteBack for a line has not received its WbPull, the cluster
+   sends nothing for an Invalidate of that line, because the WriteBack
+   answers it. A Forward is answered from the held data with FwdAck dirty,
+   sending the data to the target and, for a FwdShared to a cluster, the home
+   copy. The WriteBack is later handled as a stale voluntary one.
+8. When a WbPull names an Invalidate (``rsp_out_inv_valid``) that the cluster
+   has not yet received, the cluster drops that Invalidate when it arrives.
+   It matches the Invalidate by home txn_id and line.
+9. A WriteBack that was refused with Retry is not at the home and cannot
+   answer an Invalidate. When the cluster holds a refused WriteBack for a
+   line and has an Invalidate of that line to answer, it re-sends the
+   WriteBack at once, uncredited, whichever of the Retry and the Invalidate
+   arrived first. The re-sent WriteBack is classified as forced. The Retry
+   still gets its CreditGrant, which is spent under rule 11.
+10. After receiving a Retry, a cluster sends no new uncredited request until
+    it has received one CreditGrant for every Retry it has received. A forced
+    WriteBack is an answer, not a request, and is always sent.
+11. Every CreditGrant is spent on exactly one credited REQ message: a re-send
+    of a refused request that still exists, else the cluster's next request,
+    else CreditReturn. A cluster that has nothing to send when a CreditGrant
+    arrives sends CreditReturn as its next REQ message, so the tracker set
+    aside for it is freed at once.
+12. A cluster's txn_ids are unique among its requests that have not been
+    answered. A WriteBack's txn_id is in use until its WbPull arrives.
+13. After a Nack, the cluster may send the request again as ReadExclusive
+    (PicoLink Glossary, Nack).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 24 26 26
+
+   * - Cluster state of the line
+     - Invalidate
+     - FwdShared
+     - FwdExclusive
+   * - I
+     - InvAck
+     - FwdAck miss
+     - FwdAck miss
+   * - S
+     - InvAck, to I
+     - Data to the target, FwdAck clean, stays S
+     - Data to r, FwdAck clean, to I
+   * - E
+     - InvAck, to I
+     - Data to the target, FwdAck clean, to S
+     - Data to r, FwdAck clean, to I
+   * - M
+     - WriteBack (forced), to I
+     - Data to the target, home copy when the target is a cluster, FwdAck
+       dirty, to S
+     - Data to r, FwdAck dirty, to I
+   * - WriteBack not yet pulled
+     - Nothing (rule 7)
+     - As M from the held data, line stays gone
+     - Data to r from the held data, FwdAck dirty
+   * - Refused WriteBack
+     - Re-send the WriteBack (rule 9)
+     - As M from the held data
+     - Data to r from the held data, FwdAck dirty
+   * - Invalidate named by a WbPull already received
+     - Dropped (rule 8)
+     - not applicable
+     - not applicable
+
+A cluster waiting for its own grant answers from the state it holds now. A
+cluster in S with an Upgrade outstanding answers an Invalidate with InvAck
+and moves to I, and its Upgrade is then Nacked.
+
+Back-invalidation
+-----------------
+
+When an allocation finds every way of its mask valid, the lookup moves the
+victim entry (tag, state and presence) into a free back-invalidation slot and
+writes the new line in its place. The slot takes home txn_id 0x80 + s and
+enters the hazard check at once. When no slot is free, the lookup writes
+nothing and is made again when a slot frees.
+
+The slot is placed in the victim line's chain. When the victim line has an
+active transaction that has already looked it up, the slot goes directly
+behind that transaction and sends its Invalidates only after the transaction
+retires, so that they follow its grant and CompAck. Otherwise the slot goes
+to the head of the chain, ahead of every waiter. A released waiter whose
+lookup is still in the pipeline is then made again behind the slot. New
+requests still join the tail. Every later lookup of the victim line waits
+behind the slot and is made after the slot completes.
+
+The slot sends an Invalidate to every cluster of the victim's presence vector
+(S) or to the owner (E), after reserving a data buffer line when the victim
+was E. A forced WriteBack from the owner is written to memory. A WriteBack
+waiting in the chain stands in for an answer as described above. The slot
+completes when every acknowledgment has arrived and its memory write, if any,
+has been handed to the memory master.
+
+The creation of a slot is traced as a back-invalidation accept record with
+the victim's line address, whose txn_id is the home txn_id of the transaction
+the slot follows, or 0xFF when it is at the head. A trace checker can
+therefore place the slot in the line's order.
+
+I/O port
+--------
+
+The I/O slave splits each burst into line requests, in the order the burst
+visits its lines. An INCR burst gives one request per line it touches, a WRAP
+burst gives its lines in beat order from the start address, and a FIXED burst
+gives one request. A read gives ReadOnce requests. A write gives WriteUnique
+requests, each with the union of its strobed bytes in that line. For a FIXED
+write, later beats overwrite earlier ones. A line with no strobed byte makes
+no request. The line requests are presented to admission as requester 16.
+ReadOnce requests are presented in AR order and WriteUnique requests in AW
+order, and the two streams are merged in no fixed order, as AXI4 sets no
+order between reads and writes.
+
+* Each line request holds a data buffer line from before it is presented
+  until its data has left for the R channel or the memory master. A ReadOnce
+  reserves its line in AXI order before it is presented. At most 16 of the 64
+  lines are held by the I/O port at once.
+* A WriteUnique line is presented only after its W beats have arrived and
+  after every earlier write burst with the same AWID has committed. A line
+  commits when its transaction has collected every acknowledgment and handed
+  its data to the memory master, and the tracker table reports that point to
+  the I/O slave. A reader that sees a later same-ID write therefore sees the
+  earlier one too.
+* R data is returned in order per ARID, with the beats of one burst together.
+  Bursts with different IDs may complete in any order.
+* B is returned in order per AWID, once every line of the burst has its
+  memory B response. BRESP is SLVERR when any line of the burst had a memory
+  error, else OKAY.
+* A beat of R data has RRESP SLVERR when its line was read with an error or
+  from a poisoned line, else OKAY.
+
+Memory port
+-----------
+
+The memory master issues one-beat reads and writes of whole lines, with WSTRB
+for partial writes. For each line, these rules hold on the port.
+
+* At most one write to the line is outstanding (AW moved, B not yet
+  received). A second write waits for the first's B, so writes to one line
+  reach memory in the order they were handed to the master.
+* No read of the line is issued while a write to it is outstanding.
+
+A read error (RRESP SLVERR or DECERR) marks the data, which reaches the
+requester with ``dat_out_error`` or RRESP SLVERR. An Atomic whose line is
+marked writes nothing to memory and returns AtomicData with the error flag.
+
+A write error (BRESP SLVERR or DECERR) puts the line in the poison table of 8
+entries. A line in the table is checked on every read, so the data of a later
+read of that line is marked even when RRESP is OKAY. A full-line write to the
+line that ends with OKAY takes it out of the table. A partial write leaves it
+in. A write error that finds the table full, for a line not already in it,
+is lost and logged as uncorrectable (POISON_FULL).
+
 Register map
 ------------
 
