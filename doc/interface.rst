@@ -1098,6 +1098,177 @@ the victim's line address, whose txn_id is the home txn_id of the transaction
 the slot follows, or 0xFF when it is at the head. A trace checker can
 therefore place the slot in the line's order.
 
+Admission and credits
+---------------------
+
+There are 17 requesters, the 16 clusters and the I/O port (requester 16).
+Each has a partition and a QoS class (REQUESTER_CFG), and each class has a
+weight (CLASS_WEIGHT). Admission decides, for every request that needs a
+tracker, whether it is accepted or refused with Retry. A refused requester is
+later given a credit with CreditGrant, and a request sent with that credit is
+always accepted.
+
+The weights act at admission through per-requester virtual time, because the
+REQ port rather than the tracker pool is usually the bottleneck. Reserved
+trackers guarantee that a requester can always get a tracker, not a rate.
+
+Acceptances
+~~~~~~~~~~~
+
+An acceptance is the allocation of a tracker to a request. These REQ messages
+are acceptances when admitted: ReadShared, ReadExclusive, Upgrade, voluntary
+WriteBack, CleanEvict and Atomic, and from the I/O port each ReadOnce and
+WriteUnique line request. These are not acceptances and never refused: a
+forced WriteBack, a CreditReturn, and a message dropped as a protocol error.
+Ingress handles one message per cycle, from REQ or from the I/O port.
+
+Tracker accounting
+~~~~~~~~~~~~~~~~~~
+
+Each requester has RESERVED_PER_REQUESTER reserved trackers. The others,
+SHARED in BUILD, are shared by all. The slice counts for each requester r the
+reserved trackers it uses, and for each partition p the shared trackers it
+uses. Each tracker, and each credit not yet spent, is counted in the pool it
+was taken from and returns there when it is freed, whatever the registers say
+by then. A tracker is taken as reserved when its requester uses fewer than
+RESERVED_PER_REQUESTER reserved trackers, else as shared.
+
+A tracker is available to r when either of these holds:
+
+* r uses fewer than RESERVED_PER_REQUESTER reserved trackers;
+* fewer than SHARED shared trackers are used in all, and r's partition uses
+  fewer than its SHARED_CAP.
+
+A requester refused only because its partition is at its cap holds back no
+other requester.
+
+Virtual time
+~~~~~~~~~~~~
+
+Each requester r has a 24-bit virtual time vt[r], and the slice has a system
+virtual time vt_sys. All are 0 after reset. Two times are compared through
+their difference taken modulo 2^24 as a signed 24-bit number. The step of a
+class of weight w is STEP[w] = floor(4096 / w), with a weight of 0 used as 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 10 10 10 10 10 10
+
+   * - w
+     - STEP
+     - w
+     - STEP
+     - w
+     - STEP
+     - w
+     - STEP
+   * - 1
+     - 4096
+     - 5
+     - 819
+     - 9
+     - 455
+     - 13
+     - 315
+   * - 2
+     - 2048
+     - 6
+     - 682
+     - 10
+     - 409
+     - 14
+     - 292
+   * - 3
+     - 1365
+     - 7
+     - 585
+     - 11
+     - 372
+     - 15
+     - 273
+   * - 4
+     - 1024
+     - 8
+     - 512
+     - 12
+     - 341
+     -
+     -
+
+On every acceptance of a request from r, credited or not, with w the weight of
+r's class at that time:
+
+* start = max(vt[r], vt_sys);
+* vt[r] = start + STEP[w];
+* vt_sys = max(vt_sys, start).
+
+In every cycle, a requester whose vt lags vt_sys by more than 2^22 is pulled
+up to vt_sys minus 2^22, so that wrapping never turns a lag into a lead. An
+idle requester is brought up to vt_sys by its next acceptance, so it banks no
+credit while idle. A requester r is ahead when vt[r] minus vt_sys is greater
+than BURST_ALLOWANCE.
+
+Admission of a request
+~~~~~~~~~~~~~~~~~~~~~~
+
+A requester is waiting while some Retry it was given has not yet been
+answered by a CreditGrant. A waiting requester is eligible when its oldest
+unanswered Retry has left RSP out (for the I/O port, has been signalled), a
+tracker is available to it, and it is not ahead. An uncredited request from r
+is decided as follows, in this order.
+
+1. If r is waiting, or holds a credit it has not spent, the request is
+   refused. The request crossed a Retry on its way.
+2. If r is ahead, the request is refused.
+3. If r uses fewer than RESERVED_PER_REQUESTER reserved trackers, the request
+   is accepted on a reserved tracker.
+4. If a shared tracker is available to r and no requester is eligible, the
+   request is accepted on a shared tracker.
+5. Otherwise the request is refused.
+
+A refused request gets a Retry that echoes its txn_id, and r's count of
+unanswered Retries grows by one. The I/O port is refused by a signal to the
+I/O slave, which holds its request and every later one until the credit
+comes.
+
+A credited request is accepted without any check, on the tracker set aside by
+its credit. A credited request from a requester that holds no credit is a
+protocol error and is dropped. A CreditReturn frees the tracker set aside by
+the credit and gets no answer.
+
+Credit arbiter
+~~~~~~~~~~~~~~
+
+The credit arbiter grants at most one credit per cycle. A grant goes to an
+eligible requester, or, when REQ carried no message (``req_valid`` low) in the
+previous cycle, to a waiting requester that would be eligible but for being
+ahead. This keeps the arbiter work-conserving while the credit of a requester
+that runs ahead is otherwise withheld until it is back within its allowance.
+
+The class is chosen by weighted round-robin. The classes take turns in the
+order 0, 1, 2, 3. A class keeps the turn while it has a candidate and has had
+fewer grants in this turn than its weight. The turn then passes to the next
+class in that order that has a candidate, and when the class holding the turn
+has no candidate the turn passes at once. Within the class, the candidate
+that has waited longest is chosen. A requester starts to wait when it is
+first refused, and when it is granted a credit and still has unanswered
+Retries it starts to wait anew at the grant.
+
+A grant sets a tracker aside for the requester at once, counted as a
+reserved tracker when r uses fewer than RESERVED_PER_REQUESTER, else as a
+shared one of r's partition. A grant to a cluster is sent as a CreditGrant.
+A grant to the I/O port is a signal to the I/O slave, which then presents its
+held request as credited.
+
+Within one cycle, the admission decision and the credit arbiter both use the
+counts and virtual times as they stood at the start of the cycle. A tracker
+freed in a cycle is available from the next cycle.
+
+RSP out is shared round-robin among three sources: completions (GrantM,
+Nack, WbPull, Comp), Retries and CreditGrants. Each therefore gets at least a
+third of the port, and a requester's Retry always leaves before its
+CreditGrant.
+
 I/O port
 --------
 
@@ -1151,6 +1322,494 @@ read of that line is marked even when RRESP is OKAY. A full-line write to the
 line that ends with OKAY takes it out of the table. A partial write leaves it
 in. A write error that finds the table full, for a line not already in it,
 is lost and logged as uncorrectable (POISON_FULL).
+
+Where requests meet
+-------------------
+
+This section gives the outcome wherever two requests or events can meet on
+one address or resource. Where it says that the order is free, any order is
+correct and the reference model must accept each.
+
+Same line
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - Two requests for one line
+     - Served one at a time in accept order, which is the order of their
+       tracker accept records. Ingress takes one message per cycle, so
+       requests accepted in consecutive cycles keep that order. A refused
+       request is not in the chain, and its credited re-send joins the tail
+       when it is accepted.
+   * - A request arrives as the line's last waiter retires
+     - The result is the same as if it had arrived after the retirement. A
+       request whose tail retires in the cycle of its decision or the cycle
+       before is ready for lookup at once and is not linked behind the
+       retired entry.
+   * - WriteBack arrives while an Invalidate to its source is outstanding
+     - Forced WriteBack, the acknowledgment of that Invalidate.
+   * - WriteBack accepted before the Invalidate is sent
+     - It waits in the chain and stands in for the answer. No snoop goes to
+       its source.
+   * - Two WriteBacks from one cluster against one Invalidate
+     - Only the first is forced. The Invalidate is no longer outstanding for
+       the second, which is voluntary.
+   * - WbPull reaches the cluster before the Invalidate it names
+     - The cluster drops the Invalidate when it arrives. The InvAck that
+       could be counted against a reused home txn_id is never sent.
+   * - WriteBack against an outstanding Forward
+     - The WriteBack is voluntary. The owner answered the Forward from its
+       held data, and the WriteBack is looked up later like any voluntary one.
+       The entry then no longer records it as owner, so its data is
+       discarded.
+   * - Refused WriteBack against an Invalidate
+     - The cluster re-sends the WriteBack uncredited as the answer, and it is
+       forced. The pending Retry still gets its CreditGrant.
+   * - Two Upgrades on S{A, B}
+     - The first accepted invalidates the other cluster, which answers InvAck
+       at once, and gets GrantM. The second finds its requester not recorded
+       and is Nacked, and that cluster may then send ReadExclusive.
+   * - ReadExclusive waiting behind a transaction that invalidates its
+       requester
+     - The requester answers the Invalidate at once. Its own request is
+       served afterwards in accept order.
+   * - Atomic on a line its requester holds in M
+     - The Atomic invalidates the requester, which answers with a forced
+       WriteBack. The ALU works on that data.
+   * - Eviction of a line whose active transaction has looked it up
+     - The slot waits behind that transaction and invalidates after it
+       retires.
+   * - Eviction of a line with waiters only, or whose active transaction has
+       not looked it up
+     - The slot goes to the head of the chain. Those transactions look the
+       line up after the slot completes, and find it absent.
+   * - Lookup of a victim line already in the pipeline when the slot is made
+     - The lookup writes nothing and is made again behind the slot.
+   * - A second request from one cluster for one line (rule 5 broken)
+     - Logged as a duplicate request and served in accept order.
+   * - Requests from the I/O port for one line
+     - Served in accept order. No duplicate error is logged.
+   * - Trace snapshot and a lookup of the same line
+     - The debug read takes a pipeline slot like a lookup, and sees the entry
+       as every earlier lookup left it.
+
+Other shared resources
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - Lookups of different lines in one set
+     - Applied in the order they enter the pipeline, each on the row that the
+       previous one left. The order among lines is free, and it decides the
+       pseudo-LRU state and so the victims.
+   * - One data buffer line
+     - A buffer line serves one transaction or one I/O line request at a
+       time, from its reservation until its data has left. The data sources
+       of one transaction exclude each other, except that a partial
+       WriteUnique takes the cluster's data only under the bytes it does not
+       write.
+   * - Memory read or write to a line with a write in flight
+     - It waits for that write's B. A read then returns the written data (or
+       the error flag, for a poisoned line).
+   * - Two I/O writes with the same AWID
+     - The later one commits after the earlier one. B responses come back in
+       AWID order.
+   * - Two I/O reads with the same ARID
+     - R data comes back in ARID order. Their coherence order is their
+       accept order.
+   * - I/O read and write, or different IDs
+     - The order is free.
+   * - Credit grant and admission in one cycle
+     - Both use the counts at the start of the cycle. When both would take
+       the last shared tracker of a partition or of the pool, the admission
+       decision takes it and the grant waits.
+   * - Tracker free and credit grant or admission in one cycle
+     - The freed tracker is available from the next cycle.
+   * - A forced, credited WriteBack
+     - The credit is spent and its tracker freed. No second credit is given.
+   * - Retry and CreditGrant for one cluster
+     - The Retry leaves RSP out first.
+
+Trace
+-----
+
+The trace follows the trace-first method: capture the failing line first,
+freeze, dump, and only then form a hypothesis (Trace-First Coherence Debug,
+opening). It records messages at four capture points, keeps 4,096 records,
+and can rebuild any transaction by the three passes of that method: sort the
+accept records by time to get the serialization order, chain the records by
+txn_id, and apply the protocol rules to each chain (Trace-First Coherence
+Debug, worked rebuild). The slice queues and retries requests, so the arrival
+order is not its serialization order, and the accept record is traced for
+that reason (Trace-First Coherence Debug, timestamp field).
+
+Taps
+~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Capture point
+     - Taps, each fired by the handshake or event named
+   * - 0 in
+     - REQ message (every one, refused, forced, credited and erroneous
+       included), each valid RSP in lane, DAT in message, and each I/O line
+       request as it is presented to admission.
+   * - 1 out
+     - SNP message (one record per target), RSP out message, DAT out message,
+       I/O line data released to R, I/O B response, I/O refusal and I/O
+       credit grant.
+   * - 2 accept
+     - Tracker allocation, back-invalidation slot creation, and markers.
+   * - 3 memory
+     - AR, AW, R and B handshakes of the memory port.
+
+Records of the taps that fire in one cycle share their timestamp and enter
+the buffer in this order: the marker, then REQ, RSP in lane 0, RSP in lane 1,
+DAT in, I/O request, tracker accept, back-invalidation accept, SNP (ascending
+target), RSP out, DAT out, I/O read data, I/O write response, I/O refusal,
+I/O credit grant, memory AR, AW, R and B.
+
+Filters
+~~~~~~~
+
+A record is captured when it passes all four filters. Markers and pads pass
+every filter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Filter
+     - Passes when
+   * - Address
+     - (line address XOR FILTER_ADDR) AND FILTER_MASK is zero, with the
+       registers taken as bits 47:6 of a byte address. A mask of 0 passes
+       every record.
+   * - Agent
+     - The FILTER_AGENT bit of the record's source or of its destination is
+       1.
+   * - Message type
+     - The FILTER_TYPE bit of the record's type code is 1.
+   * - Partition
+     - The FILTER_PARTITION bit of the record's partition is 1.
+
+A filter register write takes effect on taps from the cycle after its access
+phase. While capture runs, every write to a filter register (offsets 0x1020
+to 0x103C), even one that leaves the value unchanged, inserts a marker record
+in that cycle, ahead of the records of that cycle's taps. The marker's line
+address field holds the number of records dropped since the previous marker
+(or since capture started), and its error flag is set when that number is
+not zero. Drops can thus be placed relative to each filter change. A marker
+is never dropped.
+
+Staging and drops
+~~~~~~~~~~~~~~~~~
+
+Every tap that passes the filters is captured in the cycle it fires, into a
+staging FIFO, and two records per cycle are written from the FIFO into the
+buffer. The FIFO is sized for the worst burst of a single line, so a filter
+that selects one line drops no record under any traffic. A record that finds
+the FIFO full is dropped. When a cycle's records do not all fit, the ones
+later in the order above are dropped. A drop adds one to TRACE_DROPS, sets
+TRACE_STATUS.OVERFLOW and sets IRQ_STATUS.TRACE_OVERFLOW.
+
+The buffer holds 4,096 records in 2,048 rows of two. Record i is in row i / 2.
+Records are written in pairs, and a record without a partner waits in the
+FIFO until another arrives or capture stops. When capture stops after an odd
+number of records the last row is completed with a pad record. The buffer is
+circular. The valid records are the RECORD_COUNT records that end just before
+WRITE_INDEX, and the pad, if any, is at WRITE_INDEX.
+
+Trigger and freeze
+~~~~~~~~~~~~~~~~~~
+
+Capture starts when TRACE_CTRL.ENABLE is written from 0 to 1. The start
+clears RECORD_COUNT, WRITE_INDEX, TRIGGER_INDEX, TRACE_DROPS, the drop count
+of the next marker, TRACE_STATUS.TRIGGERED, FROZEN, OVERFLOW and SNAP_VALID.
+
+The trace triggers on the first of these while capture runs and has not
+triggered:
+
+* a captured record that matches the trigger condition, once TRACE_PRE
+  records have been written since the start. A record matches when
+  TRIGGER_CTRL.MATCH_ENABLE is 1, (line address XOR TRIGGER_ADDR) AND
+  TRIGGER_MASK is zero, its type equals TRIGGER_CTRL.TYPE if TYPE_ENABLE is 1,
+  and its error flag is set if ERROR_ONLY is 1. The record may trigger even
+  when it is then dropped;
+* a write of 1 to TRACE_CTRL.TRIGGER.
+
+At the trigger TRIGGERED and IRQ_STATUS.TRACE_TRIGGERED are set, and
+TRIGGER_INDEX takes the index of the next record written. When TRACE_POST
+records have been written from that index on, capture freezes. FROZEN and
+IRQ_STATUS.TRACE_FROZEN are set, RUNNING falls, and records still in the FIFO
+are discarded without being counted as drops. A TRACE_POST of 0 freezes at
+the trigger. When TRACE_PRE plus TRACE_POST exceeds 4,096, the oldest
+pre-trigger records are overwritten.
+
+Writing ENABLE to 0 stops capture at once. Records in the FIFO are written
+(with a pad when needed), and RUNNING falls when the FIFO is empty. Writing
+ENABLE to 1 while it is 1 has no effect, so a frozen trace is restarted by
+writing 0 and then 1.
+
+Snapshot
+~~~~~~~~
+
+At the trigger the trace takes a snapshot of the state that the messages do
+not show, as the trace-first method asks (Trace-First Coherence Debug,
+snapshot at the trigger). The snapshot line is that of the trigger record,
+or the line in TRIGGER_ADDR for a register trigger.
+
+* The directory entry is read through the filter pipeline's debug read,
+  which takes one pipeline slot like a lookup, writes nothing and moves no
+  pseudo-LRU bit. SNAP_DIR and SNAP_STATUS.DIR_HIT show the entry as every
+  earlier lookup left it.
+* A search of the hazard check finds every tracker and back-invalidation
+  slot that holds the line. SNAP_MATCH shows all of them and
+  SNAP_STATUS.MATCHES counts them. SNAP_ENTRY holds the first eight in
+  ascending home txn_id order, trackers before slots, and
+  SNAP_STATUS.ENTRIES counts those.
+
+The snapshot is taken within a few cycles of the trigger, and SNAP_VALID is
+set when both parts are complete. It occupies the snapshot registers only and
+takes no record in the buffer.
+
+Readout
+~~~~~~~
+
+The buffer is read through the APB window while capture is frozen or
+disabled (RUNNING is 0). Software writes a record index to READ_INDEX and
+reads the record's words from READ_DATA, word 0 holding bits 31:0. BUILD
+tells which optional fields the records carry. While capture runs the window
+reads as 0. The buffer contents do not survive a reset.
+
+Trace records
+-------------
+
+The trace stores records of 140 bits with both optional fields, in the layout
+below, least significant bit first. The fields are those that the
+trace-first method requires of a coherence trace (Trace-First Coherence
+Debug, table of captured fields), and the snapshot is the one it asks for at
+the trigger.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 8 60
+
+   * - Bits
+     - Field
+     - Width
+     - Contents
+   * - 41:0
+     - line address
+     - 42
+     - ``addr[47:6]`` of the line. For a marker, the drop count.
+   * - 47:42
+     - message type
+     - 6
+     - Code from the type table below.
+   * - 49:48
+     - capture point
+     - 2
+     - 0 in, 1 out, 2 accept, 3 memory.
+   * - 54:50
+     - source
+     - 5
+     - Agent code.
+   * - 59:55
+     - destination
+     - 5
+     - Agent code.
+   * - 67:60
+     - txn_id
+     - 8
+     - See the type table.
+   * - 70:68
+     - partition
+     - 3
+     - Partition of the requester of the transaction.
+   * - 71
+     - error
+     - 1
+     - The message carried or raised an error.
+   * - 103:72
+     - timestamp
+     - 32
+     - TRACE_TIME in the cycle the tap fired.
+   * - 105:104
+     - state before
+     - 2
+     - Optional. Directory state of the line before the lookup.
+   * - 107:106
+     - state after
+     - 2
+     - Optional. Directory state after the lookup.
+   * - 139:108
+     - payload hash
+     - 32
+     - Optional. Hash of the data carried.
+
+The optional fields are build options, both present by default. Defining
+``MHN_TRACE_NO_STATE`` removes the two state fields and ``MHN_TRACE_NO_HASH``
+removes the hash. A removed field takes no bits, and the fields above it move
+down, so the hash starts at bit 104 when the states are removed. A record
+occupies one 32-bit APB word per started 32 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Options
+     - Record bits
+     - APB words
+   * - states and hash (default)
+     - 140
+     - 5
+   * - hash only
+     - 136
+     - 5
+   * - states only
+     - 108
+     - 4
+   * - neither
+     - 104
+     - 4
+
+The states use the directory encoding (0 I, 1 S, 2 E). They are filled on
+every record of a transaction made after its lookup result, and are 0 on
+records made before it (the request, its acceptance, a Retry) and on records
+that belong to no transaction. A back-invalidation slot's records carry the
+victim's state before and I after.
+
+The payload hash is the XOR of the sixteen 32-bit words of the 512-bit line,
+``data[31:0] ^ data[63:32] ^ ... ^ data[511:480]``. Records that carry no
+data have a hash of 0. An Atomic request hashes its 128-bit operand
+zero-extended to 512 bits. A partial write hashes its line with the bytes
+that are not written taken as zero.
+
+Message types
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 8 52
+
+   * - Code
+     - Message
+     - Point
+     - Source, destination and txn_id
+   * - 0x00 to 0x0F
+     - REQ, code = ``req_opcode`` (0x00 ReadShared, 0x01 ReadExclusive,
+       0x02 Upgrade, 0x03 WriteBack, 0x04 CleanEvict, 0x05 Atomic,
+       0x06 CreditReturn, 0x07 to 0x0F unknown)
+     - 0
+     - Cluster to home, the requester's txn_id.
+   * - 0x10 to 0x12
+     - SNP Invalidate, FwdShared, FwdExclusive
+     - 1
+     - Home to one target, the home txn_id. An Invalidate to several clusters
+       makes one record per target, in ascending cluster order.
+   * - 0x13
+     - DAT in
+     - 0
+     - Cluster to home, the home txn_id or 0xFF.
+   * - 0x14 to 0x1B
+     - RSP in, code = 0x14 + ``rsp_in_opcode`` (0x14 InvAck, 0x15 FwdAck
+       clean, 0x16 FwdAck dirty, 0x17 FwdAck miss, 0x18 CompAck, 0x19 to 0x1B
+       unknown)
+     - 0
+     - Cluster to home, the home txn_id. Lane 0 is recorded before lane 1.
+   * - 0x1C
+     - I/O ReadOnce
+     - 0
+     - I/O port to home, the AXI ID. One record per line request each time it
+       is presented to admission.
+   * - 0x1D
+     - I/O WriteUnique
+     - 0
+     - As ReadOnce.
+   * - 0x1E
+     - I/O read data
+     - 1
+     - Home to I/O port, the AXI ID. One record per line, when its data is
+       released to the R channel.
+   * - 0x1F
+     - I/O write response
+     - 1
+     - Home to I/O port, the AXI ID. One record per B response, with the line
+       of the burst's first byte.
+   * - 0x20 to 0x25
+     - RSP out, code = 0x20 + ``rsp_out_opcode`` (Retry, CreditGrant,
+       GrantM, Nack, WbPull, Comp)
+     - 1
+     - Home to cluster, ``rsp_out_txn_id``.
+   * - 0x28 to 0x2A
+     - DAT out DataS, DataE, AtomicData
+     - 1
+     - Home to cluster, ``dat_out_txn_id``.
+   * - 0x2C
+     - Memory AR
+     - 3
+     - Home to memory, the home txn_id of the transaction.
+   * - 0x2D
+     - Memory R
+     - 3
+     - Memory to home, the home txn_id.
+   * - 0x2E
+     - Memory AW
+     - 3
+     - Home to memory, the home txn_id. The hash covers the W data.
+   * - 0x2F
+     - Memory B
+     - 3
+     - Memory to home, the home txn_id.
+   * - 0x30
+     - Tracker accept
+     - 2
+     - Requester to home, the home txn_id of the new tracker.
+   * - 0x31
+     - Back-invalidation accept
+     - 2
+     - Home to home, the home txn_id of the transaction the slot follows, or
+       0xFF when it follows none.
+   * - 0x32
+     - Marker
+     - 2
+     - Home to home, txn_id 0. The line address field holds the drop count.
+   * - 0x33
+     - I/O refusal
+     - 1
+     - Home to I/O port, the AXI ID.
+   * - 0x34
+     - I/O credit grant
+     - 1
+     - Home to I/O port, txn_id 0.
+   * - 0x3F
+     - Pad
+     - 0
+     - Fills the second half of a row when capture stops after an odd number
+       of records. All other fields are 0.
+
+Codes 0x26, 0x27, 0x2B and 0x35 to 0x3E are not used.
+
+Records of the RSP in and DAT in taps carry the line of the transaction that
+the home txn_id names, and line 0 when it names none (discard, or an unknown
+id). A CreditGrant is not tied to a line and carries line 0. Records of a
+transaction carry the partition its requester had when it was accepted.
+Records that belong to no transaction carry the partition register of the
+cluster at the far end, and markers and pads carry 0. The error flag is set
+on DAT out with ``dat_out_error``, on memory R and B with a response other
+than OKAY, on I/O responses other than OKAY, on every message that is a
+protocol error, and on a marker whose drop count is not zero.
 
 Register map
 ------------
@@ -2068,221 +2727,214 @@ Trace readout and snapshot
      - 0
      - It still waits for CompAck.
 
-Trace records
--------------
+Errors
+------
 
-The trace stores records of 140 bits with both optional fields, in the layout
-below, least significant bit first. The fields are those that the
-trace-first method requires of a coherence trace (Trace-First Coherence
-Debug, table of captured fields), and the snapshot is the one it asks for at
-the trigger.
+Every error is logged in its part of the RAS log and sets its IRQ_STATUS bit.
+A message that cannot be used is dropped, and every other message goes on as
+normal.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 20 8 60
+   :widths: 22 34 30 14
 
-   * - Bits
-     - Field
-     - Width
-     - Contents
-   * - 41:0
-     - line address
-     - 42
-     - ``addr[47:6]`` of the line. For a marker, the drop count.
-   * - 47:42
-     - message type
-     - 6
-     - Code from the type table below.
-   * - 49:48
-     - capture point
-     - 2
-     - 0 in, 1 out, 2 accept, 3 memory.
-   * - 54:50
-     - source
-     - 5
-     - Agent code.
-   * - 59:55
-     - destination
-     - 5
-     - Agent code.
-   * - 67:60
-     - txn_id
-     - 8
-     - See the type table.
-   * - 70:68
-     - partition
-     - 3
-     - Partition of the requester of the transaction.
-   * - 71
-     - error
-     - 1
-     - The message carried or raised an error.
-   * - 103:72
-     - timestamp
-     - 32
-     - TRACE_TIME in the cycle the tap fired.
-   * - 105:104
-     - state before
-     - 2
-     - Optional. Directory state of the line before the lookup.
-   * - 107:106
-     - state after
-     - 2
-     - Optional. Directory state after the lookup.
-   * - 139:108
-     - payload hash
-     - 32
-     - Optional. Hash of the data carried.
+   * - Error
+     - Detected when
+     - Outcome
+     - Log, IRQ bit
+   * - Filter single-bit error
+     - A lookup or debug read decodes a way with a correctable syndrome.
+     - The corrected entry is used, and a lookup writes the corrected row
+       back. The debug read writes nothing.
+     - SF_CE, 0
+   * - Filter double-bit error
+     - A lookup or debug read decodes a way with an uncorrectable syndrome.
+     - The way is taken as invalid, and a lookup writes it back as invalid.
+       The holders of that line are no longer known, so the error is fatal
+       for the line until reset.
+     - SF_UE, 1
+   * - Memory read error
+     - RRESP is SLVERR or DECERR.
+     - The data is marked. An Atomic writes nothing. The requester gets
+       ``dat_out_error`` or RRESP SLVERR, and the coherence flow is
+       unchanged (CompAck is still required).
+     - MEM (R), 2
+   * - Memory write error
+     - BRESP is SLVERR or DECERR.
+     - The line enters the poison table. An I/O write that wrote it ends with
+       BRESP SLVERR.
+     - MEM (B), 3
+   * - Poison table full
+     - A write error for a line not in the table finds all 8 entries used.
+     - The line is not recorded, so later reads of it are not marked. This
+       is uncorrectable.
+     - MEM with POISON_LOST, 3 and 4
+   * - Unexpected response
+     - An RSP in response names a home txn_id that does not wait for that
+       response from that cluster (no snoop outstanding to it, the wrong kind
+       of acknowledgment, a CompAck not awaited, or an id not in use).
+     - Dropped.
+     - PROTO kind 0, 5
+   * - Unexpected data
+     - DAT in names a home txn_id other than 0xFF that does not wait for data
+       from that cluster.
+     - Dropped.
+     - PROTO kind 1, 5
+   * - Duplicate request
+     - A cluster's request finds a tracker of the same cluster for the same
+       line whose response (grant, Comp, Nack or WbPull) has not been sent.
+       Not checked for the I/O port or for forced WriteBacks.
+     - Served in accept order.
+     - PROTO kind 2, 5
+   * - Credit error
+     - A credited message from a cluster that holds no credit, or an
+       uncredited CreditReturn.
+     - Dropped.
+     - PROTO kind 3, 5
+   * - Unknown opcode
+     - ``req_opcode`` 7 to 15, an Atomic with ``req_amo_op`` 10 to 15, or
+       ``rsp_in{k}_opcode`` 5 to 7.
+     - Dropped. A credited message spends its credit and its tracker is
+       freed.
+     - PROTO kind 4, 5
+   * - Class weight of 0
+     - An APB write leaves a weight field at 0.
+     - The weight is used as 1.
+     - CFG kind 1, 6
+   * - Empty way mask
+     - An APB write leaves a WAY_MASK at 0.
+     - The mask is used as 0xFFFF.
+     - CFG kind 0, 6
+   * - APB error
+     - An access to an unmapped offset, or a write to a read-only register.
+     - PSLVERR. A write changes nothing and a read returns 0.
+     - none
 
-The optional fields are build options, both present by default. Defining
-``MHN_TRACE_NO_STATE`` removes the two state fields and ``MHN_TRACE_NO_HASH``
-removes the hash. A removed field takes no bits, and the fields above it move
-down, so the hash starts at bit 104 when the states are removed. A record
-occupies one 32-bit APB word per started 32 bits.
+A read of a poisoned line is not logged again. A line leaves the poison table
+only through a full-line write that ends with OKAY, or through reset.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20
+Filter error code
+~~~~~~~~~~~~~~~~~
 
-   * - Options
-     - Record bits
-     - APB words
-   * - states and hash (default)
-     - 140
-     - 5
-   * - hash only
-     - 136
-     - 5
-   * - states only
-     - 108
-     - 4
-   * - neither
-     - 104
-     - 4
+Each 48-bit filter entry (52-bit with ``MHN_SMALL``, whose tag is 34 bits)
+carries a 7-bit extended Hamming code, which corrects one bit and detects two.
+The entry and its code are numbered as one codeword with positions 1 upwards.
+Check bits c0 to c5 sit at positions 1, 2, 4, 8, 16 and 32, and entry bits
+0 upwards fill the other positions in ascending order. Check bit cj is the
+XOR of the entry bits whose position has bit j set. The parity bit p is the
+XOR of every entry bit and c0 to c5. The stored code is {p, c5 .. c0}, with
+c0 in bit 0. An all-zero entry has an all-zero code.
 
-The states use the directory encoding (0 I, 1 S, 2 E). They are filled on
-every record of a transaction made after its lookup result, and are 0 on
-records made before it (the request, its acceptance, a Retry) and on records
-that belong to no transaction. A back-invalidation slot's records carry the
-victim's state before and I after.
-
-The payload hash is the XOR of the sixteen 32-bit words of the 512-bit line,
-``data[31:0] ^ data[63:32] ^ ... ^ data[511:480]``. Records that carry no
-data have a hash of 0. An Atomic request hashes its 128-bit operand
-zero-extended to 512 bits. A partial write hashes its line with the bytes
-that are not written taken as zero.
-
-Message types
-~~~~~~~~~~~~~
+On a read, sj is cj recomputed XOR cj stored, and s6 is the XOR of every
+stored bit, p included. SYNDROME in the log is {s6, s5 .. s0}.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 28 8 52
+   :widths: 15 25 60
 
-   * - Code
-     - Message
-     - Point
-     - Source, destination and txn_id
-   * - 0x00 to 0x0F
-     - REQ, code = ``req_opcode`` (0x00 ReadShared, 0x01 ReadExclusive,
-       0x02 Upgrade, 0x03 WriteBack, 0x04 CleanEvict, 0x05 Atomic,
-       0x06 CreditReturn, 0x07 to 0x0F unknown)
+   * - s6
+     - s5 .. s0
+     - Result
+   * - 0
      - 0
-     - Cluster to home, the requester's txn_id.
-   * - 0x10 to 0x12
-     - SNP Invalidate, FwdShared, FwdExclusive
-     - 1
-     - Home to one target, the home txn_id. An Invalidate to several clusters
-       makes one record per target, in ascending cluster order.
-   * - 0x13
-     - DAT in
+     - No error.
+   * - 1
      - 0
-     - Cluster to home, the home txn_id or 0xFF.
-   * - 0x14 to 0x1B
-     - RSP in, code = 0x14 + ``rsp_in_opcode`` (0x14 InvAck, 0x15 FwdAck
-       clean, 0x16 FwdAck dirty, 0x17 FwdAck miss, 0x18 CompAck, 0x19 to 0x1B
-       unknown)
-     - 0
-     - Cluster to home, the home txn_id. Lane 0 is recorded before lane 1.
-   * - 0x1C
-     - I/O ReadOnce
-     - 0
-     - I/O port to home, the AXI ID. One record per line request each time it
-       is presented to admission.
-   * - 0x1D
-     - I/O WriteUnique
-     - 0
-     - As ReadOnce.
-   * - 0x1E
-     - I/O read data
-     - 1
-     - Home to I/O port, the AXI ID. One record per line, when its data is
-       released to the R channel.
-   * - 0x1F
-     - I/O write response
-     - 1
-     - Home to I/O port, the AXI ID. One record per B response, with the line
-       of the burst's first byte.
-   * - 0x20 to 0x25
-     - RSP out, code = 0x20 + ``rsp_out_opcode`` (Retry, CreditGrant,
-       GrantM, Nack, WbPull, Comp)
-     - 1
-     - Home to cluster, ``rsp_out_txn_id``.
-   * - 0x28 to 0x2A
-     - DAT out DataS, DataE, AtomicData
-     - 1
-     - Home to cluster, ``dat_out_txn_id``.
-   * - 0x2C
-     - Memory AR
-     - 3
-     - Home to memory, the home txn_id of the transaction.
-   * - 0x2D
-     - Memory R
-     - 3
-     - Memory to home, the home txn_id.
-   * - 0x2E
-     - Memory AW
-     - 3
-     - Home to memory, the home txn_id. The hash covers the W data.
-   * - 0x2F
-     - Memory B
-     - 3
-     - Memory to home, the home txn_id.
-   * - 0x30
-     - Tracker accept
-     - 2
-     - Requester to home, the home txn_id of the new tracker.
-   * - 0x31
-     - Back-invalidation accept
-     - 2
-     - Home to home, the home txn_id of the transaction the slot follows, or
-       0xFF when it follows none.
-   * - 0x32
-     - Marker
-     - 2
-     - Home to home, txn_id 0. The line address field holds the drop count.
-   * - 0x33
-     - I/O refusal
-     - 1
-     - Home to I/O port, the AXI ID.
-   * - 0x34
-     - I/O credit grant
-     - 1
-     - Home to I/O port, txn_id 0.
-   * - 0x3F
-     - Pad
-     - 0
-     - Fills the second half of a row when capture stops after an odd number
-       of records. All other fields are 0.
+     - The parity bit is wrong. Corrected.
+   * - 1
+     - a codeword position
+     - The bit at that position is wrong. Corrected.
+   * - 1
+     - not a codeword position
+     - Uncorrectable.
+   * - 0
+     - not 0
+     - Two bits are wrong. Uncorrectable.
 
-Codes 0x26, 0x27, 0x2B and 0x35 to 0x3E are not used.
+The 15 pseudo-LRU bits of a set are not protected, because a wrong bit only
+changes a victim choice.
 
-Records of the RSP in and DAT in taps carry the line of the transaction that
-the home txn_id names, and line 0 when it names none (discard, or an unknown
-id). A CreditGrant is not tied to a line and carries line 0. Records of a
-transaction carry the partition its requester had when it was accepted.
-Records that belong to no transaction carry the partition register of the
-cluster at the far end, and markers and pads carry 0. The error flag is set
-on DAT out with ``dat_out_error``, on memory R and B with a response other
-than OKAY, on I/O responses other than OKAY, on every message that is a
-protocol error, and on a marker whose drop count is not zero.
+Reset
+-----
+
+Reset acts on the whole slice, which has one clock and one reset domain.
+Asserting ``rst_n`` resets every tracker, slot, buffer line, queue, credit
+count, virtual time, poison entry, RAS log, trace status and register at
+once. While ``rst_n`` is low every valid and ready output of the slice is low,
+no port accepts a transfer, ``irq`` is low, and APB accesses are not
+completed.
+
+Release is synchronized. Let edge 1 be the first rising edge of ``clk`` at
+which ``rst_n`` is high. The slice leaves reset at edge 2, and cycle 0 is the
+cycle that starts at edge 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - From
+     - State
+   * - Cycle 0
+     - APB completes accesses. ``rsp_in_ready``, ``dat_in_ready`` and
+       ``m_axi_bready`` are high. The init walk writes four filter rows per
+       cycle as empty rows with valid codes. ``req_ready``,
+       ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` are low.
+       STATUS.INIT_DONE is 0. The timestamp counter is 0.
+   * - Cycle ``SF_SETS`` / 4 (1024, or 64 with ``MHN_SMALL``)
+     - The walk has ended and STATUS.INIT_DONE reads 1. ``req_ready`` is
+       high, and the I/O port may accept.
+
+A reset in mid-traffic abandons every transaction in the slice. The clusters,
+the memory and the I/O master must be reset with it, and the testbench resets
+its models at the same time. The trace buffer contents are lost, because its
+status is cleared. The RAM contents of the data buffer and the trace are not
+cleared, and nothing can read them until they are written again.
+
+Performance targets
+-------------------
+
+Each target is measured in a run of 20,000 cycles counted from the end of the
+init walk. The first 1,000 cycles are warm-up, and the measurement runs from
+the first acceptance after warm-up to the end of the run. Memory never
+back-pressures, and the cluster models answer snoops, grants and credits as
+their rules require.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Target
+     - Figure
+     - Traffic
+   * - Throughput
+     - At least 0.9 acceptances per cycle.
+     - 16 clusters in one class with equal weights, each with enough requests
+       in flight. ReadShared 50%, ReadExclusive 20%, Upgrade 10%, WriteBack
+       10% and CleanEvict 10%, each where the cluster's line state allows it.
+       A working set that fits in the filter, so that no request evicts.
+       Memory answers in 50 cycles, clusters answer snoops within 8 cycles,
+       and the interconnect serves the clusters on REQ in round-robin order.
+   * - Throughput with a capped partition
+     - At least 0.9 acceptances per cycle.
+     - As above, with clusters 8 to 15 in partition 1 and SHARED_CAP[1] at 4.
+   * - Flood
+     - Every victim request is accepted within 64 cycles of its first
+       refusal, counted between the REQ handshakes of the refused attempt
+       and of the accepted one.
+     - Cluster 0 always has a request ready. Clusters 1 to 15 each offer 10%
+       of an equal share of REQ (1 request in 160 cycles on average). Memory
+       answers in 200 cycles, so the flooder can hold every shared tracker
+       its cap allows. Equal weights, the throughput mix, and clusters that
+       re-send in the cycle after a CreditGrant arrives.
+   * - Share
+     - Each cluster's share of the acceptances is within 10% (relative) of
+       its weight's share, w / 60 for a cluster of weight w.
+     - Classes 0 to 3 with weights 8, 4, 2 and 1, four clusters in each
+       (clusters 4k to 4k + 3 in class k). Every cluster always has a request
+       ready. Memory answers in 50 cycles.
+   * - Trace
+     - No dropped record (TRACE_DROPS stays 0).
+     - The throughput traffic, plus a hot line that all 16 clusters read and
+       one cluster then writes, so that it sees repeated 15-sharer
+       invalidations. The trace filter selects the hot line (full address
+       mask, every agent, type and partition).
