@@ -2817,39 +2817,32 @@ Filter error code
 ~~~~~~~~~~~~~~~~~
 
 Each 48-bit filter entry (52-bit with ``MHN_SMALL``, whose tag is 34 bits)
-carries a 7-bit extended Hamming code, which corrects one bit and detects two.
-The entry and its code are numbered as one codeword with positions 1 upwards.
-Check bits c0 to c5 sit at positions 1, 2, 4, 8, 16 and 32, and entry bits
-0 upwards fill the other positions in ascending order. Check bit cj is the
-XOR of the entry bits whose position has bit j set. The parity bit p is the
-XOR of every entry bit and c0 to c5. The stored code is {p, c5 .. c0}, with
-c0 in bit 0. An all-zero entry has an all-zero code.
+carries a 7-bit Hsiao code, which corrects one bit and detects two. Entry bit
+j, counted from the least significant bit of the presence vector, has the
+j-th 7-bit column of odd weight at least 3. The columns are taken by weight
+(the 35 of weight 3, then the 21 of weight 5, then the one of weight 7) and in
+ascending numeric value within a weight, so entry bit 0 has column 0b0000111
+and bit 1 has 0b0001011. Check bit i is the XOR of the entry bits whose
+column has bit i set. An all-zero entry has an all-zero code.
 
-On a read, sj is cj recomputed XOR cj stored, and s6 is the XOR of every
-stored bit, p included. SYNDROME in the log is {s6, s5 .. s0}.
+On a read, the syndrome is the recomputed code XOR the stored code, and
+SYNDROME in the log holds these 7 bits.
 
 .. list-table::
    :header-rows: 1
-   :widths: 15 25 60
+   :widths: 40 60
 
-   * - s6
-     - s5 .. s0
+   * - Syndrome
      - Result
    * - 0
-     - 0
      - No error.
-   * - 1
-     - 0
-     - The parity bit is wrong. Corrected.
-   * - 1
-     - a codeword position
-     - The bit at that position is wrong. Corrected.
-   * - 1
-     - not a codeword position
-     - Uncorrectable.
-   * - 0
-     - not 0
-     - Two bits are wrong. Uncorrectable.
+   * - The column of entry bit j
+     - Entry bit j is wrong. Corrected.
+   * - A single 1 at bit i
+     - Check bit i is wrong. Corrected.
+   * - Any other value
+     - Uncorrectable. An even weight means two wrong bits, and an odd weight
+       that names no bit means three or more.
 
 The 15 pseudo-LRU bits of a set are not protected, because a wrong bit only
 changes a victim choice.
