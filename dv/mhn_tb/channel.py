@@ -1,11 +1,14 @@
 import collections
 import dataclasses
 
-import cocotb
-from cocotb.triggers import Event, RisingEdge
+from cocotb.triggers import Event
 from pyuvm import uvm_analysis_port, uvm_component
 
 from .pacing import Pacing
+
+MONITOR_ORDER = 0
+SINK_ORDER = 1
+SOURCE_ORDER = 3
 
 
 class ChannelBus:
@@ -30,15 +33,13 @@ class ChannelBus:
     def sample(self):
         return self.msg_type(*(int(signal.value) for signal in self.signals))
 
-    def handshake(self):
-        return bool(self.valid.value) and bool(self.ready.value)
-
 
 class ChannelMonitor(uvm_component):
     """Passive monitor; writes every transfer to ap as (cycle, message).
 
     buses holds one ChannelBus, or the lanes of a channel that share one
-    ready (RSP in), which are reported in lane order. For a slice output
+    ready (RSP in), which are reported in lane order. listeners are called
+    with (cycle, message) before ap is written. For a slice output
     (check_stable), a message that waits for ready must keep valid and every
     field until it is taken. A transfer while rst_n is low is an error.
     """
@@ -52,52 +53,46 @@ class ChannelMonitor(uvm_component):
         self.count = 0
         self.listeners = []
         self.waiting = [None] * len(self.buses)
+        clock_reset.on_edge(self._edge, MONITOR_ORDER)
 
     def busy(self):
         """True while a message is offered and not yet taken."""
         return any(message is not None for message in self.waiting)
 
-    def start_of_simulation_phase(self):
-        cocotb.start_soon(self._run())
-
-    async def _run(self):
-        edge = RisingEdge(self.clock_reset.clk)
-        ready_signal = self.buses[0].ready
-        waiting = self.waiting
-        while True:
-            await edge
-            ready = ready_signal.value
-            in_reset = self.clock_reset.in_reset
-            if not ready.is_resolvable:
+    def _edge(self):
+        in_reset = self.clock_reset.in_reset
+        ready = self.buses[0].ready.value
+        if not ready.is_resolvable:
+            if not in_reset:
+                raise AssertionError(f"{self.buses[0].prefix}: ready is unknown out of reset")
+            return
+        ready = int(ready)
+        for lane, bus in enumerate(self.buses):
+            valid = bus.valid.value
+            if not valid.is_resolvable:
                 if not in_reset:
-                    raise AssertionError(f"{self.buses[0].prefix}: ready is unknown out of reset")
+                    raise AssertionError(f"{bus.prefix}: valid is unknown out of reset")
                 continue
-            ready = int(ready)
-            for lane, bus in enumerate(self.buses):
-                valid = bus.valid.value
-                if not valid.is_resolvable:
-                    if not in_reset:
-                        raise AssertionError(f"{bus.prefix}: valid is unknown out of reset")
-                    continue
-                if not int(valid):
-                    if waiting[lane] is not None and self.check_stable and not in_reset:
-                        raise AssertionError(f"{bus.prefix}: valid dropped before ready ({waiting[lane]})")
-                    waiting[lane] = None
-                    continue
-                msg = bus.sample()
-                if waiting[lane] is not None and self.check_stable and msg != waiting[lane]:
-                    raise AssertionError(f"{bus.prefix}: payload changed while stalled, {waiting[lane]} became {msg}")
-                if not ready:
-                    waiting[lane] = msg
-                    continue
-                waiting[lane] = None
-                if in_reset:
-                    raise AssertionError(f"{bus.prefix}: transfer while rst_n is low ({msg})")
-                self.count += 1
-                cycle = self.clock_reset.cycle
-                for listener in self.listeners:
-                    listener(cycle, msg)
-                self.ap.write((cycle, msg))
+            waiting = self.waiting[lane]
+            if not int(valid):
+                if waiting is not None and self.check_stable and not in_reset:
+                    raise AssertionError(f"{bus.prefix}: valid dropped before ready ({waiting})")
+                self.waiting[lane] = None
+                continue
+            msg = bus.sample()
+            if waiting is not None and self.check_stable and msg != waiting:
+                raise AssertionError(f"{bus.prefix}: payload changed while stalled, {waiting} became {msg}")
+            if not ready:
+                self.waiting[lane] = msg
+                continue
+            self.waiting[lane] = None
+            if in_reset:
+                raise AssertionError(f"{bus.prefix}: transfer while rst_n is low ({msg})")
+            self.count += 1
+            cycle = self.clock_reset.cycle
+            for listener in self.listeners:
+                listener(cycle, msg)
+            self.ap.write((cycle, msg))
 
 
 class ChannelSource(uvm_component):
@@ -120,6 +115,7 @@ class ChannelSource(uvm_component):
         self._hold = 0
         self._done = {}
         clock_reset.add_hook(self._on_reset)
+        clock_reset.on_edge(self._edge, SOURCE_ORDER)
 
     def put(self, msg):
         self.queue.append(msg)
@@ -143,7 +139,6 @@ class ChannelSource(uvm_component):
 
     def start_of_simulation_phase(self):
         self.bus.valid.value = 0
-        cocotb.start_soon(self._run())
 
     def _next(self):
         if self.queue:
@@ -152,41 +147,38 @@ class ChannelSource(uvm_component):
             return self.supplier()
         return None
 
-    async def _run(self):
-        edge = RisingEdge(self.clock_reset.clk)
-        while True:
-            await edge
-            if self.clock_reset.in_reset:
-                continue
-            if self.current is not None:
-                if not self.bus.ready.value:
-                    continue
-                event = self._done.pop(id(self.current), None)
-                if event is not None:
-                    event.set()
-                self.current = None
-                self._hold = self.pacing.next_delay()
-            if self._hold:
-                self._hold -= 1
-                self.bus.valid.value = 0
-                continue
-            msg = None if self.pacing.stalled() else self._next()
-            if msg is None:
-                self.bus.valid.value = 0
-                continue
-            self.current = msg
-            self.bus.drive(msg)
-            self.bus.valid.value = 1
+    def _edge(self):
+        if self.clock_reset.in_reset:
+            return
+        if self.current is not None:
+            if not self.bus.ready.value:
+                return
+            event = self._done.pop(id(self.current), None)
+            if event is not None:
+                event.set()
+            self.current = None
+            self._hold = self.pacing.next_delay()
+        if self._hold:
+            self._hold -= 1
+            self.bus.valid.value = 0
+            return
+        msg = None if self.pacing.stalled() else self._next()
+        if msg is None:
+            self.bus.valid.value = 0
+            return
+        self.current = msg
+        self.bus.drive(msg)
+        self.bus.valid.value = 1
 
 
 class ChannelSink(uvm_component):
     """Takes a slice output channel, with random backpressure.
 
-    Each transfer is passed to receiver(cycle, msg) when set, else kept in
-    inbox (a deque).
+    The sink drives ready only. Messages are taken from the channel's monitor
+    and passed to receiver(cycle, msg) when set, else kept in inbox (a deque).
     """
 
-    def __init__(self, name, parent, clock_reset, bus, pacing=None):
+    def __init__(self, name, parent, clock_reset, bus, monitor, pacing=None):
         super().__init__(name, parent)
         self.clock_reset = clock_reset
         self.bus = bus
@@ -194,7 +186,16 @@ class ChannelSink(uvm_component):
         self.receiver = None
         self.inbox = collections.deque()
         self._hold = 0
+        self._ready = False
+        monitor.listeners.append(self._deliver)
         clock_reset.add_hook(self._on_reset)
+        clock_reset.on_edge(self._edge, SINK_ORDER)
+
+    def _deliver(self, cycle, msg):
+        if self.receiver is not None:
+            self.receiver(cycle, msg)
+        else:
+            self.inbox.append(msg)
 
     def _on_reset(self, asserted):
         if asserted:
@@ -203,30 +204,23 @@ class ChannelSink(uvm_component):
 
     def start_of_simulation_phase(self):
         self.bus.ready.value = 0
-        cocotb.start_soon(self._run())
 
-    async def _run(self):
-        edge = RisingEdge(self.clock_reset.clk)
-        ready = False
-        while True:
-            await edge
-            if ready and self.bus.valid.value and not self.clock_reset.in_reset:
-                msg = self.bus.sample()
-                if self.receiver is not None:
-                    self.receiver(self.clock_reset.cycle, msg)
-                else:
-                    self.inbox.append(msg)
-                self._hold = self.pacing.next_delay()
-            if self._hold:
-                self._hold -= 1
-                ready = False
-            else:
-                ready = not self.pacing.stalled()
-            self.bus.ready.value = int(ready)
+    def _edge(self):
+        if self._ready and self.bus.valid.value:
+            self._hold = self.pacing.next_delay()
+        if self._hold:
+            self._hold -= 1
+            self._ready = False
+        else:
+            self._ready = not self.pacing.stalled()
+        self.bus.ready.value = int(self._ready)
 
 
 class RspInSource(uvm_component):
-    """Drives RSP in: up to two responses per beat, lane 0 first, one ready."""
+    """Drives RSP in: up to two responses per beat, lane 0 first, one ready.
+
+    supplier(count), when set, returns a list of at most count responses.
+    """
 
     LANES = 2
 
@@ -240,6 +234,7 @@ class RspInSource(uvm_component):
         self.current = []
         self._hold = 0
         clock_reset.add_hook(self._on_reset)
+        clock_reset.on_edge(self._edge, SOURCE_ORDER)
 
     def put(self, msg):
         self.queue.append(msg)
@@ -257,7 +252,6 @@ class RspInSource(uvm_component):
     def start_of_simulation_phase(self):
         for lane in self.lanes:
             lane.valid.value = 0
-        cocotb.start_soon(self._run())
 
     def _take(self, count):
         taken = []
@@ -267,30 +261,25 @@ class RspInSource(uvm_component):
             taken += self.supplier(count - len(taken))
         return taken
 
-    async def _run(self):
-        edge = RisingEdge(self.clock_reset.clk)
-        ready = self.lanes[0].ready
-        while True:
-            await edge
-            if self.clock_reset.in_reset:
-                continue
-            if self.current:
-                if not ready.value:
-                    continue
-                self.current = []
-                self._hold = self.pacing.next_delay()
-            if self._hold:
-                self._hold -= 1
-                msgs = []
-            elif self.pacing.stalled():
-                msgs = []
+    def _edge(self):
+        if self.clock_reset.in_reset:
+            return
+        if self.current:
+            if not self.lanes[0].ready.value:
+                return
+            self.current = []
+            self._hold = self.pacing.next_delay()
+        if self._hold:
+            self._hold -= 1
+            msgs = []
+        elif self.pacing.stalled():
+            msgs = []
+        else:
+            msgs = self._take(1 if self.pacing.stalled() else self.LANES)
+        self.current = msgs
+        for index, lane in enumerate(self.lanes):
+            if index < len(msgs):
+                lane.drive(msgs[index])
+                lane.valid.value = 1
             else:
-                width = self.LANES if not self.pacing.stalled() else 1
-                msgs = self._take(width)
-            self.current = msgs
-            for index, lane in enumerate(self.lanes):
-                if index < len(msgs):
-                    lane.drive(msgs[index])
-                    lane.valid.value = 1
-                else:
-                    lane.valid.value = 0
+                lane.valid.value = 0

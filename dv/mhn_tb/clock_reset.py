@@ -1,7 +1,6 @@
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
-from cocotb.utils import get_sim_time
 
 PERIOD_NS = 3.0
 
@@ -22,19 +21,42 @@ class ClockReset:
         self.in_reset = True
         self.reset_count = 0
         self._hooks = []
+        self._edge_handlers = []
+        self._cycle = 0
         self._clock = None
 
     def start(self):
         self.rst_n.value = 0
         self._clock = Clock(self.clk, self.period_ns, unit="ns")
         self._clock.start(start_high=False)
+        cocotb.start_soon(self._edges())
+
+    async def _edges(self):
+        edge = RisingEdge(self.clk)
+        while True:
+            await edge
+            self._cycle += 1
+            for _, _, handler in self._edge_handlers:
+                handler()
 
     def add_hook(self, hook):
         self._hooks.append(hook)
 
+    def on_edge(self, handler, order):
+        """Call handler() after every rising edge of clk, lowest order first.
+
+        One task serves every handler, which keeps the testbench fast and the
+        order fixed: monitors (0), sinks (1), interconnect (2), sources (3),
+        memory (4). Signal values read in a handler are those before the
+        edge, and values written take effect for the next one.
+        """
+        self._edge_handlers.append((order, len(self._edge_handlers), handler))
+        self._edge_handlers.sort()
+
     @property
     def cycle(self):
-        return int(get_sim_time("ps") // int(self.period_ns * 1000))
+        """Rising edges of clk so far."""
+        return self._cycle
 
     async def cycles(self, count):
         await ClockCycles(self.clk, count)

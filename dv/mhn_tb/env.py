@@ -59,13 +59,6 @@ class MhnEnv(uvm_env):
         rsp_out_bus = ChannelBus(dut, "rsp_out", RspOutMsg)
         dat_out_bus = ChannelBus(dut, "dat_out", DatOutMsg)
 
-        self.req = ChannelSource("req", self, cr, req_bus, cfg.req)
-        self.rsp_in = RspInSource("rsp_in", self, cr, rsp_in_lanes, cfg.rsp_in)
-        self.dat_in = ChannelSource("dat_in", self, cr, dat_in_bus, cfg.dat_in)
-        self.snp = ChannelSink("snp", self, cr, snp_bus, cfg.snp)
-        self.rsp_out = ChannelSink("rsp_out", self, cr, rsp_out_bus, cfg.rsp_out)
-        self.dat_out = ChannelSink("dat_out", self, cr, dat_out_bus, cfg.dat_out)
-
         self.monitors = {
             "req": ChannelMonitor("req_monitor", self, cr, req_bus),
             "rsp_in": ChannelMonitor("rsp_in_monitor", self, cr, rsp_in_lanes),
@@ -74,6 +67,13 @@ class MhnEnv(uvm_env):
             "rsp_out": ChannelMonitor("rsp_out_monitor", self, cr, rsp_out_bus, check_stable=True),
             "dat_out": ChannelMonitor("dat_out_monitor", self, cr, dat_out_bus, check_stable=True),
         }
+
+        self.req = ChannelSource("req", self, cr, req_bus, cfg.req)
+        self.rsp_in = RspInSource("rsp_in", self, cr, rsp_in_lanes, cfg.rsp_in)
+        self.dat_in = ChannelSource("dat_in", self, cr, dat_in_bus, cfg.dat_in)
+        self.snp = ChannelSink("snp", self, cr, snp_bus, self.monitors["snp"], cfg.snp)
+        self.rsp_out = ChannelSink("rsp_out", self, cr, rsp_out_bus, self.monitors["rsp_out"], cfg.rsp_out)
+        self.dat_out = ChannelSink("dat_out", self, cr, dat_out_bus, self.monitors["dat_out"], cfg.dat_out)
 
         self.interconnect = Interconnect("interconnect", self, cr, cfg.interconnect)
         self.memory = MemoryModel("memory", self, cr, cfg.memory)

@@ -1,9 +1,7 @@
 import collections
 from dataclasses import dataclass, field
 
-import cocotb
 from cocotb.queue import Queue
-from cocotb.triggers import RisingEdge
 from pyuvm import uvm_component
 
 from .messages import CLUSTERS, SnpOp
@@ -110,7 +108,9 @@ class Interconnect(uvm_component):
         self._next = {name: 0 for name in INBOUND}
         self._queues = {"snp": "snp", "rsp_out": "rsp", "dat_out": "dat", "peer": "dat"}
         self._outbound_pending = set()
+        self._inbound_pending = {name: set() for name in INBOUND}
         clock_reset.add_hook(self._on_reset)
+        clock_reset.on_edge(self._deliver, 2)
 
     def connect_slice(self, req_source, rsp_in_source, dat_in_source, snp_sink, rsp_out_sink, dat_out_sink):
         req_source.supplier = lambda: self._arbitrate("req")
@@ -155,6 +155,8 @@ class Interconnect(uvm_component):
         self.pipes[channel][cluster].push(self.clock_reset.cycle, msg)
         if channel in OUTBOUND:
             self._outbound_pending.add((channel, cluster))
+        else:
+            self._inbound_pending[channel].add(cluster)
 
     def _from_snp(self, cycle, msg):
         targets = msg.target_list()
@@ -164,14 +166,20 @@ class Interconnect(uvm_component):
             self._push("snp", cluster, msg)
 
     def _arbitrate(self, channel):
+        pending = self._inbound_pending[channel]
+        if not pending:
+            return None
         now = self.clock_reset.cycle
         pipes = self.pipes[channel]
         start = self._next[channel]
-        for step in range(CLUSTERS):
-            cluster = (start + step) % CLUSTERS
-            if pipes[cluster].ready(now):
+        for cluster in sorted(pending, key=lambda c: (c - start) % CLUSTERS):
+            pipe = pipes[cluster]
+            if pipe.ready(now):
                 self._next[channel] = (cluster + 1) % CLUSTERS
-                return pipes[cluster].pop()
+                msg = pipe.pop()
+                if not pipe.entries:
+                    pending.discard(cluster)
+                return msg
         return None
 
     def _arbitrate_lanes(self, count):
@@ -192,21 +200,17 @@ class Interconnect(uvm_component):
             for port in self.ports:
                 port.clear()
             self._outbound_pending.clear()
+            for pending in self._inbound_pending.values():
+                pending.clear()
 
-    def start_of_simulation_phase(self):
-        cocotb.start_soon(self._deliver())
-
-    async def _deliver(self):
-        edge = RisingEdge(self.clock_reset.clk)
-        while True:
-            await edge
-            if not self._outbound_pending:
-                continue
-            now = self.clock_reset.cycle
-            for channel, cluster in sorted(self._outbound_pending):
-                pipe = self.pipes[channel][cluster]
-                queue = getattr(self.ports[cluster], self._queues[channel])
-                while pipe.ready(now):
-                    queue.put_nowait(pipe.pop())
-                if not pipe.entries:
-                    self._outbound_pending.discard((channel, cluster))
+    def _deliver(self):
+        if not self._outbound_pending:
+            return
+        now = self.clock_reset.cycle
+        for channel, cluster in sorted(self._outbound_pending):
+            pipe = self.pipes[channel][cluster]
+            queue = getattr(self.ports[cluster], self._queues[channel])
+            while pipe.ready(now):
+                queue.put_nowait(pipe.pop())
+            if not pipe.entries:
+                self._outbound_pending.discard((channel, cluster))

@@ -3,7 +3,6 @@ import random
 from dataclasses import dataclass
 
 import cocotb
-from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiBus, AxiResp
 from cocotbext.axi.axi_channels import AxiARSink, AxiAWSink, AxiBSource, AxiRSource, AxiWSink
 from cocotbext.axi.sparse_memory import SparseMemory
@@ -68,6 +67,7 @@ class MemoryModel(uvm_component):
         self.outstanding = 0
         self.event_count = 0
         clock_reset.add_hook(self._on_reset)
+        clock_reset.on_edge(self._respond, 4)
 
     def build_phase(self):
         dut = cocotb.top
@@ -158,7 +158,6 @@ class MemoryModel(uvm_component):
         cocotb.start_soon(self._accept_reads())
         cocotb.start_soon(self._accept_aw())
         cocotb.start_soon(self._accept_w())
-        cocotb.start_soon(self._respond())
 
     async def _accept_reads(self):
         while True:
@@ -218,28 +217,25 @@ class MemoryModel(uvm_component):
             return None
         return pending.pop(random.choice(ready) if self.config.reorder else ready[0])
 
-    async def _respond(self):
-        edge = RisingEdge(self.clock_reset.clk)
-        while True:
-            await edge
-            if self.clock_reset.in_reset:
-                continue
-            now = self.clock_reset.cycle
-            if self.reads and self.r.count() < 2:
-                entry = self._pick(self.reads, now)
-                if entry is not None:
-                    _, axi_id, addr, data, resp = entry
-                    beat = self.r._transaction_obj()
-                    beat.rid, beat.rdata, beat.rresp, beat.rlast = axi_id, data, resp, 1
-                    self.r.send_nowait(beat)
-                    self.outstanding -= 1
-                    self._event(MemoryEvent("r", now, axi_id, addr, data, resp=resp))
-            if self.writes and self.b.count() < 2:
-                entry = self._pick(self.writes, now)
-                if entry is not None:
-                    _, axi_id, addr, resp = entry
-                    beat = self.b._transaction_obj()
-                    beat.bid, beat.bresp = axi_id, resp
-                    self.b.send_nowait(beat)
-                    self.outstanding -= 1
-                    self._event(MemoryEvent("b", now, axi_id, addr, resp=resp))
+    def _respond(self):
+        if self.clock_reset.in_reset:
+            return
+        now = self.clock_reset.cycle
+        if self.reads and self.r.count() < 2:
+            entry = self._pick(self.reads, now)
+            if entry is not None:
+                _, axi_id, addr, data, resp = entry
+                beat = self.r._transaction_obj()
+                beat.rid, beat.rdata, beat.rresp, beat.rlast = axi_id, data, resp, 1
+                self.r.send_nowait(beat)
+                self.outstanding -= 1
+                self._event(MemoryEvent("r", now, axi_id, addr, data, resp=resp))
+        if self.writes and self.b.count() < 2:
+            entry = self._pick(self.writes, now)
+            if entry is not None:
+                _, axi_id, addr, resp = entry
+                beat = self.b._transaction_obj()
+                beat.bid, beat.bresp = axi_id, resp
+                self.b.send_nowait(beat)
+                self.outstanding -= 1
+                self._event(MemoryEvent("b", now, axi_id, addr, resp=resp))
