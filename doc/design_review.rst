@@ -1,0 +1,339 @@
+Morganite-HN design review
+==========================
+
+This table tracks every finding against the slice's design, with the case
+that fails, its severity, the fix in the interface specification (or the
+reason for none), and the test or run that covers it. A serious finding can
+hang the slice, lose or corrupt data, break an invariant or miss a
+performance target. A minor one makes a case undefined or untraceable without
+such an effect.
+
+Rows are identified by a prefix and a number.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Prefix
+     - Source
+   * - DR
+     - The design review of the architecture.
+   * - SR
+     - The second review of the plan.
+   * - SP
+     - Points found while the interface specification was written, where the
+       architecture or an earlier decision was wrong or incomplete.
+   * - MC
+     - Counterexamples found by the protocol models.
+
+No test or run named in the table exists yet. Every entry in the Covered by
+column is planned. Directed tests and performance runs live in ``dv/tests``,
+and the protocol models in ``model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 31 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A cluster that held a snoop until its own grant arrived could
+       deadlock. On S{A, B}, A's Upgrade waits behind B's, and B's Invalidate
+       to A is held by A. The same hang follows from an over-approximated
+       re-read, a back-invalidation, and an Atomic that invalidates its own
+       requester.
+     - Serious
+     - A grant that gives a copy is answered with CompAck, and the line is
+       held until it arrives. Clusters answer every snoop at once from their
+       current state. RSP in carries two responses per beat for the added
+       load.
+     - Planned: rumur message-level model; directed tests
+       ``dr1_upgrade_race``, ``dr1_readex_behind_self_invalidate`` and
+       ``dr1_atomic_on_own_m``.
+   * - DR-2
+     - E{o} with o in M and its voluntary WriteBack unpulled. A ReadShared
+       from r forwards to o and the entry becomes S{o, r}. A ReadExclusive
+       then invalidates {o, r} with no buffer line reserved, o answers with a
+       second WriteBack, and its data can arrive after the tracker has
+       retired and been reused.
+     - Serious
+     - A WbPull names a reserved line or discard. A home txn_id is not
+       reused until all its WbPull data has arrived. No snoop goes to a
+       cluster whose WriteBack waits in the chain, which stands in for its
+       answer.
+     - Planned: directed test ``dr2_forced_wb_nowhere``; rumur
+       message-level model.
+   * - DR-3
+     - o's WriteBack is retried, an Invalidate to o goes out, and o's
+       credited re-send arrives while the Invalidate is outstanding. It is
+       forced and takes no tracker, so the tracker set aside by the credit
+       is never returned.
+     - Serious
+     - A forced WriteBack gives its credit back.
+     - Planned: directed test ``dr3_forced_credited_writeback``, which
+       checks that tracker and credit counts return to idle.
+   * - DR-4
+     - Request B hits tail A in the CAM at I1, A retires in the same cycle
+       with no successor, and B is appended to a retired entry at I2, so the
+       line hangs. Two WriteBacks one cycle apart can likewise both be
+       classified against one Invalidate.
+     - Serious
+     - Retirement, acknowledgment clears and snoop-dispatch searches are
+       forwarded into I2.
+     - Planned: rumur pipeline model; directed test
+       ``dr4_tail_retire_sweep``, which sweeps the arrival cycle of a
+       same-line request across the retirement of the tail.
+   * - DR-5
+     - A crossing WriteBack is taken as the implicit acknowledgment and its
+       WbPull reaches the cluster before the Invalidate. The cluster answers
+       the Invalidate with InvAck, which is counted for the transaction that
+       now owns that txn_id, so a grant can leave while a copy survives.
+     - Serious
+     - The WbPull names the Invalidate it answered, and the cluster drops
+       that Invalidate when it arrives.
+     - Planned: rumur model with independent channel delays; directed test
+       ``dr5_wbpull_overtakes_invalidate``, in which the interconnect model
+       delays SNP behind RSP out.
+   * - DR-6
+     - Reserved trackers gave every cluster a throughput floor and the
+       weights acted only on credits, while the REQ port is the bottleneck,
+       so weights 8, 4, 2 and 1 gave equal shares.
+     - Serious
+     - Weights are enforced at admission by per-requester virtual time.
+       Reserved trackers guarantee availability, not rate.
+     - Planned: performance run ``perf_share``.
+   * - DR-7
+     - Refusing every new request while anyone waited, with a small
+       partition cap, made each acceptance cost two REQ slots and over two
+       RSP out messages, capping throughput near 0.43 per cycle.
+     - Serious
+     - Only eligible waiters hold back first-time requests, and a refused
+       requester sends nothing new until its credit.
+     - Planned: performance run ``perf_throughput_capped`` (one partition
+       capped at four shared trackers).
+   * - DR-8
+     - Retry had the lowest priority on RSP out and one shared queue, and REQ
+       went not-ready when it filled, so a victim's Retry could wait over 64
+       cycles.
+     - Serious
+     - RSP out is round-robin among completions, Retries and CreditGrants,
+       and a requester's Retry leaves before its CreditGrant.
+     - Planned: performance run ``perf_flood``.
+   * - DR-9
+     - Only four records per cycle entered staging, while one line can fire
+       five or more taps in a cycle and a 15-sharer invalidation keeps three
+       records per cycle coming for 15 cycles.
+     - Serious
+     - Every matching tap is captured in its cycle, and the staging FIFO is
+       sized for the worst single-line burst.
+     - Planned: performance run ``perf_trace_hot_line`` (zero drops with a
+       single-line filter and a 15-sharer invalidation).
+   * - DR-10
+     - An Atomic's fill returns SLVERR and the ALU result is written back
+       with full strobes, or a WriteBack's write fails and later reads get
+       the old data with OKAY.
+     - Serious
+     - A flagged source writes nothing, and a poison table flags reads of
+       lines whose write failed.
+     - Planned: directed tests ``dr10_memory_read_error`` and
+       ``dr10_memory_write_error``, injecting SLVERR on R and on B.
+   * - DR-11
+     - ReadShared on E{r}, after a silent drop of E, had no row.
+     - Minor
+     - The row is in the decision table.
+     - Planned: directed test ``dr11_readshared_on_own_e``.
+   * - DR-12
+     - Two I/O writes to one line raised duplicate-request errors.
+     - Minor
+     - The I/O port is exempt from the one-request-per-line check.
+     - Planned: directed test ``dr12_io_same_line_writes``.
+   * - DR-13
+     - Drops during a trace filter change could not be placed.
+     - Minor
+     - A marker record carries the drop count at each change.
+     - Planned: directed test ``dr13_trace_marker_drops``.
+   * - DR-14
+     - A class weight of 0 stopped all credits.
+     - Minor
+     - A weight of 0 is used as 1 and logged as a configuration error.
+     - Planned: directed test ``dr14_zero_weight``.
+   * - DR-15
+     - A back-invalidation had no place in the traced order.
+     - Minor
+     - Its creation is traced as an accept record.
+     - Planned: directed test ``dr15_backinval_accept_record`` with the
+       trace checker.
+   * - DR-16
+     - The reduced layout build kept large flop arrays.
+     - Minor
+     - The operand store maps onto ``fakeregfile_32x46``, and the cell count
+       is measured at the first synthesis.
+     - Planned: synthesis of the ``MHN_SMALL`` build (``syn``), with the
+       cell count recorded.
+   * - SR-1
+     - A WriteBack refused with Retry is not at the home, so it cannot answer
+       an Invalidate of its line. The cluster waits for the WbPull that never
+       comes, and the invalidating transaction waits for an answer that never
+       comes.
+     - Serious
+     - The cluster re-sends the WriteBack at once, uncredited, as the answer,
+       and it is classified as forced. The Retry still gets one CreditGrant,
+       spent on a re-send of a refused request that still exists, on the
+       next request, or on the new opcode CreditReturn, which frees the
+       tracker and gets no answer. Every Retry is matched by one CreditGrant
+       and one credited REQ message, so a cancellation cannot race a grant.
+     - Planned: directed test ``sr1_refused_writeback_invalidate``; rumur
+       message-level model.
+   * - SR-2
+     - Two I/O writes with the same AWID to different lines. The earlier
+       one's line waits behind a transaction while the later one's line is
+       free, so the later write becomes visible first and a reader can see it
+       without the earlier one.
+     - Serious
+     - A write line is presented to admission only after every earlier
+       write with the same AWID has collected all its acknowledgments and
+       handed its data to the memory master. The tracker table reports that
+       commit point to the I/O slave.
+     - Planned: directed test ``sr2_io_same_id_write_order``.
+   * - SR-3
+     - A ReadExclusive gets dirty data (from a pulled WriteBack or an owner)
+       while memory is stale. If the cluster installs it as E and later drops
+       it silently, the data is lost.
+     - Serious
+     - A line received for a ReadExclusive is always installed in M, so its
+       eviction always writes back.
+     - Planned: directed test ``sr3_readexclusive_dirty_evict``.
+   * - SR-4
+     - I/O reads take data buffer lines as their fills arrive, out of AXI
+       order. When the lines run out, the read that R must return next can
+       find no line, and the buffer fills with data that cannot leave.
+     - Serious
+     - The I/O slave reserves a buffer line for each ReadOnce in AXI order
+       before presenting it, and the I/O port holds at most 16 of the 64
+       lines.
+     - Planned: directed test ``sr4_io_read_buffer_pressure``.
+   * - SR-5
+     - A slot linked only behind the active transaction has no defined place
+       when the line has waiters but no transaction that has looked it up,
+       and a released waiter whose lookup is in the pipeline can look up a
+       line that is being evicted. The trace cannot place the slot among the
+       line's transactions.
+     - Serious
+     - A new slot goes directly behind the active transaction when that one
+       has looked the line up, else at the head of the chain, and a lookup
+       already in the pipeline is made again behind it. The slot's accept
+       record carries the home txn_id of the transaction it follows, or 0xFF.
+     - Planned: directed tests ``sr5_evict_with_waiters`` and
+       ``sr5_evict_lookup_in_pipeline``, checked by the trace checker.
+   * - SR-6
+     - The work-conserving credit arbiter grants a requester that is ahead
+       whenever no eligible requester waits in that cycle, so a requester
+       with a small weight keeps more than its share.
+     - Serious
+     - The credit of a requester that is ahead by more than the burst
+       allowance is withheld until it is back within it. It is granted
+       earlier only in a cycle after REQ was idle, so the arbiter stays
+       work-conserving.
+     - Planned: performance run ``perf_share``; directed test
+       ``sr6_ahead_credit_withheld``.
+   * - SP-1
+     - A cluster sends requests A and B in consecutive cycles. A is refused,
+       and B reaches the home before the cluster has seen the Retry. With one
+       pending retry per requester, B's refusal cannot be counted. If B got a
+       second Retry with no CreditGrant of its own, the cluster could receive
+       Retry, CreditGrant, Retry and then wait forever.
+     - Serious
+     - The home counts unanswered Retries per requester and gives one
+       CreditGrant per Retry. While a requester has unanswered Retries or an
+       unspent credit, its uncredited requests are refused. The cluster's
+       hold-off lasts until it has received one CreditGrant per Retry.
+     - Planned: directed test ``sp1_retry_crossing_requests``; rumur
+       message-level model.
+   * - SP-2
+     - A cluster's WriteBack is refused, and the Invalidate of its line
+       reaches the cluster before the Retry does. The cluster takes its
+       WriteBack to be at the home and sends nothing. When the Retry arrives
+       no answer to the Invalidate exists, so the line hangs.
+     - Serious
+     - The cluster re-sends the refused WriteBack uncredited as soon as it
+       both holds a refused WriteBack and has an Invalidate of the line to
+       answer, whichever arrived first.
+     - Planned: directed test ``sp2_retry_after_invalidate``, in which the
+       interconnect model delays RSP out behind SNP; rumur message-level
+       model.
+   * - SP-3
+     - A cluster gets a CreditGrant when it has nothing to send. Kept
+       unspent, the credit holds a tracker aside for as long as the cluster
+       stays idle.
+     - Minor
+     - The cluster sends CreditReturn as its next REQ message.
+     - Planned: directed test ``sp3_credit_return_when_idle``.
+   * - SP-4
+     - A cluster sends CompAck and then a new request for the same line. The
+       request, on REQ, overtakes the CompAck, on RSP in, and finds the
+       previous tracker still on the line. A check against every tracker
+       would log a legal request as a duplicate.
+     - Minor
+     - The duplicate check compares only with trackers of the same cluster
+       whose response has not been sent.
+     - Planned: directed test ``sp4_request_overtakes_compack``.
+   * - SP-5
+     - In a cycle after REQ was idle, the credit arbiter grants a waiter that
+       is ahead while I2 admits a first-time request. Both see the last
+       shared tracker free, and shared use then exceeds the pool or the cap,
+       eating into another requester's reserved trackers.
+     - Serious
+     - In such a cycle the admission decision takes the tracker and the
+       grant waits.
+     - Planned: assertion in the ingress checker that shared use never
+       exceeds the pool or a cap; directed test ``sp5_grant_and_admit``.
+   * - SP-6
+     - A WriteBack waiting in the chain stands in for the answer to a
+       FwdShared. Had r then been given DataE with memory stale, a silent
+       drop of r's copy would lose the data.
+     - Serious
+     - In place of a FwdShared to r the stand-in counts as FwdAck dirty. The
+       home sends DataS and writes memory. In place of a FwdExclusive it
+       sends DataE (installed in M), and in place of a FwdShared to the
+       home it sends the data to the I/O port and to memory.
+     - Planned: directed test ``sp6_writeback_stands_in_for_forward``.
+   * - SP-7
+     - The I/O port shares ingress with REQ. With REQ ready in every cycle,
+       as first planned, I/O line requests starve under full cluster load.
+     - Serious
+     - When an I/O request waited in a cycle in which REQ moved a message,
+       req_ready falls for one cycle and the I/O request enters. REQ is never
+       held two cycles in a row for it.
+     - Planned: directed test ``sp7_io_under_full_load``.
+   * - SP-8
+     - A memory write error on a line of an I/O write burst was not
+       reported to the I/O master.
+     - Minor
+     - B is returned once every line of the burst has its memory B, with
+       SLVERR when any failed.
+     - Planned: directed test ``sp8_io_write_memory_error``.
+   * - SP-9
+     - A multicast Invalidate recorded as one message has no single
+       destination, so a missing Invalidate to one cluster cannot be told
+       from one sent to another (Trace-First Coherence Debug, field table).
+     - Minor
+     - The trace makes one record per target, in ascending cluster order.
+     - Planned: trace checker in ``perf_trace_hot_line``.
+   * - SP-10
+     - Up to 136 trackers and slots can hold one line, more than the
+       snapshot registers can describe.
+     - Minor
+     - The snapshot shows every holder in a match vector and describes the
+       first eight in detail.
+     - Planned: directed test ``sp10_snapshot_many_waiters``.
+   * - SP-11
+     - The cluster matches a late Invalidate against a WbPull, and a
+       CreditGrant against its Retry, by order. A channel that reordered the
+       messages between one cluster and the slice would break both.
+     - Minor
+     - The interface requires in-order delivery per channel between one
+       cluster and the slice. Different channels stay unordered.
+     - Planned: assertion in the interconnect model of the testbench.
