@@ -675,9 +675,10 @@ in the meantime. A transaction retires when all of these have happened:
 * its memory write, if any, has been handed to the memory master.
 
 Retirement releases the next request of the chain, which then looks the line
-up. A line is "recorded" when its entry holds it, when the pending
-acknowledgments of its active transaction include it, or when a
-back-invalidation slot holds it. Every copy held by a cluster is recorded.
+up. A cluster's copy of a line is recorded when the line's entry names the
+cluster, when the pending acknowledgments of the line's active transaction
+include it, or when a back-invalidation slot for the line names it. Every
+copy held by a cluster is recorded in one of these ways.
 
 No grant leaves before every acknowledgment of its transaction has arrived.
 The grants are DataS, DataE, GrantM and AtomicData, and the release of I/O
@@ -905,8 +906,10 @@ WriteBacks waiting in the chain
 Before a snoop goes to a cluster, the home checks the line's chain for a
 voluntary WriteBack from that cluster. When one waits there, no snoop is sent
 to that cluster and the WriteBack stands in for its answer. The home sends the
-WriteBack's WbPull at once, with ``rsp_out_inv_valid`` low and with the
-transaction's home txn_id when the cluster is the recorded owner, else 0xFF.
+WriteBack's WbPull without waiting for the WriteBack's turn in the chain, as
+soon as a buffer line is reserved when one is needed. The WbPull has
+``rsp_out_inv_valid`` low and names the transaction's home txn_id when the
+cluster is the recorded owner, else 0xFF.
 
 The transaction then proceeds as if the cluster had answered.
 
@@ -937,8 +940,8 @@ Atomics
 ~~~~~~~
 
 An Atomic runs after the slice has taken the line from every holder, so it
-works on the only copy. The operand is the naturally aligned 32- or 64-bit
-little-endian word at ``req_addr``, within the line. Address bits below the
+works on the only copy. It operates on the naturally aligned 32- or 64-bit
+little-endian word at ``req_addr`` within the line. Address bits below the
 size are ignored. The operations are these, with ``old`` the word before and
 ``op`` the operand.
 
@@ -1001,9 +1004,11 @@ the violations it can see (see Errors).
    the named id, 0xFF included.
 7. While a WriteBack for a line has not received its WbPull, the cluster
    sends nothing for an Invalidate of that line, because the WriteBack
-   answers it. A Forward is answered from the held data with FwdAck dirty,
-   sending the data to the target and, for a FwdShared to a cluster, the home
-   copy. The WriteBack is later handled as a stale voluntary one.
+   answers it. The cluster remembers that Invalidate until the WbPull or a
+   Retry for the WriteBack arrives (rule 9). A Forward is answered from the
+   held data with FwdAck dirty, sending the data to the target and, for a
+   FwdShared to a cluster, the home copy. The WriteBack is later handled as a
+   stale voluntary one.
 8. When a WbPull names an Invalidate (``rsp_out_inv_valid``) that the cluster
    has not yet received, the cluster drops that Invalidate when it arrives.
    It matches the Invalidate by home txn_id and line.
@@ -1057,7 +1062,7 @@ the violations it can see (see Errors).
      - Data to r from the held data, FwdAck dirty
    * - Refused WriteBack
      - Re-send the WriteBack (rule 9)
-     - As M from the held data
+     - As M from the held data, line stays gone
      - Data to r from the held data, FwdAck dirty
    * - Invalidate named by a WbPull already received
      - Dropped (rule 8)
@@ -1130,7 +1135,8 @@ SHARED in BUILD, are shared by all. The slice counts for each requester r the
 reserved trackers it uses, and for each partition p the shared trackers it
 uses. Each tracker, and each credit not yet spent, is counted in the pool it
 was taken from and returns there when it is freed, whatever the registers say
-by then. A tracker is taken as reserved when its requester uses fewer than
+by then. A tracker set aside for an unspent credit counts as used. A tracker
+is taken as reserved when its requester uses fewer than
 RESERVED_PER_REQUESTER reserved trackers, else as shared.
 
 A tracker is available to r when either of these holds:
@@ -1249,7 +1255,9 @@ The class is chosen by weighted round-robin. The classes take turns in the
 order 0, 1, 2, 3. A class keeps the turn while it has a candidate and has had
 fewer grants in this turn than its weight. The turn then passes to the next
 class in that order that has a candidate, and when the class holding the turn
-has no candidate the turn passes at once. Within the class, the candidate
+has no candidate the turn passes at once. A class's count of grants restarts
+each time it gets the turn, and class 0 has the turn after reset. Within the
+class, the candidate
 that has waited longest is chosen. A requester starts to wait when it is
 first refused, and when it is granted a credit and still has unanswered
 Retries it starts to wait anew at the grant.
@@ -1261,8 +1269,10 @@ A grant to the I/O port is a signal to the I/O slave, which then presents its
 held request as credited.
 
 Within one cycle, the admission decision and the credit arbiter both use the
-counts and virtual times as they stood at the start of the cycle. A tracker
-freed in a cycle is available from the next cycle.
+counts and virtual times as they stood at the start of the cycle. When both
+would take the last shared tracker of the pool or of a partition, the
+admission decision takes it and the grant waits. A tracker freed in a cycle
+is available from the next cycle.
 
 RSP out is shared round-robin among three sources: completions (GrantM,
 Nack, WbPull, Comp), Retries and CreditGrants. Each therefore gets at least a
@@ -1307,8 +1317,8 @@ Memory port
 The memory master issues one-beat reads and writes of whole lines, with WSTRB
 for partial writes. For each line, these rules hold on the port.
 
-* At most one write to the line is outstanding (AW moved, B not yet
-  received). A second write waits for the first's B, so writes to one line
+* At most one write to the line is outstanding (its AW or W has moved and
+  its B has not been received). A second write waits for the first's B, so writes to one line
   reach memory in the order they were handed to the master.
 * No read of the line is issued while a write to it is outstanding.
 
@@ -1428,9 +1438,8 @@ Other shared resources
    * - I/O read and write, or different IDs
      - The order is free.
    * - Credit grant and admission in one cycle
-     - Both use the counts at the start of the cycle. When both would take
-       the last shared tracker of a partition or of the pool, the admission
-       decision takes it and the grant waits.
+     - The admission decision takes the last shared tracker and the grant
+       waits (see Credit arbiter).
    * - Tracker free and credit grant or admission in one cycle
      - The freed tracker is available from the next cycle.
    * - A forced, credited WriteBack
@@ -1506,7 +1515,8 @@ every filter.
 A filter register write takes effect on taps from the cycle after its access
 phase. While capture runs, every write to a filter register (offsets 0x1020
 to 0x103C), even one that leaves the value unchanged, inserts a marker record
-in that cycle, ahead of the records of that cycle's taps. The marker's line
+in the cycle in which the write takes effect, ahead of the records of that
+cycle's taps. The marker's line
 address field holds the number of records dropped since the previous marker
 (or since capture started), and its error flag is set when that number is
 not zero. Drops can thus be placed relative to each filter change. A marker
@@ -1517,8 +1527,8 @@ Staging and drops
 
 Every tap that passes the filters is captured in the cycle it fires, into a
 staging FIFO, and two records per cycle are written from the FIFO into the
-buffer. The FIFO is sized for the worst burst of a single line, so a filter
-that selects one line drops no record under any traffic. A record that finds
+buffer. The FIFO is sized for the worst burst of a single line, so that a
+filter that selects one line drops no record under any traffic. A record that finds
 the FIFO full is dropped. When a cycle's records do not all fit, the ones
 later in the order above are dropped. A drop adds one to TRACE_DROPS, sets
 TRACE_STATUS.OVERFLOW and sets IRQ_STATUS.TRACE_OVERFLOW.
@@ -1548,9 +1558,11 @@ triggered:
   when it is then dropped;
 * a write of 1 to TRACE_CTRL.TRIGGER.
 
-At the trigger TRIGGERED and IRQ_STATUS.TRACE_TRIGGERED are set, and
-TRIGGER_INDEX takes the index of the next record written. When TRACE_POST
-records have been written from that index on, capture freezes. FROZEN and
+At the trigger TRIGGERED and IRQ_STATUS.TRACE_TRIGGERED are set.
+TRIGGER_INDEX takes the index at which the trigger record is written. For a
+register trigger, or when the trigger record is dropped, it takes the index
+of the first record captured after the trigger. When TRACE_POST records have
+been written from that index on, capture freezes. FROZEN and
 IRQ_STATUS.TRACE_FROZEN are set, RUNNING falls, and records still in the FIFO
 are discarded without being counted as drops. A TRACE_POST of 0 freezes at
 the trigger. When TRACE_PRE plus TRACE_POST exceeds 4,096, the oldest
@@ -1595,11 +1607,10 @@ reads as 0. The buffer contents do not survive a reset.
 Trace records
 -------------
 
-The trace stores records of 140 bits with both optional fields, in the layout
+A record has 140 bits when both optional fields are built, in the layout
 below, least significant bit first. The fields are those that the
 trace-first method requires of a coherence trace (Trace-First Coherence
-Debug, table of captured fields), and the snapshot is the one it asks for at
-the trigger.
+Debug, field table).
 
 .. list-table::
    :header-rows: 1
