@@ -277,8 +277,8 @@ def main():
     counts = {"PASS": 0, "FAIL": 0, "SKIP": 0}
     known_failed, known_passed = [], []
 
-    def record(case, verdict, note, elapsed):
-        issue = known_issue(case, issues)
+    def record(case, verdict, note, elapsed, listed=True):
+        issue = listed and known_issue(case, issues)
         label = verdict
         if issue and verdict == "FAIL":
             known_failed.append(case.full_name)
@@ -295,7 +295,7 @@ def main():
     runnable = []
     for case in cases:
         if model_key(case) in failed_builds:
-            record(case, "FAIL", "model did not build", 0.0)
+            record(case, "FAIL", "model did not build", 0.0, listed=False)
         else:
             runnable.append(case)
 
