@@ -50,7 +50,7 @@ and the protocol models in ``model``.
        held until it arrives. Clusters answer every snoop at once from their
        current state. RSP in carries two responses per beat for the added
        load.
-     - Planned: rumur message-level model; directed tests
+     - Planned: rumur message-level model, and directed tests
        ``dr1_upgrade_race``, ``dr1_readex_behind_self_invalidate`` and
        ``dr1_atomic_on_own_m``.
    * - DR-2
@@ -64,7 +64,7 @@ and the protocol models in ``model``.
        reused until all its WbPull data has arrived. No snoop goes to a
        cluster whose WriteBack waits in the chain, which stands in for its
        answer.
-     - Planned: directed test ``dr2_forced_wb_nowhere``; rumur
+     - Planned: directed test ``dr2_forced_wb_nowhere``, and the rumur
        message-level model.
    * - DR-3
      - o's WriteBack is retried, an Invalidate to o goes out, and o's
@@ -83,7 +83,7 @@ and the protocol models in ``model``.
      - Serious
      - Retirement, acknowledgment clears and snoop-dispatch searches are
        forwarded into I2.
-     - Planned: rumur pipeline model; directed test
+     - Planned: rumur pipeline model, and directed test
        ``dr4_tail_retire_sweep``, which sweeps the arrival cycle of a
        same-line request across the retirement of the tail.
    * - DR-5
@@ -94,7 +94,7 @@ and the protocol models in ``model``.
      - Serious
      - The WbPull names the Invalidate it answered, and the cluster drops
        that Invalidate when it arrives.
-     - Planned: rumur model with independent channel delays; directed test
+     - Planned: rumur model with independent channel delays, and directed test
        ``dr5_wbpull_overtakes_invalidate``, in which the interconnect model
        delays SNP behind RSP out.
    * - DR-6
@@ -185,7 +185,7 @@ and the protocol models in ``model``.
        next request, or on the new opcode CreditReturn, which frees the
        tracker and gets no answer. Every Retry is matched by one CreditGrant
        and one credited REQ message, so a cancellation cannot race a grant.
-     - Planned: directed test ``sr1_refused_writeback_invalidate``; rumur
+     - Planned: directed test ``sr1_refused_writeback_invalidate``, and the rumur
        message-level model.
    * - SR-2
      - Two I/O writes with the same AWID to different lines. The earlier
@@ -237,7 +237,7 @@ and the protocol models in ``model``.
        allowance is withheld until it is back within it. It is granted
        earlier only in a cycle after REQ was idle, so the arbiter stays
        work-conserving.
-     - Planned: performance run ``perf_share``; directed test
+     - Planned: performance run ``perf_share``, and directed test
        ``sr6_ahead_credit_withheld``.
    * - SP-1
      - A cluster sends requests A and B in consecutive cycles. A is refused,
@@ -250,7 +250,7 @@ and the protocol models in ``model``.
        CreditGrant per Retry. While a requester has unanswered Retries or an
        unspent credit, its uncredited requests are refused. The cluster's
        hold-off lasts until it has received one CreditGrant per Retry.
-     - Planned: directed test ``sp1_retry_crossing_requests``; rumur
+     - Planned: directed test ``sp1_retry_crossing_requests``, and the rumur
        message-level model.
    * - SP-2
      - A cluster's WriteBack is refused, and the Invalidate of its line
@@ -262,7 +262,7 @@ and the protocol models in ``model``.
        both holds a refused WriteBack and has an Invalidate of the line to
        answer, whichever arrived first.
      - Planned: directed test ``sp2_retry_after_invalidate``, in which the
-       interconnect model delays RSP out behind SNP; rumur message-level
+       interconnect model delays RSP out behind SNP, and the rumur message-level
        model.
    * - SP-3
      - A cluster gets a CreditGrant when it has nothing to send. Kept
@@ -289,7 +289,7 @@ and the protocol models in ``model``.
      - In such a cycle the admission decision takes the tracker and the
        grant waits.
      - Planned: assertion in the ingress checker that shared use never
-       exceeds the pool or a cap; directed test ``sp5_grant_and_admit``.
+       exceeds the pool or a cap, and directed test ``sp5_grant_and_admit``.
    * - SP-6
      - A WriteBack waiting in the chain stands in for the answer to a
        FwdShared. Had r then been given DataE with memory stale, a silent

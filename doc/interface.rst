@@ -226,14 +226,15 @@ REQ (cluster to home)
 ``req_ready`` is low while the slice is in reset and during the filter init
 walk. After the walk it is low only in these cases:
 
-* for one cycle to let an I/O line request into admission, in the cycle after
+* For one cycle to let an I/O line request into admission, in the cycle after
   a cycle in which an I/O line request waited and REQ moved a message, so REQ
-  is never held two cycles in a row for the I/O port;
-* while the Retry queue (16 Retries) is full;
-* while the queue of WbPulls that answer forced WriteBacks is full.
+  is never held two cycles in a row for the I/O port.
+* While the Retry queue (16 Retries) is full.
+* While the queue of WbPulls that answer forced WriteBacks is full.
 
 Both queues drain onto RSP out, so with ``rsp_out_ready`` held high they fill
-only under a burst of refusals.
+only when refusals or forced WriteBacks arrive faster than RSP out carries
+them.
 
 SNP (home to cluster)
 ~~~~~~~~~~~~~~~~~~~~~
@@ -666,13 +667,13 @@ writes the entry that the transaction leaves behind. The transaction then
 holds the line until it retires, so no other transaction looks the line up
 in the meantime. A transaction retires when all of these have happened:
 
-* its grant, completion or I/O response has been sent;
-* its CompAck, if the grant gives a copy, has arrived;
-* every acknowledgment it waits for (InvAck, FwdAck, or a forced WriteBack in
-  place of an InvAck) has arrived;
-* the data for every WbPull it issued, and the home copy of forwarded data,
-  has arrived;
-* its memory write, if any, has been handed to the memory master.
+* Its grant, completion or I/O response has been sent.
+* Its CompAck, if the grant gives a copy, has arrived.
+* Every acknowledgment it waits for (InvAck, FwdAck, or a forced WriteBack in
+  place of an InvAck) has arrived.
+* The data for every WbPull it issued, and the home copy of forwarded data,
+  has arrived.
+* Its memory write, if any, has been handed to the memory master.
 
 Retirement releases the next request of the chain, which then looks the line
 up. A cluster's copy of a line is recorded when the line's entry names the
@@ -1141,8 +1142,8 @@ RESERVED_PER_REQUESTER reserved trackers, else as shared.
 
 A tracker is available to r when either of these holds:
 
-* r uses fewer than RESERVED_PER_REQUESTER reserved trackers;
-* fewer than SHARED shared trackers are used in all, and r's partition uses
+* r uses fewer than RESERVED_PER_REQUESTER reserved trackers.
+* Fewer than SHARED shared trackers are used in all, and r's partition uses
   fewer than its SHARED_CAP.
 
 A requester refused only because its partition is at its cap holds back no
@@ -1204,9 +1205,9 @@ class of weight w is STEP[w] = floor(4096 / w), with a weight of 0 used as 1.
 On every acceptance of a request from r, credited or not, with w the weight of
 r's class at that time:
 
-* start = max(vt[r], vt_sys);
-* vt[r] = start + STEP[w];
-* vt_sys = max(vt_sys, start).
+* start = max(vt[r], vt_sys)
+* vt[r] = start + STEP[w]
+* vt_sys = max(vt_sys, start)
 
 In every cycle, a requester whose vt lags vt_sys by more than 2^22 is pulled
 up to vt_sys minus 2^22, so that wrapping never turns a lag into a lead. An
@@ -1262,7 +1263,8 @@ that has waited longest is chosen. A requester starts to wait when it is
 first refused, and when it is granted a credit and still has unanswered
 Retries it starts to wait anew at the grant.
 
-A grant sets a tracker aside for the requester at once, counted as a
+A grant sets a tracker aside (earmarks it) for the requester at once, counted
+as a
 reserved tracker when r uses fewer than RESERVED_PER_REQUESTER, else as a
 shared one of r's partition. A grant to a cluster is sent as a CreditGrant.
 A grant to the I/O port is a signal to the I/O slave, which then presents its
@@ -1550,13 +1552,13 @@ of the next marker, TRACE_STATUS.TRIGGERED, FROZEN, OVERFLOW and SNAP_VALID.
 The trace triggers on the first of these while capture runs and has not
 triggered:
 
-* a captured record that matches the trigger condition, once TRACE_PRE
+* A captured record that matches the trigger condition, once TRACE_PRE
   records have been written since the start. A record matches when
   TRIGGER_CTRL.MATCH_ENABLE is 1, (line address XOR TRIGGER_ADDR) AND
   TRIGGER_MASK is zero, its type equals TRIGGER_CTRL.TYPE if TYPE_ENABLE is 1,
   and its error flag is set if ERROR_ONLY is 1. The record may trigger even
-  when it is then dropped;
-* a write of 1 to TRACE_CTRL.TRIGGER.
+  when it is then dropped.
+* A write of 1 to TRACE_CTRL.TRIGGER.
 
 At the trigger TRIGGERED and IRQ_STATUS.TRACE_TRIGGERED are set.
 TRIGGER_INDEX takes the index at which the trigger record is written. For a
