@@ -1,1 +1,3 @@
+rtl/snoop/mhn_snoop_pkg.sv
+rtl/snoop/mhn_snoop_acks.sv
 rtl/snoop/mhn_snoop.sv

@@ -1,0 +1,352 @@
+module mhn_snoop_acks
+  import mhn_pkg::*;
+  import mhn_snoop_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // dispatcher
+    input logic accept_valid,
+    input logic [TXN_W-1:0] accept_hid,
+    input snoop_commit_t commit,
+
+    // rsp in lanes taken this cycle
+    input rsp_in_msg_t [1:0] rsp_in_msg,
+
+    // acknowledgment status
+    output ack_status_t [TRACKERS-1:0] snp_trk_status,
+    output ack_status_t [BI_SLOTS-1:0] snp_bi_status,
+    output hid_event_t [1:0] snp_trk_compack,
+    input hid_event_t trk_snp_expect_data,
+    input hid_event_t db_snp_dat_in,
+
+    // writeback classification
+    input inv_query_t ing_snp_inv_query_i2,
+    output logic snp_ing_inv_pending_i2,
+    output logic snp_ing_inv_data_i2,
+    input inv_query_t ing_snp_forced_wb_i2,
+
+    // trace and ras
+    output trace_tap_t [1:0] snp_trc_tap_rsp_in,
+    output ras_event_t snp_reg_ras
+);
+
+  localparam int unsigned RAS_PTR_W = $clog2(SNP_RAS_DEPTH);
+  localparam int unsigned RAS_COUNT_W = $clog2(SNP_RAS_DEPTH + 1);
+
+  ack_entry_t [ACK_ENTRIES-1:0] entry_q;
+
+  ack_index_t accept_index;
+  ack_index_t commit_index;
+  ack_index_t forced_index;
+  ack_index_t expect_index;
+  ack_index_t dat_in_index;
+  ack_index_t query_index;
+
+  rsp_in_msg_t [1:0] lane_q;
+  ack_index_t [1:0] lane_index;
+  ack_entry_t [1:0] lane_entry;
+  logic [1:0][LINE_ADDR_W-1:0] lane_line;
+  logic [1:0] lane_is_ack;
+  logic [1:0] lane_kind_ok;
+  logic [1:0] lane_bit_set;
+  logic [1:0] lane_ack;
+  logic [1:0] lane_fwd_data;
+  logic [1:0] lane_compack;
+  logic [1:0] lane_error;
+
+  logic [CLUSTERS-1:0] query_entry_pending;
+  snp_op_e query_entry_opcode;
+  logic query_commit_hit;
+  logic query_cleared;
+  logic query_pending;
+  logic query_owner_valid;
+  logic [CLUSTER_W-1:0] query_owner;
+
+  ras_event_t [SNP_RAS_DEPTH-1:0] ras_slot_q;
+  logic [RAS_PTR_W-1:0] ras_head_q;
+  logic [RAS_PTR_W-1:0] ras_tail_q;
+  logic [RAS_COUNT_W-1:0] ras_count_q;
+  ras_event_t [1:0] lane_ras;
+  logic [1:0] ras_push;
+  ras_event_t ras_q;
+
+  // home id decode
+  assign accept_index = ack_index(accept_hid);
+  assign commit_index = ack_index(commit.hid);
+  assign forced_index = ack_index(ing_snp_forced_wb_i2.hid);
+  assign expect_index = ack_index(trk_snp_expect_data.hid);
+  assign dat_in_index = ack_index(db_snp_dat_in.hid);
+  assign query_index  = ack_index(ing_snp_inv_query_i2.hid);
+
+  // rsp in lanes are registered before they touch the table
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_q[0].valid <= 1'b0;
+      lane_q[1].valid <= 1'b0;
+    end else begin
+      lane_q[0].valid <= rsp_in_msg[0].valid;
+      lane_q[1].valid <= rsp_in_msg[1].valid;
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    ack_index_t arrive_index;
+
+    assign arrive_index = ack_index(rsp_in_msg[lane].hid);
+
+    always_ff @(posedge clk) begin
+      if (rsp_in_msg[lane].valid) begin
+        lane_q[lane].opcode <= rsp_in_msg[lane].opcode;
+        lane_q[lane].src <= rsp_in_msg[lane].src;
+        lane_q[lane].hid <= rsp_in_msg[lane].hid;
+      end
+    end
+
+    // line of each home id for the trace, one copy per lane
+    mhn_ram_1r1w #(
+        .WIDTH(LINE_ADDR_W),
+        .DEPTH(ACK_ENTRIES)
+    ) u_line_ram (
+        .clk         (clk),
+        .read_enable (rsp_in_msg[lane].valid && arrive_index.known),
+        .read_addr   (arrive_index.index),
+        .read_data   (lane_line[lane]),
+        .write_enable(commit.valid && commit_index.known),
+        .write_addr  (commit_index.index),
+        .write_data  (commit.line_addr)
+    );
+  end
+
+  // lane checks against the table at the start of the cycle
+  // Lane 1 is handled as if lane 0 came first, so a second answer for the
+  // same bit in one beat finds it already cleared.
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      lane_index[lane] = ack_index(lane_q[lane].hid);
+      lane_entry[lane] = entry_q[lane_index[lane].index];
+      lane_is_ack[lane] = (lane_q[lane].opcode == RSPI_INV_ACK) ||
+          (lane_q[lane].opcode == RSPI_FWD_ACK_CLEAN) ||
+          (lane_q[lane].opcode == RSPI_FWD_ACK_DIRTY) || (lane_q[lane].opcode == RSPI_FWD_ACK_MISS);
+      lane_kind_ok[lane] = (lane_q[lane].opcode == RSPI_INV_ACK) ==
+          (lane_entry[lane].opcode == SNP_INVALIDATE);
+      lane_bit_set[lane] = lane_index[lane].known && lane_entry[lane].pending[lane_q[lane].src];
+    end
+
+    lane_ack[0] = lane_q[0].valid && lane_is_ack[0] && lane_kind_ok[0] && lane_bit_set[0];
+    lane_ack[1] = lane_q[1].valid && lane_is_ack[1] && lane_kind_ok[1] && lane_bit_set[1] &&
+        !(lane_ack[0] && (lane_index[0].index == lane_index[1].index) &&
+          (lane_q[0].src == lane_q[1].src));
+
+    for (int lane = 0; lane < 2; lane++) begin
+      lane_fwd_data[lane] = lane_ack[lane] &&
+          (((lane_q[lane].opcode == RSPI_FWD_ACK_DIRTY) &&
+            (lane_entry[lane].opcode == SNP_FWD_SHARED)) ||
+           (lane_entry[lane].fwd_home && ((lane_q[lane].opcode == RSPI_FWD_ACK_CLEAN) ||
+                                          (lane_q[lane].opcode == RSPI_FWD_ACK_DIRTY))));
+      lane_compack[lane] = lane_q[lane].valid && (lane_q[lane].opcode == RSPI_COMP_ACK) &&
+          lane_index[lane].known && (32'(lane_index[lane].index) < TRACKERS);
+      lane_error[lane] = lane_q[lane].valid && !lane_ack[lane] && !lane_compack[lane];
+    end
+  end
+
+  // acknowledgment table
+  for (genvar index = 0; index < ACK_ENTRIES; index++) begin : g_entry
+    localparam logic [ACK_INDEX_W-1:0] INDEX = ACK_INDEX_W'(index);
+
+    ack_entry_t base;
+    ack_entry_t entry_next;
+    logic [CLUSTERS-1:0] clear;
+    logic forced_hit;
+    logic dat_in_hit;
+    logic data_set;
+    logic fwd_data_set;
+
+    always_comb begin
+      base = entry_q[index];
+
+      // a new request resets the flags until its search has answered
+      if (accept_valid && accept_index.known && (accept_index.index == INDEX)) begin
+        base = '0;
+        base.in_flight = 1'b1;
+      end
+      if (commit.valid && commit_index.known && (commit_index.index == INDEX)) begin
+        base = '0;
+        base.pending = commit.pending;
+        base.snooped = 1'b1;
+        base.data_pending = commit.data_pending;
+        base.opcode = commit.opcode;
+        base.fwd_home = commit.fwd_home;
+        base.owner_valid = commit.owner_valid;
+        base.owner = commit.owner;
+      end
+
+      forced_hit = ing_snp_forced_wb_i2.valid && forced_index.known &&
+          (forced_index.index == INDEX);
+      dat_in_hit = db_snp_dat_in.valid && dat_in_index.known && (dat_in_index.index == INDEX);
+
+      clear = '0;
+      fwd_data_set = 1'b0;
+      entry_next = base;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (lane_ack[lane] && (lane_index[lane].index == INDEX)) begin
+          clear[lane_q[lane].src] = 1'b1;
+          if (lane_q[lane].opcode == RSPI_FWD_ACK_MISS) begin
+            entry_next.fwd_miss = 1'b1;
+          end
+          if (lane_q[lane].opcode == RSPI_FWD_ACK_DIRTY) begin
+            entry_next.fwd_dirty = 1'b1;
+          end
+          fwd_data_set = fwd_data_set || lane_fwd_data[lane];
+        end
+      end
+      if (forced_hit) begin
+        clear[ing_snp_forced_wb_i2.cluster] = 1'b1;
+      end
+      entry_next.pending = base.pending & ~clear;
+
+      // The home copy of forwarded data may overtake its FwdAck, so a FwdAck
+      // expects data only if none has arrived for this snoop.
+      data_set = (trk_snp_expect_data.valid && expect_index.known &&
+                  (expect_index.index == INDEX)) ||
+          (forced_hit && base.owner_valid && (base.owner == ing_snp_forced_wb_i2.cluster)) ||
+          (fwd_data_set && !base.data_from_cluster && !dat_in_hit);
+      entry_next.data_pending = (base.data_pending && !dat_in_hit) || data_set;
+      entry_next.data_from_cluster = base.data_from_cluster || dat_in_hit;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_q[index] <= '0;
+      end else begin
+        entry_q[index] <= entry_next;
+      end
+    end
+  end
+
+  // status levels
+  for (genvar index = 0; index < ACK_ENTRIES; index++) begin : g_status
+    ack_status_t status;
+
+    assign status.snooped = entry_q[index].snooped;
+    assign status.acks_done = !entry_q[index].in_flight && (entry_q[index].pending == '0);
+    assign status.data_pending = entry_q[index].data_pending;
+    assign status.fwd_miss = entry_q[index].fwd_miss;
+    assign status.fwd_dirty = entry_q[index].fwd_dirty;
+    assign status.data_from_cluster = entry_q[index].data_from_cluster;
+
+    if (index < TRACKERS) begin : g_tracker
+      assign snp_trk_status[index] = status;
+    end else begin : g_slot
+      assign snp_bi_status[index-TRACKERS] = status;
+    end
+  end
+
+  // compack events
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      snp_trk_compack[lane].valid = lane_compack[lane];
+      snp_trk_compack[lane].hid   = lane_q[lane].hid;
+    end
+  end
+
+  // writeback classification, with this cycle's clears and commit applied
+  assign query_entry_pending = entry_q[query_index.index].pending;
+  assign query_entry_opcode = entry_q[query_index.index].opcode;
+  assign query_commit_hit = commit.valid && commit_index.known &&
+      (commit_index.index == query_index.index);
+
+  always_comb begin
+    query_cleared = 1'b0;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (lane_ack[lane] && (lane_index[lane].index == query_index.index) &&
+          (lane_q[lane].src == ing_snp_inv_query_i2.cluster)) begin
+        query_cleared = 1'b1;
+      end
+    end
+
+    if (query_commit_hit) begin
+      query_pending = commit.pending[ing_snp_inv_query_i2.cluster] &&
+          (commit.opcode == SNP_INVALIDATE);
+      query_owner_valid = commit.owner_valid;
+      query_owner = commit.owner;
+    end else begin
+      query_pending = query_entry_pending[ing_snp_inv_query_i2.cluster] &&
+          (query_entry_opcode == SNP_INVALIDATE) && !query_cleared;
+      query_owner_valid = entry_q[query_index.index].owner_valid;
+      query_owner = entry_q[query_index.index].owner;
+    end
+  end
+
+  assign snp_ing_inv_pending_i2 = ing_snp_inv_query_i2.valid && query_index.known && query_pending;
+  assign snp_ing_inv_data_i2 = snp_ing_inv_pending_i2 && query_owner_valid &&
+      (query_owner == ing_snp_inv_query_i2.cluster);
+
+  // rsp in taps, one cycle after the port
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      snp_trc_tap_rsp_in[lane] = '0;
+      snp_trc_tap_rsp_in[lane].valid = lane_q[lane].valid;
+      snp_trc_tap_rsp_in[lane].line_addr = lane_index[lane].known ? lane_line[lane] : '0;
+      snp_trc_tap_rsp_in[lane].msg_type = TRACE_TYPE_RSP_IN + TRACE_TYPE_W'(lane_q[lane].opcode);
+      snp_trc_tap_rsp_in[lane].point = POINT_IN;
+      snp_trc_tap_rsp_in[lane].src = AGENT_W'(lane_q[lane].src);
+      snp_trc_tap_rsp_in[lane].dst = AGENT_HOME;
+      snp_trc_tap_rsp_in[lane].txn_id = lane_q[lane].hid;
+      snp_trc_tap_rsp_in[lane].error = lane_error[lane];
+    end
+  end
+
+  // protocol errors, lane 0 first
+  // The info field has no room for the txn_id, so it travels in the low
+  // bits of the line address, which rsp in errors do not otherwise use.
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      lane_ras[lane] = '0;
+      lane_ras[lane].valid = lane_error[lane];
+      lane_ras[lane].kind = RAS_PROTOCOL;
+      lane_ras[lane].line_addr = LINE_ADDR_W'(lane_q[lane].hid);
+      lane_ras[lane].info[2:0] = (lane_q[lane].opcode > RSPI_COMP_ACK) ?
+          PROTO_UNKNOWN_OPCODE : PROTO_UNEXPECTED_RSP;
+      lane_ras[lane].info[5:4] = PROTO_CHANNEL_RSP_IN;
+      lane_ras[lane].info[11:8] = lane_q[lane].src;
+      lane_ras[lane].info[15:12] = 4'(lane_q[lane].opcode);
+    end
+  end
+
+  // A burst of errors past the queue depth loses the newest events.
+  always_comb begin
+    ras_push[0] = lane_error[0] && (ras_count_q < RAS_COUNT_W'(SNP_RAS_DEPTH));
+    ras_push[1] = lane_error[1] &&
+        ((ras_count_q + RAS_COUNT_W'(ras_push[0])) < RAS_COUNT_W'(SNP_RAS_DEPTH));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ras_head_q <= '0;
+      ras_tail_q <= '0;
+      ras_count_q <= '0;
+      ras_q <= '0;
+    end else begin
+      ras_tail_q <= ras_tail_q + RAS_PTR_W'(ras_push[0]) + RAS_PTR_W'(ras_push[1]);
+      if (ras_count_q != '0) begin
+        ras_head_q <= ras_head_q + 1'b1;
+      end
+      ras_count_q <= ras_count_q + RAS_COUNT_W'(ras_push[0]) + RAS_COUNT_W'(ras_push[1]) -
+          RAS_COUNT_W'(ras_count_q != '0);
+      ras_q <= (ras_count_q != '0) ? ras_slot_q[ras_head_q] : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ras_push[0]) begin
+      ras_slot_q[ras_tail_q] <= lane_ras[0];
+    end
+    if (ras_push[1]) begin
+      ras_slot_q[ras_tail_q+RAS_PTR_W'(ras_push[0])] <= lane_ras[1];
+    end
+  end
+
+  assign snp_reg_ras = ras_q;
+
+endmodule
