@@ -101,7 +101,8 @@ class ChannelSource(uvm_component):
     Messages come from the component's own queue (put, send) or, when
     supplier is set, from supplier() each time the channel is free to offer
     the next one; a supplier returns None when it has nothing. Valid is held
-    until ready, as the channel requires.
+    until ready, as the channel requires. A message put while rst_n is low
+    is offered as rst_n rises, so it meets the first cycle after reset.
     """
 
     def __init__(self, name, parent, clock_reset, bus, pacing=None):
@@ -136,6 +137,8 @@ class ChannelSource(uvm_component):
             self.queue.clear()
             self.current = None
             self._done.clear()
+        elif self.queue:
+            self._offer(paced=False)
 
     def start_of_simulation_phase(self):
         self.bus.valid.value = 0
@@ -162,7 +165,10 @@ class ChannelSource(uvm_component):
             self._hold -= 1
             self.bus.valid.value = 0
             return
-        msg = None if self.pacing.stalled() else self._next()
+        self._offer()
+
+    def _offer(self, paced=True):
+        msg = None if paced and self.pacing.stalled() else self._next()
         if msg is None:
             self.bus.valid.value = 0
             return
