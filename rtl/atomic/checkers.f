@@ -1,0 +1,1 @@
+rtl/atomic/mhn_atomic_chk.sv

@@ -1,0 +1,281 @@
+"""Atomics ALU against a Python reference of every operation and size."""
+
+import os
+import random
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+TOPLEVEL = "mhn_atomic_alu"
+ROOT = Path(__file__).resolve().parents[3]
+
+LINES = 64
+LINE_BITS = 512
+OPS = ["swap", "add", "and", "or", "xor", "smin", "smax", "umin", "umax", "cas"]
+
+
+def pack(fields, values):
+    """Pack (name, width) fields, first field most significant."""
+    word = 0
+    for name, width in fields:
+        value = values.get(name, 0)
+        assert 0 <= value < (1 << width), (name, value)
+        word = (word << width) | value
+    return word
+
+
+def unpack(fields, word):
+    values = {}
+    for name, width in reversed(fields):
+        values[name] = word & ((1 << width) - 1)
+        word >>= width
+    return values
+
+
+REQ = [("hid", 8), ("line", 6), ("op", 4), ("size", 1), ("offset", 6), ("operand", 128)]
+DONE = [("valid", 1), ("hid", 8), ("old_value", 64), ("error", 1)]
+READ_REQ = [("valid", 1), ("line", 6)]
+READ_DATA = [("valid", 1), ("data", 512), ("mask", 64), ("error", 1)]
+WRITE = [("valid", 1), ("line", 6), ("data", 512), ("mask", 64), ("error", 1)]
+
+
+def signed(value, bits):
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def reference(op, bits, old, operand):
+    """New word for one operation, per the interface's table of atomics."""
+    mask = (1 << bits) - 1
+    value = operand & mask
+    compare = operand & mask
+    swap = (operand >> 64) & mask
+    if op == "swap":
+        return value
+    if op == "add":
+        return (old + value) & mask
+    if op == "and":
+        return old & value
+    if op == "or":
+        return old | value
+    if op == "xor":
+        return old ^ value
+    if op == "smin":
+        return old if signed(old, bits) <= signed(value, bits) else value
+    if op == "smax":
+        return old if signed(old, bits) >= signed(value, bits) else value
+    if op == "umin":
+        return min(old, value)
+    if op == "umax":
+        return max(old, value)
+    return swap if old == compare else old
+
+
+class DataBuffer:
+    """Line store with a read port of one or two cycles and a write port, both with random ready."""
+
+    def __init__(self, dut, rng, ready_chance):
+        self.dut = dut
+        self.rng = rng
+        self.ready_chance = ready_chance
+        self.lines = [rng.getrandbits(LINE_BITS) for _ in range(LINES)]
+        self.errors = [False] * LINES
+        self.writes = []
+        self.pending = []
+        dut.db_alu_rd_ready.value = 0
+        dut.db_alu_wr_ready.value = 0
+        dut.db_alu_rd_data.value = 0
+
+    async def run(self):
+        dut = self.dut
+        cycle = 0
+        last_return = -1
+        while True:
+            read_ready = int(self.rng.random() < self.ready_chance)
+            write_ready = int(self.rng.random() < self.ready_chance)
+            dut.db_alu_rd_ready.value = read_ready
+            dut.db_alu_wr_ready.value = write_ready
+            if self.pending and self.pending[0][0] == cycle:
+                _, line = self.pending.pop(0)
+                dut.db_alu_rd_data.value = pack(READ_DATA, {"valid": 1, "data": self.lines[line],
+                                                            "error": int(self.errors[line])})
+            else:
+                dut.db_alu_rd_data.value = 0
+            await ReadOnly()
+            read = unpack(READ_REQ, int(dut.alu_db_rd.value))
+            write = unpack(WRITE, int(dut.alu_db_wr.value))
+            if read["valid"] and read_ready:
+                due = max(cycle + self.rng.choice([1, 2]), last_return + 1)
+                last_return = due
+                self.pending.append((due, read["line"]))
+            if write["valid"] and write_ready:
+                assert write["mask"] == (1 << 64) - 1, "atomic write without a full mask"
+                assert not write["error"]
+                self.lines[write["line"]] = write["data"]
+                self.writes.append(write["line"])
+            await RisingEdge(dut.clk)
+            cycle += 1
+
+
+class Bench:
+    def __init__(self, dut, seed, ready_chance=0.8, error_chance=0.1):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.buffer = DataBuffer(dut, self.rng, ready_chance)
+        self.error_chance = error_chance
+        self.expected = {}
+        self.busy_lines = set()
+        self.done_count = 0
+        self.accepted = []
+
+    async def reset(self):
+        dut = self.dut
+        dut.trk_alu_req_valid.value = 0
+        dut.trk_alu_req.value = 0
+        dut.rst_n.value = 0
+        cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+        cocotb.start_soon(self.buffer.run())
+        cocotb.start_soon(self.watch_done())
+
+    def make_request(self, hid):
+        rng = self.rng
+        line = rng.choice([n for n in range(LINES) if n not in self.busy_lines])
+        size = rng.getrandbits(1)
+        width = 8 if size else 4
+        offset = rng.randrange(0, 64, width)
+        op = rng.randrange(len(OPS))
+        operand = rng.getrandbits(128)
+        bits = width * 8
+        current = self.buffer.lines[line]
+        old = (current >> (offset * 8)) & ((1 << bits) - 1)
+        # compare-and-swap hits about half the time
+        if OPS[op] == "cas" and rng.random() < 0.5:
+            operand = (operand & ~((1 << bits) - 1)) | old
+        # operands near the sign boundary exercise the signed forms
+        if OPS[op] in ("smin", "smax", "umin", "umax") and rng.random() < 0.3:
+            operand = (operand & ~((1 << bits) - 1)) | (old ^ (1 << (bits - 1)))
+        error = rng.random() < self.error_chance
+        self.buffer.errors[line] = error
+        new = reference(OPS[op], bits, old, operand)
+        field = ((1 << bits) - 1) << (offset * 8)
+        new_line = (current & ~field) | (new << (offset * 8))
+        self.busy_lines.add(line)
+        self.expected[hid] = {"line": line, "old": 0 if error else old, "error": error,
+                              "new_line": current if error else new_line, "op": OPS[op], "bits": bits}
+        return pack(REQ, {"hid": hid, "line": line, "op": op, "size": size,
+                          "offset": offset, "operand": operand})
+
+    async def watch_done(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            done = unpack(DONE, int(dut.alu_trk_done.value))
+            if not done["valid"]:
+                continue
+            hid = done["hid"]
+            assert hid in self.expected, f"done for hid {hid} with no request"
+            expect = self.expected.pop(hid)
+            label = f"{expect['op']}{expect['bits']} hid {hid} line {expect['line']}"
+            assert done["error"] == int(expect["error"]), f"{label}: error flag"
+            assert done["old_value"] == expect["old"], \
+                f"{label}: old value {done['old_value']:#x}, expected {expect['old']:#x}"
+            assert self.buffer.lines[expect["line"]] == expect["new_line"], f"{label}: line after write"
+            self.busy_lines.discard(expect["line"])
+            self.done_count += 1
+
+    async def offer(self, request):
+        """Holds one request until it moves; returns the cycles it waited."""
+        dut = self.dut
+        dut.trk_alu_req.value = request
+        dut.trk_alu_req_valid.value = 1
+        waited = 0
+        while True:
+            await ReadOnly()
+            ready = int(dut.alu_trk_req_ready.value)
+            await RisingEdge(dut.clk)
+            if ready:
+                dut.trk_alu_req_valid.value = 0
+                return waited
+            waited += 1
+
+    async def send(self, count, gap_chance):
+        dut = self.dut
+        for _ in range(count):
+            while True:
+                free_hids = [h for h in range(128) if h not in self.expected]
+                if free_hids and len(self.busy_lines) < LINES - 1 and self.rng.random() >= gap_chance:
+                    break
+                dut.trk_alu_req_valid.value = 0
+                await RisingEdge(dut.clk)
+            await self.offer(self.make_request(self.rng.choice(free_hids)))
+
+    async def drain(self, limit=2000):
+        for _ in range(limit):
+            if not self.expected:
+                return
+            await RisingEdge(self.dut.clk)
+        raise AssertionError(f"{len(self.expected)} operations never completed")
+
+
+@cocotb.test()
+async def random_operations(dut):
+    """Every op and size with random operands, offsets, errors and back-pressure."""
+    bench = Bench(dut, seed=cocotb.RANDOM_SEED)
+    await bench.reset()
+    await bench.send(3000, gap_chance=0.3)
+    await bench.drain()
+    assert bench.done_count == 3000
+
+
+@cocotb.test()
+async def back_to_back(dut):
+    """One request per cycle with the data buffer always ready."""
+    bench = Bench(dut, seed=cocotb.RANDOM_SEED + 1, ready_chance=1.0, error_chance=0.05)
+    await bench.reset()
+    await RisingEdge(dut.clk)
+    count = 400
+    stalls = 0
+    for _ in range(count):
+        free_hids = [h for h in range(128) if h not in bench.expected]
+        assert free_hids and len(bench.busy_lines) < LINES - 1, "ran out of lines, the ALU is not keeping up"
+        stalls += await bench.offer(bench.make_request(free_hids[0]))
+    await bench.drain()
+    assert bench.done_count == count
+    assert stalls <= count // 50, f"{stalls} stall cycles over {count} back-to-back requests"
+
+
+def test_atomic():
+    """Builds the ALU with Verilator and runs the cocotb tests above."""
+    from cocotb_tools.runner import get_runner
+
+    build_dir = ROOT / "build" / "unit" / "atomic"
+    runner = get_runner("verilator")
+    runner.build(
+        hdl_toplevel=TOPLEVEL,
+        build_dir=build_dir,
+        build_args=["--assert", "--x-initial", "unique", "--x-assign", "unique",
+                    "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", "rtl/mhn_common.f",
+                    "-f", "rtl/atomic/rtl.f", "-f", "rtl/atomic/checkers.f"],
+        always=True,
+        cwd=ROOT,
+    )
+    results = runner.test(
+        hdl_toplevel=TOPLEVEL,
+        test_module="test_atomic",
+        hdl_toplevel_lang="verilog",
+        test_dir=build_dir,
+        build_dir=build_dir,
+        plusargs=["+verilator+rand+reset+2"],
+        results_xml=str(build_dir / "results.xml"),
+        extra_env={"PYTHONPATH": os.pathsep.join([str(Path(__file__).parent), os.environ.get("PYTHONPATH", "")])},
+    )
+    failures = [case.get("name") for case in ElementTree.parse(results).getroot().iter("testcase")
+                if case.find("failure") is not None or case.find("error") is not None]
+    assert not failures, f"failed: {failures}"

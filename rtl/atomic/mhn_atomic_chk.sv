@@ -1,0 +1,162 @@
+`ifndef SYNTHESIS
+
+module mhn_atomic_chk
+  import mhn_pkg::*;
+#(
+    parameter int unsigned CREDITS  = 6,
+    parameter int unsigned CREDIT_W = 3
+) (
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the ports mirror the unit and not every bit is checked
+    input logic clk,
+    input logic rst_n,
+    input logic trk_alu_req_valid,
+    input alu_req_t trk_alu_req,
+    input logic alu_trk_req_ready,
+    input alu_done_t alu_trk_done,
+    input db_read_req_t alu_db_rd,
+    input logic db_alu_rd_ready,
+    input db_read_data_t db_alu_rd_data,
+    input db_write_t alu_db_wr,
+    input logic db_alu_wr_ready,
+    input logic [CREDIT_W-1:0] credits_used_q,
+    input logic read_fire,
+    input logic context_valid,
+    input logic context_ready,
+    input logic [CREDIT_W-1:0] context_count,
+    input logic s1_valid_q,
+    input logic result_in_ready,
+    input logic [CREDIT_W-1:0] result_count,
+    input logic [1:0] request_count
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  logic [DB_LINE_W-1:0] request_line;
+  logic [DB_LINES-1:0] line_busy_q;
+  logic [TXN_W-1:0] done_hid;
+  logic request_fire;
+  logic checks_on_q;
+
+  // checks start after reset through a flop, so reset stays an async net
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_on_q <= 1'b0;
+    end else begin
+      checks_on_q <= 1'b1;
+    end
+  end
+
+  assign request_fire = trk_alu_req_valid && alu_trk_req_ready;
+  assign request_line = trk_alu_req.line;
+  assign done_hid = alu_trk_done.hid;
+
+  // lines with an operation in flight, keyed by hid through the line
+  logic [DB_LINE_W-1:0] hid_line_q[256];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_busy_q <= '0;
+    end else begin
+      if (alu_trk_done.valid) begin
+        line_busy_q[hid_line_q[done_hid]] <= 1'b0;
+      end
+      if (request_fire) begin
+        line_busy_q[request_line] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request_fire) begin
+      hid_line_q[trk_alu_req.hid] <= request_line;
+    end
+  end
+
+  // request handshake
+  req_held :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+    trk_alu_req_valid && !alu_trk_req_ready |=> trk_alu_req_valid && $stable(
+      trk_alu_req
+  ));
+
+  req_aligned :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+    trk_alu_req_valid |-> (trk_alu_req.size ? trk_alu_req.offset[2:0] == 3'd0
+                                            : trk_alu_req.offset[1:0] == 2'd0));
+
+  req_known_op :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+    trk_alu_req_valid |-> trk_alu_req.op <= AMO_CAS);
+
+  req_line_idle :
+  assert property (@(posedge clk) disable iff (!checks_on_q) request_fire |-> !line_busy_q[request_line]);
+
+  // data buffer handshakes
+  read_held :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+    alu_db_rd.valid && !db_alu_rd_ready |=> alu_db_rd.valid && $stable(
+      alu_db_rd.line
+  ));
+
+  write_held :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+    alu_db_wr.valid && !db_alu_wr_ready |=> alu_db_wr.valid && $stable(
+      alu_db_wr
+  ));
+
+  write_full_mask :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+    alu_db_wr.valid |-> alu_db_wr.mask == '1 && !alu_db_wr.error);
+
+  // queues and credits
+  context_no_overflow :
+  assert property (@(posedge clk) disable iff (!checks_on_q) read_fire |-> context_ready);
+
+  data_expected :
+  assert property (@(posedge clk) disable iff (!checks_on_q) db_alu_rd_data.valid |-> context_valid);
+
+  result_no_overflow :
+  assert property (@(posedge clk) disable iff (!checks_on_q) s1_valid_q |-> result_in_ready);
+
+  credits_add_up :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+    credits_used_q == context_count + CREDIT_W'(s1_valid_q) + result_count);
+
+  credits_bounded :
+  assert property (@(posedge clk) disable iff (!checks_on_q) credits_used_q <= CREDIT_W'(CREDITS));
+
+  request_queue_bounded :
+  assert property (@(posedge clk) disable iff (!checks_on_q) request_count <= 2'd2);
+
+  done_for_busy_line :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+    alu_trk_done.valid |-> line_busy_q[hid_line_q[done_hid]]);
+
+endmodule
+
+bind mhn_atomic_alu mhn_atomic_chk #(
+    .CREDITS (CREDITS),
+    .CREDIT_W(CREDIT_W)
+) u_atomic_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .trk_alu_req_valid(trk_alu_req_valid),
+    .trk_alu_req(trk_alu_req),
+    .alu_trk_req_ready(alu_trk_req_ready),
+    .alu_trk_done(alu_trk_done),
+    .alu_db_rd(alu_db_rd),
+    .db_alu_rd_ready(db_alu_rd_ready),
+    .db_alu_rd_data(db_alu_rd_data),
+    .alu_db_wr(alu_db_wr),
+    .db_alu_wr_ready(db_alu_wr_ready),
+    .credits_used_q(credits_used_q),
+    .read_fire(read_fire),
+    .context_valid(context_valid),
+    .context_ready(context_ready),
+    .context_count(context_count),
+    .s1_valid_q(s1_valid_q),
+    .result_in_ready(result_in_ready),
+    .result_count(result_count),
+    .request_count(request_count)
+);
+
+`endif
