@@ -13,6 +13,7 @@ from .pacing import Pacing
 LINE_BYTES = 64
 LINE_SIZE_CODE = 6
 BURST_INCR = 1
+CACHE_NORMAL_NON_BUFFERABLE = 0b0010
 
 
 @dataclass
@@ -50,7 +51,8 @@ class MemoryModel(uvm_component):
     both AW and W have been taken, unless its B carries an injected error.
     Responses of one ID keep their order; different IDs may overtake each
     other when reorder is set. The burst shape of the interface (one 64-byte
-    INCR beat, WLAST set) is checked on every request.
+    INCR beat, WLAST set) and the lock, cache and prot values are checked on
+    every request.
     """
 
     def __init__(self, name, parent, clock_reset, config=None):
@@ -144,6 +146,9 @@ class MemoryModel(uvm_component):
                 f"memory {kind}: expected one aligned 64-byte INCR beat, got addr {addr:#x} "
                 f"len {length} size {size} burst {burst}"
             )
+        attributes = tuple(int(getattr(request, f"{prefix}{name}")) for name in ("lock", "cache", "prot"))
+        if attributes != (0, CACHE_NORMAL_NON_BUFFERABLE, 0):
+            raise AssertionError(f"memory {kind} {addr:#x}: lock, cache, prot are {attributes}")
         return addr
 
     def _on_reset(self, asserted):
