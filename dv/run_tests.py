@@ -268,11 +268,13 @@ def main():
 
     issues = load_known_issues(DV / "known_issues.txt")
     failed_builds = {}
-    for key in sorted({model_key(c) for c in cases}):
-        ok, note = build_model(key, args.waves)
-        print(f"{'BUILT' if ok else 'BUILD FAILED'} {key[0]}/{model_name(key, args.waves)} {note}", flush=True)
-        if not ok:
-            failed_builds[key] = note
+    # each build runs make -j4, so a few builds at once fill the machine
+    keys = sorted({model_key(c) for c in cases})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 4)) as pool:
+        for key, (ok, note) in zip(keys, pool.map(lambda key: build_model(key, args.waves), keys)):
+            print(f"{'BUILT' if ok else 'BUILD FAILED'} {key[0]}/{model_name(key, args.waves)} {note}", flush=True)
+            if not ok:
+                failed_builds[key] = note
 
     counts = {"PASS": 0, "FAIL": 0, "SKIP": 0}
     known_failed, known_passed = [], []
