@@ -1,5 +1,6 @@
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 PERIOD_NS = 3.0
@@ -24,6 +25,12 @@ class ClockReset:
         self._edge_handlers = []
         self._cycle = 0
         self._clock = None
+
+        # Verilator gives every input a random value at time 0, and a random
+        # clk of 1 is taken as a rising edge. Writing clk and rst_n before
+        # the first evaluation keeps that edge and any out-of-reset cycle away.
+        self.clk.set(Immediate(0))
+        self.rst_n.set(Immediate(0))
 
     def start(self):
         self.rst_n.value = 0
