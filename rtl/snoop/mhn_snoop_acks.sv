@@ -43,7 +43,10 @@ module mhn_snoop_acks
   ack_index_t dat_in_index;
   ack_index_t query_index;
 
-  rsp_in_msg_t [1:0] lane_q;
+  logic [1:0] lane_valid_q;
+  rsp_in_op_e [1:0] lane_opcode_q;
+  logic [1:0][CLUSTER_W-1:0] lane_src_q;
+  logic [1:0][TXN_W-1:0] lane_hid_q;
   ack_index_t [1:0] lane_index;
   ack_entry_t [1:0] lane_entry;
   logic [1:0][LINE_ADDR_W-1:0] lane_line;
@@ -82,11 +85,9 @@ module mhn_snoop_acks
   // rsp in lanes are registered before they touch the table
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_q[0].valid <= 1'b0;
-      lane_q[1].valid <= 1'b0;
+      lane_valid_q <= '0;
     end else begin
-      lane_q[0].valid <= rsp_in_msg[0].valid;
-      lane_q[1].valid <= rsp_in_msg[1].valid;
+      lane_valid_q <= {rsp_in_msg[1].valid, rsp_in_msg[0].valid};
     end
   end
 
@@ -97,9 +98,9 @@ module mhn_snoop_acks
 
     always_ff @(posedge clk) begin
       if (rsp_in_msg[lane].valid) begin
-        lane_q[lane].opcode <= rsp_in_msg[lane].opcode;
-        lane_q[lane].src <= rsp_in_msg[lane].src;
-        lane_q[lane].hid <= rsp_in_msg[lane].hid;
+        lane_opcode_q[lane] <= rsp_in_msg[lane].opcode;
+        lane_src_q[lane] <= rsp_in_msg[lane].src;
+        lane_hid_q[lane] <= rsp_in_msg[lane].hid;
       end
     end
 
@@ -123,30 +124,30 @@ module mhn_snoop_acks
   // same bit in one beat finds it already cleared.
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      lane_index[lane] = ack_index(lane_q[lane].hid);
+      lane_index[lane] = ack_index(lane_hid_q[lane]);
       lane_entry[lane] = entry_q[lane_index[lane].index];
-      lane_is_ack[lane] = (lane_q[lane].opcode == RSPI_INV_ACK) ||
-          (lane_q[lane].opcode == RSPI_FWD_ACK_CLEAN) ||
-          (lane_q[lane].opcode == RSPI_FWD_ACK_DIRTY) || (lane_q[lane].opcode == RSPI_FWD_ACK_MISS);
-      lane_kind_ok[lane] = (lane_q[lane].opcode == RSPI_INV_ACK) ==
+      lane_is_ack[lane] = (lane_opcode_q[lane] == RSPI_INV_ACK) ||
+          (lane_opcode_q[lane] == RSPI_FWD_ACK_CLEAN) ||
+          (lane_opcode_q[lane] == RSPI_FWD_ACK_DIRTY) || (lane_opcode_q[lane] == RSPI_FWD_ACK_MISS);
+      lane_kind_ok[lane] = (lane_opcode_q[lane] == RSPI_INV_ACK) ==
           (lane_entry[lane].opcode == SNP_INVALIDATE);
-      lane_bit_set[lane] = lane_index[lane].known && lane_entry[lane].pending[lane_q[lane].src];
+      lane_bit_set[lane] = lane_index[lane].known && lane_entry[lane].pending[lane_src_q[lane]];
     end
 
-    lane_ack[0] = lane_q[0].valid && lane_is_ack[0] && lane_kind_ok[0] && lane_bit_set[0];
-    lane_ack[1] = lane_q[1].valid && lane_is_ack[1] && lane_kind_ok[1] && lane_bit_set[1] &&
+    lane_ack[0] = lane_valid_q[0] && lane_is_ack[0] && lane_kind_ok[0] && lane_bit_set[0];
+    lane_ack[1] = lane_valid_q[1] && lane_is_ack[1] && lane_kind_ok[1] && lane_bit_set[1] &&
         !(lane_ack[0] && (lane_index[0].index == lane_index[1].index) &&
-          (lane_q[0].src == lane_q[1].src));
+          (lane_src_q[0] == lane_src_q[1]));
 
     for (int lane = 0; lane < 2; lane++) begin
       lane_fwd_data[lane] = lane_ack[lane] &&
-          (((lane_q[lane].opcode == RSPI_FWD_ACK_DIRTY) &&
+          (((lane_opcode_q[lane] == RSPI_FWD_ACK_DIRTY) &&
             (lane_entry[lane].opcode == SNP_FWD_SHARED)) ||
-           (lane_entry[lane].fwd_home && ((lane_q[lane].opcode == RSPI_FWD_ACK_CLEAN) ||
-                                          (lane_q[lane].opcode == RSPI_FWD_ACK_DIRTY))));
-      lane_compack[lane] = lane_q[lane].valid && (lane_q[lane].opcode == RSPI_COMP_ACK) &&
+           (lane_entry[lane].fwd_home && ((lane_opcode_q[lane] == RSPI_FWD_ACK_CLEAN) ||
+                                          (lane_opcode_q[lane] == RSPI_FWD_ACK_DIRTY))));
+      lane_compack[lane] = lane_valid_q[lane] && (lane_opcode_q[lane] == RSPI_COMP_ACK) &&
           lane_index[lane].known && (32'(lane_index[lane].index) < TRACKERS);
-      lane_error[lane] = lane_q[lane].valid && !lane_ack[lane] && !lane_compack[lane];
+      lane_error[lane] = lane_valid_q[lane] && !lane_ack[lane] && !lane_compack[lane];
     end
   end
 
@@ -190,11 +191,11 @@ module mhn_snoop_acks
       entry_next = base;
       for (int lane = 0; lane < 2; lane++) begin
         if (lane_ack[lane] && (lane_index[lane].index == INDEX)) begin
-          clear[lane_q[lane].src] = 1'b1;
-          if (lane_q[lane].opcode == RSPI_FWD_ACK_MISS) begin
+          clear[lane_src_q[lane]] = 1'b1;
+          if (lane_opcode_q[lane] == RSPI_FWD_ACK_MISS) begin
             entry_next.fwd_miss = 1'b1;
           end
-          if (lane_q[lane].opcode == RSPI_FWD_ACK_DIRTY) begin
+          if (lane_opcode_q[lane] == RSPI_FWD_ACK_DIRTY) begin
             entry_next.fwd_dirty = 1'b1;
           end
           fwd_data_set = fwd_data_set || lane_fwd_data[lane];
@@ -246,7 +247,7 @@ module mhn_snoop_acks
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       snp_trk_compack[lane].valid = lane_compack[lane];
-      snp_trk_compack[lane].hid   = lane_q[lane].hid;
+      snp_trk_compack[lane].hid   = lane_hid_q[lane];
     end
   end
 
@@ -260,7 +261,7 @@ module mhn_snoop_acks
     query_cleared = 1'b0;
     for (int lane = 0; lane < 2; lane++) begin
       if (lane_ack[lane] && (lane_index[lane].index == query_index.index) &&
-          (lane_q[lane].src == ing_snp_inv_query_i2.cluster)) begin
+          (lane_src_q[lane] == ing_snp_inv_query_i2.cluster)) begin
         query_cleared = 1'b1;
       end
     end
@@ -286,13 +287,13 @@ module mhn_snoop_acks
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       snp_trc_tap_rsp_in[lane] = '0;
-      snp_trc_tap_rsp_in[lane].valid = lane_q[lane].valid;
+      snp_trc_tap_rsp_in[lane].valid = lane_valid_q[lane];
       snp_trc_tap_rsp_in[lane].line_addr = lane_index[lane].known ? lane_line[lane] : '0;
-      snp_trc_tap_rsp_in[lane].msg_type = TRACE_TYPE_RSP_IN + TRACE_TYPE_W'(lane_q[lane].opcode);
+      snp_trc_tap_rsp_in[lane].msg_type = TRACE_TYPE_RSP_IN + TRACE_TYPE_W'(lane_opcode_q[lane]);
       snp_trc_tap_rsp_in[lane].point = POINT_IN;
-      snp_trc_tap_rsp_in[lane].src = AGENT_W'(lane_q[lane].src);
+      snp_trc_tap_rsp_in[lane].src = AGENT_W'(lane_src_q[lane]);
       snp_trc_tap_rsp_in[lane].dst = AGENT_HOME;
-      snp_trc_tap_rsp_in[lane].txn_id = lane_q[lane].hid;
+      snp_trc_tap_rsp_in[lane].txn_id = lane_hid_q[lane];
       snp_trc_tap_rsp_in[lane].error = lane_error[lane];
     end
   end
@@ -305,12 +306,12 @@ module mhn_snoop_acks
       lane_ras[lane] = '0;
       lane_ras[lane].valid = lane_error[lane];
       lane_ras[lane].kind = RAS_PROTOCOL;
-      lane_ras[lane].line_addr = LINE_ADDR_W'(lane_q[lane].hid);
-      lane_ras[lane].info[2:0] = (lane_q[lane].opcode > RSPI_COMP_ACK) ?
+      lane_ras[lane].line_addr = LINE_ADDR_W'(lane_hid_q[lane]);
+      lane_ras[lane].info[2:0] = (lane_opcode_q[lane] > RSPI_COMP_ACK) ?
           PROTO_UNKNOWN_OPCODE : PROTO_UNEXPECTED_RSP;
       lane_ras[lane].info[5:4] = PROTO_CHANNEL_RSP_IN;
-      lane_ras[lane].info[11:8] = lane_q[lane].src;
-      lane_ras[lane].info[15:12] = 4'(lane_q[lane].opcode);
+      lane_ras[lane].info[11:8] = lane_src_q[lane];
+      lane_ras[lane].info[15:12] = 4'(lane_opcode_q[lane]);
     end
   end
 
