@@ -1,5 +1,3 @@
-"""Builds the Verilator models and runs every cocotb test, one simulator per test."""
-
 import argparse
 import ast
 import concurrent.futures
@@ -246,7 +244,7 @@ def known_issue(case, issues):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description="Build the simulation models and run the cocotb tests.")
     parser.add_argument("--builds", default=os.environ.get("BUILDS", "default,small"))
     parser.add_argument("--tests", default=os.environ.get("TESTS", ""), help="comma-separated glob patterns")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "0")) or os.cpu_count())

@@ -47,7 +47,7 @@ class MhnEnv(uvm_env):
         self.clock_reset = ClockReset(self.dut)
 
     def build_phase(self):
-        dut, cr, cfg = self.dut, self.clock_reset, self.config
+        dut, clock_reset, config = self.dut, self.clock_reset, self.config
         for prefix in ("m_axi", "s_axi", "apb"):
             logging.getLogger(f"cocotb.{dut._name}.{prefix}").setLevel(logging.WARNING)
         req_bus = ChannelBus(dut, "req", ReqMsg)
@@ -60,26 +60,26 @@ class MhnEnv(uvm_env):
         dat_out_bus = ChannelBus(dut, "dat_out", DatOutMsg)
 
         self.monitors = {
-            "req": ChannelMonitor("req_monitor", self, cr, req_bus),
-            "rsp_in": ChannelMonitor("rsp_in_monitor", self, cr, rsp_in_lanes),
-            "dat_in": ChannelMonitor("dat_in_monitor", self, cr, dat_in_bus),
-            "snp": ChannelMonitor("snp_monitor", self, cr, snp_bus, check_stable=True),
-            "rsp_out": ChannelMonitor("rsp_out_monitor", self, cr, rsp_out_bus, check_stable=True),
-            "dat_out": ChannelMonitor("dat_out_monitor", self, cr, dat_out_bus, check_stable=True),
+            "req": ChannelMonitor("req_monitor", self, clock_reset, req_bus),
+            "rsp_in": ChannelMonitor("rsp_in_monitor", self, clock_reset, rsp_in_lanes),
+            "dat_in": ChannelMonitor("dat_in_monitor", self, clock_reset, dat_in_bus),
+            "snp": ChannelMonitor("snp_monitor", self, clock_reset, snp_bus, check_stable=True),
+            "rsp_out": ChannelMonitor("rsp_out_monitor", self, clock_reset, rsp_out_bus, check_stable=True),
+            "dat_out": ChannelMonitor("dat_out_monitor", self, clock_reset, dat_out_bus, check_stable=True),
         }
 
-        self.req = ChannelSource("req", self, cr, req_bus, cfg.req)
-        self.rsp_in = RspInSource("rsp_in", self, cr, rsp_in_lanes, cfg.rsp_in)
-        self.dat_in = ChannelSource("dat_in", self, cr, dat_in_bus, cfg.dat_in)
-        self.snp = ChannelSink("snp", self, cr, snp_bus, self.monitors["snp"], cfg.snp)
-        self.rsp_out = ChannelSink("rsp_out", self, cr, rsp_out_bus, self.monitors["rsp_out"], cfg.rsp_out)
-        self.dat_out = ChannelSink("dat_out", self, cr, dat_out_bus, self.monitors["dat_out"], cfg.dat_out)
+        self.req = ChannelSource("req", self, clock_reset, req_bus, config.req)
+        self.rsp_in = RspInSource("rsp_in", self, clock_reset, rsp_in_lanes, config.rsp_in)
+        self.dat_in = ChannelSource("dat_in", self, clock_reset, dat_in_bus, config.dat_in)
+        self.snp = ChannelSink("snp", self, clock_reset, snp_bus, self.monitors["snp"], config.snp)
+        self.rsp_out = ChannelSink("rsp_out", self, clock_reset, rsp_out_bus, self.monitors["rsp_out"], config.rsp_out)
+        self.dat_out = ChannelSink("dat_out", self, clock_reset, dat_out_bus, self.monitors["dat_out"], config.dat_out)
 
-        self.interconnect = Interconnect("interconnect", self, cr, cfg.interconnect)
-        self.memory = MemoryModel("memory", self, cr, cfg.memory)
-        self.io = IoMaster("io", self, cr)
-        self.apb = ApbDriver("apb", self, cr)
-        self.watchdog = Watchdog("watchdog", self, cr, cfg.watchdog_cycles)
+        self.interconnect = Interconnect("interconnect", self, clock_reset, config.interconnect)
+        self.memory = MemoryModel("memory", self, clock_reset, config.memory)
+        self.io = IoMaster("io", self, clock_reset)
+        self.apb = ApbDriver("apb", self, clock_reset)
+        self.watchdog = Watchdog("watchdog", self, clock_reset, config.watchdog_cycles)
 
     def connect_phase(self):
         self.interconnect.connect_slice(self.req, self.rsp_in, self.dat_in, self.snp, self.rsp_out, self.dat_out)
