@@ -4,6 +4,7 @@ import concurrent.futures
 import fnmatch
 import multiprocessing
 import os
+import re
 import resource
 import sys
 import time
@@ -193,7 +194,7 @@ def run_case(case, waves):
             hdl_toplevel_lang="verilog",
             build_dir=SIM_DIR / case.build / model_name(model_key(case), waves),
             test_dir=run_dir,
-            test_filter=f"^{case.module}\\.{case.name}$",
+            test_filter=f"^{re.escape(case.module)}\\.{re.escape(case.name)}(/.*)?$",
             seed=case.seed,
             plusargs=PLUSARGS + [f"+verilator+seed+{case.seed}"],
             results_xml=str(results),
@@ -218,9 +219,14 @@ def outcome(results, log):
             verdicts.append("SKIP")
         else:
             verdicts.append("PASS")
-    if len(verdicts) != 1:
-        return "FAIL", f"{len(verdicts)} results where one test was selected"
-    return verdicts[0], ""
+    # a parametrized test reports one result per parameter set
+    if not verdicts:
+        return "FAIL", "the simulator ran no test"
+    if "FAIL" in verdicts:
+        return "FAIL", ""
+    if all(verdict == "SKIP" for verdict in verdicts):
+        return "SKIP", ""
+    return "PASS", ""
 
 
 def load_known_issues(path):
