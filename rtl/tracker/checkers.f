@@ -1,0 +1,1 @@
+rtl/tracker/mhn_tracker_table_chk.sv

@@ -1,5 +1,6 @@
 module mhn_tracker_table
   import mhn_pkg::*;
+  import mhn_trk_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -75,31 +76,773 @@ module mhn_tracker_table
     output ras_event_t trk_reg_ras
 );
 
-  assign trk_ing_cam_i2 = '0;
-  assign trk_ing_free = '0;
-  assign trk_sf_lookup_valid = '0;
-  assign trk_sf_lookup = '0;
-  assign trk_bi_slot_start = '0;
-  assign trk_snp_req_valid = '0;
-  assign trk_snp_req = '0;
-  assign trk_snp_pulled = '0;
-  assign trk_snp_expect_data = '0;
-  assign trk_db_alloc = '0;
-  assign trk_db_release = '0;
-  assign trk_db_datout_valid = '0;
-  assign trk_db_datout = '0;
-  assign trk_mem_rd_valid = '0;
-  assign trk_mem_rd = '0;
-  assign trk_mem_wr_valid = '0;
-  assign trk_mem_wr = '0;
-  assign trk_alu_req_valid = '0;
-  assign trk_alu_req = '0;
-  assign trk_io_done = '0;
-  assign trk_ing_rsp_valid = '0;
-  assign trk_ing_rsp = '0;
-  assign trk_trc_tap_accept = '0;
-  assign trk_trc_tap_bi_accept = '0;
-  assign trk_trc_snap = '0;
-  assign trk_reg_ras = '0;
+  localparam logic [TRACE_TYPE_W-1:0] TRACE_TRACKER_ACCEPT = 6'h30;
+  localparam logic [TRACE_TYPE_W-1:0] TRACE_SLOT_ACCEPT = 6'h31;
+  localparam logic [1:0] PROTO_CHANNEL_RSP_IN = 2'd1;
+
+  function automatic logic [TRACKERS-1:0] hid_decode(input hid_event_t event_in);
+    logic [TRACKERS-1:0] hits;
+    hits = '0;
+    if (event_in.valid && (event_in.hid < TXN_W'(TRACKERS))) begin
+      hits[event_in.hid[TRACKER_W-1:0]] = 1'b1;
+    end
+    return hits;
+  endfunction
+
+  function automatic logic [TRACKERS-1:0] index_decode(input logic valid,
+                                                       input logic [TRACKER_W-1:0] index);
+    logic [TRACKERS-1:0] hits;
+    hits = '0;
+    hits[index] = valid;
+    return hits;
+  endfunction
+
+  entry_view_t [TRACKERS-1:0] view;
+
+  // cam and chains
+  logic alloc_linked;
+  logic [TRACKERS-1:0][REQUESTER_W-1:0] tracker_requester;
+  logic [TRACKERS-1:0][PARTITION_W-1:0] tracker_partition;
+  logic [TRACKERS-1:0][CLUSTER_W-1:0] tracker_cluster;
+  logic [TRACKERS-1:0][TXN_W-1:0] tracker_txn_id;
+  logic [TRACKERS-1:0] tracker_not_wb;
+  logic [TRACKERS-1:0] looked_up;
+  logic [TRACKERS-1:0] pull_eligible;
+  logic remove_valid;
+  logic [ENTRY_W-1:0] remove_entry;
+  logic release_valid;
+  logic [ENTRY_W-1:0] release_entry;
+  logic demote_valid;
+  logic [ENTRY_W-1:0] demote_entry;
+  logic insert_valid;
+  logic [LINE_ADDR_W-1:0] insert_line;
+  logic [PARTITION_W-1:0] insert_partition;
+  logic [TXN_W-1:0] insert_follows;
+  logic [TRACKERS-1:0] pull_mark;
+  logic alloc_pulled;
+  hid_event_t owner_pulled;
+  logic snap_done;
+  logic snap_found;
+  logic [ENTRY_W-1:0] snap_head;
+  logic [ENTRIES-1:0] entry_valid;
+  logic [ENTRIES-1:0] head;
+  logic [TRACKERS-1:0] head_next;
+  logic [ENTRIES-1:0] next_valid;
+  logic [ENTRIES-1:0][ENTRY_W-1:0] next;
+  logic [ENTRIES-1:0][LINE_ADDR_W-1:0] lines;
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      tracker_requester[t] = view[t].requester;
+      tracker_partition[t] = view[t].partition;
+      tracker_cluster[t] = view[t].requester[CLUSTER_W-1:0];
+      tracker_txn_id[t] = view[t].txn_id;
+      tracker_not_wb[t] = !view[t].wb_request;
+      looked_up[t] = (view[t].lk_state == LK_ACTIVE);
+      pull_eligible[t] = view[t].pull_eligible;
+    end
+  end
+
+  mhn_trk_cam u_cam (
+      .clk(clk),
+      .rst_n(rst_n),
+      .search_valid(ing_trk_search_i1.valid),
+      .search_line(ing_trk_search_i1.line_addr),
+      .search_requester(ing_trk_search_i1.requester),
+      .result_i2(trk_ing_cam_i2),
+      .alloc_valid(ing_trk_alloc_i2.valid),
+      .alloc_line(ing_trk_alloc_i2.addr[ADDR_W-1:LINE_OFFSET_W]),
+      .alloc_opcode(ing_trk_alloc_i2.opcode),
+      .alloc_requester(ing_trk_alloc_i2.requester),
+      .alloc_linked_i2(alloc_linked),
+      .tracker_requester(tracker_requester),
+      .tracker_not_wb(tracker_not_wb),
+      .remove_valid(remove_valid),
+      .remove_entry(remove_entry),
+      .release_valid(release_valid),
+      .release_entry(release_entry),
+      .slot_create(bi_trk_slot_create),
+      .looked_up(looked_up),
+      .demote_valid(demote_valid),
+      .demote_entry(demote_entry),
+      .slot_start(trk_bi_slot_start),
+      .insert_valid(insert_valid),
+      .insert_line(insert_line),
+      .insert_partition(insert_partition),
+      .insert_follows(insert_follows),
+      .pull(snp_trk_pull),
+      .pull_eligible(pull_eligible),
+      .pull_mark(pull_mark),
+      .alloc_pulled(alloc_pulled),
+      .pulled_clusters(trk_snp_pulled),
+      .owner_pulled(owner_pulled),
+      .snap_req(trc_trk_snap_req),
+      .snap_done(snap_done),
+      .snap_found(snap_found),
+      .snap_head(snap_head),
+      .entry_valid(entry_valid),
+      .head(head),
+      .head_next(head_next),
+      .next_valid(next_valid),
+      .next(next),
+      .lines(lines)
+  );
+
+  // allocation into the free tracker named in i2
+  logic [TRACKER_W-1:0] alloc_index;
+  logic [ TRACKERS-1:0] alloc_hit;
+
+  assign alloc_index = trk_ing_cam_i2.free_index;
+  assign alloc_hit   = index_decode(ing_trk_alloc_i2.valid, alloc_index);
+
+  // chain events per tracker
+  logic [TRACKERS-1:0] release_hit;
+  logic [TRACKERS-1:0] demote_hit;
+  logic [TRACKERS-1:0] remove_hit;
+  logic release_tracker;
+  logic [TRACKER_W-1:0] release_index;
+
+  assign release_tracker = release_valid && (release_entry < ENTRY_W'(TRACKERS));
+  assign release_index = release_entry[TRACKER_W-1:0];
+  assign release_hit = index_decode(release_tracker, release_index);
+  assign demote_hit = index_decode(
+      demote_valid && (demote_entry < ENTRY_W'(TRACKERS)), demote_entry[TRACKER_W-1:0]
+  );
+  assign remove_hit = index_decode(
+      remove_valid && (remove_entry < ENTRY_W'(TRACKERS)), remove_entry[TRACKER_W-1:0]
+  );
+
+  // lookup arbiter
+  logic [TRACKERS-1:0] wake_request;
+  logic [TRACKERS-1:0] wake_grant;
+  logic [TRACKERS-1:0] lookup_ready;
+  logic [TRACKERS-1:0] issue;
+  lookup_req_t [TRACKERS-1:0] lookup_payload;
+  logic release_push;
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      wake_request[t] = view[t].valid && (view[t].lk_state == LK_WAKE);
+      lookup_ready[t] = view[t].valid && (view[t].lk_state == LK_READY);
+      lookup_payload[t].hid = TXN_W'(t);
+      lookup_payload[t].line_addr = lines[t];
+      lookup_payload[t].requester = view[t].requester;
+      lookup_payload[t].partition = view[t].partition;
+      lookup_payload[t].opcode = view[t].opcode;
+    end
+  end
+
+  assign release_push = release_tracker && (view[release_index].lk_state == LK_WAIT) &&
+      !view[release_index].pulled;
+
+  mhn_trk_lookup_arb u_lookup (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_push(ing_trk_alloc_i2.valid && !alloc_linked),
+      .alloc_index(alloc_index),
+      .release_push(release_push),
+      .release_index(release_index),
+      .wake_request(wake_request),
+      .wake_grant(wake_grant),
+      .ready(lookup_ready),
+      .payload(lookup_payload),
+      .issue(issue),
+      .lookup_valid(trk_sf_lookup_valid),
+      .lookup(trk_sf_lookup),
+      .lookup_ready(sf_trk_lookup_ready)
+  );
+
+  // retirement and slot removal
+  logic [TRACKERS-1:0] retire_request;
+  logic [TRACKERS-1:0] retire_pick;
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      retire_request[t] = view[t].req_retire;
+    end
+  end
+
+  mhn_trk_retire u_retire (
+      .clk(clk),
+      .rst_n(rst_n),
+      .retire_request(retire_request),
+      .retire_pick(retire_pick),
+      .requester(tracker_requester),
+      .partition(tracker_partition),
+      .slot_done(bi_trk_slot_done),
+      .slot_create_valid(bi_trk_slot_create.valid),
+      .remove_valid(remove_valid),
+      .remove_entry(remove_entry),
+      .free(trk_ing_free)
+  );
+
+  // action arbiters
+  typedef struct packed {
+    logic                 bind_line;
+    logic [DB_LINE_W-1:0] line;
+  } line_payload_t;
+
+  typedef struct packed {
+    logic [DB_LINE_W-1:0]     line;
+    amo_op_e                  op;
+    logic                     size;
+    logic [LINE_OFFSET_W-1:0] offset;
+  } alu_payload_t;
+
+  typedef struct packed {
+    logic [IO_TAG_W-1:0] io_tag;
+    logic                error;
+  } io_payload_t;
+
+  line_payload_t [TRACKERS-1:0] line_payload;
+  snoop_req_t [TRACKERS-1:0] snoop_payload;
+  mem_read_req_t [TRACKERS-1:0] read_payload;
+  dat_out_cmd_t [TRACKERS-1:0] data_payload;
+  rsp_out_msg_t [TRACKERS-1:0] rsp_payload;
+  mem_write_req_t [TRACKERS-1:0] write_payload;
+  alu_payload_t [TRACKERS-1:0] alu_payload;
+  io_payload_t [TRACKERS-1:0] io_payload;
+  logic [TRACKERS-1:0][DB_LINE_W-1:0] release_payload;
+
+  logic [TRACKERS-1:0] line_request;
+  logic [TRACKERS-1:0] snoop_request;
+  logic [TRACKERS-1:0] read_request;
+  logic [TRACKERS-1:0] data_request;
+  logic [TRACKERS-1:0] rsp_request;
+  logic [TRACKERS-1:0] write_request;
+  logic [TRACKERS-1:0] alu_request;
+  logic [TRACKERS-1:0] io_request;
+  logic [TRACKERS-1:0] release_request;
+  logic alu_allowed;
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      line_request[t] = view[t].req_line;
+      snoop_request[t] = view[t].req_snoop;
+      read_request[t] = view[t].req_read;
+      data_request[t] = view[t].req_data;
+      rsp_request[t] = view[t].req_rsp;
+      write_request[t] = view[t].req_write;
+      alu_request[t] = view[t].req_alu && alu_allowed;
+      io_request[t] = view[t].req_io;
+      release_request[t] = view[t].req_release;
+
+      line_payload[t].bind_line = view[t].bind_line;
+      line_payload[t].line = view[t].bind_target;
+
+      snoop_payload[t] = '0;
+      snoop_payload[t].hid = TXN_W'(t);
+      snoop_payload[t].opcode = view[t].snoop_op;
+      snoop_payload[t].targets = view[t].snoop_targets;
+      snoop_payload[t].line_addr = lines[t];
+      snoop_payload[t].owner_valid = view[t].owner_valid;
+      snoop_payload[t].owner = view[t].owner;
+      if (view[t].snoop_op != SNP_INVALIDATE) begin
+        snoop_payload[t].fwd_home = view[t].fwd_home;
+        if (!view[t].fwd_home) begin
+          snoop_payload[t].fwd_cluster = view[t].requester[CLUSTER_W-1:0];
+          snoop_payload[t].fwd_txn_id  = view[t].txn_id;
+        end
+      end
+
+      data_payload[t] = '0;
+      data_payload[t].opcode = view[t].data_op;
+      data_payload[t].dst = view[t].requester[CLUSTER_W-1:0];
+      data_payload[t].txn_id = view[t].txn_id;
+      data_payload[t].hid = TXN_W'(t);
+      data_payload[t].source = DATSRC_LINE;
+      data_payload[t].line = view[t].line;
+      data_payload[t].error = view[t].data_error;
+      data_payload[t].release_line = view[t].data_release;
+
+      read_payload[t] = '0;
+      read_payload[t].hid = TXN_W'(t);
+      read_payload[t].line_addr = lines[t];
+      read_payload[t].line_valid = view[t].line_valid;
+      read_payload[t].line = view[t].line;
+      read_payload[t].direct = view[t].read_direct;
+      if (view[t].read_direct) begin
+        read_payload[t].direct_cmd = data_payload[t];
+        read_payload[t].direct_cmd.error = 1'b0;
+        read_payload[t].direct_cmd.release_line = 1'b1;
+      end
+
+      rsp_payload[t] = '0;
+      rsp_payload[t].opcode = view[t].rsp_op;
+      rsp_payload[t].dst = view[t].requester[CLUSTER_W-1:0];
+      rsp_payload[t].txn_id = view[t].txn_id;
+      rsp_payload[t].hid = view[t].rsp_hid;
+
+      write_payload[t].hid = TXN_W'(t);
+      write_payload[t].line_addr = lines[t];
+      write_payload[t].line = view[t].line;
+      write_payload[t].partial = view[t].write_partial;
+      write_payload[t].release_line = view[t].write_release;
+
+      alu_payload[t].line = view[t].line;
+      alu_payload[t].op = view[t].amo_op;
+      alu_payload[t].size = view[t].amo_size;
+      alu_payload[t].offset = view[t].offset;
+
+      io_payload[t].io_tag = view[t].io_tag;
+      io_payload[t].error = view[t].io_error;
+
+      release_payload[t] = view[t].line;
+    end
+  end
+
+  logic [TRACKERS-1:0] line_pick;
+  logic [TRACKERS-1:0] snoop_pick;
+  logic [TRACKERS-1:0] read_pick;
+  logic [TRACKERS-1:0] data_pick;
+  logic [TRACKERS-1:0] rsp_pick;
+  logic [TRACKERS-1:0] write_pick;
+  logic [TRACKERS-1:0] alu_pick;
+  logic [TRACKERS-1:0] io_pick;
+  logic [TRACKERS-1:0] release_pick;
+  logic line_out_valid;
+  logic snoop_out_valid;
+  logic read_out_valid;
+  logic data_out_valid;
+  logic rsp_out_valid;
+  logic write_out_valid;
+  logic alu_out_valid;
+  logic io_out_valid;
+  logic release_out_valid;
+  line_payload_t line_out;
+  alu_payload_t alu_out;
+  io_payload_t io_out;
+  dat_out_cmd_t data_out;
+  logic [DB_LINE_W-1:0] release_out;
+  logic [TRACKER_W-1:0] line_out_index;
+  logic [TRACKER_W-1:0] snoop_out_index;
+  logic [TRACKER_W-1:0] read_out_index;
+  logic [TRACKER_W-1:0] data_out_index;
+  logic [TRACKER_W-1:0] rsp_out_index;
+  logic [TRACKER_W-1:0] write_out_index;
+  logic [TRACKER_W-1:0] alu_out_index;
+  logic [TRACKER_W-1:0] io_out_index;
+  logic [TRACKER_W-1:0] release_out_index;
+  logic data_out_ready;
+  logic alu_out_ready;
+  logic alu_load_valid;
+  logic [TRACKER_W-1:0] alu_load_index;
+
+  // only the alu arbiter uses its load stage, for the operand store read
+  /* verilator lint_off PINCONNECTEMPTY */
+  mhn_trk_action_arb #(
+      .N(TRACKERS),
+      .WIDTH($bits(line_payload_t))
+  ) u_line_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(line_request),
+      .payload(line_payload),
+      .pick(line_pick),
+      .load_valid(),
+      .load_index(),
+      .out_valid(line_out_valid),
+      .out_payload(line_out),
+      .out_index(line_out_index),
+      .out_ready(db_trk_alloc_ready)
+  );
+
+  mhn_trk_action_arb #(
+      .N(TRACKERS),
+      .WIDTH($bits(snoop_req_t))
+  ) u_snoop_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(snoop_request),
+      .payload(snoop_payload),
+      .pick(snoop_pick),
+      .load_valid(),
+      .load_index(),
+      .out_valid(snoop_out_valid),
+      .out_payload(trk_snp_req),
+      .out_index(snoop_out_index),
+      .out_ready(snp_trk_req_ready)
+  );
+
+  mhn_trk_action_arb #(
+      .N(TRACKERS),
+      .WIDTH($bits(mem_read_req_t))
+  ) u_read_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(read_request),
+      .payload(read_payload),
+      .pick(read_pick),
+      .load_valid(),
+      .load_index(),
+      .out_valid(read_out_valid),
+      .out_payload(trk_mem_rd),
+      .out_index(read_out_index),
+      .out_ready(mem_trk_rd_ready)
+  );
+
+  mhn_trk_action_arb #(
+      .N(TRACKERS),
+      .WIDTH($bits(dat_out_cmd_t))
+  ) u_data_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(data_request),
+      .payload(data_payload),
+      .pick(data_pick),
+      .load_valid(),
+      .load_index(),
+      .out_valid(data_out_valid),
+      .out_payload(data_out),
+      .out_index(data_out_index),
+      .out_ready(data_out_ready)
+  );
+
+  mhn_trk_action_arb #(
+      .N(TRACKERS),
+      .WIDTH($bits(rsp_out_msg_t))
+  ) u_rsp_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(rsp_request),
+      .payload(rsp_payload),
+      .pick(rsp_pick),
+      .load_valid(),
+      .load_index(),
+      .out_valid(rsp_out_valid),
+      .out_payload(trk_ing_rsp),
+      .out_index(rsp_out_index),
+      .out_ready(ing_trk_rsp_ready)
+  );
+
+  mhn_trk_action_arb #(
+      .N(TRACKERS),
+      .WIDTH($bits(mem_write_req_t))
+  ) u_write_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(write_request),
+      .payload(write_payload),
+      .pick(write_pick),
+      .load_valid(),
+      .load_index(),
+      .out_valid(write_out_valid),
+      .out_payload(trk_mem_wr),
+      .out_index(write_out_index),
+      .out_ready(mem_trk_wr_ready)
+  );
+
+  mhn_trk_action_arb #(
+      .N(TRACKERS),
+      .WIDTH($bits(alu_payload_t))
+  ) u_alu_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(alu_request),
+      .payload(alu_payload),
+      .pick(alu_pick),
+      .load_valid(alu_load_valid),
+      .load_index(alu_load_index),
+      .out_valid(alu_out_valid),
+      .out_payload(alu_out),
+      .out_index(alu_out_index),
+      .out_ready(alu_out_ready)
+  );
+
+  mhn_trk_action_arb #(
+      .N(TRACKERS),
+      .WIDTH($bits(io_payload_t))
+  ) u_io_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(io_request),
+      .payload(io_payload),
+      .pick(io_pick),
+      .load_valid(),
+      .load_index(),
+      .out_valid(io_out_valid),
+      .out_payload(io_out),
+      .out_index(io_out_index),
+      .out_ready(1'b1)
+  );
+
+  mhn_trk_action_arb #(
+      .N(TRACKERS),
+      .WIDTH(DB_LINE_W)
+  ) u_release_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(release_request),
+      .payload(release_payload),
+      .pick(release_pick),
+      .load_valid(),
+      .load_index(),
+      .out_valid(release_out_valid),
+      .out_payload(release_out),
+      .out_index(release_out_index),
+      .out_ready(1'b1)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // unit outputs
+  always_comb begin
+    trk_db_alloc = '0;
+    trk_db_alloc.valid = line_out_valid;
+    trk_db_alloc.hid = TXN_W'(line_out_index);
+    trk_db_alloc.bind_line = line_out.bind_line;
+    trk_db_alloc.line = line_out.line;
+
+    trk_io_done = '0;
+    trk_io_done.valid = io_out_valid;
+    trk_io_done.io_tag = io_out.io_tag;
+    trk_io_done.error = io_out.error;
+
+    trk_db_release = '0;
+    trk_db_release.valid = release_out_valid;
+    trk_db_release.line = release_out;
+
+    // the data of a writeback that names its own home id is expected by the ack collector
+    trk_snp_expect_data = '0;
+    trk_snp_expect_data.valid = rsp_out_valid && ing_trk_rsp_ready &&
+        (trk_ing_rsp.opcode == RSPO_WB_PULL) && (trk_ing_rsp.hid == TXN_W'(rsp_out_index));
+    trk_snp_expect_data.hid = trk_ing_rsp.hid;
+  end
+
+  assign trk_snp_req_valid = snoop_out_valid;
+  assign trk_mem_rd_valid  = read_out_valid;
+  assign trk_mem_wr_valid  = write_out_valid;
+  assign trk_ing_rsp_valid = rsp_out_valid;
+
+  // atomics and the dat out merge
+  logic atomic_sent;
+  logic [TRACKER_W-1:0] atomic_sent_index;
+  alu_req_t alu_request_out;
+
+  always_comb begin
+    alu_request_out = '0;
+    alu_request_out.hid = TXN_W'(alu_out_index);
+    alu_request_out.line = alu_out.line;
+    alu_request_out.op = alu_out.op;
+    alu_request_out.size = alu_out.size;
+    alu_request_out.offset = alu_out.offset;
+  end
+
+  mhn_trk_atomic u_atomic (
+      .clk(clk),
+      .rst_n(rst_n),
+      .operand_write(ing_trk_alloc_i2.valid && (ing_trk_alloc_i2.opcode == REQ_ATOMIC)),
+      .operand_index(alloc_index),
+      .operand(ing_trk_alloc_i2.operand),
+      .alu_allowed(alu_allowed),
+      .alu_pick(alu_pick != '0),
+      .alu_load_valid(alu_load_valid),
+      .alu_load_index(alu_load_index),
+      .alu_out_valid(alu_out_valid),
+      .alu_out(alu_request_out),
+      .alu_out_ready(alu_out_ready),
+      .trk_alu_req_valid(trk_alu_req_valid),
+      .trk_alu_req(trk_alu_req),
+      .alu_trk_req_ready(alu_trk_req_ready),
+      .alu_trk_done(alu_trk_done),
+      .destination(tracker_cluster),
+      .txn_id(tracker_txn_id),
+      .data_out_valid(data_out_valid),
+      .data_out(data_out),
+      .data_out_ready(data_out_ready),
+      .atomic_sent(atomic_sent),
+      .atomic_sent_index(atomic_sent_index),
+      .trk_db_datout_valid(trk_db_datout_valid),
+      .trk_db_datout(trk_db_datout),
+      .db_trk_datout_ready(db_trk_datout_ready)
+  );
+
+  // handshakes back to the trackers
+  logic [TRACKERS-1:0] line_sent;
+  logic [TRACKERS-1:0] snoop_sent;
+  logic [TRACKERS-1:0] read_sent;
+  logic [TRACKERS-1:0] data_sent;
+  logic [TRACKERS-1:0] rsp_sent;
+  logic [TRACKERS-1:0] write_sent;
+  logic [TRACKERS-1:0] io_sent;
+  logic [TRACKERS-1:0] release_sent;
+
+  assign line_sent = index_decode(line_out_valid && db_trk_alloc_ready, line_out_index);
+  assign snoop_sent = index_decode(snoop_out_valid && snp_trk_req_ready, snoop_out_index);
+  assign read_sent = index_decode(read_out_valid && mem_trk_rd_ready, read_out_index);
+  assign data_sent = index_decode(
+      data_out_valid && data_out_ready, data_out_index
+  ) | index_decode(
+      atomic_sent, atomic_sent_index
+  );
+  assign rsp_sent = index_decode(rsp_out_valid && ing_trk_rsp_ready, rsp_out_index);
+  assign write_sent = index_decode(write_out_valid && mem_trk_wr_ready, write_out_index);
+  assign io_sent = index_decode(io_out_valid, io_out_index);
+  assign release_sent = index_decode(release_out_valid, release_out_index);
+
+  // event decode
+  logic [TRACKERS-1:0] result_hit;
+  logic [TRACKERS-1:0] fill_hit;
+  logic [TRACKERS-1:0] dat_sent_hit;
+  logic [TRACKERS-1:0] handed_hit;
+  logic [TRACKERS-1:0] alu_done_hit;
+  logic [TRACKERS-1:0] compack_hit;
+  logic [TRACKERS-1:0] owner_pulled_hit;
+  hid_event_t result_event;
+  hid_event_t fill_event;
+  hid_event_t alu_event;
+
+  assign result_event = '{valid: sf_trk_result.valid, hid: sf_trk_result.hid};
+  assign fill_event = '{valid: db_trk_fill.valid, hid: db_trk_fill.hid};
+  assign alu_event = '{valid: alu_trk_done.valid, hid: alu_trk_done.hid};
+  assign result_hit = hid_decode(result_event);
+  assign fill_hit = hid_decode(fill_event);
+  assign dat_sent_hit = hid_decode(db_trk_sent);
+  assign handed_hit = hid_decode(mem_wr_handed);
+  assign alu_done_hit = hid_decode(alu_event);
+  assign compack_hit = hid_decode(snp_trk_compack[0]) | hid_decode(snp_trk_compack[1]);
+  assign owner_pulled_hit = hid_decode(owner_pulled);
+
+  // trackers
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_entry
+    mhn_trk_entry #(
+        .HID(TXN_W'(t))
+    ) u_entry (
+        .clk(clk),
+        .rst_n(rst_n),
+        .alloc(alloc_hit[t]),
+        .alloc_req(ing_trk_alloc_i2),
+        .alloc_linked(alloc_linked),
+        .alloc_pulled(alloc_pulled),
+        .pull_hid(snp_trk_pull.owner_hid),
+        .pull_data_valid(snp_trk_pull.data_valid),
+        .pull_data_cluster(snp_trk_pull.data_cluster),
+        .head(head[t]),
+        .head_next(head_next[t]),
+        .release_event(release_hit[t]),
+        .demote(demote_hit[t]),
+        .pull_mark(pull_mark[t]),
+        .owner_pulled(owner_pulled_hit[t]),
+        .issue(issue[t]),
+        .wake_grant(wake_grant[t]),
+        .result_hit(result_hit[t]),
+        .result_outcome(sf_trk_result.outcome),
+        .result_decision(sf_trk_result.decision),
+        .slot_done_any(bi_trk_slot_done.valid),
+        .status(snp_trk_status[t]),
+        .compack_hit(compack_hit[t]),
+        .pick_line(line_pick[t]),
+        .sent_line(line_sent[t]),
+        .reserved_line(db_trk_alloc_line),
+        .pick_snoop(snoop_pick[t]),
+        .sent_snoop(snoop_sent[t]),
+        .pick_read(read_pick[t]),
+        .sent_read(read_sent[t]),
+        .sent_read_direct(trk_mem_rd.direct),
+        .pick_data(data_pick[t]),
+        .sent_data(data_sent[t]),
+        .pick_rsp(rsp_pick[t]),
+        .sent_rsp(rsp_sent[t]),
+        .pick_write(write_pick[t]),
+        .sent_write(write_sent[t]),
+        .pick_alu(alu_pick[t]),
+        .pick_io(io_pick[t]),
+        .sent_io(io_sent[t]),
+        .pick_release(release_pick[t]),
+        .sent_release(release_sent[t]),
+        .pick_retire(retire_pick[t]),
+        .remove(remove_hit[t]),
+        .fill_hit(fill_hit[t]),
+        .fill_line(db_trk_fill.line),
+        .fill_error(db_trk_fill.error),
+        .dat_sent_hit(dat_sent_hit[t]),
+        .handed_hit(handed_hit[t]),
+        .alu_done_hit(alu_done_hit[t]),
+        .alu_error(alu_trk_done.error),
+        .view(view[t])
+    );
+  end
+
+  // snapshot of the line's chain for the trace
+  mhn_trk_snapshot u_snapshot (
+      .clk(clk),
+      .rst_n(rst_n),
+      .search_done(snap_done),
+      .search_found(snap_found),
+      .search_head(snap_head),
+      .entry_valid(entry_valid),
+      .head(head),
+      .next_valid(next_valid),
+      .next(next),
+      .view(view),
+      .snap(trk_trc_snap)
+  );
+
+  // accept taps
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_trc_tap_accept <= '0;
+      trk_trc_tap_bi_accept <= '0;
+    end else begin
+      trk_trc_tap_accept <= '0;
+      if (ing_trk_alloc_i2.valid) begin
+        trk_trc_tap_accept.valid <= 1'b1;
+        trk_trc_tap_accept.line_addr <= ing_trk_alloc_i2.addr[ADDR_W-1:LINE_OFFSET_W];
+        trk_trc_tap_accept.msg_type <= TRACE_TRACKER_ACCEPT;
+        trk_trc_tap_accept.point <= POINT_ACCEPT;
+        trk_trc_tap_accept.src <= AGENT_W'(ing_trk_alloc_i2.requester);
+        trk_trc_tap_accept.dst <= AGENT_HOME;
+        trk_trc_tap_accept.txn_id <= TXN_W'(alloc_index);
+        trk_trc_tap_accept.partition <= ing_trk_alloc_i2.partition;
+      end
+      trk_trc_tap_bi_accept <= '0;
+      if (insert_valid) begin
+        trk_trc_tap_bi_accept.valid <= 1'b1;
+        trk_trc_tap_bi_accept.line_addr <= insert_line;
+        trk_trc_tap_bi_accept.msg_type <= TRACE_SLOT_ACCEPT;
+        trk_trc_tap_bi_accept.point <= POINT_ACCEPT;
+        trk_trc_tap_bi_accept.src <= AGENT_HOME;
+        trk_trc_tap_bi_accept.dst <= AGENT_HOME;
+        trk_trc_tap_bi_accept.txn_id <= insert_follows;
+        trk_trc_tap_bi_accept.partition <= insert_partition;
+        trk_trc_tap_bi_accept.state_after <= DIR_I;
+      end
+    end
+  end
+
+  // a CompAck for a tracker that waits for none is a protocol error
+  logic [1:0] compack_unexpected;
+  logic [1:0] compack_pending_q;
+  logic [2:0] compack_total;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      compack_unexpected[lane] = snp_trk_compack[lane].valid &&
+          ((snp_trk_compack[lane].hid >= TXN_W'(TRACKERS)) ||
+           !view[snp_trk_compack[lane].hid[TRACKER_W-1:0]].compack_expected);
+    end
+    compack_total = 3'(compack_pending_q) + 3'(compack_unexpected[0]) + 3'(compack_unexpected[1]);
+  end
+
+  // two lanes can report in one cycle, so one report may wait a cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      compack_pending_q <= '0;
+      trk_reg_ras <= '0;
+    end else begin
+      if (compack_total > 3'd3) begin
+        compack_pending_q <= 2'd3;
+      end else if (compack_total != '0) begin
+        compack_pending_q <= 2'(compack_total - 3'd1);
+      end
+      trk_reg_ras <= '0;
+      if (compack_total != '0) begin
+        trk_reg_ras.valid <= 1'b1;
+        trk_reg_ras.kind <= RAS_PROTOCOL;
+        trk_reg_ras.info[2:0] <= PROTO_UNEXPECTED_RSP;
+        trk_reg_ras.info[5:4] <= PROTO_CHANNEL_RSP_IN;
+        trk_reg_ras.info[15:12] <= 4'(RSPI_COMP_ACK);
+      end
+    end
+  end
 
 endmodule

@@ -1,0 +1,421 @@
+`ifndef SYNTHESIS
+
+module mhn_tracker_table_chk
+  import mhn_pkg::*;
+  import mhn_trk_pkg::*;
+(
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the ports mirror the unit and not every bit is checked
+    input logic clk,
+    input logic rst_n,
+
+    // unit ports
+    input cam_search_t ing_trk_search_i1,
+    input cam_result_t trk_ing_cam_i2,
+    input alloc_req_t ing_trk_alloc_i2,
+    input tracker_free_t trk_ing_free,
+    input logic trk_sf_lookup_valid,
+    input lookup_req_t trk_sf_lookup,
+    input logic sf_trk_lookup_ready,
+    input lookup_result_t sf_trk_result,
+    input slot_create_t bi_trk_slot_create,
+    input slot_event_t trk_bi_slot_start,
+    input slot_event_t bi_trk_slot_done,
+    input logic trk_snp_req_valid,
+    input snoop_req_t trk_snp_req,
+    input logic snp_trk_req_ready,
+    input ack_status_t [TRACKERS-1:0] snp_trk_status,
+    input db_alloc_req_t trk_db_alloc,
+    input logic db_trk_alloc_ready,
+    input logic trk_db_datout_valid,
+    input dat_out_cmd_t trk_db_datout,
+    input logic db_trk_datout_ready,
+    input logic trk_mem_rd_valid,
+    input mem_read_req_t trk_mem_rd,
+    input logic mem_trk_rd_ready,
+    input logic trk_mem_wr_valid,
+    input mem_write_req_t trk_mem_wr,
+    input logic mem_trk_wr_ready,
+    input logic trk_alu_req_valid,
+    input alu_req_t trk_alu_req,
+    input logic alu_trk_req_ready,
+    input io_done_t trk_io_done,
+    input logic trk_ing_rsp_valid,
+    input rsp_out_msg_t trk_ing_rsp,
+    input logic ing_trk_rsp_ready,
+
+    // internal state
+    input entry_view_t [TRACKERS-1:0] view,
+    input logic [ENTRIES-1:0] entry_valid,
+    input logic [ENTRIES-1:0] head,
+    input logic [ENTRIES-1:0] next_valid,
+    input logic [ENTRIES-1:0][ENTRY_W-1:0] next,
+    input logic [ENTRIES-1:0][LINE_ADDR_W-1:0] lines,
+    input logic remove_valid,
+    input logic [ENTRY_W-1:0] remove_entry,
+    input logic retire_q,
+    input logic [TRACKER_W-1:0] retire_index_q,
+    input logic slot_done_q,
+    input logic insert_q,
+    input logic [BI_SLOT_W-1:0] insert_slot_q,
+    input logic [TRACKER_W:0] order_count,
+    input logic [TRACKERS-1:0] issue,
+    input logic atomic_result_push,
+    input logic atomic_result_ready,
+    input logic [AMO_COUNT_W-1:0] atomic_result_count,
+    input logic atomic_sent,
+    input logic [TRACKER_W-1:0] atomic_sent_index,
+    input logic [TRACKER_W-1:0] io_out_index,
+    input logic [TRACKER_W-1:0] rsp_out_index
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // shadow of the allocated trackers
+  logic [ TRACKERS-1:0] allocated_q;
+  logic [TRACKER_W-1:0] alloc_index;
+
+  assign alloc_index = trk_ing_cam_i2.free_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allocated_q <= '0;
+    end else begin
+      if (trk_ing_free.valid) begin
+        allocated_q[retire_index_q] <= 1'b0;
+      end
+      if (ing_trk_alloc_i2.valid) begin
+        allocated_q[alloc_index] <= 1'b1;
+      end
+    end
+  end
+
+  // line of the previous i1 search
+  logic search_valid_q;
+  logic [LINE_ADDR_W-1:0] search_line_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_valid_q <= 1'b0;
+      search_line_q  <= '0;
+    end else begin
+      search_valid_q <= ing_trk_search_i1.valid;
+      search_line_q  <= ing_trk_search_i1.line_addr;
+    end
+  end
+
+  // a new head shares its line with no other head
+  logic [ENTRIES-1:0] head_q;
+  logic head_clash;
+  logic chain_broken;
+  logic orphan;
+  logic [ENTRIES-1:0] linked;
+  logic [TRACKERS-1:0] active_off_head;
+  logic [TRACKERS-1:0] waiting_at_head;
+  logic [TRACKERS-1:0] pulled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= '0;
+    end else begin
+      head_q <= head;
+    end
+  end
+
+  always_comb begin
+    head_clash = 1'b0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (head[e] && !head_q[e]) begin
+        for (int unsigned o = 0; o < ENTRIES; o++) begin
+          if ((o != e) && head[o] && entry_valid[o] && (lines[o] == lines[e])) begin
+            head_clash = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // links only between valid entries, and every waiter has a predecessor
+  always_comb begin
+    chain_broken = 1'b0;
+    linked = '0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (entry_valid[e] && next_valid[e]) begin
+        linked[next[e]] = 1'b1;
+        if (!entry_valid[next[e]] || (lines[next[e]] != lines[e]) || head[next[e]]) begin
+          chain_broken = 1'b1;
+        end
+      end
+      if (!entry_valid[e] && (next_valid[e] || head[e])) begin
+        chain_broken = 1'b1;
+      end
+    end
+    orphan = 1'b0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      // a slot is valid without a link for the cycle between create and insert
+      if (entry_valid[e] && !head[e] && !linked[e] && !(insert_q && (ENTRY_W'(e) == slot_entry(
+              insert_slot_q
+          )))) begin
+        orphan = 1'b1;
+      end
+    end
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      active_off_head[t] = view[t].valid && (view[t].lk_state == LK_ACTIVE) && !head[t];
+      pulled[t] = view[t].pulled;
+      waiting_at_head[t] = view[t].valid && (view[t].lk_state == LK_WAIT) && head[t] &&
+          !view[t].pulled;
+    end
+  end
+
+  // grants and the status of the granting tracker
+  logic data_grant;
+  logic direct_grant;
+  logic rsp_grant;
+  logic [TRACKER_W-1:0] data_grant_index;
+  logic [TRACKER_W-1:0] direct_grant_index;
+
+  assign data_grant = trk_db_datout_valid && db_trk_datout_ready &&
+      (trk_db_datout.source == DATSRC_LINE) && (trk_db_datout.opcode != DATO_ATOMIC_DATA);
+  assign data_grant_index = trk_db_datout.hid[TRACKER_W-1:0];
+  assign direct_grant = trk_mem_rd_valid && mem_trk_rd_ready && trk_mem_rd.direct;
+  assign direct_grant_index = trk_mem_rd.hid[TRACKER_W-1:0];
+  assign rsp_grant = trk_ing_rsp_valid && ing_trk_rsp_ready && (trk_ing_rsp.opcode == RSPO_GRANT_M);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the two settling flags matter here
+  function automatic logic settled(input ack_status_t status);
+    return status.acks_done && !status.data_pending;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The checks are disabled while rst_n is low. The flops see the same net
+  // as an asynchronous reset, which is intended.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // handshakes
+  lookup_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_sf_lookup_valid && !sf_trk_lookup_ready |=> trk_sf_lookup_valid && $stable(
+      trk_sf_lookup
+  ));
+
+  snoop_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_snp_req_valid && !snp_trk_req_ready |=> trk_snp_req_valid && $stable(
+      trk_snp_req
+  ));
+
+  line_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_db_alloc.valid && !db_trk_alloc_ready |=> trk_db_alloc.valid && $stable(
+      trk_db_alloc
+  ));
+
+  data_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_db_datout_valid && !db_trk_datout_ready |=> trk_db_datout_valid && $stable(
+      trk_db_datout
+  ));
+
+  read_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_mem_rd_valid && !mem_trk_rd_ready |=> trk_mem_rd_valid && $stable(
+      trk_mem_rd
+  ));
+
+  write_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_mem_wr_valid && !mem_trk_wr_ready |=> trk_mem_wr_valid && $stable(
+      trk_mem_wr
+  ));
+
+  alu_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_alu_req_valid && !alu_trk_req_ready |=> trk_alu_req_valid && $stable(
+      trk_alu_req
+  ));
+
+  rsp_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_ing_rsp_valid && !ing_trk_rsp_ready |=> trk_ing_rsp_valid && $stable(
+      trk_ing_rsp
+  ));
+
+  // queues
+  lookup_order_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) order_count <= (TRACKER_W + 1)'(TRACKERS));
+
+  atomic_results_never_full :
+  assert property (@(posedge clk) disable iff (!rst_n) atomic_result_push |-> atomic_result_ready);
+
+  atomic_results_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    atomic_result_count <= AMO_COUNT_W'(AMO_QUEUE_DEPTH));
+
+  // ingress pipeline alignment
+  alloc_follows_search :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_trk_alloc_i2.valid |-> search_valid_q &&
+        (search_line_q == ing_trk_alloc_i2.addr[ADDR_W-1:LINE_OFFSET_W]));
+
+  alloc_into_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_trk_alloc_i2.valid |-> trk_ing_cam_i2.free_valid && !allocated_q[alloc_index] &&
+        !entry_valid[ENTRY_W'(alloc_index)]);
+
+  // one active transaction per line
+  one_head_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !head_clash);
+
+  active_is_head :
+  assert property (@(posedge clk) disable iff (!rst_n) active_off_head == '0);
+
+  done_only_for_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sf_trk_result.valid && (sf_trk_result.outcome == LOOKUP_DONE) |->
+        (sf_trk_result.hid < TXN_W'(TRACKERS)) && head[ENTRY_W'(sf_trk_result.hid[TRACKER_W-1:0])] &&
+        (view[sf_trk_result.hid[TRACKER_W-1:0]].lk_state == LK_LOOKUP));
+
+  result_for_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sf_trk_result.valid |-> (view[sf_trk_result.hid[TRACKER_W-1:0]].lk_state == LK_LOOKUP));
+
+  // chains
+  chain_links_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) !chain_broken);
+
+  no_orphan_waiter :
+  assert property (@(posedge clk) disable iff (!rst_n) !orphan);
+
+  released_waiter_moves :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting_at_head == '0);
+
+  pulled_never_looks_up :
+  assert property (@(posedge clk) disable iff (!rst_n) (issue & pulled) == '0);
+
+  one_removal :
+  assert property (@(posedge clk) disable iff (!rst_n) !(retire_q && slot_done_q));
+
+  no_retire_at_insert :
+  assert property (@(posedge clk) disable iff (!rst_n) !(retire_q && insert_q));
+
+  removal_from_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    remove_valid |-> entry_valid[remove_entry] && head[remove_entry]);
+
+  slot_start_at_head :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_bi_slot_start.valid |-> head[slot_entry(
+      trk_bi_slot_start.slot
+  )] && entry_valid[slot_entry(
+      trk_bi_slot_start.slot
+  )]);
+
+  slot_created_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bi_trk_slot_create.valid |-> !entry_valid[slot_entry(
+      bi_trk_slot_create.slot
+  )]);
+
+  // no grant before every acknowledgment
+  data_after_acks :
+  assert property (@(posedge clk) disable iff (!rst_n) data_grant |-> settled(
+      snp_trk_status[data_grant_index]
+  ));
+
+  direct_after_acks :
+  assert property (@(posedge clk) disable iff (!rst_n) direct_grant |-> settled(
+      snp_trk_status[direct_grant_index]
+  ));
+
+  grant_m_after_acks :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_grant |-> settled(
+      snp_trk_status[rsp_out_index]
+  ));
+
+  atomic_after_acks :
+  assert property (@(posedge clk) disable iff (!rst_n) atomic_sent |-> settled(
+      snp_trk_status[atomic_sent_index]
+  ));
+
+  io_after_acks :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_io_done.valid |-> settled(
+      snp_trk_status[io_out_index]
+  ));
+
+  // each allocation retires once
+  free_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_ing_free.valid |-> allocated_q[retire_index_q] && entry_valid[ENTRY_W'(retire_index_q)]);
+
+  free_matches_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_ing_free.valid |-> (trk_ing_free.requester == view[retire_index_q].requester) &&
+        (trk_ing_free.partition == view[retire_index_q].partition));
+
+  shadow_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) allocated_q == entry_valid[TRACKERS-1:0]);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind mhn_tracker_table mhn_tracker_table_chk u_tracker_table_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ing_trk_search_i1(ing_trk_search_i1),
+    .trk_ing_cam_i2(trk_ing_cam_i2),
+    .ing_trk_alloc_i2(ing_trk_alloc_i2),
+    .trk_ing_free(trk_ing_free),
+    .trk_sf_lookup_valid(trk_sf_lookup_valid),
+    .trk_sf_lookup(trk_sf_lookup),
+    .sf_trk_lookup_ready(sf_trk_lookup_ready),
+    .sf_trk_result(sf_trk_result),
+    .bi_trk_slot_create(bi_trk_slot_create),
+    .trk_bi_slot_start(trk_bi_slot_start),
+    .bi_trk_slot_done(bi_trk_slot_done),
+    .trk_snp_req_valid(trk_snp_req_valid),
+    .trk_snp_req(trk_snp_req),
+    .snp_trk_req_ready(snp_trk_req_ready),
+    .snp_trk_status(snp_trk_status),
+    .trk_db_alloc(trk_db_alloc),
+    .db_trk_alloc_ready(db_trk_alloc_ready),
+    .trk_db_datout_valid(trk_db_datout_valid),
+    .trk_db_datout(trk_db_datout),
+    .db_trk_datout_ready(db_trk_datout_ready),
+    .trk_mem_rd_valid(trk_mem_rd_valid),
+    .trk_mem_rd(trk_mem_rd),
+    .mem_trk_rd_ready(mem_trk_rd_ready),
+    .trk_mem_wr_valid(trk_mem_wr_valid),
+    .trk_mem_wr(trk_mem_wr),
+    .mem_trk_wr_ready(mem_trk_wr_ready),
+    .trk_alu_req_valid(trk_alu_req_valid),
+    .trk_alu_req(trk_alu_req),
+    .alu_trk_req_ready(alu_trk_req_ready),
+    .trk_io_done(trk_io_done),
+    .trk_ing_rsp_valid(trk_ing_rsp_valid),
+    .trk_ing_rsp(trk_ing_rsp),
+    .ing_trk_rsp_ready(ing_trk_rsp_ready),
+    .view(view),
+    .entry_valid(entry_valid),
+    .head(head),
+    .next_valid(next_valid),
+    .next(next),
+    .lines(lines),
+    .remove_valid(remove_valid),
+    .remove_entry(remove_entry),
+    .retire_q(u_retire.retire_q),
+    .retire_index_q(u_retire.retire_index_q),
+    .slot_done_q(u_retire.done_q.valid),
+    .insert_q(u_cam.insert_q),
+    .insert_slot_q(u_cam.insert_slot_q),
+    .order_count(u_lookup.count_q),
+    .issue(issue),
+    .atomic_result_push(u_atomic.result_push),
+    .atomic_result_ready(u_atomic.result_ready),
+    .atomic_result_count(u_atomic.result_count),
+    .atomic_sent(atomic_sent),
+    .atomic_sent_index(atomic_sent_index),
+    .io_out_index(io_out_index),
+    .rsp_out_index(rsp_out_index)
+);
+
+`endif

@@ -1,0 +1,426 @@
+module mhn_trk_cam
+  import mhn_pkg::*;
+  import mhn_trk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // ingress search and allocation
+    input logic search_valid,
+    input logic [LINE_ADDR_W-1:0] search_line,
+    input logic [REQUESTER_W-1:0] search_requester,
+    output cam_result_t result_i2,
+    input logic alloc_valid,
+    input logic [LINE_ADDR_W-1:0] alloc_line,
+    input req_op_e alloc_opcode,
+    input logic [REQUESTER_W-1:0] alloc_requester,
+    output logic alloc_linked_i2,
+    input logic [TRACKERS-1:0][REQUESTER_W-1:0] tracker_requester,
+    input logic [TRACKERS-1:0] tracker_not_wb,
+
+    // removal from the head of a chain
+    input logic remove_valid,
+    input logic [ENTRY_W-1:0] remove_entry,
+    output logic release_valid,
+    output logic [ENTRY_W-1:0] release_entry,
+
+    // back-invalidation slots
+    input slot_create_t slot_create,
+    input logic [TRACKERS-1:0] looked_up,
+    output logic demote_valid,
+    output logic [ENTRY_W-1:0] demote_entry,
+    output slot_event_t slot_start,
+    output logic insert_valid,
+    output logic [LINE_ADDR_W-1:0] insert_line,
+    output logic [PARTITION_W-1:0] insert_partition,
+    output logic [TXN_W-1:0] insert_follows,
+
+    // waiting writebacks
+    input wb_pull_search_t pull,
+    input logic [TRACKERS-1:0] pull_eligible,
+    output logic [TRACKERS-1:0] pull_mark,
+    output logic alloc_pulled,
+    output logic [CLUSTERS-1:0] pulled_clusters,
+    output hid_event_t owner_pulled,
+
+    // snapshot search
+    input line_req_t snap_req,
+    output logic snap_done,
+    output logic snap_found,
+    output logic [ENTRY_W-1:0] snap_head,
+
+    // chain state
+    output logic [ENTRIES-1:0] entry_valid,
+    output logic [ENTRIES-1:0] head,
+    output logic [TRACKERS-1:0] head_next,
+    output logic [ENTRIES-1:0] next_valid,
+    output logic [ENTRIES-1:0][ENTRY_W-1:0] next,
+    output logic [ENTRIES-1:0][LINE_ADDR_W-1:0] lines
+);
+
+  // one-hot to index as one or-tree per index bit
+  function automatic logic [ENTRY_W-1:0][ENTRIES-1:0] index_masks();
+    logic [ENTRY_W-1:0][ENTRIES-1:0] masks;
+    for (int unsigned b = 0; b < ENTRY_W; b++) begin
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        masks[b][e] = ((e >> b) & 1) != 0;
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam logic [ENTRY_W-1:0][ENTRIES-1:0] INDEX_MASKS = index_masks();
+
+  function automatic logic [ENTRY_W-1:0] encode(input logic [ENTRIES-1:0] vector);
+    logic [ENTRY_W-1:0] index;
+    for (int unsigned b = 0; b < ENTRY_W; b++) begin
+      index[b] = |(vector & INDEX_MASKS[b]);
+    end
+    return index;
+  endfunction
+
+  // entry storage
+  logic [ENTRIES-1:0] valid_q;
+  logic [ENTRIES-1:0] head_q;
+  logic [ENTRIES-1:0] tail_q;
+  logic [ENTRIES-1:0] next_valid_q;
+  logic [ENTRIES-1:0][ENTRY_W-1:0] next_q;
+  logic [ENTRIES-1:0][LINE_ADDR_W-1:0] line_q;
+  logic [ENTRIES-1:0] valid_d;
+  logic [ENTRIES-1:0] head_d;
+  logic [ENTRIES-1:0] tail_d;
+  logic [ENTRIES-1:0] next_valid_d;
+  logic [ENTRIES-1:0][ENTRY_W-1:0] next_d;
+
+  assign entry_valid = valid_q;
+  assign head = head_q;
+  assign head_next = head_d[TRACKERS-1:0];
+  assign next_valid = next_valid_q;
+  assign next = next_q;
+  assign lines = line_q;
+
+  logic [  ENTRY_W-1:0] alloc_entry;
+  logic [ TRACKERS-1:0] tracker_free;
+  logic [TRACKER_W-1:0] free_index;
+
+  // lowest free tracker, taken by an allocation in this cycle
+  assign tracker_free = ~valid_q[TRACKERS-1:0];
+
+  always_comb begin
+    free_index = '0;
+    for (int t = TRACKERS - 1; t >= 0; t--) begin
+      if (tracker_free[t]) begin
+        free_index = TRACKER_W'(t);
+      end
+    end
+  end
+
+  assign alloc_entry = ENTRY_W'(free_index);
+
+  // i1 search, with the allocation and slot creation of this cycle forwarded
+  logic [ENTRIES-1:0] search_match;
+  logic [TRACKERS-1:0] search_duplicate;
+  logic [ENTRIES-1:0] match_i2_q;
+  logic [TRACKERS-1:0] duplicate_i2_q;
+  logic search_requester_io_q;
+
+  always_comb begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      search_match[e] = valid_q[e] && (line_q[e] == search_line);
+    end
+    if (alloc_valid && (alloc_line == search_line)) begin
+      search_match[alloc_entry] = 1'b1;
+    end
+    if (slot_create.valid && (slot_create.line_addr == search_line)) begin
+      search_match[slot_entry(slot_create.slot)] = 1'b1;
+    end
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      search_duplicate[t] = search_match[t] && tracker_not_wb[t] &&
+          (tracker_requester[t] == search_requester);
+    end
+    if (alloc_valid && (alloc_line == search_line)) begin
+      search_duplicate[free_index] = (alloc_opcode != REQ_WRITE_BACK) &&
+          (alloc_requester == search_requester);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      match_i2_q <= '0;
+      duplicate_i2_q <= '0;
+      search_requester_io_q <= 1'b0;
+    end else begin
+      match_i2_q <= search_valid ? search_match : '0;
+      duplicate_i2_q <= search_valid ? search_duplicate : '0;
+      search_requester_io_q <= (search_requester == REQUESTER_W'(IO_REQUESTER));
+    end
+  end
+
+  // i2 result from the live chain flags
+  logic [ENTRIES-1:0] head_i2;
+  logic [ENTRIES-1:0] tail_i2;
+  logic [ENTRY_W-1:0] tail_i2_entry;
+
+  assign head_i2 = match_i2_q & valid_q & head_q;
+  assign tail_i2 = match_i2_q & valid_q & tail_q;
+  assign tail_i2_entry = encode(tail_i2);
+
+  always_comb begin
+    result_i2 = '0;
+    result_i2.hit = (head_i2 != '0);
+    result_i2.head_hid = entry_hid(encode(head_i2));
+    result_i2.tail_hid = entry_hid(tail_i2_entry);
+    result_i2.duplicate = !search_requester_io_q &&
+        ((duplicate_i2_q & valid_q[TRACKERS-1:0]) != '0);
+    result_i2.free_valid = (tracker_free != '0);
+    result_i2.free_index = free_index;
+  end
+
+  // slot search, shared with the snapshot search
+  logic snap_pending_q;
+  logic [LINE_ADDR_W-1:0] snap_line_q;
+  logic [LINE_ADDR_W-1:0] port_line;
+  logic [ENTRIES-1:0] port_match;
+  logic snap_search;
+
+  assign snap_search = snap_pending_q && !slot_create.valid;
+  assign port_line   = slot_create.valid ? slot_create.line_addr : snap_line_q;
+
+  always_comb begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      port_match[e] = valid_q[e] && (line_q[e] == port_line);
+    end
+    if (slot_create.valid && alloc_valid && (alloc_line == port_line)) begin
+      port_match[alloc_entry] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_pending_q <= 1'b0;
+      snap_line_q <= '0;
+      snap_done <= 1'b0;
+      snap_found <= 1'b0;
+      snap_head <= '0;
+    end else begin
+      if (snap_req.valid) begin
+        snap_pending_q <= 1'b1;
+        snap_line_q <= snap_req.line_addr;
+      end else if (snap_search) begin
+        snap_pending_q <= 1'b0;
+      end
+      snap_done <= snap_search && !snap_req.valid;
+      if (snap_search) begin
+        snap_found <= ((port_match & head_q) != '0);
+        snap_head  <= encode(port_match & head_q);
+      end
+    end
+  end
+
+  // slot insertion one cycle after creation
+  logic insert_q;
+  logic [BI_SLOT_W-1:0] insert_slot_q;
+  logic [LINE_ADDR_W-1:0] insert_line_q;
+  logic [PARTITION_W-1:0] insert_partition_q;
+  logic [ENTRIES-1:0] insert_match_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      insert_q <= 1'b0;
+      insert_slot_q <= '0;
+      insert_line_q <= '0;
+      insert_partition_q <= '0;
+      insert_match_q <= '0;
+    end else begin
+      insert_q <= slot_create.valid;
+      if (slot_create.valid) begin
+        insert_slot_q <= slot_create.slot;
+        insert_line_q <= slot_create.line_addr;
+        insert_partition_q <= slot_create.partition;
+        insert_match_q <= port_match;
+      end
+    end
+  end
+
+  logic [ENTRIES-1:0] insert_head_vec;
+  logic [ENTRIES-1:0] looked_vec;
+  logic insert_empty;
+  logic insert_after;
+  logic insert_head_tail;
+  logic [ENTRY_W-1:0] insert_head_entry;
+  logic [ENTRY_W-1:0] insert_entry;
+  logic insert_slot_tail;
+  logic insert_slot_next_valid;
+  logic [ENTRY_W-1:0] insert_slot_next;
+
+  // a slot at the head of a chain counts as looked up
+  assign looked_vec = {{BI_SLOTS{1'b1}}, looked_up};
+  assign insert_head_vec = insert_match_q & valid_q & head_q;
+  assign insert_empty = (insert_head_vec == '0);
+  assign insert_after = !insert_empty && ((insert_head_vec & looked_vec) != '0);
+  assign insert_head_tail = (insert_head_vec & tail_q) != '0;
+  assign insert_head_entry = encode(insert_head_vec);
+  assign insert_entry = slot_entry(insert_slot_q);
+  assign insert_slot_tail = insert_empty || (insert_after && insert_head_tail);
+  assign insert_slot_next_valid = insert_after ? next_valid_q[insert_head_entry] : !insert_empty;
+  assign insert_slot_next = insert_after ? next_q[insert_head_entry] : insert_head_entry;
+
+  assign insert_valid = insert_q;
+  assign insert_line = insert_line_q;
+  assign insert_partition = insert_partition_q;
+  assign insert_follows = insert_after ? entry_hid(insert_head_entry) : HID_DISCARD;
+  assign demote_valid = insert_q && !insert_empty && !insert_after;
+  assign demote_entry = insert_head_entry;
+
+  // allocation link: behind the tail, behind a slot inserted in this cycle,
+  // or at the head when the tail leaves in this cycle
+  logic alloc_same_insert;
+  logic alloc_to_slot;
+  logic alloc_to_tail;
+
+  assign alloc_same_insert = insert_q && (alloc_line == insert_line_q);
+  assign alloc_to_slot = alloc_valid && alloc_same_insert && insert_slot_tail;
+  assign alloc_to_tail = alloc_valid && !alloc_to_slot && (tail_i2 != '0) &&
+      !(remove_valid && tail_i2[remove_entry]);
+  assign alloc_linked_i2 = alloc_to_slot || alloc_to_tail;
+
+  // successor of the removed entry
+  assign release_valid = remove_valid && next_valid_q[remove_entry];
+  assign release_entry = next_q[remove_entry];
+
+  // chain update
+  always_comb begin
+    valid_d = valid_q;
+    head_d = head_q;
+    tail_d = tail_q;
+    next_valid_d = next_valid_q;
+    next_d = next_q;
+
+    if (remove_valid) begin
+      valid_d[remove_entry] = 1'b0;
+      head_d[remove_entry] = 1'b0;
+      tail_d[remove_entry] = 1'b0;
+      next_valid_d[remove_entry] = 1'b0;
+    end
+    if (release_valid) begin
+      head_d[release_entry] = 1'b1;
+    end
+
+    if (insert_q) begin
+      if (insert_after) begin
+        next_valid_d[insert_head_entry] = 1'b1;
+        next_d[insert_head_entry] = insert_entry;
+        if (insert_head_tail) begin
+          tail_d[insert_head_entry] = 1'b0;
+        end
+      end else if (!insert_empty) begin
+        head_d[insert_head_entry] = 1'b0;
+      end
+      head_d[insert_entry] = !insert_after;
+      tail_d[insert_entry] = insert_slot_tail && !alloc_to_slot;
+      next_valid_d[insert_entry] = insert_slot_next_valid || alloc_to_slot;
+      next_d[insert_entry] = alloc_to_slot ? alloc_entry : insert_slot_next;
+    end
+
+    if (slot_create.valid) begin
+      valid_d[slot_entry(slot_create.slot)] = 1'b1;
+      head_d[slot_entry(slot_create.slot)] = 1'b0;
+      tail_d[slot_entry(slot_create.slot)] = 1'b0;
+      next_valid_d[slot_entry(slot_create.slot)] = 1'b0;
+    end
+
+    if (alloc_to_tail) begin
+      next_valid_d[tail_i2_entry] = 1'b1;
+      next_d[tail_i2_entry] = alloc_entry;
+      tail_d[tail_i2_entry] = 1'b0;
+    end
+    if (alloc_valid) begin
+      valid_d[alloc_entry] = 1'b1;
+      head_d[alloc_entry] = !alloc_linked_i2;
+      tail_d[alloc_entry] = 1'b1;
+      next_valid_d[alloc_entry] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      head_q <= '0;
+      tail_q <= '0;
+      next_valid_q <= '0;
+      next_q <= '0;
+    end else begin
+      valid_q <= valid_d;
+      head_q <= head_d;
+      tail_q <= tail_d;
+      next_valid_q <= next_valid_d;
+      next_q <= next_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_valid) begin
+      line_q[alloc_entry] <= alloc_line;
+    end
+    if (slot_create.valid) begin
+      line_q[slot_entry(slot_create.slot)] <= slot_create.line_addr;
+    end
+  end
+
+  // slot start when a slot reaches the head
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_start <= '0;
+    end else begin
+      slot_start.valid <= (insert_q && !insert_after) ||
+          (release_valid && (release_entry >= ENTRY_W'(TRACKERS)));
+      slot_start.slot <= (insert_q && !insert_after) ? insert_slot_q :
+          BI_SLOT_W'(release_entry - ENTRY_W'(TRACKERS));
+    end
+  end
+
+  // rule 5 search, including a writeback linked in i2 in this cycle
+  logic [TRACKERS-1:0] pull_match;
+  logic [CLUSTERS-1:0] pull_found;
+  logic owner_found;
+
+  always_comb begin
+    pull_found  = '0;
+    owner_found = 1'b0;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      pull_match[t] = pull.valid && pull_eligible[t] && !head_q[t] &&
+          !(release_valid && (release_entry == ENTRY_W'(t))) && (line_q[t] == pull.line_addr) &&
+          pull.targets[tracker_requester[t][CLUSTER_W-1:0]];
+      if (pull_match[t]) begin
+        pull_found[tracker_requester[t][CLUSTER_W-1:0]] = 1'b1;
+        if (pull.data_valid && (tracker_requester[t][CLUSTER_W-1:0] == pull.data_cluster)) begin
+          owner_found = 1'b1;
+        end
+      end
+    end
+    alloc_pulled = pull.valid && alloc_valid && alloc_linked_i2 &&
+        (alloc_opcode == REQ_WRITE_BACK) &&
+        (alloc_requester != REQUESTER_W'(IO_REQUESTER)) && (alloc_line == pull.line_addr) &&
+        pull.targets[alloc_requester[CLUSTER_W-1:0]];
+    if (alloc_pulled) begin
+      pull_found[alloc_requester[CLUSTER_W-1:0]] = 1'b1;
+      if (pull.data_valid && (alloc_requester[CLUSTER_W-1:0] == pull.data_cluster)) begin
+        owner_found = 1'b1;
+      end
+    end
+  end
+
+  assign pull_mark = pull_match;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pulled_clusters <= '0;
+      owner_pulled <= '0;
+    end else begin
+      pulled_clusters <= pull_found;
+      owner_pulled.valid <= owner_found;
+      owner_pulled.hid <= pull.owner_hid;
+    end
+  end
+
+endmodule
