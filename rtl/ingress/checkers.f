@@ -1,0 +1,1 @@
+rtl/ingress/mhn_ingress_chk.sv

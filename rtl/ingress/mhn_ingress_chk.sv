@@ -1,0 +1,185 @@
+module mhn_ingress_chk
+  import mhn_pkg::*;
+  import mhn_ingress_pkg::*;
+(
+    // the checker looks at a few fields of each struct
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic clk,
+    input logic rst_n,
+    input logic req_valid,
+    input logic req_ready,
+    input req_msg_t req_msg,
+    input logic io_ing_req_valid,
+    input io_req_t io_ing_req,
+    input logic ing_io_req_ready,
+    input io_admit_t ing_io_admit,
+    input logic sf_init_done,
+    input admit_cfg_t reg_ing_cfg,
+    input cam_result_t trk_ing_cam_i2,
+    input alloc_req_t ing_trk_alloc_i2,
+    input inv_query_t ing_snp_inv_query_i2,
+    input inv_query_t ing_snp_forced_wb_i2,
+    input logic trk_ing_rsp_valid,
+    input rsp_out_msg_t trk_ing_rsp,
+    input logic ing_trk_rsp_ready,
+    input logic rsp_out_valid,
+    input logic rsp_out_ready,
+    input rsp_out_msg_t rsp_out_msg,
+    input logic io_turn_q,
+    input logic i2_valid_q,
+    input logic allocate_i2,
+    input logic refuse_i2,
+    input logic forced_i2,
+    input logic unknown_i2,
+    input logic credit_error_i2,
+    input logic usable_i2,
+    input msg_class_t i2_class_q,
+    input ingress_msg_t i2_msg_q,
+    input logic take_reserved_i2,
+    input logic take_shared_i2,
+    input logic credited_take_i2,
+    input logic [REQUESTERS-1:0] vt_ahead,
+    input admit_event_t admit_i2,
+    input requester_event_t pool_grant
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned COUNT_W = 16;
+  localparam int unsigned MAX_STEP = 4096;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // handshakes
+  a_req_stable :
+  assert property (req_valid && !req_ready |=> req_valid && $stable(req_msg));
+  a_io_req_stable :
+  assert property (io_ing_req_valid && !ing_io_req_ready |=> io_ing_req_valid && $stable(
+      io_ing_req
+  ));
+  a_trk_rsp_stable :
+  assert property (trk_ing_rsp_valid && !ing_trk_rsp_ready |=> trk_ing_rsp_valid && $stable(
+      trk_ing_rsp
+  ));
+  a_rsp_out_stable :
+  assert property (rsp_out_valid && !rsp_out_ready |=> rsp_out_valid && $stable(rsp_out_msg));
+  a_not_ready_before_init :
+  assert property (!sf_init_done |-> !req_ready && !ing_io_req_ready);
+  a_one_entry :
+  assert property (!(req_valid && req_ready && io_ing_req_valid && ing_io_req_ready));
+  a_io_turn_one_cycle :
+  assert property (io_turn_q |=> !io_turn_q);
+
+  // queues never overflow
+  a_retry_queue_room :
+  assert property (refuse_i2 && !i2_msg_q.from_io |-> u_rsp.retry_in_ready);
+  a_forced_queue_room :
+  assert property (forced_i2 |-> u_rsp.forced_in_ready);
+  a_grant_queue_room :
+  assert property (pool_grant.valid && pool_grant.requester != REQUESTER_W'(IO_REQUESTER)
+                   |-> u_rsp.rsp_grant_room);
+
+  // one outcome per message in i2
+  a_one_outcome :
+  assert property (i2_valid_q |-> $onehot(
+      {
+        allocate_i2,
+        refuse_i2,
+        forced_i2,
+        unknown_i2 || credit_error_i2,
+        usable_i2 && i2_class_q.credit_return
+      }
+  ));
+  a_alloc_has_tracker :
+  assert property (ing_trk_alloc_i2.valid |-> trk_ing_cam_i2.free_valid);
+  a_forced_is_queried :
+  assert property (ing_snp_forced_wb_i2.valid |-> ing_snp_inv_query_i2.valid);
+  a_admit_only_io :
+  assert property (ing_io_admit.valid |-> i2_msg_q.from_io);
+  a_uncredited_not_ahead :
+  assert property (take_reserved_i2 || take_shared_i2 |-> !vt_ahead[i2_msg_q.requester]);
+  a_credited_has_credit :
+  assert property (credited_take_i2 |-> u_pool.credit_held[i2_msg_q.requester]);
+
+  // tracker pools
+  // the small build fills the width of the count, so there the limit is the width
+  if (SHARED_TRACKERS < (1 << SHARED_W) - 1) begin : g_shared_limit
+    a_shared_total_limit :
+    assert property (u_pool.shared_used_q <= SHARED_W'(SHARED_TRACKERS));
+  end
+  a_shared_take_in_pool :
+  assert property (take_shared_i2 |-> u_pool.pool_free
+                   && CAP_W'(u_pool.partition_used_q[admit_i2.partition]) < reg_ing_cfg.cap[admit_i2.partition]);
+  a_grant_waiting :
+  assert property (pool_grant.valid |-> u_pool.wait_ready_q[pool_grant.requester] != '0);
+  a_grant_available :
+  assert property (pool_grant.valid |-> u_pool.pool_available[pool_grant.requester]);
+
+  logic [SHARED_W+PARTITION_W-1:0] partition_sum;
+  always_comb begin
+    partition_sum = '0;
+    for (int unsigned p = 0; p < PARTITIONS; p++) begin
+      partition_sum += (SHARED_W + PARTITION_W)'(u_pool.partition_used_q[p]);
+    end
+  end
+
+  a_partition_sum :
+  assert property (partition_sum == (SHARED_W + PARTITION_W)'(u_pool.shared_used_q));
+
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_requester
+    logic [VT_W-1:0] lead;
+    assign lead = u_vtime.vt_q[r] - u_vtime.vt_sys_q;
+
+    a_reserved_limit :
+    assert property ((RESERVED_W + 1)'(u_pool.held_reserved_q[r])
+                     + (RESERVED_W + 1)'(u_pool.credit_reserved_q[r])
+                     <= (RESERVED_W + 1)'(RESERVED_PER_REQUESTER));
+    a_wait_order :
+    assert property (u_pool.wait_ready_q[r] <= u_pool.wait_total_q[r]);
+    a_wait_no_wrap :
+    assert property (u_pool.wait_total_q[r] != '1);
+    a_lead_bounded :
+    assert property (lead[VT_W-1] || lead <= VT_W'(MAX_STEP));
+  end
+
+  // a cluster's Retry leaves rsp out before its CreditGrant
+  logic [CLUSTERS-1:0][COUNT_W-1:0] retries_sent_q;
+  logic [CLUSTERS-1:0][COUNT_W-1:0] grants_sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retries_sent_q <= '0;
+      grants_sent_q  <= '0;
+    end else if (rsp_out_valid && rsp_out_ready) begin
+      if (rsp_out_msg.opcode == RSPO_RETRY) begin
+        retries_sent_q[rsp_out_msg.dst] <= retries_sent_q[rsp_out_msg.dst] + 1'b1;
+      end
+      if (rsp_out_msg.opcode == RSPO_CREDIT_GRANT) begin
+        grants_sent_q[rsp_out_msg.dst] <= grants_sent_q[rsp_out_msg.dst] + 1'b1;
+      end
+    end
+  end
+
+  a_retry_before_grant :
+  assert property (rsp_out_valid && rsp_out_ready && rsp_out_msg.opcode == RSPO_CREDIT_GRANT
+                   |-> grants_sent_q[rsp_out_msg.dst] < retries_sent_q[rsp_out_msg.dst]);
+
+  // coverage
+  c_refusal :
+  cover property (refuse_i2);
+  c_shared_take :
+  cover property (take_shared_i2);
+  c_forced :
+  cover property (forced_i2);
+  c_grant :
+  cover property (pool_grant.valid);
+  c_io_turn :
+  cover property (io_turn_q);
+
+endmodule
+
+`ifndef SYNTHESIS
+bind mhn_ingress mhn_ingress_chk u_ingress_chk (.*);
+`endif

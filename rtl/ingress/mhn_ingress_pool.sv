@@ -1,0 +1,217 @@
+module mhn_ingress_pool
+  import mhn_pkg::*;
+  import mhn_ingress_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [REQUESTERS-1:0][PARTITION_W-1:0] reg_ing_partition,
+    input logic [PARTITIONS-1:0][CAP_W-1:0] reg_ing_cap,
+
+    // checks for the message in i2
+    input logic [REQUESTER_W-1:0] pool_requester_i2,
+    input logic [PARTITION_W-1:0] pool_partition_i2,
+    output logic pool_reserved_free_i2,
+    output logic pool_shared_free_i2,
+    output logic pool_holdoff_i2,
+    output logic pool_has_credit_i2,
+    output logic pool_first_wait_i2,
+    input admit_event_t admit_i2,
+
+    // credit grant
+    input requester_event_t arb_choice,
+    input logic grant_room,
+    output requester_event_t pool_grant,
+    output logic pool_grant_rewait,
+    output logic [REQUESTERS-1:0] pool_waiting,
+    output logic [REQUESTERS-1:0] pool_available,
+
+    // tracker frees and retries that left rsp out
+    input tracker_free_t trk_ing_free,
+    input requester_event_t rsp_retry_left
+);
+
+  localparam int unsigned RESERVED_SUM_W = RESERVED_W + 1;
+
+  // trackers held and credits unspent, by the pool they came from
+  logic [REQUESTERS-1:0][RESERVED_W-1:0] held_reserved_q;
+  logic [REQUESTERS-1:0][SHARED_W-1:0] held_shared_q;
+  logic [REQUESTERS-1:0][RESERVED_W-1:0] credit_reserved_q;
+  logic [REQUESTERS-1:0][SHARED_W-1:0] credit_shared_q;
+  logic [REQUESTERS-1:0][PARTITION_W-1:0] credit_partition_q;
+  logic [PARTITIONS-1:0][SHARED_W-1:0] partition_used_q;
+  logic [SHARED_W-1:0] shared_used_q;
+
+  // unanswered retries, and those that have left rsp out
+  logic [REQUESTERS-1:0][WAIT_W-1:0] wait_total_q;
+  logic [REQUESTERS-1:0][WAIT_W-1:0] wait_ready_q;
+
+  logic [REQUESTERS-1:0] reserved_free;
+  logic [REQUESTERS-1:0] credit_held;
+  logic [REQUESTERS-1:0] credit_from_shared;
+  logic [PARTITIONS-1:0] partition_free;
+  logic pool_free;
+
+  logic [REQUESTERS-1:0][PARTITION_W-1:0] requester_partition;
+  logic [PARTITION_W-1:0] grant_partition;
+  logic grant_shared;
+  logic grant_conflict;
+  logic credit_shared_i2;
+  logic [PARTITION_W-1:0] credit_partition_i2;
+  logic free_shared;
+
+  assign requester_partition = reg_ing_partition;
+
+  // availability at the start of the cycle
+  assign pool_free = shared_used_q < SHARED_W'(SHARED_TRACKERS);
+
+  always_comb begin
+    for (int unsigned p = 0; p < PARTITIONS; p++) begin
+      partition_free[p] = CAP_W'(partition_used_q[p]) < reg_ing_cap[p];
+    end
+  end
+
+  // A shared credit is only granted in the partition of the shared credits
+  // the requester already holds, so one partition per requester is enough.
+  always_comb begin
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      reserved_free[r] = RESERVED_SUM_W'(held_reserved_q[r]) + RESERVED_SUM_W'(credit_reserved_q[r])
+          < RESERVED_SUM_W'(RESERVED_PER_REQUESTER);
+      credit_from_shared[r] = credit_shared_q[r] != '0;
+      credit_held[r] = credit_from_shared[r] || credit_reserved_q[r] != '0;
+      pool_waiting[r] = wait_ready_q[r] != '0;
+      pool_available[r] = reserved_free[r] || (pool_free && partition_free[requester_partition[r]]
+          && (!credit_from_shared[r] || credit_partition_q[r] == requester_partition[r]));
+    end
+  end
+
+  // i2 checks
+  assign pool_reserved_free_i2 = reserved_free[pool_requester_i2];
+  assign pool_shared_free_i2 = pool_free && partition_free[pool_partition_i2];
+  assign pool_holdoff_i2 = wait_total_q[pool_requester_i2] != '0 || credit_held[pool_requester_i2];
+  assign pool_has_credit_i2 = credit_held[pool_requester_i2];
+  assign pool_first_wait_i2 = wait_total_q[pool_requester_i2] == '0;
+
+  assign credit_shared_i2 = credit_from_shared[admit_i2.requester];
+  assign credit_partition_i2 = credit_partition_q[admit_i2.requester];
+
+  // grant, which yields the last shared tracker to admission
+  assign grant_partition = requester_partition[arb_choice.requester];
+  assign grant_shared = !reserved_free[arb_choice.requester];
+  assign grant_conflict = grant_shared && admit_i2.valid && admit_i2.take_shared
+      && (shared_used_q == SHARED_W'(SHARED_TRACKERS - 1)
+          || (admit_i2.partition == grant_partition
+              && CAP_W'(partition_used_q[grant_partition]) + 1'b1 >= reg_ing_cap[grant_partition]));
+
+  assign pool_grant.valid = arb_choice.valid && !grant_conflict
+      && (arb_choice.requester == REQUESTER_W'(IO_REQUESTER) || grant_room);
+  assign pool_grant.requester = arb_choice.requester;
+  assign pool_grant_rewait = wait_total_q[arb_choice.requester] > WAIT_W'(1)
+      || (admit_i2.valid && admit_i2.refuse && admit_i2.requester == arb_choice.requester);
+
+  // The free does not say which pool its tracker came from, so it is
+  // returned to the shared pool while the requester holds shared trackers.
+  assign free_shared = held_shared_q[trk_ing_free.requester] != '0
+      || held_reserved_q[trk_ing_free.requester] == '0;
+
+  // per-requester counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_reserved_q <= '0;
+      held_shared_q <= '0;
+      credit_reserved_q <= '0;
+      credit_shared_q <= '0;
+      credit_partition_q <= '0;
+      wait_total_q <= '0;
+      wait_ready_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < REQUESTERS; r++) begin
+        logic admit_here;
+        logic grant_here;
+        logic free_here;
+        logic spend_shared;
+        logic spend_reserved;
+        logic return_shared;
+        logic return_reserved;
+        admit_here = admit_i2.valid && admit_i2.requester == REQUESTER_W'(r);
+        grant_here = pool_grant.valid && pool_grant.requester == REQUESTER_W'(r);
+        free_here = trk_ing_free.valid && trk_ing_free.requester == REQUESTER_W'(r);
+        spend_shared = admit_here && admit_i2.spend_credit && credit_from_shared[r];
+        spend_reserved = admit_here && admit_i2.spend_credit && !credit_from_shared[r];
+        return_shared = admit_here && admit_i2.return_credit && credit_from_shared[r];
+        return_reserved = admit_here && admit_i2.return_credit && !credit_from_shared[r];
+
+        if ((admit_here && admit_i2.take_reserved) || spend_reserved || (free_here && !free_shared)) begin
+          held_reserved_q[r] <= held_reserved_q[r]
+              + RESERVED_W'((admit_here && admit_i2.take_reserved) || spend_reserved)
+              - RESERVED_W'(free_here && !free_shared);
+        end
+        if ((admit_here && admit_i2.take_shared) || spend_shared || (free_here && free_shared)) begin
+          held_shared_q[r] <= held_shared_q[r]
+              + SHARED_W'((admit_here && admit_i2.take_shared) || spend_shared)
+              - SHARED_W'(free_here && free_shared);
+        end
+        if ((grant_here && !grant_shared) || spend_reserved || return_reserved) begin
+          credit_reserved_q[r] <= credit_reserved_q[r] + RESERVED_W'(grant_here && !grant_shared)
+              - RESERVED_W'(spend_reserved || return_reserved);
+        end
+        if ((grant_here && grant_shared) || spend_shared || return_shared) begin
+          credit_shared_q[r] <= credit_shared_q[r] + SHARED_W'(grant_here && grant_shared)
+              - SHARED_W'(spend_shared || return_shared);
+        end
+        if (grant_here && grant_shared) begin
+          credit_partition_q[r] <= grant_partition;
+        end
+        if ((admit_here && admit_i2.refuse) || grant_here) begin
+          wait_total_q[r] <= wait_total_q[r] + WAIT_W'(admit_here && admit_i2.refuse)
+              - WAIT_W'(grant_here);
+        end
+        if ((rsp_retry_left.valid && rsp_retry_left.requester == REQUESTER_W'(r))
+            || (admit_here && admit_i2.refuse && r == IO_REQUESTER) || grant_here) begin
+          wait_ready_q[r] <= wait_ready_q[r]
+              + WAIT_W'(rsp_retry_left.valid && rsp_retry_left.requester == REQUESTER_W'(r))
+              + WAIT_W'(admit_here && admit_i2.refuse && r == IO_REQUESTER) - WAIT_W'(grant_here);
+        end
+      end
+    end
+  end
+
+  // per-partition and total shared counts
+  // A shared credit spent after its requester moved partition is counted
+  // from then on in the partition that the tracker records.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      partition_used_q <= '0;
+      shared_used_q <= '0;
+    end else begin
+      logic spend_shared;
+      logic return_shared;
+      logic grant_takes_shared;
+      logic free_takes_shared;
+      spend_shared = admit_i2.valid && admit_i2.spend_credit && credit_shared_i2;
+      return_shared = admit_i2.valid && admit_i2.return_credit && credit_shared_i2;
+      grant_takes_shared = pool_grant.valid && grant_shared;
+      free_takes_shared = trk_ing_free.valid && free_shared;
+
+      for (int unsigned p = 0; p < PARTITIONS; p++) begin
+        logic [1:0] increment;
+        logic [1:0] decrement;
+        increment = 2'(admit_i2.valid && admit_i2.take_shared && admit_i2.partition == PARTITION_W'(p))
+            + 2'(grant_takes_shared && grant_partition == PARTITION_W'(p))
+            + 2'(spend_shared && admit_i2.partition == PARTITION_W'(p));
+        decrement = 2'((spend_shared || return_shared) && credit_partition_i2 == PARTITION_W'(p))
+            + 2'(free_takes_shared && trk_ing_free.partition == PARTITION_W'(p));
+        if (increment != decrement) begin
+          partition_used_q[p] <= partition_used_q[p] + SHARED_W'(increment) - SHARED_W'(decrement);
+        end
+      end
+
+      if ((admit_i2.valid && admit_i2.take_shared) || grant_takes_shared || return_shared
+          || free_takes_shared) begin
+        shared_used_q <= shared_used_q + SHARED_W'(admit_i2.valid && admit_i2.take_shared)
+            + SHARED_W'(grant_takes_shared) - SHARED_W'(return_shared) - SHARED_W'(free_takes_shared);
+      end
+    end
+  end
+
+endmodule
