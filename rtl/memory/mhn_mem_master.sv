@@ -1,5 +1,6 @@
 module mhn_mem_master
   import mhn_pkg::*;
+  import mhn_mem_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -58,7 +59,10 @@ module mhn_mem_master
     input logic [MEM_ID_W-1:0] m_axi_rid,
     input logic [DATA_W-1:0] m_axi_rdata,
     input logic [1:0] m_axi_rresp,
+    // every read is one beat
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic m_axi_rlast,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic m_axi_rvalid,
     output logic m_axi_rready,
 
@@ -67,39 +71,510 @@ module mhn_mem_master
     output ras_event_t mem_reg_ras
 );
 
-  assign mem_trk_rd_ready = '0;
-  assign mem_trk_wr_ready = '0;
-  assign mem_bi_wr_ready = '0;
-  assign mem_wr_handed = '0;
-  assign mem_db_rd = '0;
-  assign mem_db_release = '0;
-  assign mem_db_fill_valid = '0;
-  assign mem_db_fill = '0;
-  assign m_axi_awid = '0;
-  assign m_axi_awaddr = '0;
-  assign m_axi_awlen = '0;
-  assign m_axi_awsize = '0;
-  assign m_axi_awburst = '0;
-  assign m_axi_awlock = '0;
-  assign m_axi_awcache = '0;
-  assign m_axi_awprot = '0;
-  assign m_axi_awvalid = '0;
-  assign m_axi_arid = '0;
-  assign m_axi_araddr = '0;
-  assign m_axi_arlen = '0;
-  assign m_axi_arsize = '0;
-  assign m_axi_arburst = '0;
-  assign m_axi_arlock = '0;
-  assign m_axi_arcache = '0;
+  localparam int unsigned RAS_PTR_W = $clog2(MEM_RAS_DEPTH);
+
+  // id table
+  logic [MEM_IDS-1:0] busy_q;
+  logic [MEM_IDS-1:0] wait_q;
+  logic [MEM_IDS-1:0][MEM_ID_W-1:0] wait_id_q;
+  logic [MEM_IDS-1:0] successor_q;
+  logic [MEM_IDS-1:0] picked_q;
+  id_info_t [MEM_IDS-1:0] info_q;
+  logic [1:0] id_free_found;
+  logic [1:0][MEM_ID_W-1:0] id_free;
+
+  // write acceptance
+  logic [1:0] write_request;
+  logic [1:0] write_grant;
+  logic write_grant_index;
+  logic write_grant_valid;
+  mem_write_req_t write_req;
+  logic write_accept;
+  logic [MEM_ID_W-1:0] write_id;
+  logic [MEM_IDS-1:0] tail_candidate;
+  logic write_tail_found;
+  logic [MEM_ID_W-1:0] write_tail;
+  id_info_t write_info;
+
+  // read acceptance and issue
+  logic read_tail_found;
+  logic [MEM_ID_W-1:0] read_tail;
+  logic read_wait;
+  logic [MEM_ID_W-1:0] read_wait_id;
+  mem_read_req_t read_req;
+  logic issue_valid;
+  logic issue_ready;
+  logic issue;
+  mem_read_req_t issue_req;
+  logic [MEM_ID_W-1:0] issue_id;
+  logic issue_poisoned;
+  id_info_t issue_info;
+  logic ar_valid_q;
+  logic [MEM_ID_W-1:0] ar_id_q;
+  logic [LINE_ADDR_W-1:0] ar_line_q;
+  logic [TXN_W-1:0] ar_hid_q;
+  logic ar_fire;
+
+  // write data
+  logic [MEM_IDS-1:0] pick_request;
+  // the index alone names the picked id
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MEM_IDS-1:0] pick_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [MEM_ID_W-1:0] pick_id;
+  logic pick_valid;
+  logic pick_accept;
+  logic [MEM_ID_W-1:0] return_id;
+  logic [LINE_ADDR_W-1:0] aw_line;
+  trace_tap_t tap_aw;
+
+  // responses
+  logic b_fire;
+  logic b_error;
+  logic [LINE_ADDR_W-1:0] b_line;
+  logic [TXN_W-1:0] b_hid;
+  logic b_partial;
+  logic poison_lost;
+  logic r_fire;
+  logic r_error;
+  logic [LINE_ADDR_W-1:0] r_line;
+  logic [TXN_W-1:0] r_hid;
+  mem_fill_t fill;
+  logic fill_in_ready;
+  // the fill queue is watched through its ready only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(FILL_QUEUE_DEPTH+1)-1:0] fill_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ras
+  ras_event_t [MEM_RAS_DEPTH-1:0] ras_slot_q;
+  logic [RAS_PTR_W-1:0] ras_head_q;
+  logic [RAS_PTR_W-1:0] ras_tail_q;
+  logic [MEM_RAS_COUNT_W-1:0] ras_count_q;
+  logic ras_room;
+  ras_event_t read_ras;
+  ras_event_t write_ras;
+  ras_event_t ras_q;
+
+  trace_tap_t tap_ar_q;
+  trace_tap_t tap_r_q;
+  trace_tap_t tap_b_q;
+
+  // two free ids per cycle, one for a write and one for a read
+  always_comb begin
+    id_free_found = '0;
+    id_free = '0;
+    for (int id = MEM_IDS - 1; id >= 0; id--) begin
+      if (!busy_q[id]) begin
+        id_free_found[0] = 1'b1;
+        id_free[0] = MEM_ID_W'(id);
+      end
+    end
+    for (int id = MEM_IDS - 1; id >= 0; id--) begin
+      if (!busy_q[id] && (MEM_ID_W'(id) != id_free[0])) begin
+        id_free_found[1] = 1'b1;
+        id_free[1] = MEM_ID_W'(id);
+      end
+    end
+  end
+
+  // youngest write to a line, the one a newer access must wait for
+  // A write whose B arrives in this cycle is already done.
+  always_comb begin
+    write_tail_found = 1'b0;
+    write_tail = '0;
+    read_tail_found = 1'b0;
+    read_tail = '0;
+    for (int id = 0; id < MEM_IDS; id++) begin
+      tail_candidate[id] = busy_q[id] && info_q[id].write && !successor_q[id] &&
+          !(b_fire && (m_axi_bid == MEM_ID_W'(id)));
+      if (tail_candidate[id] && (info_q[id].line_addr == write_req.line_addr)) begin
+        write_tail_found = 1'b1;
+        write_tail = MEM_ID_W'(id);
+      end
+      if (tail_candidate[id] && (info_q[id].line_addr == trk_mem_rd.line_addr)) begin
+        read_tail_found = 1'b1;
+        read_tail = MEM_ID_W'(id);
+      end
+    end
+  end
+
+  // writes from trackers and slots
+  assign write_request = {bi_mem_wr_valid, trk_mem_wr_valid};
+
+  mhn_rr_arbiter #(
+      .N(2)
+  ) u_write_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (write_request),
+      .advance    (write_accept),
+      .grant      (write_grant),
+      .grant_index(write_grant_index),
+      .grant_valid(write_grant_valid)
+  );
+
+  assign write_req = write_grant_index ? bi_mem_wr : trk_mem_wr;
+  assign write_accept = write_grant_valid && id_free_found[0];
+  assign write_id = id_free[0];
+  assign mem_trk_wr_ready = write_accept && write_grant[0];
+  assign mem_bi_wr_ready = write_accept && write_grant[1];
+
+  always_comb begin
+    write_info = '0;
+    write_info.write = 1'b1;
+    write_info.line_addr = write_req.line_addr;
+    write_info.hid = write_req.hid;
+    write_info.db_line = write_req.line;
+    write_info.partial = write_req.partial;
+    write_info.release_line = write_req.release_line;
+  end
+
+  // reads wait in the hold table for the youngest write to their line
+  always_comb begin
+    read_req = trk_mem_rd;
+    read_req.direct_cmd.immediate = '0;
+    if (write_accept && (write_req.line_addr == trk_mem_rd.line_addr)) begin
+      read_wait = 1'b1;
+      read_wait_id = write_id;
+    end else begin
+      read_wait = read_tail_found;
+      read_wait_id = read_tail;
+    end
+  end
+
+  mhn_mem_read_hold u_read_hold (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .accept_valid  (trk_mem_rd_valid),
+      .accept_req    (read_req),
+      .accept_wait   (read_wait),
+      .accept_wait_id(read_wait_id),
+      .accept_ready  (mem_trk_rd_ready),
+      .b_valid       (b_fire),
+      .b_id          (m_axi_bid),
+      .issue_ready   (issue_ready),
+      .issue_valid   (issue_valid),
+      .issue_req     (issue_req)
+  );
+
+  // ar, checked against the poison table as it issues
+  assign issue_id = write_accept ? id_free[1] : id_free[0];
+  assign issue_ready = (write_accept ? id_free_found[1] : id_free_found[0]) &&
+      (!ar_valid_q || m_axi_arready);
+  assign issue = issue_valid && issue_ready;
+  assign ar_fire = ar_valid_q && m_axi_arready;
+
+  mhn_mem_poison u_poison (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lookup_line     (issue_req.line_addr),
+      .lookup_hit      (issue_poisoned),
+      .result_valid    (b_fire),
+      .result_line     (b_line),
+      .result_error    (b_error),
+      .result_full_line(!b_partial),
+      .result_lost     (poison_lost)
+  );
+
+  always_comb begin
+    issue_info = '0;
+    issue_info.line_addr = issue_req.line_addr;
+    issue_info.hid = issue_req.hid;
+    issue_info.db_line = issue_req.line;
+    issue_info.line_valid = issue_req.line_valid;
+    issue_info.direct = issue_req.direct;
+    issue_info.direct_cmd = issue_req.direct_cmd;
+    issue_info.poisoned = issue_poisoned;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+    end else if (issue) begin
+      ar_valid_q <= 1'b1;
+    end else if (ar_fire) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      ar_id_q   <= issue_id;
+      ar_line_q <= issue_req.line_addr;
+      ar_hid_q  <= issue_req.hid;
+    end
+  end
+
+  assign m_axi_arvalid = ar_valid_q;
+  assign m_axi_arid = ar_id_q;
+  assign m_axi_araddr = {ar_line_q, LINE_OFFSET_W'(0)};
+  assign m_axi_arlen = AXI_LEN_ONE;
+  assign m_axi_arsize = AXI_SIZE_LINE;
+  assign m_axi_arburst = AXI_BURST_INCR;
+  assign m_axi_arlock = 1'b0;
+  assign m_axi_arcache = AXI_CACHE_NORMAL;
   assign m_axi_arprot = '0;
-  assign m_axi_arvalid = '0;
-  assign m_axi_wdata = '0;
-  assign m_axi_wstrb = '0;
-  assign m_axi_wlast = '0;
-  assign m_axi_wvalid = '0;
-  assign m_axi_bready = '0;
-  assign m_axi_rready = '0;
-  assign mem_trc_tap = '0;
-  assign mem_reg_ras = '0;
+
+  // writes whose line is free of older writes read their data
+  always_comb begin
+    for (int id = 0; id < MEM_IDS; id++) begin
+      pick_request[id] = busy_q[id] && info_q[id].write && !wait_q[id] && !picked_q[id];
+    end
+  end
+
+  mhn_rr_arbiter #(
+      .N(MEM_IDS)
+  ) u_pick_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (pick_request),
+      .advance    (pick_accept),
+      .grant      (pick_grant),
+      .grant_index(pick_id),
+      .grant_valid(pick_valid)
+  );
+
+  mhn_mem_write_path u_write_path (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pick_valid     (pick_valid),
+      .pick_id        (pick_id),
+      .pick_db_line   (info_q[pick_id].db_line),
+      .pick_accept    (pick_accept),
+      .mem_db_rd      (mem_db_rd),
+      .db_mem_rd_ready(db_mem_rd_ready),
+      .db_mem_rd_data (db_mem_rd_data),
+      .return_id      (return_id),
+      .return_line    (info_q[return_id].line_addr),
+      .return_hid     (info_q[return_id].hid),
+      .return_db_line (info_q[return_id].db_line),
+      .return_partial (info_q[return_id].partial),
+      .return_release (info_q[return_id].release_line),
+      .mem_wr_handed  (mem_wr_handed),
+      .mem_db_release (mem_db_release),
+      .aw_valid       (m_axi_awvalid),
+      .aw_ready       (m_axi_awready),
+      .aw_id          (m_axi_awid),
+      .aw_line        (aw_line),
+      .w_valid        (m_axi_wvalid),
+      .w_ready        (m_axi_wready),
+      .w_data         (m_axi_wdata),
+      .w_strb         (m_axi_wstrb),
+      .tap_aw         (tap_aw)
+  );
+
+  assign m_axi_awaddr = {aw_line, LINE_OFFSET_W'(0)};
+  assign m_axi_awlen = AXI_LEN_ONE;
+  assign m_axi_awsize = AXI_SIZE_LINE;
+  assign m_axi_awburst = AXI_BURST_INCR;
+  assign m_axi_awlock = 1'b0;
+  assign m_axi_awcache = AXI_CACHE_NORMAL;
+  assign m_axi_awprot = '0;
+  assign m_axi_wlast = 1'b1;
+
+  // b is taken in every cycle out of reset
+  assign m_axi_bready = rst_n;
+  assign b_fire = m_axi_bvalid && m_axi_bready;
+  assign b_line = info_q[m_axi_bid].line_addr;
+  assign b_hid = info_q[m_axi_bid].hid;
+  assign b_partial = info_q[m_axi_bid].partial;
+  assign b_error = m_axi_bresp[1];
+
+  // r waits while the fill queue or the error log is full
+  assign m_axi_rready = fill_in_ready && ras_room;
+  assign r_fire = m_axi_rvalid && m_axi_rready;
+  assign r_line = info_q[m_axi_rid].line_addr;
+  assign r_hid = info_q[m_axi_rid].hid;
+  assign r_error = m_axi_rresp[1];
+
+  always_comb begin
+    fill = '0;
+    fill.hid = r_hid;
+    fill.line_valid = info_q[m_axi_rid].line_valid;
+    fill.line = info_q[m_axi_rid].db_line;
+    fill.data = m_axi_rdata;
+    fill.error = r_error || info_q[m_axi_rid].poisoned;
+    fill.direct = info_q[m_axi_rid].direct;
+    fill.direct_cmd = info_q[m_axi_rid].direct_cmd;
+  end
+
+  mhn_fifo #(
+      .WIDTH($bits(mem_fill_t)),
+      .DEPTH(FILL_QUEUE_DEPTH)
+  ) u_fill_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (r_fire),
+      .in_ready (fill_in_ready),
+      .in_data  (fill),
+      .out_valid(mem_db_fill_valid),
+      .out_ready(db_mem_fill_ready),
+      .out_data (mem_db_fill),
+      .count    (fill_count)
+  );
+
+  // id table
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+      wait_q <= '0;
+      successor_q <= '0;
+      picked_q <= '0;
+    end else begin
+      for (int id = 0; id < MEM_IDS; id++) begin
+        if (b_fire && (m_axi_bid == MEM_ID_W'(id))) begin
+          busy_q[id] <= 1'b0;
+        end
+        if (r_fire && (m_axi_rid == MEM_ID_W'(id))) begin
+          busy_q[id] <= 1'b0;
+        end
+        if (b_fire && (wait_id_q[id] == m_axi_bid)) begin
+          wait_q[id] <= 1'b0;
+        end
+        if (write_accept && write_tail_found && (write_tail == MEM_ID_W'(id))) begin
+          successor_q[id] <= 1'b1;
+        end
+        if (pick_accept && (pick_id == MEM_ID_W'(id))) begin
+          picked_q[id] <= 1'b1;
+        end
+
+        if (write_accept && (write_id == MEM_ID_W'(id))) begin
+          busy_q[id] <= 1'b1;
+          wait_q[id] <= write_tail_found;
+          successor_q[id] <= 1'b0;
+          picked_q[id] <= 1'b0;
+        end
+        if (issue && (issue_id == MEM_ID_W'(id))) begin
+          busy_q[id] <= 1'b1;
+          wait_q[id] <= 1'b0;
+          successor_q[id] <= 1'b0;
+          picked_q[id] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int id = 0; id < MEM_IDS; id++) begin
+      if (write_accept && (write_id == MEM_ID_W'(id))) begin
+        info_q[id] <= write_info;
+        wait_id_q[id] <= write_tail;
+      end
+      if (issue && (issue_id == MEM_ID_W'(id))) begin
+        info_q[id] <= issue_info;
+      end
+    end
+  end
+
+  // memory errors, one event out per cycle
+  // R is held back while the log queue could not take both an R and a B
+  // event, because B is never held.
+  always_comb begin
+    read_ras = '0;
+    read_ras.valid = r_fire && r_error;
+    read_ras.kind = RAS_MEM_READ;
+    read_ras.line_addr = r_line;
+    read_ras.info[1:0] = m_axi_rresp;
+
+    write_ras = '0;
+    write_ras.valid = b_fire && b_error;
+    write_ras.kind = poison_lost ? RAS_POISON_FULL : RAS_MEM_WRITE;
+    write_ras.line_addr = b_line;
+    write_ras.info[1:0] = m_axi_bresp;
+    write_ras.info[RAS_CHANNEL_BIT] = 1'b1;
+  end
+
+  assign ras_room = (ras_count_q <= MEM_RAS_COUNT_W'(MEM_RAS_DEPTH - 2));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ras_head_q <= '0;
+      ras_tail_q <= '0;
+      ras_count_q <= '0;
+      ras_q <= '0;
+    end else begin
+      ras_tail_q <= ras_tail_q + RAS_PTR_W'(read_ras.valid) + RAS_PTR_W'(write_ras.valid);
+      if (ras_count_q != '0) begin
+        ras_head_q <= ras_head_q + 1'b1;
+      end
+      ras_count_q <= ras_count_q + MEM_RAS_COUNT_W'(read_ras.valid) +
+          MEM_RAS_COUNT_W'(write_ras.valid) - MEM_RAS_COUNT_W'(ras_count_q != '0);
+      ras_q <= (ras_count_q != '0) ? ras_slot_q[ras_head_q] : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_ras.valid) begin
+      ras_slot_q[ras_tail_q] <= read_ras;
+    end
+    if (write_ras.valid) begin
+      ras_slot_q[ras_tail_q+RAS_PTR_W'(read_ras.valid)] <= write_ras;
+    end
+  end
+
+  assign mem_reg_ras = ras_q;
+
+  // taps, one cycle after the handshake
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_ar_q.valid <= 1'b0;
+      tap_r_q.valid  <= 1'b0;
+      tap_b_q.valid  <= 1'b0;
+    end else begin
+      tap_ar_q.valid <= ar_fire;
+      tap_r_q.valid  <= r_fire;
+      tap_b_q.valid  <= b_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_fire) begin
+      tap_ar_q.line_addr <= ar_line_q;
+      tap_ar_q.msg_type <= TRACE_TYPE_MEM_AR;
+      tap_ar_q.point <= POINT_MEMORY;
+      tap_ar_q.src <= AGENT_HOME;
+      tap_ar_q.dst <= AGENT_MEMORY;
+      tap_ar_q.txn_id <= ar_hid_q;
+      tap_ar_q.partition <= '0;
+      tap_ar_q.error <= 1'b0;
+      tap_ar_q.state_before <= DIR_I;
+      tap_ar_q.state_after <= DIR_I;
+      tap_ar_q.hash <= '0;
+    end
+    if (r_fire) begin
+      tap_r_q.line_addr <= r_line;
+      tap_r_q.msg_type <= TRACE_TYPE_MEM_R;
+      tap_r_q.point <= POINT_MEMORY;
+      tap_r_q.src <= AGENT_MEMORY;
+      tap_r_q.dst <= AGENT_HOME;
+      tap_r_q.txn_id <= r_hid;
+      tap_r_q.partition <= '0;
+      tap_r_q.error <= r_error;
+      tap_r_q.state_before <= DIR_I;
+      tap_r_q.state_after <= DIR_I;
+      tap_r_q.hash <= line_hash(m_axi_rdata);
+    end
+    if (b_fire) begin
+      tap_b_q.line_addr <= b_line;
+      tap_b_q.msg_type <= TRACE_TYPE_MEM_B;
+      tap_b_q.point <= POINT_MEMORY;
+      tap_b_q.src <= AGENT_MEMORY;
+      tap_b_q.dst <= AGENT_HOME;
+      tap_b_q.txn_id <= b_hid;
+      tap_b_q.partition <= '0;
+      tap_b_q.error <= b_error;
+      tap_b_q.state_before <= DIR_I;
+      tap_b_q.state_after <= DIR_I;
+      tap_b_q.hash <= '0;
+    end
+  end
+
+  always_comb begin
+    mem_trc_tap[MEM_TAP_AR] = tap_ar_q;
+    mem_trc_tap[MEM_TAP_AW] = tap_aw;
+    mem_trc_tap[MEM_TAP_R]  = tap_r_q;
+    mem_trc_tap[MEM_TAP_B]  = tap_b_q;
+  end
 
 endmodule
