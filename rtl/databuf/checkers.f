@@ -1,0 +1,1 @@
+rtl/databuf/mhn_databuf_chk.sv

@@ -1,0 +1,1 @@
+rtl/memory/mhn_memory_chk.sv

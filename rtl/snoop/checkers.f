@@ -1,0 +1,1 @@
+rtl/snoop/mhn_snoop_chk.sv

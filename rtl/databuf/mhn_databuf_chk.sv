@@ -1,0 +1,246 @@
+`ifndef SYNTHESIS
+
+module mhn_databuf_chk
+  import mhn_pkg::*;
+  import mhn_db_pkg::*;
+(
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the ports mirror the unit and not every bit is checked
+    input logic clk,
+    input logic rst_n,
+    input db_alloc_req_t [ALLOC_PORTS-1:0] alloc_req,
+    input logic [ALLOC_PORTS-1:0] alloc_ready,
+    input logic [ALLOC_PORTS-1:0][DB_LINE_W-1:0] alloc_line,
+    input logic fill_alloc_take,
+    input logic [DB_LINE_W-1:0] fill_alloc_line,
+    input db_release_t [RELEASE_PORTS-1:0] release_req,
+    input logic [DB_LINES-1:0] line_free,
+    input logic [DB_LINES-1:0] io_q,
+    input logic dat_in_ready,
+    input logic mem_db_fill_valid,
+    input mem_fill_t mem_db_fill,
+    input logic db_mem_fill_ready,
+    input logic trk_db_datout_valid,
+    input dat_out_cmd_t trk_db_datout,
+    input logic db_trk_datout_ready,
+    input logic dat_out_valid,
+    input logic dat_out_ready,
+    input dat_out_msg_t dat_out_msg,
+    input db_read_req_t mem_db_rd,
+    input logic db_mem_rd_ready,
+    input db_read_data_t db_mem_rd_data,
+    input db_read_req_t alu_db_rd,
+    input logic db_alu_rd_ready,
+    input db_read_data_t db_alu_rd_data,
+    input db_read_req_t io_db_rd,
+    input logic db_io_rd_ready,
+    input db_read_data_t db_io_rd_data,
+    input db_write_t alu_db_wr,
+    input logic db_alu_wr_ready,
+    input db_write_t io_db_wr,
+    input logic db_io_wr_ready,
+    input logic merge_read,
+    input logic client_read,
+    input logic ram_write,
+    input logic [DB_LINE_W-1:0] ram_write_line,
+    input logic w1_valid,
+    input logic [DB_LINE_W-1:0] w1_line,
+    input logic w2_valid,
+    input logic [DB_LINE_W-1:0] w2_line,
+    input logic [DB_LINE_W-1:0] ram_read_line,
+    input logic direct_push,
+    input logic direct_in_ready,
+    input logic out_push,
+    input logic out_in_ready,
+    input logic bypass_valid,
+    input logic o2_valid_q
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  logic [ALLOC_PORTS-1:0] reserve_fire;
+  logic [DB_LINES-1:0] taken_now;
+  logic taken_twice;
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  // handshakes
+  dat_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dat_out_valid && !dat_out_ready |=> dat_out_valid && $stable(
+      dat_out_msg
+  ));
+
+  fill_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_db_fill_valid && !db_mem_fill_ready |=> mem_db_fill_valid && $stable(
+      mem_db_fill
+  ));
+
+  datout_command_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_db_datout_valid && !db_trk_datout_ready |=> trk_db_datout_valid && $stable(
+      trk_db_datout
+  ));
+
+  memory_read_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_db_rd.valid && !db_mem_rd_ready |=> mem_db_rd.valid && $stable(
+      mem_db_rd.line
+  ));
+
+  alu_read_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_db_rd.valid && !db_alu_rd_ready |=> alu_db_rd.valid && $stable(
+      alu_db_rd.line
+  ));
+
+  io_read_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    io_db_rd.valid && !db_io_rd_ready |=> io_db_rd.valid && $stable(
+      io_db_rd.line
+  ));
+
+  alu_write_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_db_wr.valid && !db_alu_wr_ready |=> alu_db_wr.valid && $stable(
+      alu_db_wr
+  ));
+
+  io_write_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    io_db_wr.valid && !db_io_wr_ready |=> io_db_wr.valid && $stable(
+      io_db_wr
+  ));
+
+  dat_in_always_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_in_ready);
+
+  // read data one cycle after the read is taken
+  memory_read_returns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_db_rd.valid && db_mem_rd_ready |=> db_mem_rd_data.valid);
+
+  alu_read_returns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_db_rd.valid && db_alu_rd_ready |=> db_alu_rd_data.valid);
+
+  io_read_returns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    io_db_rd.valid && db_io_rd_ready |=> db_io_rd_data.valid);
+
+  // one read and one write of the ram per cycle, never of a stale word
+  merge_read_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(merge_read && client_read));
+
+  client_read_not_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    client_read |-> !(w1_valid && (w1_line == ram_read_line)) &&
+      !(w2_valid && (w2_line == ram_read_line)));
+
+  write_to_held_line :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_write |-> !line_free[ram_write_line]);
+
+  // no line allocated twice, released while free, or bound while free
+  always_comb begin
+    taken_now   = '0;
+    taken_twice = 1'b0;
+    for (int port = 0; port < ALLOC_PORTS; port++) begin
+      reserve_fire[port] = alloc_req[port].valid && !alloc_req[port].bind_line && alloc_ready[port];
+      if (reserve_fire[port]) begin
+        taken_twice = taken_twice || taken_now[alloc_line[port]];
+        taken_now[alloc_line[port]] = 1'b1;
+      end
+    end
+    if (fill_alloc_take) begin
+      taken_twice = taken_twice || taken_now[fill_alloc_line];
+      taken_now[fill_alloc_line] = 1'b1;
+    end
+  end
+
+  allocated_lines_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) !taken_twice);
+
+  allocated_line_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ((taken_now & ~line_free) == '0));
+
+  for (genvar port = 0; port < ALLOC_PORTS; port++) begin : g_alloc
+    bound_line_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_req[port].valid && alloc_req[port].bind_line |-> !line_free[alloc_req[port].line]);
+  end
+
+  for (genvar port = 0; port < RELEASE_PORTS; port++) begin : g_release
+    released_line_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      release_req[port].valid |-> !line_free[release_req[port].line]);
+  end
+
+  io_line_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(io_q) <= IO_DB_LINES);
+
+  // queues
+  direct_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) direct_push |-> direct_in_ready);
+
+  out_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_in_ready);
+
+  bypass_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(bypass_valid && o2_valid_q));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind mhn_data_buffer mhn_databuf_chk u_databuf_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .alloc_req(alloc_req),
+    .alloc_ready(alloc_ready),
+    .alloc_line(alloc_line),
+    .fill_alloc_take(fill_alloc_take),
+    .fill_alloc_line(fill_alloc_line),
+    .release_req(release_req),
+    .line_free(line_free),
+    .io_q(u_lines.io_q),
+    .dat_in_ready(dat_in_ready),
+    .mem_db_fill_valid(mem_db_fill_valid),
+    .mem_db_fill(mem_db_fill),
+    .db_mem_fill_ready(db_mem_fill_ready),
+    .trk_db_datout_valid(trk_db_datout_valid),
+    .trk_db_datout(trk_db_datout),
+    .db_trk_datout_ready(db_trk_datout_ready),
+    .dat_out_valid(dat_out_valid),
+    .dat_out_ready(dat_out_ready),
+    .dat_out_msg(dat_out_msg),
+    .mem_db_rd(mem_db_rd),
+    .db_mem_rd_ready(db_mem_rd_ready),
+    .db_mem_rd_data(db_mem_rd_data),
+    .alu_db_rd(alu_db_rd),
+    .db_alu_rd_ready(db_alu_rd_ready),
+    .db_alu_rd_data(db_alu_rd_data),
+    .io_db_rd(io_db_rd),
+    .db_io_rd_ready(db_io_rd_ready),
+    .db_io_rd_data(db_io_rd_data),
+    .alu_db_wr(alu_db_wr),
+    .db_alu_wr_ready(db_alu_wr_ready),
+    .io_db_wr(io_db_wr),
+    .db_io_wr_ready(db_io_wr_ready),
+    .merge_read(merge_read),
+    .client_read(client_read),
+    .ram_write(ram_write),
+    .ram_write_line(ram_write_line),
+    .w1_valid(w1_valid),
+    .w1_line(w1_line),
+    .w2_valid(w2_valid),
+    .w2_line(w2_line),
+    .ram_read_line(ram_read_line),
+    .direct_push(direct_push),
+    .direct_in_ready(u_dat_out.direct_in_ready),
+    .out_push(u_dat_out.out_push),
+    .out_in_ready(u_dat_out.out_in_ready),
+    .bypass_valid(bypass_valid),
+    .o2_valid_q(u_dat_out.o2_valid_q)
+);
+
+`endif

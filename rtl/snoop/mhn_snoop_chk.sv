@@ -1,0 +1,211 @@
+`ifndef SYNTHESIS
+
+module mhn_snoop_chk
+  import mhn_pkg::*;
+  import mhn_snoop_pkg::*;
+(
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the ports mirror the unit and not every bit is checked
+    input logic clk,
+    input logic rst_n,
+    input logic trk_snp_req_valid,
+    input snoop_req_t trk_snp_req,
+    input logic snp_trk_req_ready,
+    input logic bi_snp_req_valid,
+    input snoop_req_t bi_snp_req,
+    input logic snp_bi_req_ready,
+    input wb_pull_search_t snp_trk_pull,
+    input logic snp_valid,
+    input logic snp_ready,
+    input snp_msg_t snp_msg,
+    input logic rsp_in_ready,
+    input hid_event_t [1:0] snp_trk_compack,
+    input inv_query_t ing_snp_forced_wb_i2,
+    input logic snp_ing_inv_pending_i2,
+    input ras_event_t snp_reg_ras,
+    input logic accept_s0,
+    input snoop_req_t request_s0,
+    input logic s1_valid_q,
+    input logic s2_valid_q,
+    input snoop_commit_t commit_s2,
+    input logic queue_push,
+    input logic queue_in_ready,
+    input ack_entry_t [ACK_ENTRIES-1:0] entry_q,
+    input logic [1:0] lane_ack,
+    input ack_index_t [1:0] lane_index,
+    input logic [1:0][CLUSTER_W-1:0] lane_src_q,
+    input logic [$clog2(SNP_RAS_DEPTH+1)-1:0] ras_count_q
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  ack_index_t accept_index;
+  ack_index_t commit_index;
+  ack_index_t forced_index;
+
+  assign accept_index = ack_index(request_s0.hid);
+  assign commit_index = ack_index(commit_s2.hid);
+  assign forced_index = ack_index(ing_snp_forced_wb_i2.hid);
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  // handshakes
+  snp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snp_valid && !snp_ready |=> snp_valid && $stable(
+      snp_msg
+  ));
+
+  trk_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_snp_req_valid && !snp_trk_req_ready |=> trk_snp_req_valid && $stable(
+      trk_snp_req
+  ));
+
+  bi_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bi_snp_req_valid && !snp_bi_req_ready |=> bi_snp_req_valid && $stable(
+      bi_snp_req
+  ));
+
+  one_request_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(snp_trk_req_ready && trk_snp_req_valid && snp_bi_req_ready && bi_snp_req_valid));
+
+  rsp_in_always_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_in_ready);
+
+  // snp messages
+  snp_has_target :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_valid |-> (snp_msg.targets != '0));
+
+  forward_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snp_valid && (snp_msg.opcode != SNP_INVALIDATE) |-> $onehot(
+      snp_msg.targets
+  ));
+
+  snp_opcode_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snp_valid |-> (snp_msg.opcode != snp_op_e'(2'd3)));
+
+  snp_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_in_ready);
+
+  // rule 5 search: one pull per snoop, answered before the commit
+  pull_once_per_request :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_trk_pull.valid == s1_valid_q);
+
+  pull_follows_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) accept_s0 |=> snp_trk_pull.valid);
+
+  commit_follows_pull :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snp_trk_pull.valid |=> commit_s2.valid && (commit_s2.hid == $past(
+      snp_trk_pull.owner_hid
+  )));
+
+  commit_within_targets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_s2.valid |-> ((commit_s2.pending & ~$past(
+      snp_trk_pull.targets
+  )) == '0));
+
+  // a hid is snooped again only after its last snoop has been answered
+  snoop_not_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept_s0 && accept_index.known |->
+      !entry_q[accept_index.index].in_flight && (entry_q[accept_index.index].pending == '0));
+
+  // a forced writeback answers an invalidate still pending
+  forced_was_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_snp_forced_wb_i2.valid |-> forced_index.known && snp_ing_inv_pending_i2);
+
+  two_lanes_one_bit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(lane_ack[0] && lane_ack[1] && (lane_index[0].index == lane_index[1].index) &&
+      (lane_src_q[0] == lane_src_q[1])));
+
+  lane_forced_one_bit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(lane_ack[0] && ing_snp_forced_wb_i2.valid && (lane_index[0].index == forced_index.index) &&
+      (lane_src_q[0] == ing_snp_forced_wb_i2.cluster)) &&
+    !(lane_ack[1] && ing_snp_forced_wb_i2.valid && (lane_index[1].index == forced_index.index) &&
+      (lane_src_q[1] == ing_snp_forced_wb_i2.cluster)));
+
+  compack_for_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snp_trk_compack[0].valid || snp_trk_compack[1].valid |->
+      (!snp_trk_compack[0].valid || (32'(snp_trk_compack[0].hid) < TRACKERS)) &&
+      (!snp_trk_compack[1].valid || (32'(snp_trk_compack[1].hid) < TRACKERS)));
+
+  ras_protocol_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snp_reg_ras.valid |-> (snp_reg_ras.kind == RAS_PROTOCOL));
+
+  ras_queue_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(ras_count_q) <= SNP_RAS_DEPTH);
+
+  // pending bits are set only by the commit of a snoop, and none while the
+  // search is still running
+  for (genvar index = 0; index < ACK_ENTRIES; index++) begin : g_entry
+    logic commit_hit;
+
+    assign commit_hit = commit_s2.valid && commit_index.known &&
+        (commit_index.index == ACK_INDEX_W'(index));
+
+    pending_set_by_commit :
+    assert property (@(posedge clk) disable iff (!rst_n) ((entry_q[index].pending & ~$past(
+        entry_q[index].pending
+    )) != '0) |-> $past(
+        commit_hit
+    ));
+
+    no_pending_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      entry_q[index].in_flight |-> (entry_q[index].pending == '0));
+
+    forward_single_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (entry_q[index].opcode != SNP_INVALIDATE) |-> $onehot0(
+        entry_q[index].pending
+    ));
+  end
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind mhn_snoop mhn_snoop_chk u_snoop_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .trk_snp_req_valid(trk_snp_req_valid),
+    .trk_snp_req(trk_snp_req),
+    .snp_trk_req_ready(snp_trk_req_ready),
+    .bi_snp_req_valid(bi_snp_req_valid),
+    .bi_snp_req(bi_snp_req),
+    .snp_bi_req_ready(snp_bi_req_ready),
+    .snp_trk_pull(snp_trk_pull),
+    .snp_valid(snp_valid),
+    .snp_ready(snp_ready),
+    .snp_msg(snp_msg),
+    .rsp_in_ready(rsp_in_ready),
+    .snp_trk_compack(snp_trk_compack),
+    .ing_snp_forced_wb_i2(ing_snp_forced_wb_i2),
+    .snp_ing_inv_pending_i2(snp_ing_inv_pending_i2),
+    .snp_reg_ras(snp_reg_ras),
+    .accept_s0(accept_s0),
+    .request_s0(request_s0),
+    .s1_valid_q(s1_valid_q),
+    .s2_valid_q(s2_valid_q),
+    .commit_s2(commit_s2),
+    .queue_push(queue_push),
+    .queue_in_ready(queue_in_ready),
+    .entry_q(u_acks.entry_q),
+    .lane_ack(u_acks.lane_ack),
+    .lane_index(u_acks.lane_index),
+    .lane_src_q(u_acks.lane_src_q),
+    .ras_count_q(u_acks.ras_count_q)
+);
+
+`endif
