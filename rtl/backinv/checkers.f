@@ -1,0 +1,1 @@
+rtl/backinv/mhn_bi_engine_chk.sv

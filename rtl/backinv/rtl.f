@@ -1,1 +1,2 @@
+rtl/backinv/mhn_bi_port.sv
 rtl/backinv/mhn_bi_engine.sv

@@ -1,0 +1,1 @@
+rtl/filter/mhn_sf_pipeline_chk.sv

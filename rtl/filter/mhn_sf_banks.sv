@@ -1,0 +1,61 @@
+module mhn_sf_banks
+  import mhn_pkg::*;
+  import mhn_sf_pkg::*;
+(
+    input logic clk,
+
+    // init walk, one row in every bank
+    input logic                     init_valid,
+    input logic [SF_ROW_ADDR_W-1:0] init_row_addr,
+
+    // lookup read, data in the next cycle
+    input  logic                        read_valid,
+    input  logic    [    SF_BANK_W-1:0] read_bank,
+    input  logic    [SF_ROW_ADDR_W-1:0] read_row_addr,
+    output sf_row_t [     SF_BANKS-1:0] read_row,
+
+    // write queue drains
+    input logic    [SF_BANKS-1:0]                    drain_valid,
+    input logic    [SF_BANKS-1:0][SF_ROW_ADDR_W-1:0] drain_row_addr,
+    input sf_row_t [SF_BANKS-1:0]                    drain_row
+);
+
+  for (genvar bank = 0; bank < SF_BANKS; bank++) begin : g_bank
+    logic read_here;
+    logic enable;
+    logic write;
+    logic [SF_ROW_ADDR_W-1:0] addr;
+    sf_row_t wdata;
+
+    assign read_here = read_valid && (read_bank == SF_BANK_W'(bank));
+    assign enable = init_valid || read_here || drain_valid[bank];
+    assign write = !read_here;
+
+    // the all-zero word is a valid codeword, so an empty row needs no encoder
+    always_comb begin
+      if (init_valid) begin
+        addr  = init_row_addr;
+        wdata = '0;
+      end else if (read_here) begin
+        addr  = read_row_addr;
+        wdata = '0;
+      end else begin
+        addr  = drain_row_addr[bank];
+        wdata = drain_row[bank];
+      end
+    end
+
+    mhn_ram_sp #(
+        .WIDTH(SF_ROW_W),
+        .DEPTH(SF_BANK_ROWS)
+    ) u_ram (
+        .clk   (clk),
+        .enable(enable),
+        .write (write),
+        .addr  (addr),
+        .wdata (wdata),
+        .rdata (read_row[bank])
+    );
+  end
+
+endmodule

@@ -1,0 +1,168 @@
+`ifndef SYNTHESIS
+
+module mhn_sf_pipeline_chk
+  import mhn_pkg::*;
+  import mhn_sf_pkg::*;
+(
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the ports mirror the unit and not every bit is checked
+    input logic clk,
+    input logic rst_n,
+
+    // unit ports
+    input logic trk_sf_lookup_valid,
+    input lookup_req_t trk_sf_lookup,
+    input logic sf_trk_lookup_ready,
+    input lookup_result_t sf_trk_result,
+    input logic sf_init_done,
+    input evict_t sf_bi_evict,
+    input logic [BI_SLOTS-1:0] bi_sf_slot_valid,
+    input logic [BI_SLOTS-1:0][LINE_ADDR_W-1:0] bi_sf_slot_line,
+    input logic bi_sf_free_valid,
+    input logic [BI_SLOT_W-1:0] bi_sf_free_slot,
+    input line_req_t trc_sf_debug_req,
+    input sf_debug_rsp_t sf_trc_debug_rsp,
+    input ras_event_t sf_reg_ras,
+
+    // internal state
+    input logic s0_lookup_issue,
+    input logic s0_debug_issue,
+    input logic [SF_BANKS-1:0] bank_read_s0,
+    input logic [SF_BANKS-1:0] drain_valid,
+    input logic wq_push,
+    input logic [SF_WQ_COUNT_W-1:0] wq_count,
+    input logic [SF_WQ_DEPTH-1:0] wq_valid,
+    input logic [SF_WQ_DEPTH-1:0][SF_SET_W-1:0] wq_set,
+    input logic [SF_WQ_DEPTH-1:0] wq_push_pick,
+    input logic s3_error_q,
+    input logic ras_push_ready,
+    input logic [SF_WAYS-1:0] s2_way_hit,
+    input sf_op_t s2_op_q,
+    input sf_op_t s3_op_q,
+    input lookup_outcome_e s3_outcome_q
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // lookup port
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_sf_lookup_valid && !sf_trk_lookup_ready |=> trk_sf_lookup_valid && $stable(
+      trk_sf_lookup
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n) !sf_init_done |-> !sf_trk_lookup_ready);
+
+  assert property (@(posedge clk) disable iff (!rst_n) sf_init_done |=> sf_init_done);
+
+  // every lookup answers from S3, three cycles after S0
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s0_lookup_issue |-> ##3 sf_trk_result.valid && (sf_trk_result.hid == $past(
+      trk_sf_lookup.hid, 3
+  )));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s0_debug_issue |-> ##3 sf_trc_debug_rsp.valid && !sf_trk_result.valid);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sf_trk_result.valid |-> s3_op_q.valid && !s3_op_q.debug);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(s0_lookup_issue && s0_debug_issue));
+
+  // banks are single-port
+  assert property (@(posedge clk) disable iff (!rst_n) (bank_read_s0 & drain_valid) == '0);
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_read_s0));
+
+  // write queue never overflows and holds a set once
+  logic wq_duplicate;
+
+  always_comb begin
+    wq_duplicate = 1'b0;
+    for (int unsigned first = 0; first < SF_WQ_DEPTH; first++) begin
+      for (int unsigned second = first + 1; second < SF_WQ_DEPTH; second++) begin
+        if (wq_valid[first] && wq_valid[second] && (wq_set[first] == wq_set[second])) begin
+          wq_duplicate = 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) wq_push |-> $onehot(wq_push_pick));
+
+  assert property (@(posedge clk) disable iff (!rst_n) !wq_duplicate);
+
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(wq_count) <= SF_WQ_DEPTH);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !sf_init_done |-> (wq_valid == '0));
+
+  // error records never overflow their queue
+  assert property (@(posedge clk) disable iff (!rst_n) s3_error_q |-> ras_push_ready);
+
+  // one tag per set
+  assert property (@(posedge clk) disable iff (!rst_n) s2_op_q.valid |-> $onehot0(s2_way_hit));
+
+  // evictions only into the offered free slot
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sf_bi_evict.valid |-> bi_sf_free_valid && (sf_bi_evict.slot == bi_sf_free_slot) &&
+      !bi_sf_slot_valid[sf_bi_evict.slot]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sf_bi_evict.valid |-> (sf_bi_evict.state == DIR_S) || (sf_bi_evict.state == DIR_E));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sf_bi_evict.valid |-> s2_op_q.valid && !s2_op_q.debug);
+
+  // a result with a snoop never targets its requester, except to take the line away
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sf_trk_result.valid && (sf_trk_result.outcome == LOOKUP_DONE) &&
+      sf_trk_result.decision.snoop_valid && (s3_op_q.req.requester < REQUESTER_W'(CLUSTERS)) &&
+      (s3_op_q.req.opcode != REQ_ATOMIC) |->
+      !sf_trk_result.decision.snoop_targets[s3_op_q.req.requester[CLUSTER_W-1:0]]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sf_trk_result.valid && sf_trk_result.decision.snoop_valid |->
+      (sf_trk_result.decision.snoop_targets != '0));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sf_trk_result.valid |-> sf_trk_result.outcome != 2'd3);
+
+  // ras events carry a filter kind
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sf_reg_ras.valid |-> (sf_reg_ras.kind == RAS_SF_CORRECTED) ||
+      (sf_reg_ras.kind == RAS_SF_UNCORRECTED));
+
+endmodule
+
+bind mhn_sf_pipeline mhn_sf_pipeline_chk u_sf_pipeline_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .trk_sf_lookup_valid(trk_sf_lookup_valid),
+    .trk_sf_lookup(trk_sf_lookup),
+    .sf_trk_lookup_ready(sf_trk_lookup_ready),
+    .sf_trk_result(sf_trk_result),
+    .sf_init_done(sf_init_done),
+    .sf_bi_evict(sf_bi_evict),
+    .bi_sf_slot_valid(bi_sf_slot_valid),
+    .bi_sf_slot_line(bi_sf_slot_line),
+    .bi_sf_free_valid(bi_sf_free_valid),
+    .bi_sf_free_slot(bi_sf_free_slot),
+    .trc_sf_debug_req(trc_sf_debug_req),
+    .sf_trc_debug_rsp(sf_trc_debug_rsp),
+    .sf_reg_ras(sf_reg_ras),
+    .s0_lookup_issue(s0_lookup_issue),
+    .s0_debug_issue(s0_debug_issue),
+    .bank_read_s0(bank_read_s0),
+    .drain_valid(drain_valid),
+    .wq_push(wq_push),
+    .wq_count(wq_count),
+    .wq_valid(u_write_queue.valid_q),
+    .wq_set(u_write_queue.set_q),
+    .wq_push_pick(u_write_queue.push_pick),
+    .s3_error_q(s3_error_q),
+    .ras_push_ready(ras_push_ready),
+    .s2_way_hit(u_update.way_hit),
+    .s2_op_q(s2_op_q),
+    .s3_op_q(s3_op_q),
+    .s3_outcome_q(s3_outcome_q)
+);
+
+`endif
