@@ -1,0 +1,1 @@
+rtl/io/mhn_io_chk.sv

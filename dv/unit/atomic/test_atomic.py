@@ -1,7 +1,7 @@
 """Atomics ALU against a Python reference of every operation and size."""
 
-import os
 import random
+import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
@@ -255,6 +255,10 @@ def test_atomic():
     """Builds the ALU with Verilator and runs the cocotb tests above."""
     from cocotb_tools.runner import get_runner
 
+    # the simulator imports this module from the runner's search path
+    if str(Path(__file__).parent) not in sys.path:
+        sys.path.insert(0, str(Path(__file__).parent))
+
     build_dir = ROOT / "build" / "unit" / "atomic"
     runner = get_runner("verilator")
     runner.build(
@@ -274,7 +278,6 @@ def test_atomic():
         build_dir=build_dir,
         plusargs=["+verilator+rand+reset+2"],
         results_xml=str(build_dir / "results.xml"),
-        extra_env={"PYTHONPATH": os.pathsep.join([str(Path(__file__).parent), os.environ.get("PYTHONPATH", "")])},
     )
     failures = [case.get("name") for case in ElementTree.parse(results).getroot().iter("testcase")
                 if case.find("failure") is not None or case.find("error") is not None]
