@@ -172,29 +172,22 @@ module mhn_db_dat_out
     if (!rst_n) begin
       sent_q <= '0;
       release_q <= '0;
-      tap_q.valid <= 1'b0;
+      tap_q <= '0;
     end else begin
       sent_q.valid <= dat_out_fire;
       sent_q.hid <= out_head.sent_hid;
       release_q.valid <= dat_out_fire && out_head.release_line;
       release_q.line <= out_head.line;
       tap_q.valid <= dat_out_fire;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (dat_out_fire) begin
-      tap_q.line_addr <= '0;
-      tap_q.msg_type <= TRACE_TYPE_DAT_OUT + TRACE_TYPE_W'(out_head.msg.opcode);
-      tap_q.point <= POINT_OUT;
-      tap_q.src <= AGENT_HOME;
-      tap_q.dst <= AGENT_W'(out_head.msg.dst);
-      tap_q.txn_id <= out_head.msg.txn_id;
-      tap_q.partition <= '0;
-      tap_q.error <= out_head.msg.error;
-      tap_q.state_before <= DIR_I;
-      tap_q.state_after <= DIR_I;
-      tap_q.hash <= line_hash(out_head.msg.data);
+      if (dat_out_fire) begin
+        tap_q.msg_type <= TRACE_TYPE_DAT_OUT + TRACE_TYPE_W'(out_head.msg.opcode);
+        tap_q.point <= POINT_OUT;
+        tap_q.src <= AGENT_HOME;
+        tap_q.dst <= AGENT_W'(out_head.msg.dst);
+        tap_q.txn_id <= out_head.msg.txn_id;
+        tap_q.error <= out_head.msg.error;
+        tap_q.hash <= line_hash(out_head.msg.data);
+      end
     end
   end
 

@@ -518,55 +518,52 @@ module mhn_mem_master
   // taps, one cycle after the handshake
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tap_ar_q.valid <= 1'b0;
-      tap_r_q.valid  <= 1'b0;
-      tap_b_q.valid  <= 1'b0;
+      tap_ar_q <= '0;
+      tap_r_q  <= '0;
+      tap_b_q  <= '0;
     end else begin
       tap_ar_q.valid <= ar_fire;
       tap_r_q.valid  <= r_fire;
       tap_b_q.valid  <= b_fire;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ar_fire) begin
-      tap_ar_q.line_addr <= ar_line_q;
-      tap_ar_q.msg_type <= TRACE_TYPE_MEM_AR;
-      tap_ar_q.point <= POINT_MEMORY;
-      tap_ar_q.src <= AGENT_HOME;
-      tap_ar_q.dst <= AGENT_MEMORY;
-      tap_ar_q.txn_id <= ar_hid_q;
-      tap_ar_q.partition <= '0;
-      tap_ar_q.error <= 1'b0;
-      tap_ar_q.state_before <= DIR_I;
-      tap_ar_q.state_after <= DIR_I;
-      tap_ar_q.hash <= '0;
-    end
-    if (r_fire) begin
-      tap_r_q.line_addr <= r_line;
-      tap_r_q.msg_type <= TRACE_TYPE_MEM_R;
-      tap_r_q.point <= POINT_MEMORY;
-      tap_r_q.src <= AGENT_MEMORY;
-      tap_r_q.dst <= AGENT_HOME;
-      tap_r_q.txn_id <= r_hid;
-      tap_r_q.partition <= '0;
-      tap_r_q.error <= r_error;
-      tap_r_q.state_before <= DIR_I;
-      tap_r_q.state_after <= DIR_I;
-      tap_r_q.hash <= line_hash(m_axi_rdata);
-    end
-    if (b_fire) begin
-      tap_b_q.line_addr <= b_line;
-      tap_b_q.msg_type <= TRACE_TYPE_MEM_B;
-      tap_b_q.point <= POINT_MEMORY;
-      tap_b_q.src <= AGENT_MEMORY;
-      tap_b_q.dst <= AGENT_HOME;
-      tap_b_q.txn_id <= b_hid;
-      tap_b_q.partition <= '0;
-      tap_b_q.error <= b_error;
-      tap_b_q.state_before <= DIR_I;
-      tap_b_q.state_after <= DIR_I;
-      tap_b_q.hash <= '0;
+      if (ar_fire) begin
+        tap_ar_q.line_addr <= ar_line_q;
+        tap_ar_q.msg_type <= TRACE_TYPE_MEM_AR;
+        tap_ar_q.point <= POINT_MEMORY;
+        tap_ar_q.src <= AGENT_HOME;
+        tap_ar_q.dst <= AGENT_MEMORY;
+        tap_ar_q.txn_id <= ar_hid_q;
+        tap_ar_q.partition <= '0;
+        tap_ar_q.error <= 1'b0;
+        tap_ar_q.state_before <= DIR_I;
+        tap_ar_q.state_after <= DIR_I;
+        tap_ar_q.hash <= '0;
+      end
+      if (r_fire) begin
+        tap_r_q.line_addr <= r_line;
+        tap_r_q.msg_type <= TRACE_TYPE_MEM_R;
+        tap_r_q.point <= POINT_MEMORY;
+        tap_r_q.src <= AGENT_MEMORY;
+        tap_r_q.dst <= AGENT_HOME;
+        tap_r_q.txn_id <= r_hid;
+        tap_r_q.partition <= '0;
+        tap_r_q.error <= r_error;
+        tap_r_q.state_before <= DIR_I;
+        tap_r_q.state_after <= DIR_I;
+        tap_r_q.hash <= line_hash(m_axi_rdata);
+      end
+      if (b_fire) begin
+        tap_b_q.line_addr <= b_line;
+        tap_b_q.msg_type <= TRACE_TYPE_MEM_B;
+        tap_b_q.point <= POINT_MEMORY;
+        tap_b_q.src <= AGENT_MEMORY;
+        tap_b_q.dst <= AGENT_HOME;
+        tap_b_q.txn_id <= b_hid;
+        tap_b_q.partition <= '0;
+        tap_b_q.error <= b_error;
+        tap_b_q.state_before <= DIR_I;
+        tap_b_q.state_after <= DIR_I;
+        tap_b_q.hash <= '0;
+      end
     end
   end
 

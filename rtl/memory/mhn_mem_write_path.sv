@@ -191,25 +191,22 @@ module mhn_mem_write_path
   // aw tap, one cycle after the handshake, hashing the written bytes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tap_aw_q.valid <= 1'b0;
+      tap_aw_q <= '0;
     end else begin
       tap_aw_q.valid <= aw_fire;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (aw_fire) begin
-      tap_aw_q.line_addr <= data_head.line_addr;
-      tap_aw_q.msg_type <= TRACE_TYPE_MEM_AW;
-      tap_aw_q.point <= POINT_MEMORY;
-      tap_aw_q.src <= AGENT_HOME;
-      tap_aw_q.dst <= AGENT_MEMORY;
-      tap_aw_q.txn_id <= data_head.hid;
-      tap_aw_q.partition <= '0;
-      tap_aw_q.error <= 1'b0;
-      tap_aw_q.state_before <= DIR_I;
-      tap_aw_q.state_after <= DIR_I;
-      tap_aw_q.hash <= data_head.hash;
+      if (aw_fire) begin
+        tap_aw_q.line_addr <= data_head.line_addr;
+        tap_aw_q.msg_type <= TRACE_TYPE_MEM_AW;
+        tap_aw_q.point <= POINT_MEMORY;
+        tap_aw_q.src <= AGENT_HOME;
+        tap_aw_q.dst <= AGENT_MEMORY;
+        tap_aw_q.txn_id <= data_head.hid;
+        tap_aw_q.partition <= '0;
+        tap_aw_q.error <= 1'b0;
+        tap_aw_q.state_before <= DIR_I;
+        tap_aw_q.state_after <= DIR_I;
+        tap_aw_q.hash <= data_head.hash;
+      end
     end
   end
 

@@ -196,25 +196,18 @@ module mhn_snoop
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tap_snp_q.valid <= 1'b0;
+      tap_snp_q <= '0;
     end else begin
       tap_snp_q.valid <= snp_fire;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (snp_fire) begin
-      tap_snp_q.line_addr <= snp_msg.line_addr;
-      tap_snp_q.msg_type <= TRACE_TYPE_SNP + TRACE_TYPE_W'(snp_msg.opcode);
-      tap_snp_q.point <= POINT_OUT;
-      tap_snp_q.src <= AGENT_HOME;
-      tap_snp_q.dst <= AGENT_W'(first_target);
-      tap_snp_q.txn_id <= snp_msg.hid;
-      tap_snp_q.partition <= '0;
-      tap_snp_q.error <= 1'b0;
-      tap_snp_q.state_before <= DIR_I;
-      tap_snp_q.state_after <= DIR_I;
-      tap_snp_q.hash <= HASH_W'(snp_msg.targets);
+      if (snp_fire) begin
+        tap_snp_q.line_addr <= snp_msg.line_addr;
+        tap_snp_q.msg_type <= TRACE_TYPE_SNP + TRACE_TYPE_W'(snp_msg.opcode);
+        tap_snp_q.point <= POINT_OUT;
+        tap_snp_q.src <= AGENT_HOME;
+        tap_snp_q.dst <= AGENT_W'(first_target);
+        tap_snp_q.txn_id <= snp_msg.hid;
+        tap_snp_q.hash <= HASH_W'(snp_msg.targets);
+      end
     end
   end
 
