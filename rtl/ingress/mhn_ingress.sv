@@ -108,7 +108,6 @@ module mhn_ingress
   logic pool_grant_rewait;
   logic [REQUESTERS-1:0] pool_waiting;
   logic [REQUESTERS-1:0] pool_available;
-  logic rsp_grant_room;
   requester_event_t rsp_retry_left;
   logic io_credit_q;
 
@@ -320,7 +319,6 @@ module mhn_ingress
       .pool_first_wait_i2(pool_first_wait_i2),
       .admit_i2(admit_i2),
       .arb_choice(arb_choice),
-      .grant_room(rsp_grant_room),
       .pool_grant(pool_grant),
       .pool_grant_rewait(pool_grant_rewait),
       .pool_waiting(pool_waiting),
@@ -364,7 +362,6 @@ module mhn_ingress
       .ing_forced_entry_i2(forced_entry_i2),
       .rsp_forced_count(rsp_forced_count),
       .pool_grant(pool_grant),
-      .rsp_grant_room(rsp_grant_room),
       .trk_ing_rsp_valid(trk_ing_rsp_valid),
       .trk_ing_rsp(trk_ing_rsp),
       .ing_trk_rsp_ready(ing_trk_rsp_ready),

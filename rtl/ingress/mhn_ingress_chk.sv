@@ -77,9 +77,9 @@ module mhn_ingress_chk
   assert property (refuse_i2 && !i2_msg_q.from_io |-> u_rsp.retry_in_ready);
   a_forced_queue_room :
   assert property (forced_i2 |-> u_rsp.forced_in_ready);
-  a_grant_queue_room :
+  a_grant_count_no_wrap :
   assert property (pool_grant.valid && pool_grant.requester != REQUESTER_W'(IO_REQUESTER)
-                   |-> u_rsp.rsp_grant_room);
+                   |-> u_rsp.grant_count_q[pool_grant.requester[CLUSTER_W-1:0]] != '1);
 
   // one outcome per message in i2
   a_one_outcome :

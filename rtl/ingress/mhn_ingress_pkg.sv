@@ -10,7 +10,6 @@ package mhn_ingress_pkg;
 
   // queues on rsp out
   localparam int unsigned FORCED_QUEUE_DEPTH = 8;
-  localparam int unsigned GRANT_QUEUE_DEPTH = 4;
   localparam int unsigned COMPLETION_QUEUE_DEPTH = 2;
   localparam int unsigned RETRY_COUNT_W = $clog2(RETRY_QUEUE_DEPTH + 1);
   localparam int unsigned FORCED_COUNT_W = $clog2(FORCED_QUEUE_DEPTH + 1);

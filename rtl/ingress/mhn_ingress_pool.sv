@@ -20,7 +20,6 @@ module mhn_ingress_pool
 
     // credit grant
     input requester_event_t arb_choice,
-    input logic grant_room,
     output requester_event_t pool_grant,
     output logic pool_grant_rewait,
     output logic [REQUESTERS-1:0] pool_waiting,
@@ -103,8 +102,7 @@ module mhn_ingress_pool
           || (admit_i2.partition == grant_partition
               && CAP_W'(partition_used_q[grant_partition]) + 1'b1 >= reg_ing_cap[grant_partition]));
 
-  assign pool_grant.valid = arb_choice.valid && !grant_conflict
-      && (arb_choice.requester == REQUESTER_W'(IO_REQUESTER) || grant_room);
+  assign pool_grant.valid = arb_choice.valid && !grant_conflict;
   assign pool_grant.requester = arb_choice.requester;
   assign pool_grant_rewait = wait_total_q[arb_choice.requester] > WAIT_W'(1)
       || (admit_i2.valid && admit_i2.refuse && admit_i2.requester == arb_choice.requester);

@@ -17,7 +17,6 @@ module mhn_ingress_rsp
 
     // credit grants to clusters
     input requester_event_t pool_grant,
-    output logic rsp_grant_room,
 
     // tracker completions
     input logic trk_ing_rsp_valid,
@@ -43,7 +42,9 @@ module mhn_ingress_rsp
   logic forced_valid;
   logic forced_pop;
   forced_entry_t forced_head;
-  logic grant_push;
+  logic [CLUSTERS-1:0][WAIT_W-1:0] grant_count_q;
+  logic [CLUSTERS-1:0] grant_pending;
+  logic [CLUSTERS-1:0] grant_select;
   logic grant_valid;
   logic grant_pop;
   logic [CLUSTER_W-1:0] grant_head;
@@ -99,25 +100,40 @@ module mhn_ingress_rsp
       .count(rsp_forced_count)
   );
 
-  assign grant_push = pool_grant.valid && pool_grant.requester != REQUESTER_W'(IO_REQUESTER);
+  // credit grants wait as a count per cluster, so a grant never waits for room
+  always_comb begin
+    for (int unsigned c = 0; c < CLUSTERS; c++) begin
+      grant_pending[c] = grant_count_q[c] != '0;
+    end
+  end
 
-  mhn_fifo #(
-      .WIDTH(CLUSTER_W),
-      .DEPTH(GRANT_QUEUE_DEPTH)
-  ) u_grant_queue (
+  mhn_rr_arbiter #(
+      .N(CLUSTERS)
+  ) u_grant_arbiter (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(grant_push),
-      .in_ready(rsp_grant_room),
-      .in_data(pool_grant.requester[CLUSTER_W-1:0]),
-      .out_valid(grant_valid),
-      .out_ready(grant_pop),
-      .out_data(grant_head),
-      // the grant room is in_ready, so the count is not needed
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .request(grant_pending),
+      .advance(grant_pop),
+      .grant(grant_select),
+      .grant_index(grant_head),
+      .grant_valid(grant_valid)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_count_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < CLUSTERS; c++) begin
+        logic push;
+        logic pop;
+        push = pool_grant.valid && pool_grant.requester == REQUESTER_W'(c);
+        pop  = grant_pop && grant_select[c];
+        if (push != pop) begin
+          grant_count_q[c] <= push ? grant_count_q[c] + 1'b1 : grant_count_q[c] - 1'b1;
+        end
+      end
+    end
+  end
 
   mhn_fifo #(
       .WIDTH($bits(rsp_out_msg_t)),

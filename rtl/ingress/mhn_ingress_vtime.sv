@@ -41,8 +41,13 @@ module mhn_ingress_vtime
   always_comb begin
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
       lead_sys[r] = vt_q[r] - vt_sys_q;
+      lagging[r]  = lead_sys[r][VT_W-1] && !lead_sys[r][VT_W-2];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
       lead_accepted[r] = vt_q[r] - accepted_vt;
-      lagging[r] = lead_sys[r][VT_W-1] && !lead_sys[r][VT_W-2];
       ahead_idle[r] = !lagging[r] && lead_exceeds(lead_sys[r], reg_ing_allowance);
       if (REQUESTER_W'(r) == acceptance_i2.requester) begin
         ahead_accepted[r] = lead_exceeds(VT_W'(acceptance_i2.step), reg_ing_allowance);
