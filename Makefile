@@ -48,3 +48,14 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 model:
 	$(MAKE) -C model
+
+# Layout flow, outside CI: make synth times the full-size build after
+# synthesis, make pnr takes the reduced build to a routed layout.
+FLOW_MAKE = env TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$$(nproc)
+
+.PHONY: synth pnr
+synth:
+	$(FLOW_MAKE) BUILD=default WORK_HOME=$(CURDIR)/build/syn/default synth-report
+
+pnr:
+	$(FLOW_MAKE) BUILD=small WORK_HOME=$(CURDIR)/build/syn/small finish
