@@ -1,0 +1,208 @@
+REQUESTERS = 17
+IO_REQUESTER = 16
+VT_BITS = 24
+VT_MASK = (1 << VT_BITS) - 1
+VT_LAG_LIMIT = 1 << 22
+ALLOWANCE_RESET = 8192
+STEP = [4096] + [4096 // w for w in range(1, 16)]
+
+# Ingress takes a few cycles from the REQ handshake to its decision, and a
+# retirement reaches the counters a few cycles after its last port event. The
+# specification fixes neither, so counts are bounded over this many cycles.
+SLACK = 6
+
+
+def vt_diff(a, b):
+    value = (a - b) & VT_MASK
+    return value - (1 << VT_BITS) if value >> (VT_BITS - 1) else value
+
+
+class TrackerUse:
+    """A tracker held by a transaction or set aside for a credit.
+
+    It is certainly held from `held_from` and possibly from `possible_from`,
+    and freed between the bounds its owner reports (None while unknown).
+    """
+
+    def __init__(self, requester, partition, pool, possible_from, held_from, owner=None):
+        self.requester = requester
+        self.partition = partition
+        self.pool = pool
+        self.possible_from = possible_from
+        self.held_from = held_from
+        self.owner = owner
+        self.freed_low = None
+        self.freed_high = None
+
+    def bounds(self):
+        if self.owner is not None:
+            return getattr(self.owner, "free_low", None), getattr(self.owner, "free_high", None)
+        return self.freed_low, self.freed_high
+
+    def certainly_used(self, cycle):
+        low, _ = self.bounds()
+        return self.held_from is not None and self.held_from < cycle and (low is None or low >= cycle + SLACK)
+
+    def possibly_used(self, cycle):
+        _, high = self.bounds()
+        return self.possible_from <= cycle + SLACK and (high is None or high + SLACK >= cycle)
+
+
+class Admission:
+    """Virtual time, Retries, credits and bounds on the tracker counts."""
+
+    def __init__(self, build, fail):
+        self.build = build
+        self.fail = fail
+        self.reserved = build.reserved_per_requester
+        self.shared = build.trackers - REQUESTERS * build.reserved_per_requester
+        self.reset()
+
+    def reset(self):
+        self.partition = [0] * REQUESTERS
+        self.klass = [0] * REQUESTERS
+        self.weights = [1] * 4
+        self.allowance = ALLOWANCE_RESET
+        self.caps = [self.shared] * 8
+        self.vt = [0] * REQUESTERS
+        self.vt_sys = 0
+        self.vt_exact = True
+        self.retries_given = [0] * REQUESTERS
+        self.spent = [0] * REQUESTERS
+        self.retries_sent = [[] for _ in range(REQUESTERS)]
+        self.grants_sent = [[] for _ in range(REQUESTERS)]
+        self.credit_uses = [[] for _ in range(REQUESTERS)]
+        self.uses = []
+        self.acceptances = []
+        self.refusals = []
+        self.io_outstanding = 0
+
+    def step(self, requester):
+        return STEP[self.weights[self.klass[requester]] or 1]
+
+    def ahead(self, requester):
+        return vt_diff(self.vt[requester], self.vt_sys) > self.allowance
+
+    def accept_time(self, requester):
+        start = self.vt[requester] if vt_diff(self.vt[requester], self.vt_sys) > 0 else self.vt_sys
+        self.vt[requester] = (start + self.step(requester)) & VT_MASK
+        if vt_diff(start, self.vt_sys) > 0:
+            self.vt_sys = start
+        for other in range(REQUESTERS):
+            if vt_diff(self.vt_sys, self.vt[other]) > VT_LAG_LIMIT:
+                self.vt[other] = (self.vt_sys - VT_LAG_LIMIT) & VT_MASK
+
+    def io_accepted(self):
+        # an I/O acceptance is not seen at the ports, so later virtual times are unknown
+        self.vt_exact = False
+
+    def retry_sent(self, requester, cycle):
+        self.retries_sent[requester].append(cycle)
+
+    def grant_sent(self, requester, cycle):
+        grants = self.grants_sent[requester]
+        if len(grants) >= len(self.retries_sent[requester]):
+            self.fail(f"CreditGrant to {requester} at {cycle} without an unanswered Retry")
+            return
+        retry_cycle = self.retries_sent[requester][len(grants)]
+        grants.append(cycle)
+        use = TrackerUse(requester, self.partition[requester], "?", retry_cycle, cycle)
+        self.credit_uses[requester].append(use)
+        self.uses.append(use)
+
+    def _counts(self, cycle, requester):
+        reserved_low = reserved_high = shared_low = shared_high = part_low = part_high = 0
+        partition = self.partition[requester]
+        for use in self.uses:
+            if not use.possibly_used(cycle):
+                continue
+            certain = use.certainly_used(cycle)
+            if use.requester == requester and use.pool in ("R", "?"):
+                reserved_high += 1
+                reserved_low += certain and use.pool == "R"
+            if use.pool in ("S", "?"):
+                shared_high += 1
+                shared_low += certain and use.pool == "S"
+                if use.partition == partition:
+                    part_high += 1
+                    part_low += certain and use.pool == "S"
+        shared_high += self.io_outstanding
+        if self.partition[IO_REQUESTER] == partition:
+            part_high += self.io_outstanding
+        return reserved_low, reserved_high, shared_low, shared_high, part_low, part_high
+
+    def _waiting(self, requester):
+        return self.retries_given[requester] > self.spent[requester]
+
+    def decide(self, txn, fate, cycle):
+        """Check one REQ decision, taken in REQ order, against the admission rules."""
+        r = txn.requester
+        where = f"{txn.describe()} at {cycle}"
+        if txn.credited:
+            if fate in ("accepted", "forced", "credit_return", "dropped_spent"):
+                self.spent[r] += 1
+                use = self.credit_uses[r].pop(0) if self.credit_uses[r] else None
+                if fate == "accepted":
+                    if use is None:
+                        use = TrackerUse(r, self.partition[r], "?", cycle, cycle)
+                        self.uses.append(use)
+                    use.owner = txn
+                    self.accept_time(r)
+                    self.acceptances.append((cycle, r, txn.kind))
+                elif use is not None:
+                    use.freed_low = use.freed_high = cycle
+            return
+        if fate in ("forced", "dropped"):
+            return
+        waiting = self._waiting(r)
+        ahead = self.ahead(r) if self.vt_exact else None
+        reserved_low, reserved_high, shared_low, shared_high, part_low, part_high = self._counts(cycle, r)
+        cap = self.caps[self.partition[r]]
+        if fate == "refused":
+            self.retries_given[r] += 1
+            self.refusals.append((cycle, r))
+            if waiting or ahead is not False:
+                return
+            if reserved_high < self.reserved:
+                self.fail(f"{where}: refused while its own reserved tracker was free")
+            elif shared_high < self.shared and part_high < cap and not self._possible_waiter(cycle, r):
+                self.fail(f"{where}: refused while a shared tracker was free and no requester waited")
+            return
+        if waiting:
+            self.fail(f"{where}: accepted while the requester waited for a credit")
+        elif ahead:
+            self.fail(f"{where}: accepted while the requester was ahead of the system time")
+        elif reserved_low >= self.reserved and (shared_low >= self.shared or part_low >= cap):
+            self.fail(f"{where}: accepted with no tracker available")
+        if reserved_high < self.reserved:
+            pool = "R"
+        elif reserved_low >= self.reserved:
+            pool = "S"
+        else:
+            pool = "?"
+        self.uses.append(TrackerUse(r, self.partition[r], pool, cycle, cycle, owner=txn))
+        self.accept_time(r)
+        self.acceptances.append((cycle, r, txn.kind))
+
+    def _possible_waiter(self, cycle, requester):
+        for w in range(REQUESTERS):
+            if w == requester:
+                continue
+            sent = [c for c in self.retries_sent[w] if c <= cycle + SLACK]
+            granted = [c for c in self.grants_sent[w] if c + SLACK < cycle]
+            if sent and self.retries_given[w] > len(granted):
+                return True
+        return self.io_outstanding > 0
+
+    def prune(self, cycle):
+        horizon = cycle - 8 * SLACK
+        kept = []
+        for use in self.uses:
+            _, high = use.bounds()
+            if high is None or high >= horizon:
+                kept.append(use)
+        self.uses = kept
+
+    def unanswered_retries(self):
+        return {r: len(self.retries_sent[r]) - len(self.grants_sent[r])
+                for r in range(IO_REQUESTER) if len(self.retries_sent[r]) != len(self.grants_sent[r])}

@@ -1,0 +1,1433 @@
+import collections
+import logging
+
+from .admission import Admission, IO_REQUESTER
+from .directory import DirState, Entry, SnoopFilter, bits
+from .iosplit import IoLine, split, apply_write
+from .protocol import (Decision, Grant, Kind, MEM_NOW, MEM_ON_MISS, Snoop, atomic_apply, back_invalidation,
+                       decide)
+from .transaction import (FORCED, FWD_CLEAN, FWD_DIRTY, FWD_MISS, INV_ACK, NO_HID, PENDING, SLOT_BASE,
+                          STAND_IN, Txn)
+
+LINE_MASK = (1 << 512) - 1
+FULL_STROBE = (1 << 64) - 1
+SLOTS = 8
+POISON_ENTRIES = 8
+REQ_OPCODES = 7
+AMO_OPS = 10
+OKAY = 0
+
+# A WriteBack and the Invalidate it may answer can cross inside ingress. Over
+# this many cycles between the REQ handshake and the snoop being presented
+# both the forced and the chained outcome are legal.
+CROSSING = 4
+
+
+class ModelError(AssertionError):
+    pass
+
+
+class IoBurst:
+    def __init__(self, requests, length):
+        self.requests = requests
+        self.length = length
+        self.beat = 0
+
+
+class Line:
+    def __init__(self, line):
+        self.line = line
+        self.chain = collections.deque()
+        self.active = None
+        self.queue = collections.deque()
+        self.io_pending = collections.deque()
+        self.writes = collections.deque()
+        self.write_outstanding = None
+        self.presented = []
+        self.hids = {}
+        self.serial = []
+        self.replay = None
+
+
+class SliceModel:
+    """Transaction-level model of the slice, driven by what its ports carry.
+
+    Events of one cycle are given outputs first (SNP, RSP out, DAT out, AR,
+    AW, W) and inputs after (REQ, RSP in, DAT in, R, B), because an output
+    taken at an edge cannot depend on an input taken at the same edge.
+    Events of one line are handled in that order; an event that the model
+    cannot yet place (the owner of a response still unknown) holds the
+    line's later events until the owner is known.
+    """
+
+    def __init__(self, build, memory_reader=None, log=None, raise_errors=True):
+        self.build = build
+        self.memory_reader = memory_reader or (lambda line: 0)
+        self.log = log or logging.getLogger("refmodel")
+        self.raise_errors = raise_errors
+        self.errors = []
+        self.filter = SnoopFilter(build.sf_sets)
+        self.admission = Admission(build, self.fail)
+        self.listeners = []
+        self.reset()
+
+    # state
+
+    def reset(self):
+        self.filter.reset()
+        self.admission.reset()
+        self.lines = {}
+        self.by_key = collections.defaultdict(list)
+        self.sightings = {}
+        self.hid_users = {}
+        self.seq = 0
+        self.order = collections.deque()
+        self.memory = {}
+        self.poison = []
+        self.ar_ids = collections.defaultdict(collections.deque)
+        self.b_ids = collections.defaultdict(collections.deque)
+        self.aw_waiting = collections.deque()
+        self.w_waiting = collections.deque()
+        self.discards = collections.Counter()
+        self.slots = {}
+        self.slots_busy = 0
+        self.replays = collections.deque()
+        self.serial = collections.defaultdict(list)
+        self.retired = []
+        self.protocol_errors = []
+        self.io_reads = collections.defaultdict(collections.deque)
+        self.io_writes = collections.defaultdict(collections.deque)
+        self.io_aw = collections.deque()
+        self.io_w = []
+        self.io_order = 0
+        self.cycle = 0
+        self.counts = collections.Counter()
+        self.credited_seen = collections.Counter()
+        self.presented = {}
+
+    def fail(self, text):
+        message = f"model @{self.cycle}: {text}"
+        self.errors.append(message)
+        self.log.error(message)
+        if self.raise_errors:
+            raise ModelError(message)
+
+    def note(self, text):
+        self.log.debug(f"model @{self.cycle}: {text}")
+
+    def _line(self, line):
+        record = self.lines.get(line)
+        if record is None:
+            record = self.lines[line] = Line(line)
+            if line not in self.memory:
+                self.memory[line] = self.memory_reader(line << 6) & LINE_MASK
+        return record
+
+    def preload(self, addr, data):
+        self.memory[addr >> 6] = data & LINE_MASK
+
+    # configuration, applied in the cycle a register write takes effect
+
+    def set_requester(self, requester, partition, klass):
+        self.admission.partition[requester] = partition
+        self.admission.klass[requester] = klass
+
+    def set_weights(self, weights):
+        self.admission.weights = list(weights)
+
+    def set_allowance(self, allowance):
+        self.admission.allowance = allowance
+
+    def set_way_mask(self, partition, mask):
+        self.filter.way_masks[partition] = mask
+
+    def set_cap(self, partition, cap):
+        self.admission.caps[partition] = cap
+
+    # views for the checkers
+
+    def recorded(self, line):
+        """Clusters whose copy of the line the slice records: the entry, the
+        pending acknowledgments of the active transaction and of every slot."""
+        mask = self.filter.entry(line).presence if self.filter.entry(line).state != DirState.I else 0
+        record = self.lines.get(line)
+        if record is None:
+            return mask
+        for txn in [record.active] + list(record.chain):
+            if txn is None or txn.retired:
+                continue
+            if txn.state == "active" or txn.is_slot:
+                mask |= txn.pending_mask()
+                if txn.is_slot and txn.state != "active":
+                    mask |= txn.victim_entry.presence
+            if txn.ambiguous_with is not None:
+                mask |= txn.alternative_victim.presence
+        return mask
+
+    def entry(self, line):
+        return self.filter.entry(line)
+
+    def outstanding(self):
+        busy = []
+        for record in self.lines.values():
+            if record.active is not None and not record.active.retired:
+                busy.append(record.active)
+            busy += [txn for txn in record.chain if not txn.retired]
+            busy += [request.txn or request for request in record.io_pending]
+        return busy
+
+    # entry points, one per port event
+
+    def req(self, cycle, msg):
+        self.cycle = cycle
+        r = msg.src
+        self.counts["req"] += 1
+        if msg.opcode >= REQ_OPCODES or (msg.opcode == Kind.ATOMIC and msg.amo_op >= AMO_OPS):
+            self._protocol("unknown opcode", msg)
+            if msg.credited:
+                self._order_only(cycle, r, msg, "dropped_spent")
+            return
+        if msg.credited:
+            if len(self.admission.grants_sent[r]) - self.credited_seen[r] <= 0:
+                self._protocol("credited message without a credit", msg)
+                return
+            self.credited_seen[r] += 1
+        if msg.opcode == Kind.CREDIT_RETURN:
+            if not msg.credited:
+                self._protocol("uncredited CreditReturn", msg)
+                return
+            self._order_only(cycle, r, msg, "credit_return")
+            return
+        txn = Txn(self.seq, Kind(msg.opcode), r, msg.txn_id, msg.addr, cycle, bool(msg.credited))
+        self.seq += 1
+        txn.partition = self.admission.partition[r]
+        if txn.kind == Kind.ATOMIC:
+            txn.amo = (msg.amo_op, msg.amo_size, msg.operand)
+        if msg.credited and txn.kind != Kind.WRITE_BACK:
+            txn.fate = "accepted"
+        self.by_key[(r, msg.txn_id)].append(txn)
+        self.order.append(txn)
+        self._enqueue(txn.line, cycle, "req", txn)
+        self._run_order()
+
+    def snp(self, cycle, msg, presented=None):
+        self.cycle = cycle
+        self.counts["snp"] += 1
+        line = msg.addr >> 6
+        if msg.addr & 63:
+            self.fail(f"snoop address {msg.addr:#x} is not line aligned")
+        if msg.opcode != Snoop.INVALIDATE and not msg.fwd_home:
+            txn = self._by_key(msg.fwd_cluster, msg.fwd_txn_id, lambda t: t.line == line)
+            if txn is None:
+                self.fail(f"forward names cluster {msg.fwd_cluster} txn {msg.fwd_txn_id:#x} with no request on line {line:#x}")
+            self._resolve(txn, "accepted")
+        self.sightings[msg.txn_id] = line
+        self._enqueue(line, cycle, "snp", (msg, presented if presented is not None else cycle))
+
+    def snp_presented(self, cycle, msg):
+        self.cycle = cycle
+        self._enqueue(msg.addr >> 6, cycle, "presented", msg)
+
+    def rsp_out(self, cycle, msg):
+        self.cycle = cycle
+        self.counts["rsp_out"] += 1
+        if msg.opcode == 0:
+            txn = self._by_key(msg.dst, msg.txn_id, lambda t: t.fate is None and not t.credited)
+            if txn is None:
+                self.fail(f"Retry to {msg.dst} txn {msg.txn_id:#x} matches no undecided request")
+            if msg.home_txn_id != NO_HID:
+                self.fail(f"Retry carries home txn_id {msg.home_txn_id:#x}, not 0xFF")
+            self.admission.retry_sent(msg.dst, cycle)
+            self._resolve(txn, "refused")
+            self._emit("retry", cycle, txn)
+            return
+        if msg.opcode == 1:
+            if msg.home_txn_id != NO_HID or msg.txn_id != 0:
+                self.fail(f"CreditGrant fields txn {msg.txn_id:#x} home {msg.home_txn_id:#x} are not 0 and 0xFF")
+            self.admission.grant_sent(msg.dst, cycle)
+            self._emit("credit", cycle, msg.dst)
+            return
+        if msg.opcode > 5:
+            self.fail(f"RSP out opcode {msg.opcode} is not defined")
+        txn = self._by_key(msg.dst, msg.txn_id, self._awaits_response)
+        if txn is None:
+            self.fail(f"RSP out {msg} answers no outstanding request")
+        if msg.opcode == 4:
+            if txn.kind != Kind.WRITE_BACK:
+                self.fail(f"WbPull answers {txn.describe()}")
+            if msg.home_txn_id == NO_HID:
+                self.discards[msg.dst] += 1
+            self._resolve(txn, "forced" if msg.inv_valid else "accepted")
+        else:
+            self._resolve(txn, "accepted")
+        if msg.home_txn_id != NO_HID:
+            self.sightings[msg.home_txn_id] = txn.line
+        if msg.inv_valid:
+            self.sightings[msg.inv_txn_id] = txn.line
+        txn.answered = True
+        self._enqueue(txn.line, cycle, "rsp_out", (msg, txn))
+
+    def dat_out(self, cycle, msg):
+        self.cycle = cycle
+        self.counts["dat_out"] += 1
+        txn = self._by_key(msg.dst, msg.txn_id, self._awaits_response)
+        if txn is None:
+            self.fail(f"DAT out {self._short(msg)} answers no outstanding request")
+        self._resolve(txn, "accepted")
+        txn.answered = True
+        if msg.home_txn_id != NO_HID:
+            self.sightings[msg.home_txn_id] = txn.line
+        self._enqueue(txn.line, cycle, "dat_out", (msg, txn))
+
+    def rsp_in(self, cycle, msg):
+        self.cycle = cycle
+        self.counts["rsp_in"] += 1
+        if msg.opcode > 4:
+            self._protocol("unknown RSP in opcode", msg)
+            return
+        line = self._line_of_hid(msg.txn_id)
+        if line is None:
+            self.fail(f"RSP in {msg} names home txn_id {msg.txn_id:#x}, which no transaction holds")
+        self._enqueue(line, cycle, "rsp_in", msg)
+
+    def dat_in(self, cycle, msg):
+        self.cycle = cycle
+        self.counts["dat_in"] += 1
+        if msg.txn_id == NO_HID:
+            if self.discards[msg.src] <= 0:
+                self.fail(f"DAT in from {msg.src} with 0xFF while no WbPull named discard")
+            self.discards[msg.src] -= 1
+            self._emit("discard", cycle, msg.src)
+            return
+        line = self._line_of_hid(msg.txn_id)
+        if line is None:
+            self.fail(f"DAT in from {msg.src} names home txn_id {msg.txn_id:#x}, which no transaction holds")
+        self._enqueue(line, cycle, "dat_in", msg)
+
+    def mem_ar(self, cycle, axi_id, addr):
+        self.cycle = cycle
+        line = addr >> 6
+        self.ar_ids[axi_id].append(line)
+        self._enqueue(line, cycle, "ar", axi_id)
+
+    def mem_r(self, cycle, axi_id, data, resp):
+        self.cycle = cycle
+        if not self.ar_ids[axi_id]:
+            self.fail(f"memory R with id {axi_id} and no read outstanding")
+        line = self.ar_ids[axi_id].popleft()
+        self._enqueue(line, cycle, "r", (data, resp))
+
+    def mem_aw(self, cycle, axi_id, addr):
+        self.cycle = cycle
+        self.aw_waiting.append((cycle, axi_id, addr >> 6))
+        self._pair_writes()
+
+    def mem_w(self, cycle, data, strobe):
+        self.cycle = cycle
+        self.w_waiting.append((cycle, data, strobe))
+        self._pair_writes()
+
+    def mem_b(self, cycle, axi_id, resp):
+        self.cycle = cycle
+        if not self.b_ids[axi_id]:
+            self.fail(f"memory B with id {axi_id} and no write outstanding")
+        line = self.b_ids[axi_id].popleft()
+        self._enqueue(line, cycle, "b", resp)
+
+    def io_ar(self, cycle, axi_id, addr, length, size, burst):
+        self.cycle = cycle
+        requests = split(addr, length, size, burst, Kind.READ_ONCE, axi_id, self.io_order)
+        self.io_order += 1
+        self.io_reads[axi_id].append(IoBurst(requests, length + 1))
+        for request in requests:
+            self._io_request(cycle, request)
+
+    def io_aw(self, cycle, axi_id, addr, length, size, burst):
+        self.cycle = cycle
+        requests = split(addr, length, size, burst, Kind.WRITE_UNIQUE, axi_id, self.io_order)
+        self.io_order += 1
+        from .iosplit import beats
+        self.io_aw.append((axi_id, requests, beats(addr, length, size, burst)))
+        self._io_writes_ready(cycle)
+
+    def io_wbeat(self, cycle, data, strobe, last):
+        self.cycle = cycle
+        self.io_w.append((data, strobe))
+        if last:
+            self._io_writes_ready(cycle)
+
+    def io_rbeat(self, cycle, axi_id, data, resp, last):
+        self.cycle = cycle
+        bursts = self.io_reads[axi_id]
+        if not bursts:
+            self.fail(f"I/O R beat with id {axi_id} and no read outstanding")
+        burst = bursts[0]
+        index = burst.beat
+        burst.beat += 1
+        for request in burst.requests:
+            beat = next((b for b in request.beats if b.index == index), None)
+            if beat is None:
+                continue
+            txn = request.txn
+            if txn is None or not txn.retired:
+                self.fail(f"I/O R beat {index} of id {axi_id} before line {request.line:#x} was read")
+            if bool(resp) != txn.io_error:
+                self.fail(f"I/O R beat for line {request.line:#x} has RRESP {resp}, expected error {int(txn.io_error)}")
+            if txn.io_error:
+                continue
+            for byte in beat.lanes:
+                if byte // 64 != request.line:
+                    continue
+                got = data >> (8 * (byte % 16)) & 0xFF
+                want = txn.io_data >> (8 * (byte % 64)) & 0xFF
+                if got != want:
+                    self.fail(f"I/O R beat for line {request.line:#x} byte {byte % 64}: {got:#04x}, expected {want:#04x}")
+        if last != (burst.beat == burst.length):
+            self.fail(f"I/O R beat {index} of id {axi_id} has RLAST {int(last)}")
+        if last:
+            bursts.popleft()
+
+    def io_b(self, cycle, axi_id, resp):
+        self.cycle = cycle
+        bursts = self.io_writes[axi_id]
+        if not bursts:
+            self.fail(f"I/O B with id {axi_id} and no write outstanding")
+        requests = bursts.popleft()
+        error = False
+        for request in requests:
+            if request.txn is None or not request.txn.retired:
+                self.fail(f"I/O B for id {axi_id} before line {request.line:#x} committed")
+            error |= getattr(request.txn, "io_error", False)
+        self._emit("io_b", cycle, (axi_id, resp, requests))
+
+    def end_cycle(self, cycle):
+        self.cycle = cycle
+        self._run_order()
+        if cycle % 256 == 0:
+            oldest = self.order[0].cycle if self.order else cycle
+            self.admission.prune(min(oldest, cycle))
+
+    # helpers for the entry points
+
+    def _short(self, msg):
+        fields = dict(vars(msg))
+        if "data" in fields:
+            fields["data"] = f"...{fields['data'] & 0xFFFFFFFF:08x}"
+        return f"{type(msg).__name__}({fields})"
+
+    def _protocol(self, kind, msg):
+        self.protocol_errors.append((self.cycle, kind, msg))
+        self.note(f"protocol error {kind}: {msg}")
+
+    def _order_only(self, cycle, r, msg, fate):
+        txn = Txn(self.seq, Kind.CREDIT_RETURN, r, msg.txn_id, 0, cycle, bool(msg.credited))
+        self.seq += 1
+        txn.fate = fate
+        txn.retired = True
+        self.order.append(txn)
+        self._run_order()
+
+    def _awaits_response(self, txn):
+        if getattr(txn, "answered", False) or txn.fate == "refused":
+            return False
+        if txn.owner_delivered:
+            return False
+        return True
+
+    def _by_key(self, cluster, txn_id, predicate):
+        for txn in self.by_key.get((cluster, txn_id), []):
+            if predicate(txn):
+                return txn
+        return None
+
+    def _line_of_hid(self, hid):
+        return self.sightings.get(hid)
+
+    def _resolve(self, txn, fate):
+        if txn.fate == fate:
+            return
+        if txn.fate is not None:
+            self.fail(f"{txn.describe()} decided as {txn.fate} and then seen as {fate}")
+        txn.fate = fate
+        if fate == "refused" and getattr(txn, "assumed_forced", None) is not None:
+            self.fail(f"{txn.assumed_forced.describe()} was granted before the answer of cluster "
+                      f"{txn.requester}, whose WriteBack {txn.txn_id:#x} was refused")
+        if fate == "accepted" and getattr(txn, "crossed_late", False):
+            self.fail(f"{txn.describe()} was accepted before the Invalidate to its source, so it should have stood in")
+        record = self._line(txn.line)
+        if fate in ("refused", "forced") and txn in record.chain:
+            record.chain.remove(txn)
+        if fate == "refused":
+            self._forget(txn)
+        self._run_order()
+        self._run(record)
+
+    def _forget(self, txn):
+        entries = self.by_key.get((txn.requester, txn.txn_id))
+        if entries and txn in entries:
+            entries.remove(txn)
+            if not entries:
+                del self.by_key[(txn.requester, txn.txn_id)]
+
+    def _run_order(self):
+        while self.order and self.order[0].fate is not None:
+            txn = self.order.popleft()
+            self.admission.decide(txn, txn.fate, txn.cycle)
+
+    def _enqueue(self, line, cycle, kind, payload):
+        record = self._line(line)
+        record.queue.append((kind, cycle, payload))
+        self._run(record)
+
+    def _pair_writes(self):
+        while self.aw_waiting and self.w_waiting:
+            aw_cycle, axi_id, line = self.aw_waiting.popleft()
+            w_cycle, data, strobe = self.w_waiting.popleft()
+            self.b_ids[axi_id].append(line)
+            self._enqueue(line, max(aw_cycle, w_cycle), "write", (data, strobe, axi_id))
+
+    def _emit(self, kind, cycle, payload):
+        for listener in self.listeners:
+            listener(kind, cycle, payload)
+
+    # I/O line requests
+
+    def _io_request(self, cycle, request):
+        record = self._line(request.line)
+        record.io_pending.append(request)
+        self.admission.io_outstanding += 1
+        self._run(record)
+
+    def _io_writes_ready(self, cycle):
+        while self.io_aw:
+            axi_id, requests, beat_list = self.io_aw[0]
+            if len(self.io_w) < len(beat_list):
+                return
+            data = self.io_w[:len(beat_list)]
+            del self.io_w[:len(beat_list)]
+            self.io_aw.popleft()
+            lines = apply_write(requests, beat_list, data)
+            self.io_writes[axi_id].append(lines)
+            for request in lines:
+                self._io_request(cycle, request)
+
+    # line processing
+
+    def _run(self, record):
+        while record.queue:
+            kind, cycle, payload = record.queue[0]
+            handler = getattr(self, f"_on_{kind}")
+            if not handler(record, cycle, payload):
+                break
+            record.queue.popleft()
+        self._advance(record, self.cycle)
+
+    def _advance(self, record, cycle):
+        """Activate the next transaction when the line is free and the next is known."""
+        while record.active is None or record.active.retired:
+            record.active = None
+            if record.chain:
+                head = record.chain[0]
+                if head.fate is None:
+                    return
+                if head.pulled_by is not None:
+                    record.chain.popleft()
+                    self._finish_standin(head, cycle)
+                    continue
+                if record.io_pending and not head.is_slot:
+                    return
+                record.chain.popleft()
+                self._activate(record, head, cycle)
+                continue
+            if record.io_pending:
+                return
+            return
+
+    def _choose(self, record, event):
+        """Pick the next transaction of a line for an event when the chain head
+        and I/O line requests compete; None holds the event."""
+        candidates = []
+        if record.chain and record.chain[0].fate is not None and record.chain[0].pulled_by is None:
+            candidates.append(record.chain[0])
+        for request in record.io_pending:
+            if not any(c.io is not None and c.io.kind == request.kind for c in candidates):
+                candidates.append(self._io_txn(request))
+        matching = [c for c in candidates if self._explains(c, record, event)]
+        if len(matching) == 1:
+            return matching[0]
+        if len(candidates) == 1 and not matching:
+            return candidates[0]
+        return None
+
+    def _io_txn(self, request):
+        if request.txn is None:
+            kind = Kind(request.kind)
+            txn = Txn(self.seq, kind, IO_REQUESTER, request.axi_id, request.line << 6, self.cycle)
+            self.seq += 1
+            txn.io = request
+            txn.fate = "accepted"
+            txn.partition = self.admission.partition[IO_REQUESTER]
+            request.txn = txn
+        return request.txn
+
+    def _explains(self, txn, record, event, entry=None):
+        kind, _, payload = event
+        decision = decide(txn.kind, txn.requester, entry or self.filter.entry(record.line))
+        if kind == "snp":
+            msg = payload[0]
+            if decision.snoop is None or int(decision.snoop) != msg.opcode:
+                return False
+            if msg.opcode != Snoop.INVALIDATE:
+                return bool(msg.fwd_home) == decision.fwd_home and (
+                    msg.fwd_home or (msg.fwd_cluster == txn.requester and msg.fwd_txn_id == txn.txn_id))
+            return msg.targets & ~decision.targets == 0
+        if kind in ("rsp_out", "dat_out"):
+            return payload[1] is txn
+        if kind == "ar":
+            return decision.memory_read == MEM_NOW
+        if kind == "write":
+            return decision.writes_line
+        return False
+
+    def _current(self, record, event):
+        """The transaction an event of this line belongs to, or None to hold it."""
+        self._advance(record, self.cycle)
+        txn = record.active
+        if txn is not None and txn.is_slot and txn.outputs == 0 and getattr(txn, "swappable", False):
+            head = next((t for t in record.chain if not t.is_slot), None)
+            evicting = txn.slot_for
+            limit = evicting.first_output if evicting.first_output is not None else self.cycle
+            if head is not None and head.fate != "refused" and head.cycle <= limit and \
+                    self._explains(head, record, event, txn.victim_entry):
+                self._lookup_before_slot(record, txn, head)
+                return head
+        if txn is not None and not txn.retired:
+            return txn
+        if not record.io_pending:
+            return None
+        choice = self._choose(record, event)
+        if choice is None:
+            return None
+        if choice.io is not None:
+            record.io_pending.remove(choice.io)
+            self.admission.io_outstanding -= 1
+            self.admission.io_accepted()
+        else:
+            record.chain.remove(choice)
+        self._activate(record, choice, self.cycle)
+        return choice if record.active is choice else None
+
+    def _activate(self, record, txn, cycle):
+        record.active = txn
+        txn.state = "active"
+        if txn.is_slot:
+            decision = back_invalidation(txn.victim_entry)
+            txn.before = txn.victim_entry.copy()
+        else:
+            before = self.filter.entry(record.line)
+            decision = decide(txn.kind, txn.requester, before)
+            if decision.allocate:
+                victim = self.filter.needs_victim(record.line, txn.partition)
+                if victim is not None and self.slots_busy >= SLOTS:
+                    txn.state = "replay"
+                    self.replays.append(txn)
+                    return
+            txn.before = before
+            way, evicted = self.filter.lookup(record.line, txn.partition, decision.after, decision.allocate)
+            if evicted is not None:
+                self._evict(txn, evicted, cycle)
+        txn.decision = decision
+        if decision.snoop is not None:
+            txn.answers = {c: PENDING for c in bits(decision.targets)}
+        txn.memory_wanted = decision.memory_read == MEM_NOW
+        self.serial[record.line].append(txn)
+        self.note(f"active {txn.describe()}: {decision.describe()}")
+        self._emit("active", cycle, txn)
+        self._check_forced_candidates(record, txn)
+        self._try_retire(record, txn, cycle)
+
+    def _evict(self, txn, evicted, cycle):
+        victim_line, victim_entry = evicted
+        slot = Txn(self.seq, Kind.BACK_INVALIDATE, 17, NO_HID, victim_line << 6, cycle)
+        self.seq += 1
+        slot.fate = "accepted"
+        slot.last_event = 0
+        slot.victim_entry = victim_entry
+        slot.slot_for = txn
+        slot.partition = txn.partition
+        self.slots_busy += 1
+        victim = self._line(victim_line)
+        active = victim.active
+        if active is not None and not active.retired and active.state == "active":
+            slot.follows = active
+            if active.outputs == 0 and not active.granted:
+                slot.ambiguous_with = active
+                slot.alternative_victim = active.before.copy()
+        slot.swappable = True
+        victim.chain.appendleft(slot)
+        self.note(f"eviction of line {victim_line:#x} ({victim_entry}) by {txn.describe()}")
+        self._emit("evict", cycle, slot)
+        self._run(victim)
+
+    def _slot_event(self, record, hid, cycle):
+        """The slot that an event with a slot home txn_id belongs to, or None to hold it."""
+        slot = record.hids.get(hid)
+        if slot is not None and not slot.retired:
+            return slot
+        self._advance(record, self.cycle)
+        active = record.active
+        if active is not None and active.is_slot and not active.retired:
+            self._bind(active, hid, cycle)
+            return active
+        slot = next((txn for txn in record.chain if txn.is_slot), None)
+        if slot is None:
+            return None
+        if active is not None and not active.retired and slot.ambiguous_with is active:
+            self._replay_behind(record, slot)
+            self._advance(record, self.cycle)
+            if record.active is slot:
+                self._bind(slot, hid, cycle)
+                return slot
+            return None
+        if active is not None and not active.retired:
+            self.fail(f"slot {hid:#04x} acts on line {record.line:#x} before {active.describe()} retired")
+        return None
+
+    def _lookup_before_slot(self, record, slot, head):
+        """The waiter at the head looked the line up before the eviction, so
+        the slot follows it and takes the entry it leaves behind."""
+        self.note(f"{head.describe()} looked the line up before its eviction")
+        slot.swappable = False
+        record.active = None
+        slot.state = "waiting"
+        self.serial[record.line].remove(slot)
+        record.chain.remove(head)
+        if slot in record.chain:
+            record.chain.remove(slot)
+        record.chain.appendleft(slot)
+        if head.fate is None:
+            head.fate = "accepted"
+        record.active = head
+        head.state = "active"
+        decision = decide(head.kind, head.requester, slot.victim_entry)
+        head.before = slot.victim_entry.copy()
+        head.decision = decision
+        if decision.snoop is not None:
+            head.answers = {c: PENDING for c in bits(decision.targets)}
+        head.memory_wanted = decision.memory_read == MEM_NOW
+        slot.victim_entry = decision.after.copy()
+        slot.follows = head
+        self.serial[record.line].append(head)
+        self._emit("active", self.cycle, head)
+        if slot.victim_entry.state == DirState.I:
+            self.fail(f"{head.describe()} left line {record.line:#x} empty before its eviction")
+
+    def _replay_behind(self, record, slot):
+        """The lookup of the active transaction came after the eviction, so it
+        writes nothing and is made again behind the slot."""
+        active = record.active
+        self.note(f"{active.describe()} replays behind the slot")
+        slot.victim_entry = slot.alternative_victim
+        slot.ambiguous_with = None
+        slot.follows = None
+        self.serial[record.line].remove(active)
+        active.state = "waiting"
+        active.decision = None
+        active.answers = {}
+        active.memory_wanted = False
+        record.active = None
+        record.chain.remove(slot)
+        record.chain.appendleft(active)
+        record.chain.appendleft(slot)
+
+    def _check_reuse(self, previous, txn):
+        """A home txn_id goes to a new transaction only after the last one retired."""
+        first = txn.bound_cycle
+        if first <= previous.last_event:
+            self.fail(f"home txn_id {txn.hid:#04x} named for {txn.describe()} at {first}, before "
+                      f"{previous.describe()} had its last event at {previous.last_event}")
+
+    def _finish_standin(self, wb, cycle):
+        wb.retired = True
+        wb.retire_cycle = cycle
+        wb.free_low = wb.free_high = max(cycle, wb.last_event)
+
+    # event handlers; each returns False to hold the line's queue
+
+    def _on_req(self, record, cycle, txn):
+        if txn.fate == "refused":
+            return True
+        if txn.fate != "forced":
+            record.chain.append(txn)
+        if txn.kind == Kind.WRITE_BACK:
+            self._classify_writeback(record, txn, cycle)
+        self._duplicate_check(record, txn)
+        return True
+
+    def _duplicate_check(self, record, txn):
+        if txn.is_io or txn.kind == Kind.WRITE_BACK:
+            return
+        for other in [record.active] + list(record.chain):
+            if other is None or other is txn or other.requester != txn.requester or other.retired:
+                continue
+            if other.fate in ("refused", "forced"):
+                continue
+            if not getattr(other, "answered", False) and not other.owner_delivered:
+                self.note(f"duplicate request {txn.describe()} behind {other.describe()}")
+
+    def _crossing_writebacks(self, txn, cluster):
+        return [wb for wb in self.by_key_all(cluster)
+                if getattr(wb, "maybe_forced", None) is txn and wb.fate in (None, "forced")]
+
+    def by_key_all(self, cluster):
+        return [t for (c, _), entries in self.by_key.items() if c == cluster for t in entries]
+
+    def _outstanding_invalidate(self, record, cluster):
+        for txn in [record.active] + [t for t in record.chain if t.is_slot]:
+            if txn is None or txn.retired or txn.decision is None:
+                continue
+            if txn.decision.snoop == Snoop.INVALIDATE and txn.answers.get(cluster, 0) is PENDING:
+                return txn
+        return None
+
+    def _classify_writeback(self, record, wb, cycle):
+        """A WriteBack that meets a dispatched Invalidate to its source is that
+        Invalidate's answer; one that arrives before the dispatch waits in the
+        chain, unless the two cross inside ingress."""
+        c = wb.requester
+        target = self._outstanding_invalidate(record, c)
+        if target is None:
+            return
+        dispatched = target.snooped >> c & 1 or any(
+            msg.opcode == Snoop.INVALIDATE and msg.targets >> c & 1 for _, msg in record.presented)
+        if dispatched:
+            target.answers[c] = FORCED
+            target.touch(cycle)
+            wb.forced_for = target
+            if wb in record.chain:
+                record.chain.remove(wb)
+        else:
+            wb.crossing = target
+
+    def _on_presented(self, record, cycle, msg):
+        record.presented.append((cycle, msg))
+        if msg.opcode == Snoop.INVALIDATE:
+            for c in bits(msg.targets):
+                self._forced_by_snoop(record, c, cycle)
+        return True
+
+    def _check_forced_candidates(self, record, txn):
+        pass
+
+    def _on_snp(self, record, cycle, payload):
+        msg, presented = payload
+        if msg.txn_id >= SLOT_BASE:
+            txn = self._slot_event(record, msg.txn_id, cycle)
+        else:
+            txn = self._current(record, ("snp", cycle, payload))
+        if txn is None:
+            return False
+        d = txn.decision
+        if d is None or d.snoop is None or int(d.snoop) != msg.opcode:
+            self.fail(f"SNP opcode {msg.opcode} targets {msg.targets:#06x} for {txn.describe()}, expected "
+                      f"{d.describe() if d else 'no decision yet'}")
+        self._bind(txn, msg.txn_id, cycle)
+        if txn.ambiguous_with is None:
+            self._settle_slot_behind(record, txn)
+        extra = msg.targets & ~d.targets
+        again = msg.targets & txn.snooped
+        if not msg.targets or extra or again:
+            self.fail(f"SNP targets {msg.targets:#06x} for {txn.describe()}: expected a part of {d.targets:#06x}"
+                      f" not yet snooped ({txn.snooped:#06x})")
+        for c in bits(msg.targets):
+            if txn.answers.get(c) is not PENDING:
+                self.fail(f"SNP to {c} for {txn.describe()} after its answer {txn.answers.get(c)}")
+        if msg.opcode != Snoop.INVALIDATE:
+            if bool(msg.fwd_home) != d.fwd_home:
+                self.fail(f"forward for {txn.describe()} with fwd_home {msg.fwd_home}")
+            if not msg.fwd_home and (msg.fwd_cluster != txn.requester or msg.fwd_txn_id != txn.txn_id):
+                self.fail(f"forward for {txn.describe()} names cluster {msg.fwd_cluster} txn {msg.fwd_txn_id:#x}")
+        txn.snooped |= msg.targets
+        txn.snoop_cycle = cycle
+        txn.snoop_presented = presented
+        txn.outputs += 1
+        if txn.first_output is None:
+            txn.first_output = cycle
+        txn.touch(cycle)
+        record.presented = [(c, m) for c, m in record.presented if m != msg]
+        if msg.opcode == Snoop.INVALIDATE:
+            for c in bits(msg.targets):
+                self._forced_by_snoop(record, c, presented)
+        self._emit("snp", cycle, (txn, msg))
+        return True
+
+    def _settle_slot_behind(self, record, txn):
+        for other in record.chain:
+            if other.is_slot and other.ambiguous_with is txn:
+                other.ambiguous_with = None
+
+    def _forced_by_snoop(self, record, cluster, presented):
+        """A WriteBack waiting for the Invalidate now sent to its source was
+        either refused (its re-send will answer) or crossed the dispatch and is
+        the forced answer; a WriteBack accepted well before would have stood in."""
+        for wb in list(record.chain):
+            target = getattr(wb, "crossing", None)
+            if wb.kind != Kind.WRITE_BACK or wb.requester != cluster or target is None:
+                continue
+            record.chain.remove(wb)
+            wb.maybe_forced = target
+            wb.crossed_late = wb.cycle + CROSSING < presented
+            if wb.fate == "accepted" and wb.crossed_late:
+                self.fail(f"{wb.describe()} was accepted before the Invalidate of {target.describe()} "
+                          f"went to {cluster}, so it should have stood in")
+
+    def _bind(self, txn, hid, cycle=None):
+        if hid == NO_HID:
+            return
+        if txn.hid is None:
+            record = self._line(txn.line)
+            holder = record.hids.get(hid)
+            if holder is not None and holder is not txn and not holder.retired:
+                self.fail(f"home txn_id {hid:#04x} used by {txn.describe()} while {holder.describe()} holds it")
+            txn.hid = hid
+            txn.bound_cycle = self.cycle if cycle is None else cycle
+            record.hids[hid] = txn
+            users = self.hid_users.setdefault(hid, [])
+            users.append(txn)
+            users.sort(key=lambda t: t.bound_cycle)
+            del users[:-4]
+            index = users.index(txn) if txn in users else -1
+            if index > 0 and users[index - 1].retired:
+                self._check_reuse(users[index - 1], txn)
+            if 0 <= index < len(users) - 1 and txn.retired:
+                self._check_reuse(txn, users[index + 1])
+            if hid >= SLOT_BASE and not txn.is_slot:
+                self.fail(f"slot home txn_id {hid:#04x} on {txn.describe()}")
+            if hid < SLOT_BASE and (txn.is_slot or hid >= self.build.trackers):
+                self.fail(f"home txn_id {hid:#04x} on {txn.describe()} is out of range")
+        elif txn.hid != hid:
+            self.fail(f"{txn.describe()} seen with home txn_id {hid:#04x}")
+
+    def _on_rsp_out(self, record, cycle, payload):
+        msg, txn = payload
+        if msg.opcode == 4:
+            return self._on_wbpull(record, cycle, msg, txn)
+        current = self._current(record, ("rsp_out", cycle, payload))
+        if current is None:
+            return False
+        if current is not txn:
+            self.fail(f"RSP out {msg} for {txn.describe()} while {current.describe()} holds the line")
+        d = txn.decision
+        expected = {2: Grant.GRANT_M, 3: Grant.NACK, 5: Grant.COMP}[msg.opcode]
+        if d.grant != expected:
+            self.fail(f"RSP out opcode {msg.opcode} for {txn.describe()}, expected {d.describe()}")
+        self._grant_ready(txn)
+        if expected == Grant.GRANT_M:
+            self._bind(txn, msg.home_txn_id, cycle)
+            if msg.home_txn_id == NO_HID:
+                self.fail(f"GrantM for {txn.describe()} without a home txn_id")
+            txn.compack_wanted = True
+        elif msg.home_txn_id != NO_HID:
+            self.fail(f"{expected.name} for {txn.describe()} carries home txn_id {msg.home_txn_id:#x}")
+        if msg.inv_valid:
+            self.fail(f"{expected.name} with inv_valid set")
+        self._granted(txn, cycle)
+        self._try_retire(record, txn, cycle)
+        return True
+
+    def _on_wbpull(self, record, cycle, msg, wb):
+        c = wb.requester
+        if msg.inv_valid:
+            target = (getattr(wb, "forced_for", None) or getattr(wb, "assumed_forced", None)
+                      or getattr(wb, "maybe_forced", None))
+            if target is None:
+                target = record.hids.get(msg.inv_txn_id)
+                if target is not None and target.retired:
+                    target = None
+            if target is None:
+                target = self._outstanding_invalidate(record, c)
+            if target is not None and target.hid is None and (msg.inv_txn_id >= SLOT_BASE) == target.is_slot:
+                self._bind(target, msg.inv_txn_id, cycle)
+            if target is None:
+                return False
+            if target.hid != msg.inv_txn_id:
+                self.fail(f"WbPull for {wb.describe()} names Invalidate {msg.inv_txn_id:#x}, "
+                          f"held by {target.describe()}")
+            already = target.answers.get(c, 0) == FORCED and (
+                getattr(wb, "forced_for", None) is target or getattr(wb, "assumed_forced", None) is target)
+            if not already and (target.answers.get(c, 0) is not PENDING or not target.snooped >> c & 1):
+                self.fail(f"forced {wb.describe()} answers {target.describe()}, which has no Invalidate outstanding to {c}")
+            target.answers[c] = FORCED
+            target.touch(wb.cycle)
+            if wb in record.chain:
+                record.chain.remove(wb)
+            self._expect_wb_data(target, c, msg.home_txn_id, True, cycle)
+            wb.retired = True
+            self._emit("forced", cycle, (wb, target))
+            self._try_retire(record, target, cycle)
+            return True
+        current = self._current(record, ("rsp_out", cycle, (msg, wb)))
+        if current is wb:
+            d = wb.decision
+            if d.grant == Grant.WB_PULL_OWN:
+                self._bind(wb, msg.home_txn_id, cycle)
+                if msg.home_txn_id == NO_HID:
+                    self.fail(f"WbPull for {wb.describe()} on {d.before} names discard; the line must be pulled")
+                wb.awaiting[c] = "writeback"
+            else:
+                if msg.home_txn_id != NO_HID:
+                    self.fail(f"WbPull for stale {wb.describe()} on {d.before} names {msg.home_txn_id:#x}, not discard")
+            self._granted(wb, cycle)
+            self._try_retire(record, wb, cycle)
+            return True
+        target = current
+        if target is None or target.decision is None or wb not in record.chain:
+            if target is None and wb in record.chain:
+                return False
+            self.fail(f"WbPull for {wb.describe()} with no transaction it can stand in for")
+        if target.answers.get(c, 0) is not PENDING or target.snooped >> c & 1:
+            slot = next((t for t in record.chain if t.is_slot and t.answers.get(c, 0) is PENDING), None)
+            if slot is None:
+                self.fail(f"WbPull for {wb.describe()} while {target.describe()} needs no answer from {c}")
+            target = slot
+        if wb.cycle > (target.snoop_presented if target.snoop_presented is not None else cycle) + CROSSING:
+            self.fail(f"{wb.describe()} arrived after the snoop and stood in for it")
+        target.answers[c] = STAND_IN
+        wb.pulled_by = target
+        self._emit("standin", cycle, (wb, target))
+        self._expect_wb_data(target, c, msg.home_txn_id, False, cycle)
+        self._try_retire(record, target, cycle)
+        return True
+
+    def _expect_wb_data(self, target, c, home, forced, cycle):
+        d = target.decision
+        used = d.before.state == DirState.E and d.before.owner == c
+        full_write = target.kind == Kind.WRITE_UNIQUE and target.io is not None and target.io.mask == (1 << 64) - 1
+        if home == NO_HID:
+            if used and not full_write:
+                self.fail(f"WbPull from {c} for {target.describe()} names discard, but {c} is the recorded owner")
+            return
+        if not used:
+            self.fail(f"WbPull from {c} for {target.describe()} pulls the data of a cluster recorded only as sharer")
+        self._bind(target, home, cycle)
+        target.awaiting[c] = "forced" if forced else "stand-in"
+
+    def _grant_ready(self, txn):
+        record = self._line(txn.line)
+        for c in txn.pending_answers():
+            for wb in self._crossing_writebacks(txn, c):
+                txn.answers[c] = FORCED
+                wb.assumed_forced = txn
+                break
+        pending = txn.pending_answers()
+        if pending:
+            self.fail(f"grant for {txn.describe()} before the answers of {pending}")
+
+    def _granted(self, txn, cycle):
+        if txn.granted:
+            self.fail(f"second grant or completion for {txn.describe()}")
+        txn.granted = True
+        txn.grant_cycle = cycle
+        txn.outputs += 1
+        if txn.first_output is None:
+            txn.first_output = cycle
+        txn.touch(cycle)
+        self._settle_slot_behind(self._line(txn.line), txn)
+        self._emit("grant", cycle, txn)
+
+    def _on_dat_out(self, record, cycle, payload):
+        msg, txn = payload
+        current = self._current(record, ("dat_out", cycle, payload))
+        if current is None:
+            return False
+        if current is not txn:
+            self.fail(f"DAT out to {msg.dst} txn {msg.txn_id:#x} for {txn.describe()} while "
+                      f"{current.describe()} holds the line")
+        self._grant_ready(txn)
+        grant, data, error = self._expected_data_grant(txn)
+        names = {0: Grant.DATA_S, 1: Grant.DATA_E, 2: Grant.ATOMIC_DATA}
+        if names.get(msg.opcode) != grant:
+            self.fail(f"DAT out opcode {msg.opcode} for {txn.describe()}, expected {grant.name if grant else None}")
+        if bool(msg.error) != error:
+            self.fail(f"DAT out for {txn.describe()} has error {msg.error}, expected {int(error)}")
+        if not error and msg.data != data:
+            self.fail(f"DAT out data for {txn.describe()}: {msg.data:#x}, expected {data:#x}")
+        if grant == Grant.ATOMIC_DATA:
+            if msg.home_txn_id != NO_HID:
+                self.fail(f"AtomicData carries home txn_id {msg.home_txn_id:#x}")
+        else:
+            if msg.home_txn_id == NO_HID:
+                self.fail(f"{grant.name} for {txn.describe()} without a home txn_id")
+            self._bind(txn, msg.home_txn_id, cycle)
+            txn.compack_wanted = True
+        self._granted(txn, cycle)
+        self._try_retire(record, txn, cycle)
+        return True
+
+    def _source(self, txn):
+        """(data, error) the transaction's grant or write is made from, None while unknown."""
+        d = txn.decision
+        owner = d.owner
+        if owner is not None and owner in txn.arrived and txn.answers.get(owner) in (FORCED, STAND_IN, FWD_DIRTY,
+                                                                                    FWD_CLEAN):
+            return txn.arrived[owner], False
+        if txn.memory_data is not None:
+            return txn.memory_data, txn.memory_error
+        return None
+
+    def _expected_data_grant(self, txn):
+        d = txn.decision
+        if txn.kind == Kind.ATOMIC:
+            source = self._source(txn)
+            if source is None:
+                self.fail(f"AtomicData for {txn.describe()} before its line arrived")
+            data, error = source
+            op, size, operand = txn.amo
+            old, _ = atomic_apply(data, txn.addr, op, size, operand)
+            return Grant.ATOMIC_DATA, old, error
+        grant = d.grant
+        if d.snoop in (Snoop.FWD_SHARED, Snoop.FWD_EXCLUSIVE):
+            answer = txn.answers.get(d.owner)
+            if answer == FWD_MISS:
+                grant = d.grant_on_miss
+            elif answer == STAND_IN:
+                grant = Grant.DATA_S if txn.kind == Kind.READ_SHARED else Grant.DATA_E
+                if d.owner not in txn.arrived:
+                    self.fail(f"{grant.name} for {txn.describe()} before the pulled WriteBack data arrived")
+                return grant, txn.arrived[d.owner], False
+            else:
+                self.fail(f"home sends data for {txn.describe()} after the owner answered {answer}")
+        if grant not in (Grant.DATA_S, Grant.DATA_E):
+            self.fail(f"data grant for {txn.describe()}, expected {d.describe()}")
+        if txn.memory_data is None:
+            self.fail(f"{grant.name} for {txn.describe()} before its memory data arrived")
+        return grant, txn.memory_data, txn.memory_error
+
+    def _on_rsp_in(self, record, cycle, msg):
+        txn = record.hids.get(msg.txn_id)
+        if txn is None or txn.line != record.line:
+            if msg.txn_id >= SLOT_BASE:
+                txn = self._slot_event(record, msg.txn_id, cycle)
+                if txn is None:
+                    return False
+            else:
+                current = self._current(record, ("rsp_in", cycle, msg))
+                if current is None or current.hid not in (None, msg.txn_id):
+                    return False
+                self._bind(current, msg.txn_id, cycle)
+                txn = current
+        c = msg.src
+        txn.touch(cycle)
+        if msg.opcode == 4:
+            if txn.requester != c or txn.kind not in (Kind.READ_SHARED, Kind.READ_EXCLUSIVE, Kind.UPGRADE):
+                self.fail(f"CompAck from {c} for {txn.describe()}")
+            if not (txn.granted or txn.snooped) or txn.compack:
+                self.fail(f"CompAck from {c} for {txn.describe()} before a grant or twice")
+            txn.compack = True
+            txn.compack_wanted = True
+            self._try_retire(record, txn, cycle)
+            return True
+        answer = {0: INV_ACK, 1: FWD_CLEAN, 2: FWD_DIRTY, 3: FWD_MISS}[msg.opcode]
+        d = txn.decision
+        if txn.answers.get(c, 0) is not PENDING or not txn.snooped >> c & 1:
+            self.fail(f"{answer} from {c} for {txn.describe()}, which awaits no answer from it")
+        is_forward = d.snoop in (Snoop.FWD_SHARED, Snoop.FWD_EXCLUSIVE)
+        if is_forward == (answer == INV_ACK):
+            self.fail(f"{answer} from {c} answers a {d.snoop.name} of {txn.describe()}")
+        txn.answers[c] = answer
+        if answer == INV_ACK and txn.kind == Kind.ATOMIC and d.owner == c:
+            txn.memory_wanted = True
+        if answer == FWD_MISS:
+            txn.memory_wanted = True
+        if answer in (FWD_CLEAN, FWD_DIRTY):
+            if d.fwd_home:
+                txn.awaiting[c] = "forward data"
+            else:
+                txn.owner_delivered = True
+                txn.compack_wanted = True
+                if answer == FWD_DIRTY and d.snoop == Snoop.FWD_SHARED:
+                    txn.awaiting[c] = "home copy"
+                elif c in txn.arrived:
+                    self.fail(f"home copy from {c} for {txn.describe()} after a {answer}")
+        self._try_retire(record, txn, cycle)
+        return True
+
+    def _on_dat_in(self, record, cycle, msg):
+        txn = record.hids.get(msg.txn_id)
+        if txn is None or txn.line != record.line:
+            if msg.txn_id >= SLOT_BASE:
+                txn = self._slot_event(record, msg.txn_id, cycle)
+                if txn is None:
+                    return False
+            else:
+                current = self._current(record, ("dat_in", cycle, msg))
+                if current is None or current.hid not in (None, msg.txn_id):
+                    return False
+                self._bind(current, msg.txn_id, cycle)
+                txn = current
+        c = msg.src
+        if c in txn.arrived:
+            self.fail(f"second data from {c} for {txn.describe()}")
+        d = txn.decision
+        forward_home = d is not None and d.snoop == Snoop.FWD_SHARED and d.owner == c
+        if c not in txn.awaiting and not forward_home:
+            self.fail(f"DAT in from {c} for {txn.describe()}, which awaits no data from it")
+        txn.arrived[c] = msg.data
+        txn.touch(cycle)
+        self._emit("dat_in", cycle, (txn, msg))
+        self._try_retire(record, txn, cycle)
+        return True
+
+    def _on_ar(self, record, cycle, axi_id):
+        txn = self._current(record, ("ar", cycle, axi_id))
+        if txn is None:
+            return False
+        if record.write_outstanding is not None:
+            self.fail(f"memory read of line {record.line:#x} while a write to it is outstanding")
+        if not txn.memory_wanted or txn.memory_issued:
+            self.fail(f"memory read for {txn.describe()}, which {'already read' if txn.memory_issued else 'needs none now'}")
+        txn.memory_issued = True
+        txn.outputs += 1
+        if txn.first_output is None:
+            txn.first_output = cycle
+        txn.touch(cycle)
+        return True
+
+    def _on_r(self, record, cycle, payload):
+        data, resp = payload
+        txn = record.active
+        if txn is None or not txn.memory_issued or txn.memory_data is not None:
+            self.fail(f"memory R for line {record.line:#x} with no read of it outstanding")
+        error = resp != OKAY or record.line in self.poison
+        if resp == OKAY and data != self.memory[record.line]:
+            self.fail(f"memory returned {data:#x} for line {record.line:#x}, expected {self.memory[record.line]:#x}; "
+                      f"a read passed a write")
+        txn.memory_data = data
+        txn.memory_error = error
+        txn.touch(cycle)
+        self._try_retire(record, txn, cycle)
+        return True
+
+    def _on_write(self, record, cycle, payload):
+        data, strobe, axi_id = payload
+        if not record.writes:
+            active = record.active
+            if active is not None and not active.retired:
+                self._try_retire(record, active, cycle)
+            if not record.writes:
+                if record.queue and len(record.queue) > 1:
+                    return False
+                self.fail(f"memory write to line {record.line:#x} that no transaction makes")
+        if record.write_outstanding is not None:
+            self.fail(f"second write to line {record.line:#x} before the B of the first")
+        txn, want_data, want_strobe = record.writes.popleft()
+        if strobe != want_strobe:
+            self.fail(f"memory write strobes {strobe:#x} for {txn.describe()}, expected {want_strobe:#x}")
+        mask = 0
+        for byte in range(64):
+            if strobe >> byte & 1:
+                mask |= 0xFF << (8 * byte)
+        if data & mask != want_data & mask:
+            self.fail(f"memory write data for {txn.describe()}: {data & mask:#x}, expected {want_data & mask:#x}")
+        previous = self.memory[record.line]
+        self.memory[record.line] = (previous & ~mask) | (data & mask)
+        record.write_outstanding = (previous, strobe == FULL_STROBE, txn)
+        txn.write_cycle = cycle
+        if txn.retired and getattr(txn, "free_high", 0) is None:
+            txn.free_high = cycle
+        self._emit("write", cycle, (txn, data, strobe))
+        return True
+
+    def _on_b(self, record, cycle, resp):
+        if record.write_outstanding is None:
+            self.fail(f"memory B for line {record.line:#x} with no write outstanding")
+        previous, full, txn = record.write_outstanding
+        record.write_outstanding = None
+        if resp != OKAY:
+            self.memory[record.line] = previous
+            if record.line not in self.poison:
+                if len(self.poison) < POISON_ENTRIES:
+                    self.poison.append(record.line)
+                else:
+                    self.counts["poison_lost"] += 1
+            txn.io_error = True
+        elif full and record.line in self.poison:
+            self.poison.remove(record.line)
+        return True
+
+    # writes and retirement
+
+    def _queue_write(self, txn, data, strobe=FULL_STROBE):
+        record = self._line(txn.line)
+        record.writes.append((txn, data & LINE_MASK, strobe))
+        txn.write_known = True
+
+    def _write_plan(self, txn):
+        """Creates the expected memory write once its data is known. Returns
+        False while the transaction still waits for it."""
+        if txn.write_known:
+            return True
+        d = txn.decision
+        kind = txn.kind
+        if kind == Kind.BACK_INVALIDATE:
+            owner = d.owner
+            if owner is not None and owner in txn.arrived:
+                self._queue_write(txn, txn.arrived[owner])
+            elif owner is not None and owner in txn.awaiting:
+                return False
+            txn.write_known = True
+            return True
+        if kind == Kind.WRITE_BACK:
+            if d.grant == Grant.WB_PULL_OWN:
+                if txn.requester not in txn.arrived:
+                    return False
+                self._queue_write(txn, txn.arrived[txn.requester])
+            txn.write_known = True
+            return True
+        if kind in (Kind.READ_SHARED, Kind.READ_ONCE) and d.snoop == Snoop.FWD_SHARED:
+            answer = txn.answers.get(d.owner)
+            if answer is PENDING:
+                return False
+            if answer in (FWD_DIRTY, STAND_IN):
+                if d.owner not in txn.arrived:
+                    return False
+                self._queue_write(txn, txn.arrived[d.owner])
+            txn.write_known = True
+            return True
+        if kind == Kind.ATOMIC:
+            if txn.pending_answers():
+                return False
+            source = self._source(txn)
+            if source is None:
+                return False
+            data, error = source
+            if not error:
+                op, size, operand = txn.amo
+                _, new = atomic_apply(data, txn.addr, op, size, operand)
+                self._queue_write(txn, new)
+                txn.atomic_new = new
+            txn.write_known = True
+            return True
+        if kind == Kind.WRITE_UNIQUE:
+            if txn.pending_answers():
+                return False
+            request = txn.io
+            owner = d.owner
+            if request.mask == FULL_STROBE:
+                self._queue_write(txn, request.data)
+            elif owner is not None and txn.answers.get(owner) in (FORCED, STAND_IN):
+                if owner not in txn.arrived:
+                    return False
+                merged = self._merge(txn.arrived[owner], request.data, request.mask)
+                self._queue_write(txn, merged)
+            else:
+                self._queue_write(txn, request.data, request.mask)
+            txn.write_known = True
+            return True
+        txn.write_known = True
+        return True
+
+    @staticmethod
+    def _merge(base, data, byte_mask):
+        mask = 0
+        for byte in range(64):
+            if byte_mask >> byte & 1:
+                mask |= 0xFF << (8 * byte)
+        return (base & ~mask) | (data & mask)
+
+    def _try_retire(self, record, txn, cycle):
+        if txn.retired or txn.state != "active" or txn.decision is None:
+            return
+        d = txn.decision
+        if txn.pending_answers():
+            return
+        if any(c not in txn.arrived for c in txn.awaiting):
+            return
+        if txn.memory_wanted and txn.memory_data is None:
+            return
+        if not self._write_plan(txn):
+            return
+        kind = txn.kind
+        if kind in (Kind.READ_SHARED, Kind.READ_EXCLUSIVE):
+            if not (txn.granted or txn.owner_delivered):
+                return
+            if not txn.compack:
+                return
+        elif kind == Kind.UPGRADE:
+            if not txn.granted or (d.grant == Grant.GRANT_M and not txn.compack):
+                return
+        elif kind in (Kind.WRITE_BACK, Kind.CLEAN_EVICT, Kind.ATOMIC):
+            if not txn.granted:
+                return
+        elif kind == Kind.READ_ONCE:
+            source = self._source(txn)
+            if source is None:
+                return
+            txn.io_data, txn.io_error = source
+        elif kind == Kind.WRITE_UNIQUE:
+            txn.io_error = False
+        self._retire(record, txn, cycle)
+
+    def _retire(self, record, txn, cycle):
+        txn.retired = True
+        txn.state = "retired"
+        txn.retire_cycle = cycle
+        users = self.hid_users.get(txn.hid, []) if txn.hid is not None else []
+        if txn in users and users.index(txn) < len(users) - 1:
+            self._check_reuse(txn, users[users.index(txn) + 1])
+        self._forget(txn)
+        pending_write = any(entry[0] is txn for entry in record.writes)
+        txn.free_low = txn.last_event
+        txn.free_high = None if pending_write else txn.last_event
+        self.retired.append(txn)
+        self.note(f"retired {txn.describe()}")
+        self._emit("retire", cycle, txn)
+        if txn.is_slot:
+            self.slots_busy -= 1
+            self._wake_replays(cycle)
+        record.active = None
+        self._advance(record, cycle)
+
+    def _wake_replays(self, cycle):
+        while self.replays and self.slots_busy < SLOTS:
+            txn = self.replays.popleft()
+            record = self._line(txn.line)
+            record.active = None
+            self._activate(record, txn, cycle)
+            self._run(record)
+
+    # end of test
+
+    def drain_report(self):
+        """Everything still open; empty when the slice is idle and consistent."""
+        problems = []
+        for record in self.lines.values():
+            if record.queue:
+                problems.append(f"line {record.line:#x}: {len(record.queue)} events not placed, first "
+                                f"{record.queue[0][0]} at {record.queue[0][1]}")
+            if record.active is not None and not record.active.retired:
+                txn = record.active
+                problems.append(f"line {record.line:#x}: {txn.describe()} active, answers {txn.answers}, "
+                                f"granted {txn.granted}, compack {txn.compack}, awaiting {txn.awaiting}, "
+                                f"arrived {list(txn.arrived)}")
+            for txn in record.chain:
+                problems.append(f"line {record.line:#x}: {txn.describe()} still waits ({txn.fate})")
+            for request in record.io_pending:
+                problems.append(f"line {record.line:#x}: I/O line request id {request.axi_id} never served")
+            if record.writes:
+                problems.append(f"line {record.line:#x}: {len(record.writes)} memory writes never made")
+            if record.write_outstanding is not None:
+                problems.append(f"line {record.line:#x}: memory write without B")
+        for txn in self.order:
+            problems.append(f"{txn.describe()} from REQ at {txn.cycle} never decided")
+        for r, count in self.admission.unanswered_retries().items():
+            problems.append(f"cluster {r}: {count} Retries without a CreditGrant")
+        credited = self.credited_seen
+        for r in range(IO_REQUESTER):
+            grants = len(self.admission.grants_sent[r])
+            if grants != credited[r]:
+                problems.append(f"cluster {r}: {grants} CreditGrants but {credited[r]} credited messages")
+        for c, count in self.discards.items():
+            if count:
+                problems.append(f"cluster {c}: {count} WbPulls naming discard without their data")
+        return problems
