@@ -757,8 +757,9 @@ def test_filter():
         runner.test(
             test_module="test_filter",
             hdl_toplevel=TOPLEVEL,
+            hdl_toplevel_lang="verilog",
             build_dir=build_dir,
-            test_dir=Path(__file__).resolve().parent,
+            test_dir=build_dir,
             plusargs=["+verilator+rand+reset+2"],
             extra_env={"MHN_BUILD": build},
             results_xml=str(build_dir / "results.xml"),
