@@ -1,0 +1,1 @@
+rtl/regs/mhn_regs_chk.sv
