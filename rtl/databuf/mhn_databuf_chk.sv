@@ -235,11 +235,11 @@ bind mhn_data_buffer mhn_databuf_chk u_databuf_chk (
     .w2_valid(w2_valid),
     .w2_line(w2_line),
     .ram_read_line(ram_read_line),
-    .direct_push(direct_push),
+    .direct_push(u_dat_out.direct_push),
     .direct_in_ready(u_dat_out.direct_in_ready),
     .out_push(u_dat_out.out_push),
     .out_in_ready(u_dat_out.out_in_ready),
-    .bypass_valid(bypass_valid),
+    .bypass_valid(u_dat_out.bypass_valid),
     .o2_valid_q(u_dat_out.o2_valid_q)
 );
 

@@ -30,6 +30,10 @@ module mhn_snoop_chk
     input snoop_commit_t commit_s2,
     input logic queue_push,
     input logic queue_in_ready,
+    input logic acks_accept_valid,
+    input logic [TXN_W-1:0] acks_accept_hid,
+    input snoop_commit_t acks_commit,
+    input inv_query_t acks_forced,
     input ack_entry_t [ACK_ENTRIES-1:0] entry_q,
     input logic [1:0] lane_ack,
     input ack_index_t [1:0] lane_index,
@@ -38,13 +42,24 @@ module mhn_snoop_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  logic [TXN_W-1:0] pull_hid_q;
+  logic [CLUSTERS-1:0] pull_targets_q;
   ack_index_t accept_index;
   ack_index_t commit_index;
   ack_index_t forced_index;
 
-  assign accept_index = ack_index(request_s0.hid);
-  assign commit_index = ack_index(commit_s2.hid);
-  assign forced_index = ack_index(ing_snp_forced_wb_i2.hid);
+  // The table is seen through the ack collector's own ports, so that every
+  // property on it samples signals of one scope.
+  assign accept_index = ack_index(acks_accept_hid);
+  assign commit_index = ack_index(acks_commit.hid);
+  assign forced_index = ack_index(acks_forced.hid);
+
+  // previous-cycle copies, kept here rather than taken with $past so that
+  // every operand of a property is sampled at the same point
+  always_ff @(posedge clk) begin
+    pull_hid_q <= snp_trk_pull.owner_hid;
+    pull_targets_q <= snp_trk_pull.targets;
+  end
 
   /* verilator lint_off SYNCASYNCNET */
 
@@ -100,26 +115,23 @@ module mhn_snoop_chk
 
   commit_follows_pull :
   assert property (@(posedge clk) disable iff (!rst_n)
-    snp_trk_pull.valid |=> commit_s2.valid && (commit_s2.hid == $past(
-      snp_trk_pull.owner_hid
-  )));
+    snp_trk_pull.valid |=> commit_s2.valid && (commit_s2.hid == pull_hid_q));
 
   commit_within_targets :
   assert property (@(posedge clk) disable iff (!rst_n)
-    commit_s2.valid |-> ((commit_s2.pending & ~$past(
-      snp_trk_pull.targets
-  )) == '0));
+    commit_s2.valid |-> ((commit_s2.pending & ~pull_targets_q) == '0));
 
   // a hid is snooped again only after its last snoop has been answered
   snoop_not_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n)
-    accept_s0 && accept_index.known |->
+    acks_accept_valid && accept_index.known |->
       !entry_q[accept_index.index].in_flight && (entry_q[accept_index.index].pending == '0));
 
   // a forced writeback answers an invalidate still pending
   forced_was_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ing_snp_forced_wb_i2.valid |-> forced_index.known && snp_ing_inv_pending_i2);
+  assert property (@(posedge clk) disable iff (!rst_n) ing_snp_forced_wb_i2.valid |-> ack_index(
+      ing_snp_forced_wb_i2.hid
+  ).known && snp_ing_inv_pending_i2);
 
   two_lanes_one_bit :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -128,10 +140,10 @@ module mhn_snoop_chk
 
   lane_forced_one_bit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(lane_ack[0] && ing_snp_forced_wb_i2.valid && (lane_index[0].index == forced_index.index) &&
-      (lane_src_q[0] == ing_snp_forced_wb_i2.cluster)) &&
-    !(lane_ack[1] && ing_snp_forced_wb_i2.valid && (lane_index[1].index == forced_index.index) &&
-      (lane_src_q[1] == ing_snp_forced_wb_i2.cluster)));
+    !(lane_ack[0] && acks_forced.valid && forced_index.known && (lane_index[0].index == forced_index.index) &&
+      (lane_src_q[0] == acks_forced.cluster)) &&
+    !(lane_ack[1] && acks_forced.valid && forced_index.known && (lane_index[1].index == forced_index.index) &&
+      (lane_src_q[1] == acks_forced.cluster)));
 
   compack_for_tracker :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -150,16 +162,20 @@ module mhn_snoop_chk
   // search is still running
   for (genvar index = 0; index < ACK_ENTRIES; index++) begin : g_entry
     logic commit_hit;
+    logic commit_hit_q;
+    logic [CLUSTERS-1:0] pending_q;
 
-    assign commit_hit = commit_s2.valid && commit_index.known &&
+    assign commit_hit = acks_commit.valid && commit_index.known &&
         (commit_index.index == ACK_INDEX_W'(index));
 
+    always_ff @(posedge clk) begin
+      commit_hit_q <= commit_hit;
+      pending_q <= entry_q[index].pending;
+    end
+
     pending_set_by_commit :
-    assert property (@(posedge clk) disable iff (!rst_n) ((entry_q[index].pending & ~$past(
-        entry_q[index].pending
-    )) != '0) |-> $past(
-        commit_hit
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((entry_q[index].pending & ~pending_q) != '0) |-> commit_hit_q);
 
     no_pending_in_flight :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -201,6 +217,10 @@ bind mhn_snoop mhn_snoop_chk u_snoop_chk (
     .commit_s2(commit_s2),
     .queue_push(queue_push),
     .queue_in_ready(queue_in_ready),
+    .acks_accept_valid(u_acks.accept_valid),
+    .acks_accept_hid(u_acks.accept_hid),
+    .acks_commit(u_acks.commit),
+    .acks_forced(u_acks.ing_snp_forced_wb_i2),
     .entry_q(u_acks.entry_q),
     .lane_ack(u_acks.lane_ack),
     .lane_index(u_acks.lane_index),
