@@ -76,7 +76,8 @@ Ingress
 -------
 
 Ingress handles one message per cycle from REQ or from the I/O slave in three
-stages.
+stages. A message that moves on REQ or the I/O port in cycle t is in I0 in
+cycle t + 1 and is decided in I2 in cycle t + 3.
 
 .. list-table::
    :header-rows: 1
@@ -85,23 +86,133 @@ stages.
    * - Stage
      - Work
    * - I0
-     - Registers the message and fires the REQ or I/O request trace tap.
+     - Registers the message and decodes its opcode.
    * - I1
-     - Searches the hazard CAM (all trackers and back-invalidation slots) for
-       the line, classifies a WriteBack against the outstanding Invalidates,
-       and checks for a duplicate request and for a credit.
+     - Drives the hazard CAM search in the tracker table (all trackers and
+       back-invalidation slots) for every known request except CreditReturn.
    * - I2
-     - Decides accept, Retry, forced WriteBack or drop, allocates the
-       tracker, fires the accept tap, and either marks the tracker ready for
-       lookup or appends it to the tail of the line's chain.
+     - Receives the registered CAM result, asks the snoop unit whether a
+       WriteBack answers an outstanding Invalidate, and decides accept, Retry,
+       forced WriteBack, credit return or drop. It pulses the allocation, the
+       forced-WriteBack notice and the I/O admission, pushes a Retry or a
+       forced WbPull, and fires the REQ trace tap.
 
-Events that land between I1 and I2 are forwarded into I2, because the CAM
-result is one cycle old by then. They are the entry allocated in I2 in the
-previous cycle (so back-to-back requests for one line link in order), a tail
-that retires in the same cycle or the one before (the new entry is then ready
-for lookup rather than linked), an acknowledgment that clears the Invalidate a
-WriteBack was classified against, and a snoop dispatch that searches the chain
-for a WriteBack being linked.
+The REQ tap fires in I2 rather than I0, because a duplicate request and a
+credit error are known only there and the record carries the error flag. The
+REQ record and the tracker accept record of one request therefore share a
+timestamp or keep their order. Protocol errors reach the register block one
+cycle after I2.
+
+Events that land between I1 and I2 are forwarded into I2 by the tracker table
+and the snoop unit, because the CAM result is one cycle old by then. They are
+the entry allocated in I2 in the previous cycle (so back-to-back requests for
+one line link in order), a tail that retires in the same cycle or the one
+before (the new entry is then ready for lookup rather than linked), an
+acknowledgment that clears the Invalidate a WriteBack was classified against,
+and a snoop dispatch that searches the chain for a WriteBack being linked.
+
+REQ port
+~~~~~~~~
+
+REQ has priority over the I/O port. When an I/O line request waited in a cycle
+in which REQ moved a message, ``req_ready`` is low in the next cycle and the
+I/O request enters. ``req_ready`` is also low unless the Retry queue (16
+entries) and the forced WbPull queue (8 entries) each have a free entry for
+every REQ message in I0 to I2 and one more, because every such message may
+still need one. With ``rsp_out_ready`` high both queues drain, and the port
+is held back only under a burst of refusals.
+
+Admission state
+~~~~~~~~~~~~~~~
+
+The counts are registers that the decision in I2 and the credit arbiter read
+as they stood at the start of the cycle. An acceptance, a refusal, a credit
+return and a grant of cycle t are all counted from cycle t + 1, and so is a
+tracker free pulsed on ``trk_ing_free`` in cycle t.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - State
+     - Kept as
+   * - Trackers held
+     - Per requester, reserved and shared counts.
+   * - Unspent credits
+     - Per requester, reserved and shared counts, and the partition of its
+       shared credits.
+   * - Shared trackers in use
+     - Per partition and in total, held trackers and unspent credits
+       together.
+   * - Unanswered Retries
+     - Per requester, all of them and those whose Retry has left RSP out (for
+       the I/O port, has been signalled).
+   * - Wait order
+     - A 17 by 17 age matrix. A requester becomes the youngest when it is
+       first refused and when a grant leaves it with unanswered Retries. A
+       requester granted with Retries left counts as older than one refused
+       in the same cycle.
+   * - Virtual time
+     - ``vt`` per requester and ``vt_sys``, 24 bits each, and a registered
+       ahead flag per requester.
+
+The ahead flags are computed at the end of the cycle for both outcomes of the
+decision in I2 and selected by it, so the flags are exact at the start of the
+next cycle. This works because an acceptance from r moves ``vt_sys`` to its
+start, so r then leads by exactly STEP and every other requester's lead is
+taken against the larger of ``vt[r]`` and the old ``vt_sys``. It also means
+that a requester leads ``vt_sys`` by at most the largest STEP (4096), so with
+a burst allowance of 4096 or more no request is refused for running ahead.
+
+A credited request or a CreditReturn spends the requester's shared credits
+before its reserved ones. A credit spent after its requester moved to another
+partition is counted from then on in the partition the tracker records. A
+shared credit is granted only in the partition of the shared credits the
+requester already holds, so a requester whose partition changes while it
+holds shared credits waits for them to be spent before its next shared grant.
+
+``trk_ing_free`` carries the requester and partition of the freed tracker but
+not the pool it was taken from. Ingress returns a free to the shared pool
+while the requester holds shared trackers and to its reserved pool otherwise.
+This differs from the specification whenever a requester that holds shared
+trackers frees one of its reserved trackers.
+
+Credit arbiter
+~~~~~~~~~~~~~~
+
+The arbiter decides within one cycle. The candidates are the requesters with a
+Retry that has left RSP out and a tracker available, not ahead, or ahead when
+``req_valid`` was low in the previous cycle. The longest waiter of each class
+is found for all four classes at once from the age matrix, in parallel with
+the weighted round-robin choice of the class, and the two are combined at the
+end. The grant then yields to an acceptance in I2 that takes the last shared
+tracker of the pool or of the grant's partition. A grant to a cluster is added
+to that cluster's count of CreditGrants to send, so a grant never waits for
+room on RSP out. A grant to the I/O port is registered and reaches
+``ing_io_credit`` one cycle after the grant.
+
+RSP out
+~~~~~~~
+
+RSP out is driven from an output register. It is loaded by a round-robin
+arbiter over three sources: completions, Retries and CreditGrants. The
+completion source is itself a round-robin between the tracker table's
+messages, which enter through a two-entry queue, and the forced WbPulls.
+CreditGrants to different clusters leave in round-robin order of the
+clusters. A Retry counts as sent for credit eligibility in the cycle after its
+handshake on RSP out, so a cluster's CreditGrant is granted no earlier than
+the cycle after its Retry left and is sent later still.
+
+Timing
+~~~~~~
+
+The longest path of ingress starts at the I2 registers and the registered CAM
+result, goes through the snoop unit's Invalidate check and back, and ends at
+the allocation pulse and the admission counts. The decision itself is taken
+from registered counts, flags and the credit arbiter's result, so only the
+forced-WriteBack gate follows the snoop unit's answer. The virtual time update
+adds the step to the start time in I2, and the leads for the next cycle are
+taken from the same registers in parallel.
 
 Tracker table
 -------------
