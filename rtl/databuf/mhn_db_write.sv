@@ -350,7 +350,7 @@ module mhn_db_write
     db_trc_tap_dat_in.hash = line_hash(d1_msg_q.data);
   end
 
-  // unexpected data, txn_id in the low line address bits
+  // unexpected data
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ras_q <= '0;
@@ -358,7 +358,6 @@ module mhn_db_write
       ras_q <= '0;
       ras_q.valid <= d1_error;
       ras_q.kind <= RAS_PROTOCOL;
-      ras_q.line_addr <= LINE_ADDR_W'(d1_msg_q.hid);
       ras_q.info[2:0] <= PROTO_UNEXPECTED_DATA;
       ras_q.info[5:4] <= PROTO_CHANNEL_DAT_IN;
       ras_q.info[11:8] <= d1_msg_q.src;

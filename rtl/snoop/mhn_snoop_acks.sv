@@ -299,14 +299,11 @@ module mhn_snoop_acks
   end
 
   // protocol errors, lane 0 first
-  // The info field has no room for the txn_id, so it travels in the low
-  // bits of the line address, which rsp in errors do not otherwise use.
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       lane_ras[lane] = '0;
       lane_ras[lane].valid = lane_error[lane];
       lane_ras[lane].kind = RAS_PROTOCOL;
-      lane_ras[lane].line_addr = LINE_ADDR_W'(lane_hid_q[lane]);
       lane_ras[lane].info[2:0] = (lane_opcode_q[lane] > RSPI_COMP_ACK) ?
           PROTO_UNKNOWN_OPCODE : PROTO_UNEXPECTED_RSP;
       lane_ras[lane].info[5:4] = PROTO_CHANNEL_RSP_IN;
