@@ -1,8 +1,8 @@
-// Tree pseudo-LRU over the ways allowed by one partition mask. A node bit of 0
-// sends the victim search to its lower half. The victim search only enters
-// halves that hold an allowed way, and a touch only turns a node away from the
-// touched way when the other half holds an allowed way, so a partition moves
-// only the node bits that steer a victim choice inside its own mask.
+// Tree pseudo-LRU, node n with children 2n + 1 (lower ways) and 2n + 2. A
+// node bit of 0 sends the victim walk to the lower half. The walk only enters
+// halves that hold a way of the partition mask, so a partition never picks a
+// victim outside its ways. A touch turns every node on the path away from the
+// touched way, whatever the mask.
 module mhn_sf_plru
   import mhn_pkg::*;
 (
@@ -49,7 +49,7 @@ module mhn_sf_plru
     node = 0;
     for (int unsigned level = 0; level < SF_WAY_W; level++) begin
       in_upper = touch_way[SF_WAY_W-1-level];
-      if (touch_valid && subtree_allowed[2*node+2-int'(in_upper)]) begin
+      if (touch_valid) begin
         plru_next[node] = !in_upper;
       end
       node = 2 * node + 1 + int'(in_upper);

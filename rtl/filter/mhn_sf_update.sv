@@ -43,7 +43,7 @@ module mhn_sf_update
   logic needs_slot;
   logic done;
   logic [SF_WAY_W-1:0] target_way;
-  logic target_keeps_line;
+  logic target_found;
   logic [SF_PLRU_W-1:0] plru_next;
   dir_decision_t table_decision;
 
@@ -133,12 +133,12 @@ module mhn_sf_update
 
   // the way that holds the line afterwards
   assign target_way = hit ? hit_way : victim_way;
-  assign target_keeps_line = (hit || allocate) && (table_decision.state_after != DIR_I);
+  assign target_found = hit || allocate;
 
   mhn_sf_plru u_plru (
       .plru       (row.plru),
       .allowed    (allowed),
-      .touch_valid(target_keeps_line),
+      .touch_valid(target_found),
       .touch_way  (target_way),
       .victim_way (plru_victim),
       .plru_next  (plru_next)

@@ -91,7 +91,8 @@ def bit_syndrome(bit):
     return COLUMNS[bit] if bit < ENTRY_W else 1 << (bit - ENTRY_W)
 
 
-# pseudo-LRU: heap of 15 nodes, a node bit of 1 sends the victim to the upper half
+# pseudo-LRU: heap of 15 nodes, a node bit of 1 sends the victim to the upper half,
+# and the victim walk only enters halves with a way of the mask
 def plru_victim(bits, allowed):
     node, low, high = 0, 0, WAYS
     while high - low > 1:
@@ -104,14 +105,13 @@ def plru_victim(bits, allowed):
     return low
 
 
-def plru_touch(bits, way, allowed):
+def plru_touch(bits, way):
+    """Every node on the path of the way turns away from it."""
     node, low, high = 0, 0, WAYS
     while high - low > 1:
         middle = (low + high) // 2
         upper = way >= middle
-        other = range(low, middle) if upper else range(middle, high)
-        if any(allowed >> index & 1 for index in other):
-            bits = (bits & ~(1 << node)) | ((0 if upper else 1) << node)
+        bits = (bits & ~(1 << node)) | ((0 if upper else 1) << node)
         node = 2 * node + (2 if upper else 1)
         low, high = (middle, high) if upper else (low, middle)
     return bits
@@ -267,11 +267,11 @@ class FilterModel:
                          "state": victim["state"], "presence": victim["presence"],
                          "partition": request["partition"]}
         if way is not None:
+            self.plru[set_index] = plru_touch(self.plru[set_index], way)
             if decision["state_after"] == STATE_I:
                 row[way] = None
             else:
                 row[way] = {"tag": tag, "state": decision["state_after"], "presence": decision["presence_after"]}
-                self.plru[set_index] = plru_touch(self.plru[set_index], way, allowed)
         outcome.update(decision=DECISION.pack(**decision), evict=evict)
         return outcome
 
@@ -522,11 +522,11 @@ async def start(dut, visible_delay=1):
     cycles = 0
     while True:
         await RisingEdge(dut.clk)
+        cycles += 1
         await ReadOnly()
         assert int(dut.sf_trk_lookup_ready.value) == int(dut.sf_init_done.value)
         if int(dut.sf_init_done.value):
             break
-        cycles += 1
         assert cycles <= BANK_ROWS, "init walk too long"
     harness = Harness(dut, visible_delay)
     cocotb.start_soon(harness.run())
@@ -541,7 +541,8 @@ def line_in_set(set_index, tag):
 async def init_walk(dut):
     """Init walk length, empty rows with valid codes, ready low until it ends."""
     harness, cycles = await start(dut)
-    assert cycles == BANK_ROWS - 1 or cycles == BANK_ROWS, f"init walk took {cycles} cycles"
+    dut._log.info("init walk took %d cycles", cycles)
+    assert cycles == BANK_ROWS, f"init walk took {cycles} cycles, expected {BANK_ROWS}"
     depth = 64 if SMALL else 256
     for bank in range(BANKS):
         for tile_row in range(max(1, BANK_ROWS // depth)):
