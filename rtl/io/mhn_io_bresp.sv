@@ -27,6 +27,7 @@ module mhn_io_bresp
 
     // trace, the credit record of the i/o port shares this tap
     input logic ing_io_credit,
+    input logic refusal,
     output trace_tap_t io_trc_tap_b
 );
 
@@ -106,8 +107,9 @@ module mhn_io_bresp
       .count(queue_count)
   );
 
-  // the credit record takes the tap first
-  assign b_load = queue_out_valid && (!s_axi_bvalid || s_axi_bready) && !ing_io_credit;
+  // The credit record takes the tap first. A B response also waits out a
+  // refusal, whose record on the other tap must follow it in the buffer.
+  assign b_load = queue_out_valid && (!s_axi_bvalid || s_axi_bready) && !ing_io_credit && !refusal;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -585,6 +585,7 @@ module mhn_io_slave
       .s_axi_bvalid(s_axi_bvalid),
       .s_axi_bready(s_axi_bready),
       .ing_io_credit(ing_io_credit),
+      .refusal(refusal),
       .io_trc_tap_b(io_trc_tap_b)
   );
 

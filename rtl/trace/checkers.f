@@ -1,0 +1,1 @@
+rtl/trace/mhn_trace_chk.sv

@@ -1,1 +1,6 @@
+rtl/trace/mhn_trace_pkg.sv
+rtl/trace/mhn_trace_capture.sv
+rtl/trace/mhn_trace_control.sv
+rtl/trace/mhn_trace_snapshot.sv
+rtl/trace/mhn_trace_regs.sv
 rtl/trace/mhn_trace.sv

@@ -148,6 +148,12 @@ class Bench:
         self.read_returns = deque()
         self.max_io_lines = 0
 
+        # trace records the port owes, checked a cycle later on its taps
+        self.owed_taps = {"req": deque(), "rsp": deque(), "b": deque()}
+        self.tap_counts = {}
+        self.refusals = 0
+        self.lines_returned = 0
+
     def check(self, condition, message):
         if not condition:
             self.failures.append(f"cycle {self.cycle}: {message}")
@@ -338,8 +344,11 @@ class Bench:
                 self.completed_reads += 1
 
         # ingress
+        self.check_taps()
         if int(dut.io_ing_req_valid.value) and int(dut.ing_io_req_ready.value):
             request = unpack(IO_REQ, int(dut.io_ing_req.value))
+            self.owed_taps["req"].append((self.cycle + 1, 0x1D if request["opcode"] == WRITE_UNIQUE else 0x1C,
+                                          request["line_addr"]))
             self.requests_seen += 1
             self.check(request["opcode"] in (READ_ONCE, WRITE_UNIQUE), "unknown I/O opcode")
             self.check(request["db_line"] in self.io_lines, "line request on a line it does not hold")
@@ -353,6 +362,7 @@ class Bench:
             if accepted:
                 self.home_work.append({"due": self.cycle + 2 + rng.randrange(3, 40), "request": request})
             else:
+                self.refusals += 1
                 self.pending_credits.append(self.cycle + 3 + rng.randrange(0, 20))
                 self.pending_credits.sort()
 
@@ -381,6 +391,35 @@ class Bench:
             self.check(release["line"] in self.io_lines, "release of a line the port does not hold")
             self.io_lines.discard(release["line"])
             self.db_free.append(release["line"])
+
+    def check_taps(self):
+        """Every tap record names the port and home, at the capture point of its type."""
+        dut = self.dut
+        records = {"req": unpack(TAP, int(dut.io_trc_tap_req.value)),
+                   "rsp": unpack(TAP, int(dut.io_trc_tap_rsp.value)),
+                   "b": unpack(TAP, int(dut.io_trc_tap_b.value))}
+        for name, record in records.items():
+            if not record["valid"]:
+                continue
+            kind = record["msg_type"]
+            self.tap_counts[kind] = self.tap_counts.get(kind, 0) + 1
+            inward = kind in (0x1C, 0x1D)
+            self.check(record["point"] == (0 if inward else 1), f"capture point of type {kind:#x}")
+            self.check((record["src"], record["dst"]) == ((16, 17) if inward else (17, 16)),
+                       f"agents of type {kind:#x}")
+            allowed = {"req": (0x1C, 0x1D), "rsp": (0x1E, 0x33), "b": (0x1F, 0x34)}[name]
+            self.check(kind in allowed, f"type {kind:#x} on the {name} tap")
+        if records["req"]["valid"]:
+            due, kind, line = self.owed_taps["req"].popleft()
+            self.check(due == self.cycle and records["req"]["msg_type"] == kind
+                       and records["req"]["line_addr"] == line, "request record")
+        else:
+            self.check(not self.owed_taps["req"] or self.owed_taps["req"][0][0] > self.cycle,
+                       "presented request without a record")
+        # a write response never shares a cycle with a refusal, which would reverse their order
+        self.check(not (records["rsp"]["valid"] and records["rsp"]["msg_type"] == 0x33
+                        and records["b"]["valid"] and records["b"]["msg_type"] == 0x1F),
+                   "refusal and write response records in one cycle")
 
     async def run(self, limit):
         dut = self.dut
@@ -419,6 +458,13 @@ class Bench:
                           len(self.admit_pipe), self.pending_credits)
         except AttributeError:
             pass
+
+    def final_tap_check(self):
+        counts = self.tap_counts
+        assert counts.get(0x1C, 0) + counts.get(0x1D, 0) == self.requests_seen, "request records"
+        assert counts.get(0x33, 0) == self.refusals, "refusal records"
+        assert counts.get(0x34, 0) == self.credits_given, "credit records"
+        assert counts.get(0x1F, 0) == self.completed_writes, "write response records"
 
     def final_memory_check(self):
         for address, value in self.expected.bytes.items():
@@ -474,6 +520,7 @@ async def traffic(dut, seed, rounds, bursts_per_round, **options):
             bench.read_burst(arid, addr, length, size, burst)
     await bench.run(200000)
     bench.final_memory_check()
+    bench.final_tap_check()
     return bench
 
 

@@ -1,0 +1,667 @@
+"""Coherence trace against a Python model of capture, filters, markers, trigger and freeze."""
+
+import random
+import sys
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+TOPLEVEL = "mhn_trace"
+ROOT = Path(__file__).resolve().parents[3]
+
+TAPS = 16
+RECORDS = 4096
+AGENTS = 19
+HOME = 17
+
+# tap numbering of the slice, and the order records of one cycle enter the buffer
+TAP_REQ, TAP_RSP_IN0, TAP_RSP_IN1, TAP_DAT_IN, TAP_IO_REQ, TAP_SNP, TAP_RSP_OUT, TAP_DAT_OUT = range(8)
+TAP_IO_RSP, TAP_ACCEPT, TAP_BI_ACCEPT, TAP_MEM_AR, TAP_MEM_AW, TAP_MEM_R, TAP_MEM_B, TAP_IO_B = range(8, 16)
+BUFFER_ORDER = [TAP_REQ, TAP_RSP_IN0, TAP_RSP_IN1, TAP_DAT_IN, TAP_IO_REQ, TAP_ACCEPT, TAP_BI_ACCEPT,
+                TAP_SNP, TAP_RSP_OUT, TAP_DAT_OUT, TAP_IO_RSP, TAP_IO_B, TAP_MEM_AR, TAP_MEM_AW,
+                TAP_MEM_R, TAP_MEM_B]
+TAP_POINT = {TAP_REQ: 0, TAP_RSP_IN0: 0, TAP_RSP_IN1: 0, TAP_DAT_IN: 0, TAP_IO_REQ: 0, TAP_SNP: 1,
+             TAP_RSP_OUT: 1, TAP_DAT_OUT: 1, TAP_IO_RSP: 1, TAP_IO_B: 1, TAP_ACCEPT: 2, TAP_BI_ACCEPT: 2,
+             TAP_MEM_AR: 3, TAP_MEM_AW: 3, TAP_MEM_R: 3, TAP_MEM_B: 3}
+TYPE_MARKER = 0x32
+TYPE_PAD = 0x3F
+
+# register window offsets
+CTRL, STATUS, POSITION, DROPS, TIME, PRE, POST = 0x000, 0x004, 0x008, 0x00C, 0x010, 0x014, 0x018
+FILTER_ADDR_LO, FILTER_ADDR_HI, FILTER_MASK_LO, FILTER_MASK_HI = 0x020, 0x024, 0x028, 0x02C
+FILTER_AGENT, FILTER_TYPE_LO, FILTER_TYPE_HI, FILTER_PARTITION = 0x030, 0x034, 0x038, 0x03C
+TRIGGER_CTRL, TRIGGER_ADDR_LO, TRIGGER_ADDR_HI, TRIGGER_MASK_LO, TRIGGER_MASK_HI = 0x040, 0x044, 0x048, 0x04C, 0x050
+READ_INDEX, READ_DATA = 0x060, 0x070
+SNAP_STATUS, SNAP_ADDR_LO, SNAP_ADDR_HI, SNAP_DIR, SNAP_MATCH, SNAP_ENTRY = 0x100, 0x104, 0x108, 0x10C, 0x110, 0x140
+
+
+def pack(fields, values):
+    word = 0
+    for name, width in fields:
+        value = values.get(name, 0)
+        assert 0 <= value < (1 << width), (name, value)
+        word = (word << width) | value
+    return word
+
+
+def unpack(fields, word):
+    values = {}
+    for name, width in reversed(fields):
+        values[name] = word & ((1 << width) - 1)
+        word >>= width
+    return values
+
+
+TAP = [("valid", 1), ("line_addr", 42), ("msg_type", 6), ("point", 2), ("src", 5), ("dst", 5),
+       ("txn_id", 8), ("partition", 3), ("error", 1), ("state_before", 2), ("state_after", 2), ("hash", 32)]
+TAP_W = sum(width for _, width in TAP)
+REG_REQ = [("valid", 1), ("write", 1), ("addr", 12), ("wdata", 32)]
+REG_RSP = [("ack", 1), ("rdata", 32), ("error", 1)]
+LINE_REQ = [("valid", 1), ("line_addr", 42)]
+SF_RSP = [("valid", 1), ("hit", 1), ("tag", 30), ("state", 2), ("presence", 16)]
+SNAP_ENTRY_FIELDS = [("valid", 1), ("hid", 8), ("requester", 5), ("opcode", 4), ("txn_id", 8), ("active", 1),
+                     ("looked_up", 1), ("granted", 1), ("compack_pending", 1)]
+
+# record layout of the interface, least significant first
+RECORD_FIELDS = [("line_addr", 42), ("msg_type", 6), ("point", 2), ("src", 5), ("dst", 5), ("txn_id", 8),
+                 ("partition", 3), ("error", 1), ("timestamp", 32), ("state_before", 2), ("state_after", 2),
+                 ("hash", 32)]
+RECORD_BITS = sum(width for _, width in RECORD_FIELDS)
+
+
+def record_value(record):
+    value = 0
+    shift = 0
+    for name, width in RECORD_FIELDS:
+        value |= record.get(name, 0) << shift
+        shift += width
+    return value
+
+
+def describe(value):
+    fields = {}
+    for name, width in RECORD_FIELDS:
+        fields[name] = value & ((1 << width) - 1)
+        value >>= width
+    return fields
+
+
+class Filters:
+    def __init__(self):
+        self.addr = 0
+        self.mask = 0
+        self.agents = (1 << AGENTS) - 1
+        self.types = (1 << 64) - 1
+        self.partitions = 0xFF
+
+    def passes(self, record):
+        return (((record["line_addr"] ^ self.addr) & self.mask) == 0
+                and (self.types >> record["msg_type"]) & 1
+                and (self.partitions >> record["partition"]) & 1
+                and (self.agent(record["src"]) or self.agent(record["dst"])))
+
+    def agent(self, code):
+        return code < AGENTS and (self.agents >> code) & 1
+
+
+class Trigger:
+    def __init__(self):
+        self.match = False
+        self.type_enable = False
+        self.error_only = False
+        self.type = 0
+        self.addr = 0
+        self.mask = 0
+
+    def matches(self, record):
+        return (self.match and ((record["line_addr"] ^ self.addr) & self.mask) == 0
+                and (not self.type_enable or record["msg_type"] == self.type)
+                and (not self.error_only or record["error"]))
+
+
+def tap_records(cycle, taps, filters):
+    """Records of one cycle's taps that pass the filters, in buffer order."""
+    records = []
+    for tap in BUFFER_ORDER:
+        fields = taps.get(tap)
+        if fields is None:
+            continue
+        base = dict(fields)
+        base["timestamp"] = cycle
+        if tap == TAP_SNP:
+            targets = base["hash"] & 0xFFFF
+            for target in range(16):
+                if targets >> target & 1:
+                    record = dict(base, dst=target, hash=0)
+                    if filters.passes(record):
+                        records.append(record)
+        elif filters.passes(base):
+            records.append(base)
+    return records
+
+
+class Bench:
+    """One coroutine drives every input right after each edge and samples in the read-only phase,
+    so every event has an exact cycle. Cycle n is the one in which TRACE_TIME reads n."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.taps = {}
+        self.tap_log = {}
+        self.events = []
+        self.trigger = Trigger()
+        self.irq_events = []
+        self.debug_requests = []
+        self.snap_requests = []
+        self.sf_response = None
+        self.snap_response = None
+        self.pending_sf = []
+        self.pending_snap = []
+        self.request = 0
+        self.response = None
+
+    async def reset(self):
+        dut = self.dut
+        dut.trc_taps.value = 0
+        dut.reg_trc_req.value = 0
+        dut.sf_trc_debug_rsp.value = 0
+        dut.trk_trc_snap.value = 0
+        dut.rst_n.value = 0
+        cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.cycle = 0
+
+    async def tick(self):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        self.cycle += 1
+
+        # inputs of this cycle
+        vector = 0
+        for tap, fields in self.taps.items():
+            vector |= pack(TAP, dict(fields, valid=1)) << (tap * TAP_W)
+        dut.trc_taps.value = vector
+        if self.taps:
+            self.tap_log[self.cycle] = self.taps
+        self.taps = {}
+        dut.reg_trc_req.value = self.request
+        response = 0
+        if self.pending_sf and self.pending_sf[0][0] <= self.cycle:
+            response = pack(SF_RSP, dict(self.pending_sf.pop(0)[1], valid=1))
+        dut.sf_trc_debug_rsp.value = response
+        entries = 0
+        if self.pending_snap and self.pending_snap[0][0] <= self.cycle:
+            for index, entry in enumerate(self.pending_snap.pop(0)[1]):
+                entries |= pack(SNAP_ENTRY_FIELDS, dict(entry, valid=1)) << (index * 30)
+        dut.trk_trc_snap.value = entries
+
+        # outputs of this cycle
+        await ReadOnly()
+        irq = int(dut.trc_reg_irq.value)
+        if irq:
+            self.irq_events.append((self.cycle, irq))
+        debug = unpack(LINE_REQ, int(dut.trc_sf_debug_req.value))
+        if debug["valid"]:
+            self.debug_requests.append((self.cycle, debug["line_addr"]))
+            if self.sf_response is not None:
+                self.pending_sf.append((self.cycle + 3, self.sf_response))
+        snap = unpack(LINE_REQ, int(dut.trc_trk_snap_req.value))
+        if snap["valid"]:
+            self.snap_requests.append((self.cycle, snap["line_addr"]))
+            if self.snap_response is not None:
+                self.pending_snap.append((self.cycle + 1, self.snap_response))
+        self.response = unpack(REG_RSP, int(dut.trc_reg_rsp.value))
+
+    async def clocks(self, count):
+        for _ in range(count):
+            await self.tick()
+
+    async def access(self, offset, write=False, data=0):
+        """One register access; returns (rdata, error, the cycle it takes effect)."""
+        self.request = pack(REG_REQ, {"valid": 1, "write": int(write), "addr": offset, "wdata": data})
+        for _ in range(6):
+            await self.tick()
+            if self.response["ack"]:
+                break
+        else:
+            raise AssertionError(f"no acknowledge for {offset:#x}")
+        self.request = 0
+        return self.response["rdata"], self.response["error"], self.cycle + 1
+
+    async def write(self, offset, data):
+        _, error, effect = await self.access(offset, True, data)
+        assert not error, f"write to {offset:#x} refused"
+        self.events.append((effect, "write", offset, data))
+        return effect
+
+    async def read(self, offset):
+        value, error, _ = await self.access(offset)
+        assert not error, f"read of {offset:#x} refused"
+        return value
+
+    async def start(self):
+        await self.write(CTRL, 1)
+
+    async def stop(self):
+        await self.write(CTRL, 0)
+        for _ in range(100):
+            if not (await self.read(STATUS)) & 1:
+                return
+        raise AssertionError("RUNNING did not fall after capture was stopped")
+
+    def stream(self):
+        """Records the model captures in the last capture, in buffer order, with markers."""
+        filters = Filters()
+        enable = False
+        capturing = False
+        records = []
+        events = sorted(self.events, key=lambda event: event[0])
+        index = 0
+        last = max(list(self.tap_log) + [event[0] for event in events] + [0])
+        for cycle in range(last + 1):
+            while index < len(events) and events[index][0] == cycle:
+                _, _, offset, data = events[index]
+                index += 1
+                if offset == CTRL:
+                    if data & 1 and not enable:
+                        capturing = True
+                        records = []
+                    elif not data & 1:
+                        capturing = False
+                    enable = bool(data & 1)
+                elif FILTER_ADDR_LO <= offset <= FILTER_PARTITION:
+                    if capturing:
+                        records.append({"line_addr": 0, "msg_type": TYPE_MARKER, "point": 2, "src": HOME,
+                                        "dst": HOME, "timestamp": cycle})
+                    apply_filter(filters, offset, data)
+            if capturing and cycle in self.tap_log:
+                records.extend(tap_records(cycle, self.tap_log[cycle], filters))
+        return records
+
+    async def read_buffer(self):
+        """The valid records, oldest first, and the pad if there is one."""
+        status = await self.read(STATUS)
+        assert not status & 1, "buffer read while capture runs"
+        count = (status >> 16) & 0x1FFF
+        position = await self.read(POSITION)
+        write_index = position & 0xFFF
+        records = []
+        for index in range(write_index - count, write_index + 1):
+            await self.write(READ_INDEX, index % RECORDS)
+            value = 0
+            for word in range(5):
+                value |= (await self.read(READ_DATA + 4 * word)) << (32 * word)
+            records.append(value)
+        return records[:-1], records[-1], count
+
+    # taps
+    def random_tap(self, tap, lines, partitions=8):
+        rng = self.rng
+        # the trace makes markers and pads itself, no tap carries those types
+        msg_type = rng.choice([code for code in range(64) if code not in (TYPE_MARKER, TYPE_PAD)])
+        fields = {"line_addr": rng.choice(lines), "msg_type": msg_type, "point": TAP_POINT[tap],
+                  "src": rng.randrange(AGENTS), "dst": rng.randrange(AGENTS), "txn_id": rng.randrange(256),
+                  "partition": rng.randrange(partitions), "error": int(rng.random() < 0.1),
+                  "state_before": rng.randrange(3), "state_after": rng.randrange(3),
+                  "hash": rng.getrandbits(32)}
+        if tap == TAP_SNP:
+            fields["msg_type"] = 0x10 + rng.randrange(3)
+            fields["src"] = HOME
+            fields["hash"] = rng.getrandbits(16) if fields["msg_type"] == 0x10 else 1 << rng.randrange(16)
+        return fields
+
+    def fire_random(self, chance, lines):
+        for tap in range(TAPS):
+            if self.rng.random() < chance:
+                self.taps[tap] = self.random_tap(tap, lines)
+
+
+def apply_filter(filters, offset, data):
+    low = (1 << 26) - 1
+    if offset == FILTER_ADDR_LO:
+        filters.addr = (filters.addr & ~low) | (data >> 6)
+    elif offset == FILTER_ADDR_HI:
+        filters.addr = (filters.addr & low) | ((data & 0xFFFF) << 26)
+    elif offset == FILTER_MASK_LO:
+        filters.mask = (filters.mask & ~low) | (data >> 6)
+    elif offset == FILTER_MASK_HI:
+        filters.mask = (filters.mask & low) | ((data & 0xFFFF) << 26)
+    elif offset == FILTER_AGENT:
+        filters.agents = data & ((1 << AGENTS) - 1)
+    elif offset == FILTER_TYPE_LO:
+        filters.types = (filters.types & ~0xFFFFFFFF) | data
+    elif offset == FILTER_TYPE_HI:
+        filters.types = (filters.types & 0xFFFFFFFF) | (data << 32)
+    elif offset == FILTER_PARTITION:
+        filters.partitions = data & 0xFF
+
+
+def expected_values(records):
+    return [record_value(record) for record in records]
+
+
+def check_records(actual, expected, label):
+    for index, (got, want) in enumerate(zip(actual, expected)):
+        assert got == want, f"{label} record {index}: got {describe(got)}, expected {describe(want)}"
+    assert len(actual) == len(expected), f"{label}: {len(actual)} records, expected {len(expected)}"
+
+
+def check_pad(pad, count):
+    if count % 2:
+        assert describe(pad)["msg_type"] == TYPE_PAD and pad == record_value({"msg_type": TYPE_PAD}), \
+            f"record after an odd capture is not a pad: {describe(pad)}"
+
+
+@cocotb.test()
+async def reset_values(dut):
+    """Registers read their reset values, unmapped and read-only writes are refused."""
+    bench = Bench(dut, cocotb.RANDOM_SEED)
+    await bench.reset()
+    expected = {CTRL: 0, STATUS: 0, POSITION: 0, DROPS: 0, PRE: 2048, POST: 2048, FILTER_ADDR_LO: 0,
+                FILTER_MASK_HI: 0, FILTER_AGENT: 0x7FFFF, FILTER_TYPE_LO: 0xFFFFFFFF, FILTER_TYPE_HI: 0xFFFFFFFF,
+                FILTER_PARTITION: 0xFF, TRIGGER_CTRL: 0, READ_INDEX: 0, SNAP_STATUS: 0, SNAP_DIR: 0}
+    for offset, value in expected.items():
+        got = await bench.read(offset)
+        assert got == value, f"{offset:#x} reads {got:#x} after reset, expected {value:#x}"
+    for offset in (0x01C, 0x054, 0x0FC, 0x200, 0xFFC):
+        _, error, _ = await bench.access(offset)
+        assert error, f"unmapped offset {offset:#x} answered without an error"
+    for offset in (STATUS, DROPS, TIME, READ_DATA, SNAP_STATUS):
+        _, error, _ = await bench.access(offset, True, 0xFFFFFFFF)
+        assert error, f"write to read-only {offset:#x} was not refused"
+    assert await bench.read(STATUS) == 0
+    first = await bench.read(TIME)
+    second = await bench.read(TIME)
+    assert 0 < second - first < 10, "TRACE_TIME does not count cycles"
+
+
+@cocotb.test()
+async def capture_and_readout(dut):
+    """Random taps at low load are captured exactly, with a pad after an odd count."""
+    bench = Bench(dut, cocotb.RANDOM_SEED + 1)
+    await bench.reset()
+    lines = [bench.rng.getrandbits(42) for _ in range(8)]
+    await bench.start()
+    for _ in range(600):
+        bench.fire_random(0.06, lines)
+        await bench.clocks(1)
+    if len(bench.stream()) % 2 == 0:
+        bench.taps[TAP_REQ] = bench.random_tap(TAP_REQ, lines)
+        bench.taps[TAP_REQ]["src"] = 0
+        await bench.clocks(1)
+    await bench.clocks(2)
+    await bench.stop()
+    records, pad, count = await bench.read_buffer()
+    assert count == len(bench.stream()), f"RECORD_COUNT {count}, expected {len(bench.stream())}"
+    check_records(records, expected_values(bench.stream()), "capture")
+    check_pad(pad, count)
+    assert await bench.read(DROPS) == 0
+
+
+@cocotb.test()
+async def filters_and_markers(dut):
+    """Each filter alone and together, changed while capture runs, with markers in place."""
+    bench = Bench(dut, cocotb.RANDOM_SEED + 2)
+    await bench.reset()
+    rng = bench.rng
+    lines = [rng.getrandbits(42) for _ in range(6)]
+    await bench.start()
+    changes = [
+        (FILTER_MASK_LO, 0xFFFFFFC0),
+        (FILTER_MASK_HI, 0xFFFF),
+        (FILTER_ADDR_LO, (lines[0] & ((1 << 26) - 1)) << 6),
+        (FILTER_ADDR_HI, lines[0] >> 26),
+        (FILTER_MASK_LO, 0),
+        (FILTER_MASK_HI, 0),
+        (FILTER_AGENT, 1 << 3 | 1 << HOME),
+        (FILTER_AGENT, 0x7FFFF),
+        (FILTER_TYPE_LO, rng.getrandbits(32)),
+        (FILTER_TYPE_HI, rng.getrandbits(32)),
+        (FILTER_PARTITION, 0x5A),
+        (FILTER_PARTITION, 0x5A),
+    ]
+    for offset, data in changes:
+        for _ in range(40):
+            bench.fire_random(0.05, lines)
+            await bench.clocks(1)
+        bench.fire_random(0.3, lines)
+        await bench.write(offset, data)
+    await bench.clocks(30)
+    await bench.stop()
+    records, pad, count = await bench.read_buffer()
+    check_records(records, expected_values(bench.stream()), "filters")
+    check_pad(pad, count)
+    markers = [describe(r) for r in records if describe(r)["msg_type"] == TYPE_MARKER]
+    assert len(markers) == len(changes), f"{len(markers)} markers for {len(changes)} filter writes"
+
+
+@cocotb.test()
+async def single_line_burst(dut):
+    """The worst burst of one line drops nothing: every tap at once with a 16-target snoop, then the
+    acknowledgments two a cycle with new requests, Retries and accepts on the same line."""
+    bench = Bench(dut, cocotb.RANDOM_SEED + 3)
+    await bench.reset()
+    rng = bench.rng
+    line = rng.getrandbits(42)
+    await bench.write(FILTER_MASK_LO, 0xFFFFFFC0)
+    await bench.write(FILTER_MASK_HI, 0xFFFF)
+    await bench.write(FILTER_ADDR_LO, (line & ((1 << 26) - 1)) << 6)
+    await bench.write(FILTER_ADDR_HI, line >> 26)
+    await bench.start()
+    for _ in range(3):
+        for tap in range(TAPS):
+            bench.taps[tap] = bench.random_tap(tap, [line])
+        bench.taps[TAP_SNP]["msg_type"] = 0x10
+        bench.taps[TAP_SNP]["hash"] = 0xFFFF
+        bench.taps[TAP_SNP]["src"] = HOME
+        await bench.clocks(1)
+        for _ in range(8):
+            for tap in (TAP_REQ, TAP_RSP_IN0, TAP_RSP_IN1, TAP_RSP_OUT):
+                bench.taps[tap] = bench.random_tap(tap, [line, line ^ 1])
+            await bench.clocks(1)
+        await bench.clocks(40)
+    await bench.stop()
+    assert await bench.read(DROPS) == 0, "records dropped on a single-line burst"
+    records, pad, count = await bench.read_buffer()
+    check_records(records, expected_values(bench.stream()), "burst")
+    check_pad(pad, count)
+
+
+@cocotb.test()
+async def overflow_and_markers(dut):
+    """Full load on every tap drops records: the kept ones are in order, and each marker counts the
+    records lost since the one before."""
+    bench = Bench(dut, cocotb.RANDOM_SEED + 4)
+    await bench.reset()
+    rng = bench.rng
+    lines = [rng.getrandbits(42) for _ in range(4)]
+    await bench.start()
+    for round_index in range(4):
+        for _ in range(30):
+            bench.fire_random(0.9, lines)
+            await bench.clocks(1)
+        bench.fire_random(0.9, lines)
+        await bench.write(FILTER_PARTITION, 0xFF if round_index % 2 else 0xF7)
+    await bench.clocks(60)
+    await bench.stop()
+    drops = await bench.read(DROPS)
+    status = await bench.read(STATUS)
+    assert status & 8, "OVERFLOW not set"
+    records, pad, count = await bench.read_buffer()
+    check_pad(pad, count)
+    assert any(event & 2 for _, event in bench.irq_events), "no overflow interrupt event"
+
+    # walk the model stream, the kept records must appear in order
+    expected = expected_values(bench.stream())
+    missing_since_marker = 0
+    position = 0
+    for value in records:
+        fields = describe(value)
+        if fields["msg_type"] == TYPE_MARKER and fields["src"] == HOME and fields["dst"] == HOME:
+            while position < len(expected) and describe(expected[position])["msg_type"] != TYPE_MARKER:
+                missing_since_marker += 1
+                position += 1
+            assert position < len(expected), "marker with no filter write"
+            want = dict(describe(expected[position]), line_addr=missing_since_marker,
+                        error=int(missing_since_marker != 0))
+            assert fields == want, f"marker {fields}, expected {want}"
+            missing_since_marker = 0
+            position += 1
+            continue
+        while position < len(expected) and expected[position] != value:
+            assert describe(expected[position])["msg_type"] != TYPE_MARKER, "a marker was dropped"
+            missing_since_marker += 1
+            position += 1
+        assert position < len(expected), f"record {fields} is not in the model stream"
+        position += 1
+    total_missing = len(expected) - len(records)
+    assert drops == total_missing, f"TRACE_DROPS {drops}, {total_missing} records missing"
+
+
+async def run_trigger(bench, pre, post, register=False, trigger_line=None, lines=None, cycles=900):
+    await bench.write(PRE, pre)
+    await bench.write(POST, post)
+    if trigger_line is not None:
+        await bench.write(TRIGGER_ADDR_LO, (trigger_line & ((1 << 26) - 1)) << 6)
+        await bench.write(TRIGGER_ADDR_HI, trigger_line >> 26)
+        await bench.write(TRIGGER_MASK_LO, 0xFFFFFFC0)
+        await bench.write(TRIGGER_MASK_HI, 0xFFFF)
+        await bench.write(TRIGGER_CTRL, 1)
+        bench.trigger.match = True
+        bench.trigger.addr = trigger_line
+        bench.trigger.mask = (1 << 42) - 1
+    await bench.start()
+    trigger_cycle = None
+    for cycle in range(cycles):
+        bench.fire_random(0.05, lines)
+        if trigger_line is not None:
+            for fields in bench.taps.values():
+                if fields["line_addr"] == trigger_line:
+                    fields["line_addr"] = lines[0]
+            if cycle == cycles // 2:
+                bench.taps[TAP_ACCEPT] = bench.random_tap(TAP_ACCEPT, [trigger_line])
+                bench.taps[TAP_ACCEPT]["src"] = 1
+                trigger_cycle = bench.cycle + 1
+        await bench.clocks(1)
+        if register and cycle == cycles // 2:
+            trigger_cycle = await bench.write(CTRL, 3)
+    await bench.clocks(20)
+    return trigger_cycle
+
+
+@cocotb.test()
+async def match_trigger_freezes(dut):
+    """A matching record after TRACE_PRE records triggers, TRACE_POST more are written, then freeze."""
+    bench = Bench(dut, cocotb.RANDOM_SEED + 5)
+    await bench.reset()
+    rng = bench.rng
+    lines = [rng.getrandbits(42) for _ in range(6)]
+    trigger_line = rng.getrandbits(42)
+    bench.sf_response = {"hit": 1, "tag": 0x1234, "state": 1, "presence": 0x00F1}
+    bench.snap_response = [{"hid": 3, "requester": 2, "opcode": 1, "txn_id": 9, "active": 1, "looked_up": 1},
+                           {"hid": 0x82, "requester": 17, "opcode": 10, "txn_id": 0xFF}]
+    post = 37
+    await run_trigger(bench, pre=16, post=post, trigger_line=trigger_line, lines=lines)
+    status = await bench.read(STATUS)
+    assert status & 0b110 == 0b110 and not status & 1, f"status {status:#x} after the trigger"
+    stream = expected_values(bench.stream())
+    trigger_at = next(i for i, r in enumerate(bench.stream()) if r["line_addr"] == trigger_line)
+    position = await bench.read(POSITION)
+    assert (position >> 16) & 0xFFF == trigger_at, "TRIGGER_INDEX"
+    records, pad, count = await bench.read_buffer()
+    end = trigger_at + post
+    check_records(records, stream[end - count:end], "frozen")
+    check_pad(pad, count)
+    assert count == min(end, RECORDS) - (1 if end >= RECORDS and end % 2 else 0)
+    assert [line for _, line in bench.debug_requests] == [trigger_line], "debug read of the trigger line"
+    assert [line for _, line in bench.snap_requests] == [trigger_line], "tracker search of the trigger line"
+    snap = await bench.read(SNAP_STATUS)
+    assert snap & 1 and snap & 2 and (snap >> 8) & 0xF == 2 and (snap >> 16) & 0xFF == 2, f"SNAP_STATUS {snap:#x}"
+    assert await bench.read(SNAP_DIR) == (0x00F1 << 16) | (1 << 4)
+    low = await bench.read(SNAP_ADDR_LO)
+    high = await bench.read(SNAP_ADDR_HI)
+    assert ((high << 32) | low) >> 6 == trigger_line
+    assert await bench.read(SNAP_MATCH) == 1 << 3
+    assert await bench.read(SNAP_MATCH + 16) == 1 << 2
+    entry = await bench.read(SNAP_ENTRY)
+    assert entry == 3 | (2 << 8) | (1 << 16) | (9 << 20) | (1 << 28) | (1 << 29), f"SNAP_ENTRY[0] {entry:#x}"
+    events = [event for _, event in bench.irq_events if event & 1]
+    assert len(events) == 2, "one event for the trigger and one for the freeze"
+    # a read while frozen still works after ENABLE goes to 0, and a restart clears the status
+    await bench.write(CTRL, 0)
+    assert (await bench.read(STATUS)) & 0b100
+    await bench.start()
+    assert (await bench.read(STATUS)) & 0x1F == 1
+
+
+@cocotb.test()
+async def register_trigger_and_zero_post(dut):
+    """A TRIGGER write triggers at once, and a TRACE_POST of 0 freezes at the trigger."""
+    bench = Bench(dut, cocotb.RANDOM_SEED + 6)
+    await bench.reset()
+    lines = [bench.rng.getrandbits(42) for _ in range(6)]
+    trigger_cycle = await run_trigger(bench, pre=0, post=20, register=True, lines=lines, cycles=400)
+    stream = bench.stream()
+    trigger_at = next(i for i, r in enumerate(stream) if r["timestamp"] >= trigger_cycle)
+    position = await bench.read(POSITION)
+    assert (position >> 16) & 0xFFF == trigger_at, f"TRIGGER_INDEX {(position >> 16) & 0xFFF}, expected {trigger_at}"
+    records, pad, count = await bench.read_buffer()
+    check_records(records, expected_values(stream)[trigger_at + 20 - count:trigger_at + 20], "register trigger")
+    check_pad(pad, count)
+
+    await bench.write(CTRL, 0)
+    await run_trigger(bench, pre=0, post=0, register=True, lines=lines, cycles=100)
+    status = await bench.read(STATUS)
+    assert status & 0b110 == 0b110, "POST 0 did not freeze at the trigger"
+
+
+@cocotb.test()
+async def window_reads_zero_while_running(dut):
+    """READ_DATA reads as 0 while capture runs."""
+    bench = Bench(dut, cocotb.RANDOM_SEED + 7)
+    await bench.reset()
+    await bench.start()
+    for _ in range(10):
+        bench.fire_random(0.5, [1, 2, 3])
+        await bench.clocks(1)
+    for word in range(5):
+        assert await bench.read(READ_DATA + 4 * word) == 0
+
+
+def test_trace():
+    """Builds the trace with Verilator and runs the cocotb tests above."""
+    from cocotb_tools.runner import get_runner
+
+    # the simulator imports this module from the runner's search path
+    if str(Path(__file__).parent) not in sys.path:
+        sys.path.insert(0, str(Path(__file__).parent))
+    build_dir = ROOT / "build" / "unit" / "trace"
+    runner = get_runner("verilator")
+    runner.build(
+        hdl_toplevel=TOPLEVEL,
+        build_dir=build_dir,
+        build_args=["--assert", "--x-initial", "unique", "--x-assign", "unique",
+                    "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", "rtl/mhn_common.f",
+                    "-f", "rtl/macros/sim.f", "-f", "rtl/trace/rtl.f", "-f", "rtl/trace/checkers.f"],
+        always=True,
+        cwd=ROOT,
+    )
+    results = runner.test(
+        hdl_toplevel=TOPLEVEL,
+        test_module="test_trace",
+        hdl_toplevel_lang="verilog",
+        test_dir=build_dir,
+        build_dir=build_dir,
+        plusargs=["+verilator+rand+reset+2"],
+        results_xml=str(build_dir / "results.xml"),
+    )
+    failures = [case.get("name") for case in ElementTree.parse(results).getroot().iter("testcase")
+                if case.find("failure") is not None or case.find("error") is not None]
+    assert not failures, f"failed: {failures}"

@@ -1,0 +1,147 @@
+`ifndef SYNTHESIS
+
+module mhn_trace_chk
+  import mhn_pkg::*;
+  import mhn_trace_pkg::*;
+(
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the ports mirror the unit and not every bit is checked
+    input logic clk,
+    input logic rst_n,
+    input trace_reg_req_t reg_trc_req,
+    input trace_reg_rsp_t trc_reg_rsp,
+    input line_req_t trc_sf_debug_req,
+    input sf_debug_rsp_t sf_trc_debug_rsp,
+    input line_req_t trc_trk_snap_req,
+    input logic window_access,
+    input logic window_idle,
+    input logic [STAGE_COUNT_W-1:0] stage_count,
+    input logic [STAGE_PTR_W-1:0] stage_head,
+    input logic [STAGE_PTR_W-1:0] stage_tail,
+    input logic [SOURCE_W:0] write_count,
+    input logic [SOURCE_W:0] drop_count,
+    input logic [SOURCE_W:0] limit,
+    input logic marker_taken,
+    input logic [1:0] pop_count,
+    input logic flush,
+    input logic stage_on,
+    input logic running,
+    input logic triggered,
+    input logic frozen,
+    input logic [COUNT_W-1:0] record_count,
+    input logic buffer_write,
+    input logic buffer_read,
+    input logic snap_waiting,
+    input logic [TIMESTAMP_W-1:0] timestamp_q
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // The checks are disabled while rst_n is low. The flops see the same net
+  // as an asynchronous reset, which is intended.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // register window
+  request_held :
+  assert property (@(posedge clk) disable iff (!rst_n) window_access |-> reg_trc_req.valid);
+
+  ack_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) trc_reg_rsp.ack |=> !trc_reg_rsp.ack);
+
+  ack_for_request :
+  assert property (@(posedge clk) disable iff (!rst_n) trc_reg_rsp.ack |-> !window_idle);
+
+  // staging fifo
+  stage_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_count <= STAGE_COUNT_W'(STAGE_DEPTH));
+
+  stage_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    STAGE_PTR_W'(stage_tail - stage_head) == STAGE_PTR_W'(stage_count));
+
+  stage_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !flush |-> stage_count + STAGE_COUNT_W'(write_count) - STAGE_COUNT_W'(pop_count)
+        <= STAGE_COUNT_W'(STAGE_DEPTH));
+
+  stage_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) STAGE_COUNT_W'(pop_count) <= stage_count);
+
+  writes_within_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) write_count <= limit);
+
+  marker_never_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) marker_taken |-> write_count != '0);
+
+  staging_only_while_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !stage_on |-> write_count == '0 && drop_count == '0 && pop_count == '0);
+
+  // buffer port
+  buffer_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(buffer_write && buffer_read));
+
+  buffer_read_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_read |-> !running);
+
+  // status
+  frozen_after_trigger :
+  assert property (@(posedge clk) disable iff (!rst_n) frozen |-> triggered);
+
+  frozen_not_running :
+  assert property (@(posedge clk) disable iff (!rst_n) frozen |-> !running);
+
+  count_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) record_count <= COUNT_W'(TRACE_RECORDS));
+
+  time_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> timestamp_q == $past(
+      timestamp_q
+  ) + 1'b1);
+
+  // snapshot ports
+  debug_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trc_sf_debug_req.valid |=> !trc_sf_debug_req.valid);
+
+  snap_requests_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trc_sf_debug_req.valid == trc_trk_snap_req.valid);
+
+  debug_answer_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) sf_trc_debug_rsp.valid |-> snap_waiting);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind mhn_trace mhn_trace_chk u_trace_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_trc_req(reg_trc_req),
+    .trc_reg_rsp(trc_reg_rsp),
+    .trc_sf_debug_req(trc_sf_debug_req),
+    .sf_trc_debug_rsp(sf_trc_debug_rsp),
+    .trc_trk_snap_req(trc_trk_snap_req),
+    .window_access(u_regs.state_q == u_regs.WINDOW_ACCESS),
+    .window_idle(u_regs.state_q == u_regs.WINDOW_IDLE),
+    .stage_count(stage_count),
+    .stage_head(u_capture.head_q),
+    .stage_tail(u_capture.tail_q),
+    .write_count(write_count),
+    .drop_count(drop_count),
+    .limit(u_capture.limit),
+    .marker_taken(marker_taken),
+    .pop_count(pop_count),
+    .flush(flush),
+    .stage_on(stage_on),
+    .running(running),
+    .triggered(triggered),
+    .frozen(frozen),
+    .record_count(record_count),
+    .buffer_write(buffer_write),
+    .buffer_read(buffer_read),
+    .snap_waiting(u_snapshot.state_q == u_snapshot.SNAP_WAIT),
+    .timestamp_q(timestamp_q)
+);
+
+`endif

@@ -1,0 +1,224 @@
+package mhn_trace_pkg;
+
+  import mhn_pkg::*;
+
+  // optional record fields, both present unless the build removes them
+`ifdef MHN_TRACE_NO_STATE
+  localparam bit TRACE_STATE_FIELDS = 1'b0;
+`else
+  localparam bit TRACE_STATE_FIELDS = 1'b1;
+`endif
+`ifdef MHN_TRACE_NO_HASH
+  localparam bit TRACE_HASH_FIELD = 1'b0;
+`else
+  localparam bit TRACE_HASH_FIELD = 1'b1;
+`endif
+
+  // record layout, least significant field first
+  localparam int unsigned REC_LINE_LSB = 0;
+  localparam int unsigned REC_TYPE_LSB = 42;
+  localparam int unsigned REC_POINT_LSB = 48;
+  localparam int unsigned REC_SRC_LSB = 50;
+  localparam int unsigned REC_DST_LSB = 55;
+  localparam int unsigned REC_TXN_LSB = 60;
+  localparam int unsigned REC_PARTITION_LSB = 68;
+  localparam int unsigned REC_ERROR_LSB = 71;
+  localparam int unsigned REC_TIME_LSB = 72;
+  localparam int unsigned REC_STATE_LSB = 104;
+  localparam int unsigned REC_BASE_W = 104;
+  localparam int unsigned REC_STATE_W = TRACE_STATE_FIELDS ? 4 : 0;
+  localparam int unsigned REC_HASH_LSB = REC_BASE_W + REC_STATE_W;
+  localparam int unsigned REC_HASH_W = TRACE_HASH_FIELD ? HASH_W : 0;
+  localparam int unsigned RECORD_W = REC_BASE_W + REC_STATE_W + REC_HASH_W;
+
+  // each record is padded to whole 2048x39 macro columns, two to a row
+  localparam int unsigned MACRO_W = 39;
+  localparam int unsigned RECORD_SLOT_W = ((RECORD_W + MACRO_W - 1) / MACRO_W) * MACRO_W;
+  localparam int unsigned ROW_W = 2 * RECORD_SLOT_W;
+  localparam int unsigned RECORD_WORDS = (RECORD_W + APB_DATA_W - 1) / APB_DATA_W;
+  localparam int unsigned RECORD_INDEX_W = $clog2(TRACE_RECORDS);
+  localparam int unsigned POSITION_W = 16;
+  localparam int unsigned COUNT_W = 13;
+
+  // staging fifo: 32 banks of two, one bank per record of a cycle
+  localparam int unsigned STAGE_BANKS = 32;
+  localparam int unsigned STAGE_BANK_W = $clog2(STAGE_BANKS);
+  localparam int unsigned STAGE_DEPTH = 2 * STAGE_BANKS;
+  localparam int unsigned STAGE_PTR_W = $clog2(STAGE_DEPTH);
+  localparam int unsigned STAGE_COUNT_W = STAGE_PTR_W + 1;
+
+  // record sources of one cycle, in buffer order: the marker, nine taps,
+  // one record per snoop target, then six taps
+  localparam int unsigned SOURCES = STAGE_BANKS;
+  localparam int unsigned SOURCE_W = $clog2(SOURCES);
+  localparam int unsigned SOURCE_MARKER = 0;
+  localparam int unsigned SOURCE_SNP_FIRST = 8;
+  localparam int unsigned ORDERED_TAPS = TAPS - 1;
+  localparam int unsigned ORDER_BEFORE_SNP = 7;
+
+  typedef logic [3:0] tap_index_t;
+  localparam tap_index_t TAP_ORDER[ORDERED_TAPS] = '{
+      tap_index_t'(TAP_REQ),
+      tap_index_t'(TAP_RSP_IN0),
+      tap_index_t'(TAP_RSP_IN1),
+      tap_index_t'(TAP_DAT_IN),
+      tap_index_t'(TAP_IO_REQ),
+      tap_index_t'(TAP_ACCEPT),
+      tap_index_t'(TAP_BI_ACCEPT),
+      tap_index_t'(TAP_RSP_OUT),
+      tap_index_t'(TAP_DAT_OUT),
+      tap_index_t'(TAP_IO_RSP),
+      tap_index_t'(TAP_IO_B),
+      tap_index_t'(TAP_MEM_AR),
+      tap_index_t'(TAP_MEM_AW),
+      tap_index_t'(TAP_MEM_R),
+      tap_index_t'(TAP_MEM_B)
+  };
+
+  // message types the trace makes itself
+  localparam logic [TRACE_TYPE_W-1:0] TRC_MARKER = 6'h32;
+  localparam logic [TRACE_TYPE_W-1:0] TRC_PAD = 6'h3F;
+  localparam int unsigned AGENT_CODES = 19;
+  localparam int unsigned TRACE_TYPES = 1 << TRACE_TYPE_W;
+
+  // register window offsets
+  localparam int unsigned TRC_REG_W = TRACE_REG_ADDR_W;
+  localparam logic [TRC_REG_W-1:0] TRC_CTRL = 12'h000;
+  localparam logic [TRC_REG_W-1:0] TRC_STATUS = 12'h004;
+  localparam logic [TRC_REG_W-1:0] TRC_POSITION = 12'h008;
+  localparam logic [TRC_REG_W-1:0] TRC_DROPS = 12'h00C;
+  localparam logic [TRC_REG_W-1:0] TRC_TIME = 12'h010;
+  localparam logic [TRC_REG_W-1:0] TRC_PRE = 12'h014;
+  localparam logic [TRC_REG_W-1:0] TRC_POST = 12'h018;
+  localparam logic [TRC_REG_W-1:0] TRC_FILTER_ADDR_LO = 12'h020;
+  localparam logic [TRC_REG_W-1:0] TRC_FILTER_ADDR_HI = 12'h024;
+  localparam logic [TRC_REG_W-1:0] TRC_FILTER_MASK_LO = 12'h028;
+  localparam logic [TRC_REG_W-1:0] TRC_FILTER_MASK_HI = 12'h02C;
+  localparam logic [TRC_REG_W-1:0] TRC_FILTER_AGENT = 12'h030;
+  localparam logic [TRC_REG_W-1:0] TRC_FILTER_TYPE_LO = 12'h034;
+  localparam logic [TRC_REG_W-1:0] TRC_FILTER_TYPE_HI = 12'h038;
+  localparam logic [TRC_REG_W-1:0] TRC_FILTER_PARTITION = 12'h03C;
+  localparam logic [TRC_REG_W-1:0] TRC_TRIGGER_CTRL = 12'h040;
+  localparam logic [TRC_REG_W-1:0] TRC_TRIGGER_ADDR_LO = 12'h044;
+  localparam logic [TRC_REG_W-1:0] TRC_TRIGGER_ADDR_HI = 12'h048;
+  localparam logic [TRC_REG_W-1:0] TRC_TRIGGER_MASK_LO = 12'h04C;
+  localparam logic [TRC_REG_W-1:0] TRC_TRIGGER_MASK_HI = 12'h050;
+  localparam logic [TRC_REG_W-1:0] TRC_READ_INDEX = 12'h060;
+  localparam logic [TRC_REG_W-1:0] TRC_READ_DATA = 12'h070;
+  localparam logic [TRC_REG_W-1:0] TRC_SNAP_STATUS = 12'h100;
+  localparam logic [TRC_REG_W-1:0] TRC_SNAP_ADDR_LO = 12'h104;
+  localparam logic [TRC_REG_W-1:0] TRC_SNAP_ADDR_HI = 12'h108;
+  localparam logic [TRC_REG_W-1:0] TRC_SNAP_DIR = 12'h10C;
+  localparam logic [TRC_REG_W-1:0] TRC_SNAP_MATCH = 12'h110;
+  localparam logic [TRC_REG_W-1:0] TRC_SNAP_ENTRY = 12'h140;
+  localparam int unsigned SNAP_MATCH_WORDS = 5;
+  localparam logic [APB_DATA_W-1:0] PRE_RESET = 32'd2048;
+  localparam logic [APB_DATA_W-1:0] POST_RESET = 32'd2048;
+
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0]  filter_addr;
+    logic [LINE_ADDR_W-1:0]  filter_mask;
+    logic [AGENT_CODES-1:0]  filter_agents;
+    logic [TRACE_TYPES-1:0]  filter_types;
+    logic [PARTITIONS-1:0]   filter_partitions;
+    logic                    trigger_match;
+    logic                    trigger_type_enable;
+    logic                    trigger_error_only;
+    logic [TRACE_TYPE_W-1:0] trigger_type;
+    logic [LINE_ADDR_W-1:0]  trigger_addr;
+    logic [LINE_ADDR_W-1:0]  trigger_mask;
+    logic [COUNT_W-1:0]      pre_count;
+    logic [COUNT_W-1:0]      post_count;
+  } trace_config_t;
+
+  // record fields as kept between the taps and the staging fifo
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0]  line_addr;
+    logic [TRACE_TYPE_W-1:0] msg_type;
+    trace_point_e            point;
+    logic [AGENT_W-1:0]      src;
+    logic [AGENT_W-1:0]      dst;
+    logic [TXN_W-1:0]        txn_id;
+    logic [PARTITION_W-1:0]  partition;
+    logic                    error;
+    dir_state_e              state_before;
+    dir_state_e              state_after;
+    logic [HASH_W-1:0]       hash;
+  } trace_fields_t;
+
+  // The helpers below take whole structures and each looks at some fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  function automatic trace_fields_t tap_fields(input trace_tap_t tap);
+    return
+    '{
+        line_addr: tap.line_addr,
+        msg_type: tap.msg_type,
+        point: tap.point,
+        src: tap.src,
+        dst: tap.dst,
+        txn_id: tap.txn_id,
+        partition: tap.partition,
+        error: tap.error,
+        state_before: tap.state_before,
+        state_after: tap.state_after,
+        hash: tap.hash
+    }
+    ;
+  endfunction
+
+  function automatic logic [RECORD_W-1:0] record_pack(input trace_fields_t fields,
+                                                      input logic [TIMESTAMP_W-1:0] timestamp);
+    logic [REC_BASE_W+4+HASH_W-1:0] record;
+    record = '0;
+    record[REC_LINE_LSB+:LINE_ADDR_W] = fields.line_addr;
+    record[REC_TYPE_LSB+:TRACE_TYPE_W] = fields.msg_type;
+    record[REC_POINT_LSB+:2] = fields.point;
+    record[REC_SRC_LSB+:AGENT_W] = fields.src;
+    record[REC_DST_LSB+:AGENT_W] = fields.dst;
+    record[REC_TXN_LSB+:TXN_W] = fields.txn_id;
+    record[REC_PARTITION_LSB+:PARTITION_W] = fields.partition;
+    record[REC_ERROR_LSB] = fields.error;
+    record[REC_TIME_LSB+:TIMESTAMP_W] = timestamp;
+    if (TRACE_STATE_FIELDS) begin
+      record[REC_STATE_LSB+:4] = {fields.state_after, fields.state_before};
+    end
+    if (TRACE_HASH_FIELD) begin
+      record[REC_HASH_LSB+:HASH_W] = fields.hash;
+    end
+    return record[RECORD_W-1:0];
+  endfunction
+
+  function automatic logic [RECORD_W-1:0] pad_record();
+    logic [RECORD_W-1:0] record;
+    record = '0;
+    record[REC_TYPE_LSB+:TRACE_TYPE_W] = TRC_PAD;
+    return record;
+  endfunction
+
+  // filters and trigger on the fields every record of a tap shares
+  function automatic logic filter_pass_common(input trace_fields_t fields,
+                                              input trace_config_t config_q);
+    logic [LINE_ADDR_W-1:0] difference;
+    difference = (fields.line_addr ^ config_q.filter_addr) & config_q.filter_mask;
+    return (difference == '0) && config_q.filter_types[fields.msg_type] &&
+        config_q.filter_partitions[fields.partition];
+  endfunction
+
+  function automatic logic agent_pass(input logic [AGENT_W-1:0] agent,
+                                      input trace_config_t config_q);
+    return (agent < AGENT_W'(AGENT_CODES)) && config_q.filter_agents[agent];
+  endfunction
+
+  function automatic logic trigger_match(input trace_fields_t fields,
+                                         input trace_config_t config_q);
+    logic [LINE_ADDR_W-1:0] difference;
+    difference = (fields.line_addr ^ config_q.trigger_addr) & config_q.trigger_mask;
+    return config_q.trigger_match && (difference == '0) &&
+        (!config_q.trigger_type_enable || fields.msg_type == config_q.trigger_type) &&
+        (!config_q.trigger_error_only || fields.error);
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
