@@ -256,6 +256,119 @@ S0 stops issuing only when the write queue is full. The init walk writes one
 row in each of the four banks per cycle. The debug read for the trace
 snapshot enters at S0 like a lookup and is dropped after S1.
 
+I/O slave
+---------
+
+The I/O slave turns AXI4 bursts into line requests with a fixed set of 16
+entries, one for each data buffer line the port may hold, so the 16-line limit
+is kept by construction. An entry is taken together with its line, in the
+cycle the buffer grants the reservation, and is freed when the line is
+released: when a ReadOnce line has been read out for R, when a WriteUnique
+line commits, or when a write line with no strobed byte comes up for commit.
+
+AR and AW each pass through a two-entry queue into a splitter, which yields one
+line segment per cycle: the line, the first beat's offset in it, the beat
+count, the size and the wrap mask within the line. A wrap region wider than a
+line is line aligned, so the splitter wraps at a line boundary and a burst can
+visit its first line twice, as two segments. Reservations alternate between
+the read and the write splitter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Path
+     - Structure
+   * - Reads
+     - A ring of entries in AR order with three pointers: the next line to
+       present, the next line to return on R, and the tail. R is returned in
+       AR order across all IDs, which keeps the order per ID and the beats of
+       a burst together. Up to three lines are read from the buffer ahead of
+       R, so aligned full-width bursts stream at one beat per cycle.
+   * - Writes
+     - A queue of entries in AW order gives W its segments. The beats of a
+       segment are merged into a line image and byte mask, and the finished
+       line goes through a two-entry queue to the buffer write port. Eight
+       burst slots count the lines of each burst still to commit and chain
+       bursts of one AWID, so a burst's lines are offered only after the
+       previous burst of that ID has committed every line. Lines whose turn
+       has come are offered round-robin, so one ID does not hold up another.
+   * - Admission
+     - A line request register feeds ingress. A refused line waits in a
+       16-entry queue and is offered again, credited, for each
+       ``ing_io_credit``. While any refused line waits, no new line is
+       offered.
+   * - B
+     - A burst enters the B queue when its last line commits, which is
+       completion order and so AWID order.
+
+The port's three trace taps carry five kinds of record. The request tap
+carries every line request offered. The response tap carries an R line record
+or a refusal, and the B tap a write response or a credit grant. A refusal or a
+credit is a pulse that cannot wait, so the record it would collide with waits
+instead: the first beat of a new R line is held back for a refusal, and a B
+response for a refusal or a credit. This also keeps the buffer order of the
+interface, because a refusal record never shares a cycle with a write
+response. The I/O records carry partition 0, because the port's partition
+register does not reach the slave.
+
+Atomics ALU
+-----------
+
+The ALU accepts one request per cycle into a two-entry queue and reads the
+line from the data buffer. Read data cannot be stalled, so a read is issued
+only while fewer than six operations are between the read and the write back,
+and each stage after the read has room for all six. The first stage registers
+the line and the aligned 64-bit word, and the second computes the new value on
+a 64-bit datapath, with the 32-bit forms zero- or sign-extended as the
+comparison needs, and merges it into the line. The line is written back with a
+full mask, and ``alu_trk_done`` follows one cycle after the write. A line read
+with its error flag set is not written, and its done carries the error and an
+old value of 0.
+
+Trace
+-----
+
+Capture runs in two stages. In the first, each tap is checked against the
+filters and the trigger condition and registered with the cycle's timestamp.
+A snoop tap carries its target vector in the hash field, since a snoop has no
+payload, and is expanded here into one record per target. In the second
+stage, the records of the cycle are put in buffer order, each record's
+position is the count of valid records ahead of it, and every record is
+written into the staging FIFO in the same cycle. The FIFO has 32 banks of two
+entries, and the records of one cycle fall into distinct banks, because one
+cycle brings at most 32 records. The buffer writer takes the two oldest
+records whenever at least two wait, which is the row the single-port buffer
+takes per cycle.
+
+The FIFO holds 64 records, sized for the worst burst of one line. Every tap
+can carry a record of the same line in one cycle, because each sits on its
+own port and the line's waiting requests, its active transaction, a
+back-invalidation and the I/O port drive different taps. With an Invalidate
+of all 16 clusters this makes 15 plus 16 records in one cycle. The
+acknowledgments then arrive two per cycle on RSP in for eight cycles, while
+each cycle can also bring a new request for the line and its accept record or
+Retry, four records per cycle against a drain of two. The backlog peaks at 31
+plus 8 times 2, or 47 records. One entry is kept free for a marker, which is
+never dropped, and filter writes are at least four cycles apart, so the
+writer frees the entry again in between.
+
+Each record is padded to 156 bits, four ``fakeram7_2048x39`` columns, and a
+row of two records to 312 bits on eight macros. Without the hash a record is
+padded to 117 bits, and a row takes six macros.
+
+A register access is taken in the cycle it is seen, answered two cycles
+later, and followed by one cycle in which the window takes no request. A write
+takes effect in the cycle after its acknowledge, which is the cycle after the
+access phase. A buffer read is issued in the cycle the access is taken, so
+the data is there for the answer.
+
+The snapshot issues the filter debug read and the tracker search together in
+the cycle after the trigger. The tracker entries are taken from the first
+cycle in which any is valid, and SNAP_VALID is set when the debug read
+answers. SNAP_MATCH and SNAP_STATUS.MATCHES are built from the eight entries,
+because the full match vector does not reach the trace.
+
 RAM mapping
 -----------
 
@@ -278,9 +391,9 @@ RAM mapping
        are flops.
    * - Trace buffer
      - 2,048 rows of two records, single-port
-     - ``fakeram7_2048x39`` side by side: 8 macros for 280-bit rows, 7 with
-       ``MHN_TRACE_NO_STATE`` (272 bits), 6 with ``MHN_TRACE_NO_HASH``
-       (216 or 208 bits).
+     - ``fakeram7_2048x39`` side by side: 8 macros for 312-bit rows, with or
+       without ``MHN_TRACE_NO_STATE``, and 6 with ``MHN_TRACE_NO_HASH``
+       (234-bit rows).
    * - Operand store
      - ``TRACKERS`` by 128 bits, 1R1W
      - Two ``fakeregfile_128x64`` at full size. Three ``fakeregfile_32x46``
@@ -293,12 +406,6 @@ RAM mapping
 A filter row holds 16 ways of one entry and its 7-bit code, then the 15
 pseudo-LRU bits. An entry is 48 bits at full size (30-bit tag, 2-bit state,
 16-bit presence) and 52 bits for ``MHN_SMALL`` (34-bit tag).
-
-The trace staging FIFO takes one record per tap per cycle and stores a
-multicast Invalidate as one entry, which the writer expands to one record per
-target. Its depth is set from the worst single-line burst, the 15-sharer
-invalidation with its acknowledgments and the request, accept and memory
-records around it.
 
 Budgets
 -------

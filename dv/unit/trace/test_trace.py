@@ -464,7 +464,7 @@ async def single_line_burst(dut):
         await bench.clocks(1)
         for _ in range(8):
             for tap in (TAP_REQ, TAP_RSP_IN0, TAP_RSP_IN1, TAP_RSP_OUT):
-                bench.taps[tap] = bench.random_tap(tap, [line, line ^ 1])
+                bench.taps[tap] = bench.random_tap(tap, [line])
             await bench.clocks(1)
         await bench.clocks(40)
     await bench.stop()
