@@ -72,11 +72,6 @@ module mhn_atomic_chk
       trk_alu_req
   ));
 
-  req_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    trk_alu_req_valid |-> (trk_alu_req.size ? trk_alu_req.offset[2:0] == 3'd0
-                                            : trk_alu_req.offset[1:0] == 2'd0));
-
   req_known_op :
   assert property (@(posedge clk) disable iff (!rst_n)
     trk_alu_req_valid |-> trk_alu_req.op <= AMO_CAS);

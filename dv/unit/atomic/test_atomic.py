@@ -130,18 +130,29 @@ class Bench:
         self.done_count = 0
         self.accepted = []
 
-    async def reset(self):
+    async def reset(self, start_clock=True):
         dut = self.dut
+        if not start_clock:
+            await RisingEdge(dut.clk)
         dut.trk_alu_req_valid.value = 0
         dut.trk_alu_req.value = 0
         dut.rst_n.value = 0
-        cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
+        if start_clock:
+            cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
         for _ in range(4):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            assert not unpack(DONE, int(dut.alu_trk_done.value))["valid"], "done in reset"
+            assert not unpack(READ_REQ, int(dut.alu_db_rd.value))["valid"], "line read in reset"
+            assert not unpack(WRITE, int(dut.alu_db_wr.value))["valid"], "line write in reset"
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         await RisingEdge(dut.clk)
-        cocotb.start_soon(self.buffer.run())
-        cocotb.start_soon(self.watch_done())
+        self.tasks = [cocotb.start_soon(self.buffer.run()), cocotb.start_soon(self.watch_done())]
+
+    def stop(self):
+        for task in self.tasks:
+            task.cancel()
 
     def make_request(self, hid):
         rng = self.rng
@@ -168,6 +179,8 @@ class Bench:
         self.busy_lines.add(line)
         self.expected[hid] = {"line": line, "old": 0 if error else old, "error": error,
                               "new_line": current if error else new_line, "op": OPS[op], "bits": bits}
+        # address bits below the size are ignored
+        offset |= rng.randrange(width) if rng.random() < 0.25 else 0
         return pack(REQ, {"hid": hid, "line": line, "op": op, "size": size,
                           "offset": offset, "operand": operand})
 
@@ -249,6 +262,21 @@ async def back_to_back(dut):
     await bench.drain()
     assert bench.done_count == count
     assert stalls <= count // 50, f"{stalls} stall cycles over {count} back-to-back requests"
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """A reset with operations in flight drops them, and the first request after it completes."""
+    bench = Bench(dut, seed=cocotb.RANDOM_SEED + 2)
+    await bench.reset()
+    await bench.send(40, gap_chance=0.0)
+    assert bench.expected, "every operation finished before the reset"
+    bench.stop()
+    after = Bench(dut, seed=cocotb.RANDOM_SEED + 3)
+    await after.reset(start_clock=False)
+    await after.send(200, gap_chance=0.2)
+    await after.drain()
+    assert after.done_count == 200
 
 
 def test_atomic():

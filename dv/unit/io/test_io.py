@@ -199,7 +199,7 @@ class Bench:
                 + len(self.aw_queue) + len(self.ar_queue))
 
     # cycle loop
-    async def reset(self):
+    async def reset(self, start_clock=True):
         dut = self.dut
         for name in ["s_axi_awvalid", "s_axi_wvalid", "s_axi_arvalid", "s_axi_bready", "s_axi_rready",
                      "ing_io_req_ready", "ing_io_admit", "ing_io_credit", "trk_io_done", "db_io_alloc_ready",
@@ -210,8 +210,12 @@ class Bench:
                      "s_axi_arprot", "s_axi_wdata", "s_axi_wstrb", "s_axi_wlast"]:
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
-        cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
+        if start_clock:
+            cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
         for _ in range(4):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.check_quiet()
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         for _ in range(3):
@@ -421,7 +425,18 @@ class Bench:
                         and records["b"]["valid"] and records["b"]["msg_type"] == 0x1F),
                    "refusal and write response records in one cycle")
 
-    async def run(self, limit):
+    def check_quiet(self):
+        """No valid and no AXI ready while the port is in reset."""
+        dut = self.dut
+        for name in ["s_axi_awready", "s_axi_wready", "s_axi_arready", "s_axi_bvalid", "s_axi_rvalid",
+                     "io_ing_req_valid"]:
+            self.check(not int(getattr(dut, name).value), f"{name} high in reset")
+        for name, fields in [("io_db_alloc", ALLOC), ("io_db_wr", DB_WRITE), ("io_db_rd", DB_READ),
+                             ("io_db_release", RELEASE), ("io_trc_tap_req", TAP), ("io_trc_tap_rsp", TAP),
+                             ("io_trc_tap_b", TAP)]:
+            self.check(not unpack(fields, int(getattr(dut, name).value))["valid"], f"{name} valid in reset")
+
+    async def run(self, limit, finish=True):
         dut = self.dut
         for _ in range(limit):
             self.drive()
@@ -431,6 +446,8 @@ class Bench:
             self.cycle += 1
             if not self.outstanding() and not self.home_work and not self.w_queue:
                 return
+        if not finish:
+            return
         self.dump()
         raise AssertionError(f"traffic did not finish: {self.outstanding()} bursts outstanding")
 
@@ -554,6 +571,35 @@ async def full_rate(dut):
     beats = 64 * 16
     cycles = bench.cycle - start
     assert beats / cycles > 0.8, f"{beats} beats in {cycles} cycles"
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """A reset in mid-traffic leaves every output quiet, and traffic runs again right after it."""
+    rng = random.Random(cocotb.RANDOM_SEED + 7)
+    bench = Bench(dut, cocotb.RANDOM_SEED + 7)
+    await bench.reset()
+    for index in range(24):
+        addr, length, size, burst = random_burst(rng, 0x5000_0000 + (index % 6) * 1024, 1024)
+        if index % 2:
+            bench.write_burst(index % 6, addr, length, size, burst)
+        else:
+            bench.read_burst(index % 6, addr, length, size, burst)
+    await bench.run(rng.randrange(100, 300), finish=False)
+    assert bench.outstanding(), "traffic ended before the reset"
+
+    # the master and the home side are reset with the port
+    after = Bench(dut, cocotb.RANDOM_SEED + 8)
+    await after.reset(start_clock=False)
+    for index in range(12):
+        addr, length, size, burst = random_burst(rng, 0x6000_0000 + (index % 4) * 1024, 1024)
+        after.write_burst(index % 4, addr, length, size, burst)
+    await after.run(50000)
+    for index in range(12):
+        addr, length, size, burst = random_burst(rng, 0x6000_0000 + (index % 4) * 1024, 1024)
+        after.read_burst(index % 4, addr, length, size, burst)
+    await after.run(50000)
+    after.final_memory_check()
 
 
 def test_io():

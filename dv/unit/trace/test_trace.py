@@ -165,15 +165,23 @@ class Bench:
         self.request = 0
         self.response = None
 
-    async def reset(self):
+    async def reset(self, start_clock=True):
         dut = self.dut
+        if not start_clock:
+            await RisingEdge(dut.clk)
         dut.trc_taps.value = 0
         dut.reg_trc_req.value = 0
         dut.sf_trc_debug_rsp.value = 0
         dut.trk_trc_snap.value = 0
         dut.rst_n.value = 0
-        cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
+        if start_clock:
+            cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
         for _ in range(3):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            assert not int(dut.trc_reg_irq.value), "interrupt event in reset"
+            assert not unpack(REG_RSP, int(dut.trc_reg_rsp.value))["ack"], "register answer in reset"
+            assert not unpack(LINE_REQ, int(dut.trc_sf_debug_req.value))["valid"], "debug read in reset"
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         self.cycle = 0
@@ -633,6 +641,32 @@ async def window_reads_zero_while_running(dut):
         await bench.clocks(1)
     for word in range(5):
         assert await bench.read(READ_DATA + 4 * word) == 0
+
+
+@cocotb.test()
+async def reset_during_capture(dut):
+    """A reset in mid-capture clears the status, and a capture right after it works."""
+    bench = Bench(dut, cocotb.RANDOM_SEED + 8)
+    await bench.reset()
+    lines = [bench.rng.getrandbits(42) for _ in range(4)]
+    await bench.write(FILTER_PARTITION, 0x3C)
+    await bench.start()
+    for _ in range(200):
+        bench.fire_random(0.9, lines)
+        await bench.clocks(1)
+    after = Bench(dut, cocotb.RANDOM_SEED + 9)
+    await after.reset(start_clock=False)
+    for offset, value in ((STATUS, 0), (POSITION, 0), (DROPS, 0), (CTRL, 0), (FILTER_PARTITION, 0xFF)):
+        got = await after.read(offset)
+        assert got == value, f"{offset:#x} reads {got:#x} after a reset in mid-capture"
+    await after.start()
+    for _ in range(200):
+        after.fire_random(0.05, lines)
+        await after.clocks(1)
+    await after.stop()
+    records, pad, count = await after.read_buffer()
+    check_records(records, expected_values(after.stream()), "after reset")
+    check_pad(pad, count)
 
 
 def test_trace():
