@@ -180,6 +180,10 @@ module mhn_db_dat_out
       release_q.line <= out_head.line;
       tap_q.valid <= dat_out_fire;
       if (dat_out_fire) begin
+        tap_q.line_addr <= '0;
+        tap_q.partition <= '0;
+        tap_q.state_before <= DIR_I;
+        tap_q.state_after <= DIR_I;
         tap_q.msg_type <= TRACE_TYPE_DAT_OUT + TRACE_TYPE_W'(out_head.msg.opcode);
         tap_q.point <= POINT_OUT;
         tap_q.src <= AGENT_HOME;

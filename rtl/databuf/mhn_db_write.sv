@@ -140,7 +140,9 @@ module mhn_db_write
   // port has nothing else to send, and otherwise takes a line like any fill.
   assign fill_bypass = mem_db_fill_valid && mem_db_fill.direct && !mem_db_fill.line_valid &&
       dat_out_idle && !(w1_valid_q && w1_op_q.direct) && !(w2_valid_q && w2_op_q.direct);
-  assign fill_alloc_want = mem_db_fill_valid && !mem_db_fill.line_valid && !fill_bypass;
+  // The allocation is asked for even when the fill may bypass, which keeps the
+  // reservation ports free of a path from the dat out port.
+  assign fill_alloc_want = mem_db_fill_valid && !mem_db_fill.line_valid;
 
   assign direct_claimed = (DIRECT_COUNT_W + 1)'(direct_count) +
       (DIRECT_COUNT_W + 1)'(w1_valid_q && w1_op_q.direct) +

@@ -206,6 +206,10 @@ module mhn_snoop
         tap_snp_q.src <= AGENT_HOME;
         tap_snp_q.dst <= AGENT_W'(first_target);
         tap_snp_q.txn_id <= snp_msg.hid;
+        tap_snp_q.partition <= '0;
+        tap_snp_q.error <= 1'b0;
+        tap_snp_q.state_before <= DIR_I;
+        tap_snp_q.state_after <= DIR_I;
         tap_snp_q.hash <= HASH_W'(snp_msg.targets);
       end
     end
