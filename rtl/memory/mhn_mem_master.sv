@@ -381,8 +381,8 @@ module mhn_mem_master
   assign b_partial = info_q[m_axi_bid].partial;
   assign b_error = m_axi_bresp[1];
 
-  // r waits while the fill queue or the error log is full
-  assign m_axi_rready = fill_in_ready && ras_room;
+  // r waits in reset and while the fill queue or the error log is full
+  assign m_axi_rready = rst_n && fill_in_ready && ras_room;
   assign r_fire = m_axi_rvalid && m_axi_rready;
   assign r_line = info_q[m_axi_rid].line_addr;
   assign r_hid = info_q[m_axi_rid].hid;
