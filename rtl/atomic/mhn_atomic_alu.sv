@@ -154,8 +154,8 @@ module mhn_atomic_alu
   assign word_index = s1_context_q.offset[LINE_OFFSET_W-1:3];
   assign upper_half = s1_context_q.offset[2];
 
-  // 32-bit forms run on the 64-bit datapath with both values extended, zero
-  // or sign as the comparison needs, and keep only the low half of the result
+  // 32-bit forms run zero-extended on the 64-bit datapath. The signed compare
+  // takes their sign from bit 31, and only the low half of the result is kept.
   always_comb begin
     if (s1_context_q.size) begin
       old_value = s1_word_q;

@@ -127,6 +127,16 @@ module mhn_io_bresp
   end
 
   // slot table
+  logic [IO_BURSTS-1:0] slot_created;
+  logic [IO_BURSTS-1:0] slot_committed;
+
+  always_comb begin
+    for (int slot = 0; slot < IO_BURSTS; slot++) begin
+      slot_created[slot]   = line_created && line_created_slot == IO_BURST_W'(slot);
+      slot_committed[slot] = line_commit && line_commit_slot == IO_BURST_W'(slot);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid_q <= '0;
@@ -142,17 +152,13 @@ module mhn_io_bresp
       end
     end else begin
       for (int slot = 0; slot < IO_BURSTS; slot++) begin
-        logic created;
-        logic committed;
-        created   = line_created && line_created_slot == IO_BURST_W'(slot);
-        committed = line_commit && line_commit_slot == IO_BURST_W'(slot);
-        if (created != committed) begin
-          slot_lines_q[slot] <= created ? slot_lines_q[slot] + 1'b1 : slot_lines_q[slot] - 1'b1;
+        if (slot_created[slot] != slot_committed[slot]) begin
+          slot_lines_q[slot] <= slot_created[slot] ? slot_lines_q[slot] + 1'b1 : slot_lines_q[slot] - 1'b1;
         end
-        if (created) begin
+        if (slot_created[slot]) begin
           slot_split_done_q[slot] <= line_created_last;
         end
-        if (committed) begin
+        if (slot_committed[slot]) begin
           slot_error_q[slot] <= slot_error_q[slot] | line_commit_error;
         end
       end

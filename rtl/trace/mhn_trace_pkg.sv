@@ -47,8 +47,8 @@ package mhn_trace_pkg;
   localparam int unsigned STAGE_PTR_W = $clog2(STAGE_DEPTH);
   localparam int unsigned STAGE_COUNT_W = STAGE_PTR_W + 1;
 
-  // record sources of one cycle, in buffer order: the marker, nine taps,
-  // one record per snoop target, then six taps
+  // record sources of one cycle, in buffer order: the marker, seven taps,
+  // one record per snoop target, then eight taps
   localparam int unsigned SOURCES = STAGE_BANKS;
   localparam int unsigned SOURCE_W = $clog2(SOURCES);
   localparam int unsigned SOURCE_MARKER = 0;
