@@ -15,14 +15,15 @@ export VERILOG_DEFINES = -DSYNTHESIS
 SF_MACRO = fakeram7_256x256
 endif
 
-export VERILOG_FILES = $(addprefix $(PROJECT_ROOT)/,$(shell cd $(PROJECT_ROOT) && syn/flist.sh rtl/mhn_slice.f))
+# the macro models only give slang the port lists, the flow blackboxes them
+export VERILOG_FILES = $(addprefix $(PROJECT_ROOT)/,$(shell cd $(PROJECT_ROOT) && syn/flist.sh rtl/mhn_slice.f && syn/flist.sh rtl/macros/sim.f))
 export SDC_FILE = $(PROJECT_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 
 # macros behind the ram wrappers
-MACROS = $(SF_MACRO) fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64
+MACROS = $(SF_MACRO) fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export CORNER = WC
