@@ -14,21 +14,24 @@ module mhn_sf_banks
     input  logic    [SF_ROW_ADDR_W-1:0] read_row_addr,
     output sf_row_t [     SF_BANKS-1:0] read_row,
 
-    // write queue drains
-    input logic    [SF_BANKS-1:0]                    drain_valid,
-    input logic    [SF_BANKS-1:0][SF_ROW_ADDR_W-1:0] drain_row_addr,
-    input sf_row_t [SF_BANKS-1:0]                    drain_row
+    // write queue drain
+    input logic                        drain_valid,
+    input logic    [    SF_BANK_W-1:0] drain_bank,
+    input logic    [SF_ROW_ADDR_W-1:0] drain_row_addr,
+    input sf_row_t                     drain_row
 );
 
   for (genvar bank = 0; bank < SF_BANKS; bank++) begin : g_bank
     logic read_here;
+    logic drain_here;
     logic enable;
     logic write;
     logic [SF_ROW_ADDR_W-1:0] addr;
     sf_row_t wdata;
 
     assign read_here = read_valid && (read_bank == SF_BANK_W'(bank));
-    assign enable = init_valid || read_here || drain_valid[bank];
+    assign drain_here = drain_valid && (drain_bank == SF_BANK_W'(bank));
+    assign enable = init_valid || read_here || drain_here;
     assign write = !read_here;
 
     // the all-zero word is a valid codeword, so an empty row needs no encoder
@@ -40,8 +43,8 @@ module mhn_sf_banks
         addr  = read_row_addr;
         wdata = '0;
       end else begin
-        addr  = drain_row_addr[bank];
-        wdata = drain_row[bank];
+        addr  = drain_row_addr;
+        wdata = drain_row;
       end
     end
 

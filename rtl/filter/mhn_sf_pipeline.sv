@@ -148,9 +148,10 @@ module mhn_sf_pipeline
   // banks and write queue
   sf_row_t [SF_BANKS-1:0] bank_rows;
   logic [SF_BANKS-1:0] bank_read_s0;
-  logic [SF_BANKS-1:0] drain_valid;
-  logic [SF_BANKS-1:0][SF_ROW_ADDR_W-1:0] drain_row_addr;
-  sf_row_t [SF_BANKS-1:0] drain_row;
+  logic drain_valid;
+  logic [SF_BANK_W-1:0] drain_bank;
+  logic [SF_ROW_ADDR_W-1:0] drain_row_addr;
+  sf_row_t drain_row;
   logic wq_push;
 
   assign bank_read_s0 = s0_read ? (SF_BANKS'(1) << set_bank(s0_set)) : '0;
@@ -164,6 +165,7 @@ module mhn_sf_pipeline
       .read_row_addr (set_row(s0_set)),
       .read_row      (bank_rows),
       .drain_valid   (drain_valid),
+      .drain_bank    (drain_bank),
       .drain_row_addr(drain_row_addr),
       .drain_row     (drain_row)
   );
@@ -179,6 +181,7 @@ module mhn_sf_pipeline
       .search_row    (s0_wq_row),
       .bank_busy     (bank_read_s0),
       .drain_valid   (drain_valid),
+      .drain_bank    (drain_bank),
       .drain_row_addr(drain_row_addr),
       .drain_row     (drain_row),
       .count         (wq_count)

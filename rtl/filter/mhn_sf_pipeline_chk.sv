@@ -28,7 +28,8 @@ module mhn_sf_pipeline_chk
     input logic s0_lookup_issue,
     input logic s0_debug_issue,
     input logic [SF_BANKS-1:0] bank_read_s0,
-    input logic [SF_BANKS-1:0] drain_valid,
+    input logic drain_valid,
+    input logic [SF_BANK_W-1:0] drain_bank,
     input logic wq_push,
     input logic [SF_WQ_COUNT_W-1:0] wq_count,
     input logic [SF_WQ_DEPTH-1:0] wq_valid,
@@ -68,7 +69,7 @@ module mhn_sf_pipeline_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(s0_lookup_issue && s0_debug_issue));
 
   // banks are single-port
-  assert property (@(posedge clk) disable iff (!rst_n) (bank_read_s0 & drain_valid) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) drain_valid |-> !bank_read_s0[drain_bank]);
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_read_s0));
 
@@ -152,6 +153,7 @@ bind mhn_sf_pipeline mhn_sf_pipeline_chk u_sf_pipeline_chk (
     .s0_debug_issue(s0_debug_issue),
     .bank_read_s0(bank_read_s0),
     .drain_valid(drain_valid),
+    .drain_bank(drain_bank),
     .wq_push(wq_push),
     .wq_count(wq_count),
     .wq_valid(u_write_queue.valid_q),

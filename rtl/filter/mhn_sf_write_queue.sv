@@ -15,11 +15,12 @@ module mhn_sf_write_queue
     output logic                   search_hit,
     output sf_row_t                search_row,
 
-    // drains into banks not read this cycle
-    input  logic    [SF_BANKS-1:0]                    bank_busy,
-    output logic    [SF_BANKS-1:0]                    drain_valid,
-    output logic    [SF_BANKS-1:0][SF_ROW_ADDR_W-1:0] drain_row_addr,
-    output sf_row_t [SF_BANKS-1:0]                    drain_row,
+    // one drain per cycle into a bank not read this cycle
+    input  logic    [     SF_BANKS-1:0] bank_busy,
+    output logic                        drain_valid,
+    output logic    [    SF_BANK_W-1:0] drain_bank,
+    output logic    [SF_ROW_ADDR_W-1:0] drain_row_addr,
+    output sf_row_t                     drain_row,
 
     output logic [SF_WQ_COUNT_W-1:0] count
 );
@@ -33,7 +34,6 @@ module mhn_sf_write_queue
   logic [SF_WQ_DEPTH-1:0] push_free;
   logic [SF_WQ_DEPTH-1:0] push_pick;
   logic [SF_WQ_DEPTH-1:0] drained;
-  logic [SF_BANKS-1:0][SF_WQ_DEPTH-1:0] drain_pick;
 
   function automatic logic [SF_WQ_DEPTH-1:0] lowest(input logic [SF_WQ_DEPTH-1:0] vector);
     return vector & (~vector + 1'b1);
@@ -55,23 +55,21 @@ module mhn_sf_write_queue
 
   assign search_hit = (search_match != '0);
 
-  // drains, one per idle bank
+  // drain the lowest entry whose bank is idle
   always_comb begin
-    drained = '0;
-    for (int unsigned bank = 0; bank < SF_BANKS; bank++) begin
-      logic [SF_WQ_DEPTH-1:0] candidates;
-      for (int unsigned entry = 0; entry < SF_WQ_DEPTH; entry++) begin
-        candidates[entry] = valid_q[entry] && (set_bank(set_q[entry]) == SF_BANK_W'(bank));
-      end
-      drain_pick[bank] = bank_busy[bank] ? '0 : lowest(candidates);
-      drained |= drain_pick[bank];
-      drain_valid[bank] = (drain_pick[bank] != '0);
-      drain_row_addr[bank] = '0;
-      drain_row[bank] = '0;
-      for (int unsigned entry = 0; entry < SF_WQ_DEPTH; entry++) begin
-        drain_row_addr[bank] |= drain_pick[bank][entry] ? set_row(set_q[entry]) : '0;
-        drain_row[bank] |= drain_pick[bank][entry] ? row_q[entry] : '0;
-      end
+    logic [SF_WQ_DEPTH-1:0] candidates;
+    for (int unsigned entry = 0; entry < SF_WQ_DEPTH; entry++) begin
+      candidates[entry] = valid_q[entry] && !bank_busy[set_bank(set_q[entry])];
+    end
+    drained = lowest(candidates);
+    drain_valid = (drained != '0);
+    drain_bank = '0;
+    drain_row_addr = '0;
+    drain_row = '0;
+    for (int unsigned entry = 0; entry < SF_WQ_DEPTH; entry++) begin
+      drain_bank |= drained[entry] ? set_bank(set_q[entry]) : '0;
+      drain_row_addr |= drained[entry] ? set_row(set_q[entry]) : '0;
+      drain_row |= drained[entry] ? row_q[entry] : '0;
     end
   end
 
