@@ -156,6 +156,12 @@ tracker free pulsed on ``trk_ing_free`` in cycle t.
      - ``vt`` per requester and ``vt_sys``, 24 bits each, and a registered
        ahead flag per requester.
 
+The free flags of the shared pool and of each partition are registers too.
+They are compared at the end of the cycle from the room left and the small
+change of that cycle, so the arbiter starts from a flag rather than from a
+comparison. A write to SHARED_CAP or BURST_ALLOWANCE reaches admission one
+cycle after the register changes.
+
 The ahead flags are computed at the end of the cycle for both outcomes of the
 decision in I2 and selected by it, so the flags are exact at the start of the
 next cycle. This works because an acceptance from r moves ``vt_sys`` to its

@@ -109,9 +109,25 @@ module mhn_ingress_chk
     a_shared_total_limit :
     assert property (u_pool.shared_used_q <= SHARED_W'(SHARED_TRACKERS));
   end
-  a_shared_take_in_pool :
-  assert property (take_shared_i2 |-> u_pool.pool_free
-                   && CAP_W'(u_pool.partition_used_q[admit_i2.partition]) < reg_ing_cfg.cap[admit_i2.partition]);
+  // the free flags are registered from the counts and the caps of the cycle before
+  logic settled_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= 1'b1;
+    end
+  end
+
+  a_pool_free_flag :
+  assert property (u_pool.pool_free_q == (u_pool.shared_used_q < SHARED_W'(SHARED_TRACKERS)));
+  for (genvar p = 0; p < PARTITIONS; p++) begin : g_partition
+    a_partition_free_flag :
+    assert property (settled_q |-> u_pool.partition_free_q[p]
+                     == (CAP_W'(u_pool.partition_used_q[p]) < $past(
+        reg_ing_cfg.cap[p]
+    )));
+  end
   a_grant_waiting :
   assert property (pool_grant.valid |-> u_pool.wait_ready_q[pool_grant.requester] != '0);
   a_grant_available :

@@ -27,7 +27,6 @@ package mhn_ingress_pkg;
 
   localparam logic [1:0] PROTO_CHANNEL_REQ = 2'd0;
 
-  localparam int unsigned VT_LEAD_W = VT_W - 1;
 
   // one message from REQ or from the i/o slave
   typedef struct packed {

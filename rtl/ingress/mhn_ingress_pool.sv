@@ -31,6 +31,8 @@ module mhn_ingress_pool
 );
 
   localparam int unsigned RESERVED_SUM_W = RESERVED_W + 1;
+  localparam int unsigned CHANGE_W = 2;
+  localparam int unsigned ROOM_W = CAP_W + 2;
 
   // trackers held and credits unspent, by the pool they came from
   logic [REQUESTERS-1:0][RESERVED_W-1:0] held_reserved_q;
@@ -48,8 +50,18 @@ module mhn_ingress_pool
   logic [REQUESTERS-1:0] reserved_free;
   logic [REQUESTERS-1:0] credit_held;
   logic [REQUESTERS-1:0] credit_from_shared;
-  logic [PARTITIONS-1:0] partition_free;
-  logic pool_free;
+
+  // shared trackers left, as flags registered for the start of the cycle
+  logic [PARTITIONS-1:0] partition_free_q;
+  logic pool_free_q;
+  logic [PARTITIONS-1:0] partition_free_next;
+  logic pool_free_next;
+  logic [PARTITIONS-1:0][ROOM_W-1:0] partition_room;
+  logic [ROOM_W-1:0] shared_room;
+  logic [PARTITIONS-1:0][CHANGE_W-1:0] partition_increment;
+  logic [PARTITIONS-1:0][CHANGE_W-1:0] partition_decrement;
+  logic [CHANGE_W-1:0] shared_increment;
+  logic [CHANGE_W-1:0] shared_decrement;
 
   logic [REQUESTERS-1:0][PARTITION_W-1:0] requester_partition;
   logic [PARTITION_W-1:0] grant_partition;
@@ -62,14 +74,6 @@ module mhn_ingress_pool
   assign requester_partition = reg_ing_partition;
 
   // availability at the start of the cycle
-  assign pool_free = shared_used_q < SHARED_W'(SHARED_TRACKERS);
-
-  always_comb begin
-    for (int unsigned p = 0; p < PARTITIONS; p++) begin
-      partition_free[p] = CAP_W'(partition_used_q[p]) < reg_ing_cap[p];
-    end
-  end
-
   // A shared credit is only granted in the partition of the shared credits
   // the requester already holds, so one partition per requester is enough.
   always_comb begin
@@ -79,14 +83,14 @@ module mhn_ingress_pool
       credit_from_shared[r] = credit_shared_q[r] != '0;
       credit_held[r] = credit_from_shared[r] || credit_reserved_q[r] != '0;
       pool_waiting[r] = wait_ready_q[r] != '0;
-      pool_available[r] = reserved_free[r] || (pool_free && partition_free[requester_partition[r]]
+      pool_available[r] = reserved_free[r] || (pool_free_q && partition_free_q[requester_partition[r]]
           && (!credit_from_shared[r] || credit_partition_q[r] == requester_partition[r]));
     end
   end
 
   // i2 checks
   assign pool_reserved_free_i2 = reserved_free[pool_requester_i2];
-  assign pool_shared_free_i2 = pool_free && partition_free[pool_partition_i2];
+  assign pool_shared_free_i2 = pool_free_q && partition_free_q[pool_partition_i2];
   assign pool_holdoff_i2 = wait_total_q[pool_requester_i2] != '0 || credit_held[pool_requester_i2];
   assign pool_has_credit_i2 = credit_held[pool_requester_i2];
   assign pool_first_wait_i2 = wait_total_q[pool_requester_i2] == '0;
@@ -177,38 +181,60 @@ module mhn_ingress_pool
   // per-partition and total shared counts
   // A shared credit spent after its requester moved partition is counted
   // from then on in the partition that the tracker records.
+  always_comb begin
+    logic spend_shared;
+    logic return_shared;
+    logic grant_takes_shared;
+    logic free_takes_shared;
+    spend_shared = admit_i2.valid && admit_i2.spend_credit && credit_shared_i2;
+    return_shared = admit_i2.valid && admit_i2.return_credit && credit_shared_i2;
+    grant_takes_shared = pool_grant.valid && grant_shared;
+    free_takes_shared = trk_ing_free.valid && free_shared;
+
+    for (int unsigned p = 0; p < PARTITIONS; p++) begin
+      partition_increment[p] = CHANGE_W'(admit_i2.valid && admit_i2.take_shared
+                                         && admit_i2.partition == PARTITION_W'(p))
+          + CHANGE_W'(grant_takes_shared && grant_partition == PARTITION_W'(p))
+          + CHANGE_W'(spend_shared && admit_i2.partition == PARTITION_W'(p));
+      partition_decrement[p] = CHANGE_W'((spend_shared || return_shared)
+                                         && credit_partition_i2 == PARTITION_W'(p))
+          + CHANGE_W'(free_takes_shared && trk_ing_free.partition == PARTITION_W'(p));
+    end
+    shared_increment = CHANGE_W'(admit_i2.valid && admit_i2.take_shared) + CHANGE_W'(grant_takes_shared);
+    shared_decrement = CHANGE_W'(return_shared) + CHANGE_W'(free_takes_shared);
+  end
+
+  // The free flags for the next cycle are compared from the room left now,
+  // so the late admission and grant only add a small change to it.
+  always_comb begin
+    for (int unsigned p = 0; p < PARTITIONS; p++) begin
+      partition_room[p] = ROOM_W'(reg_ing_cap[p]) - ROOM_W'(partition_used_q[p]);
+      partition_free_next[p] = $signed(partition_room[p] + ROOM_W'(partition_decrement[p])) >
+          $signed(ROOM_W'(partition_increment[p]));
+    end
+    shared_room = ROOM_W'(SHARED_TRACKERS) - ROOM_W'(shared_used_q);
+    pool_free_next = $signed(shared_room + ROOM_W'(shared_decrement)) >
+        $signed(ROOM_W'(shared_increment));
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       partition_used_q <= '0;
       shared_used_q <= '0;
+      partition_free_q <= '1;
+      pool_free_q <= 1'b1;
     end else begin
-      logic spend_shared;
-      logic return_shared;
-      logic grant_takes_shared;
-      logic free_takes_shared;
-      spend_shared = admit_i2.valid && admit_i2.spend_credit && credit_shared_i2;
-      return_shared = admit_i2.valid && admit_i2.return_credit && credit_shared_i2;
-      grant_takes_shared = pool_grant.valid && grant_shared;
-      free_takes_shared = trk_ing_free.valid && free_shared;
-
       for (int unsigned p = 0; p < PARTITIONS; p++) begin
-        logic [1:0] increment;
-        logic [1:0] decrement;
-        increment = 2'(admit_i2.valid && admit_i2.take_shared && admit_i2.partition == PARTITION_W'(p))
-            + 2'(grant_takes_shared && grant_partition == PARTITION_W'(p))
-            + 2'(spend_shared && admit_i2.partition == PARTITION_W'(p));
-        decrement = 2'((spend_shared || return_shared) && credit_partition_i2 == PARTITION_W'(p))
-            + 2'(free_takes_shared && trk_ing_free.partition == PARTITION_W'(p));
-        if (increment != decrement) begin
-          partition_used_q[p] <= partition_used_q[p] + SHARED_W'(increment) - SHARED_W'(decrement);
+        if (partition_increment[p] != partition_decrement[p]) begin
+          partition_used_q[p] <= partition_used_q[p] + SHARED_W'(partition_increment[p])
+              - SHARED_W'(partition_decrement[p]);
         end
       end
-
-      if ((admit_i2.valid && admit_i2.take_shared) || grant_takes_shared || return_shared
-          || free_takes_shared) begin
-        shared_used_q <= shared_used_q + SHARED_W'(admit_i2.valid && admit_i2.take_shared)
-            + SHARED_W'(grant_takes_shared) - SHARED_W'(return_shared) - SHARED_W'(free_takes_shared);
+      if (shared_increment != shared_decrement) begin
+        shared_used_q <= shared_used_q + SHARED_W'(shared_increment) - SHARED_W'(shared_decrement);
       end
+      partition_free_q <= partition_free_next;
+      pool_free_q <= pool_free_next;
     end
   end
 

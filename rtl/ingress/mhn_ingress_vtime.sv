@@ -14,46 +14,59 @@ module mhn_ingress_vtime
   logic [REQUESTERS-1:0][VT_W-1:0] vt_q;
   logic [VT_W-1:0] vt_sys_q;
   logic [REQUESTERS-1:0] ahead_q;
+  logic [ALLOWANCE_W:0] threshold_q;
 
   logic [REQUESTERS-1:0][VT_W-1:0] lead_sys;
-  logic [REQUESTERS-1:0][VT_W-1:0] lead_accepted;
+  logic [REQUESTERS-1:0][VT_W-1:0] above_threshold;
+  logic [REQUESTERS-1:0][VT_W-1:0] over_sys;
+  logic [REQUESTERS-1:0][VT_W-1:0] over_accepted;
   logic [REQUESTERS-1:0] lagging;
   logic [VT_W-1:0] accepted_vt;
   logic accepted_leads;
   logic [VT_W-1:0] start;
+  logic [VT_W-1:0] accepted_next;
   logic [REQUESTERS-1:0] ahead_idle;
   logic [REQUESTERS-1:0] ahead_accepted;
   logic [REQUESTERS-1:0][VT_W-1:0] vt_next;
 
-  // signed lead compared with the burst allowance
-  function automatic logic lead_exceeds(input logic [VT_W-1:0] lead,
-                                        input logic [ALLOWANCE_W-1:0] allowance);
-    return !lead[VT_W-1] && (lead[VT_LEAD_W-1:0] > VT_LEAD_W'(allowance));
-  endfunction
+  // The burst allowance plus one is registered, so a lead is tested with one
+  // subtraction after the time it is taken against.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      threshold_q <= (ALLOWANCE_W + 1)'(ALLOWANCE_RESET) + 1'b1;
+    end else begin
+      threshold_q <= (ALLOWANCE_W + 1)'(reg_ing_allowance) + 1'b1;
+    end
+  end
+
+  // Leads stay within the largest step ahead and 2^22 plus a step behind,
+  // so every difference below is exact in 24 bits and its sign is the test.
+  always_comb begin
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      lead_sys[r] = vt_q[r] - vt_sys_q;
+      lagging[r] = lead_sys[r][VT_W-1] && !lead_sys[r][VT_W-2];
+      above_threshold[r] = vt_q[r] - VT_W'(threshold_q);
+      over_sys[r] = above_threshold[r] - vt_sys_q;
+    end
+  end
 
   assign accepted_vt = vt_q[acceptance_i2.requester];
   assign accepted_leads = !lead_sys[acceptance_i2.requester][VT_W-1];
   assign start = accepted_leads ? accepted_vt : vt_sys_q;
+  assign accepted_next = accepted_leads ? accepted_vt + VT_W'(acceptance_i2.step)
+                                        : vt_sys_q + VT_W'(acceptance_i2.step);
 
-  // leads for the next cycle, with and without an acceptance in this one
-  // An acceptance moves vt_sys to its start, so the other leads are taken
-  // against the accepted requester's time when that time led.
+  // ahead flags for the next cycle, with and without an acceptance in this one
+  // An acceptance moves vt_sys to its start, so the accepted requester then
+  // leads by its step, and every other lead is taken against its start.
   always_comb begin
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
-      lead_sys[r] = vt_q[r] - vt_sys_q;
-      lagging[r]  = lead_sys[r][VT_W-1] && !lead_sys[r][VT_W-2];
-    end
-  end
-
-  always_comb begin
-    for (int unsigned r = 0; r < REQUESTERS; r++) begin
-      lead_accepted[r] = vt_q[r] - accepted_vt;
-      ahead_idle[r] = !lagging[r] && lead_exceeds(lead_sys[r], reg_ing_allowance);
+      over_accepted[r] = above_threshold[r] - accepted_vt;
+      ahead_idle[r] = !over_sys[r][VT_W-1];
       if (REQUESTER_W'(r) == acceptance_i2.requester) begin
-        ahead_accepted[r] = lead_exceeds(VT_W'(acceptance_i2.step), reg_ing_allowance);
+        ahead_accepted[r] = (ALLOWANCE_W + 1)'(acceptance_i2.step) >= threshold_q;
       end else begin
-        ahead_accepted[r] = !lagging[r] &&
-            lead_exceeds(accepted_leads ? lead_accepted[r] : lead_sys[r], reg_ing_allowance);
+        ahead_accepted[r] = accepted_leads ? !over_accepted[r][VT_W-1] : ahead_idle[r];
       end
     end
   end
@@ -62,7 +75,7 @@ module mhn_ingress_vtime
   always_comb begin
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
       if (acceptance_i2.valid && REQUESTER_W'(r) == acceptance_i2.requester) begin
-        vt_next[r] = start + VT_W'(acceptance_i2.step);
+        vt_next[r] = accepted_next;
       end else if (lagging[r]) begin
         vt_next[r] = vt_sys_q - VT_LAG_LIMIT;
       end else begin
