@@ -122,8 +122,7 @@ module mhn_tracker_table
   logic alloc_pulled;
   hid_event_t owner_pulled;
   logic snap_done;
-  logic snap_found;
-  logic [ENTRY_W-1:0] snap_head;
+  logic [ENTRIES-1:0] snap_match;
   logic [ENTRIES-1:0] entry_valid;
   logic [ENTRIES-1:0] head;
   logic [TRACKERS-1:0] head_next;
@@ -178,8 +177,7 @@ module mhn_tracker_table
       .owner_pulled(owner_pulled),
       .snap_req(trc_trk_snap_req),
       .snap_done(snap_done),
-      .snap_found(snap_found),
-      .snap_head(snap_head),
+      .snap_match(snap_match),
       .entry_valid(entry_valid),
       .head(head),
       .head_next(head_next),
@@ -762,17 +760,14 @@ module mhn_tracker_table
     );
   end
 
-  // snapshot of the line's chain for the trace
+  // snapshot of the entries that hold a line, for the trace
   mhn_trk_snapshot u_snapshot (
       .clk(clk),
       .rst_n(rst_n),
       .search_done(snap_done),
-      .search_found(snap_found),
-      .search_head(snap_head),
+      .search_match(snap_match),
       .entry_valid(entry_valid),
       .head(head),
-      .next_valid(next_valid),
-      .next(next),
       .view(view),
       .snap(trk_trc_snap)
   );
@@ -810,9 +805,18 @@ module mhn_tracker_table
   end
 
   // a CompAck for a tracker that waits for none is a protocol error
+  // Both lanes can report in one cycle, so the reports pass through a short
+  // queue, and a report that finds it full is lost.
+  localparam int unsigned RAS_DEPTH = 4;
+  localparam int unsigned RAS_PTR_W = $clog2(RAS_DEPTH);
+  localparam int unsigned RAS_COUNT_W = $clog2(RAS_DEPTH + 1);
+
   logic [1:0] compack_unexpected;
-  logic [1:0] compack_pending_q;
-  logic [2:0] compack_total;
+  logic [1:0] ras_push;
+  logic [RAS_DEPTH-1:0][TXN_W-1:0] ras_hid_q;
+  logic [RAS_PTR_W-1:0] ras_head_q;
+  logic [RAS_PTR_W-1:0] ras_tail_q;
+  logic [RAS_COUNT_W-1:0] ras_count_q;
 
   always_comb begin
     for (int unsigned lane = 0; lane < 2; lane++) begin
@@ -820,28 +824,42 @@ module mhn_tracker_table
           ((snp_trk_compack[lane].hid >= TXN_W'(TRACKERS)) ||
            !view[snp_trk_compack[lane].hid[TRACKER_W-1:0]].compack_expected);
     end
-    compack_total = 3'(compack_pending_q) + 3'(compack_unexpected[0]) + 3'(compack_unexpected[1]);
+    ras_push[0] = compack_unexpected[0] && (ras_count_q < RAS_COUNT_W'(RAS_DEPTH));
+    ras_push[1] = compack_unexpected[1] &&
+        ((ras_count_q + RAS_COUNT_W'(ras_push[0])) < RAS_COUNT_W'(RAS_DEPTH));
   end
 
-  // two lanes can report in one cycle, so one report may wait a cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      compack_pending_q <= '0;
+      ras_head_q  <= '0;
+      ras_tail_q  <= '0;
+      ras_count_q <= '0;
       trk_reg_ras <= '0;
     end else begin
-      if (compack_total > 3'd3) begin
-        compack_pending_q <= 2'd3;
-      end else if (compack_total != '0) begin
-        compack_pending_q <= 2'(compack_total - 3'd1);
+      ras_tail_q <= ras_tail_q + RAS_PTR_W'(ras_push[0]) + RAS_PTR_W'(ras_push[1]);
+      if (ras_count_q != '0) begin
+        ras_head_q <= ras_head_q + 1'b1;
       end
+      ras_count_q <= ras_count_q + RAS_COUNT_W'(ras_push[0]) + RAS_COUNT_W'(ras_push[1]) -
+          RAS_COUNT_W'(ras_count_q != '0);
       trk_reg_ras <= '0;
-      if (compack_total != '0) begin
+      if (ras_count_q != '0) begin
         trk_reg_ras.valid <= 1'b1;
         trk_reg_ras.kind <= RAS_PROTOCOL;
+        trk_reg_ras.line_addr <= LINE_ADDR_W'(ras_hid_q[ras_head_q]);
         trk_reg_ras.info[2:0] <= PROTO_UNEXPECTED_RSP;
         trk_reg_ras.info[5:4] <= PROTO_CHANNEL_RSP_IN;
         trk_reg_ras.info[15:12] <= 4'(RSPI_COMP_ACK);
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ras_push[0]) begin
+      ras_hid_q[ras_tail_q] <= snp_trk_compack[0].hid;
+    end
+    if (ras_push[1]) begin
+      ras_hid_q[ras_tail_q+RAS_PTR_W'(ras_push[0])] <= snp_trk_compack[1].hid;
     end
   end
 

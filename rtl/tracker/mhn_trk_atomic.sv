@@ -138,7 +138,7 @@ module mhn_trk_atomic
     atomic_cmd.opcode = DATO_ATOMIC_DATA;
     atomic_cmd.dst = destination[result_head.index];
     atomic_cmd.txn_id = txn_id[result_head.index];
-    atomic_cmd.hid = HID_DISCARD;
+    atomic_cmd.hid = TXN_W'(result_head.index);
     atomic_cmd.source = DATSRC_IMMEDIATE;
     atomic_cmd.immediate = result_head.old_value;
     atomic_cmd.error = result_head.error;

@@ -46,8 +46,7 @@ module mhn_trk_cam
     // snapshot search
     input line_req_t snap_req,
     output logic snap_done,
-    output logic snap_found,
-    output logic [ENTRY_W-1:0] snap_head,
+    output logic [ENTRIES-1:0] snap_match,
 
     // chain state
     output logic [ENTRIES-1:0] entry_valid,
@@ -100,29 +99,11 @@ module mhn_trk_cam
   assign lines = line_q;
 
   logic [  ENTRY_W-1:0] alloc_entry;
-  logic [ TRACKERS-1:0] tracker_free;
   logic [TRACKER_W-1:0] free_index;
 
-  // lowest free tracker, taken by an allocation in this cycle
-  assign tracker_free = ~valid_q[TRACKERS-1:0];
-
-  always_comb begin
-    free_index = '0;
-    for (int t = TRACKERS - 1; t >= 0; t--) begin
-      if (tracker_free[t]) begin
-        free_index = TRACKER_W'(t);
-      end
-    end
-  end
-
-  assign alloc_entry = ENTRY_W'(free_index);
-
   // i1 search, with the allocation and slot creation of this cycle forwarded
-  logic [ENTRIES-1:0] search_match;
-  logic [TRACKERS-1:0] search_duplicate;
-  logic [ENTRIES-1:0] match_i2_q;
-  logic [TRACKERS-1:0] duplicate_i2_q;
-  logic search_requester_io_q;
+  logic [  ENTRIES-1:0] search_match;
+  logic [ TRACKERS-1:0] search_duplicate;
 
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
@@ -144,36 +125,63 @@ module mhn_trk_cam
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      match_i2_q <= '0;
-      duplicate_i2_q <= '0;
-      search_requester_io_q <= 1'b0;
-    end else begin
-      match_i2_q <= search_valid ? search_match : '0;
-      duplicate_i2_q <= search_valid ? search_duplicate : '0;
-      search_requester_io_q <= (search_requester == REQUESTER_W'(IO_REQUESTER));
+  // The i2 result is registered from the chain flags as they will be after
+  // this cycle's removal, insertion and allocation, so the request in i2
+  // sees the tail of its line as it stands in that cycle.
+  logic [ENTRIES-1:0] head_i1;
+  logic [ENTRIES-1:0] tail_i1;
+  logic [TRACKERS-1:0] free_next;
+  logic [TRACKER_W-1:0] free_next_index;
+  logic hit_q;
+  logic [ENTRY_W-1:0] head_entry_q;
+  logic [ENTRY_W-1:0] tail_entry_q;
+  logic duplicate_q;
+  logic free_valid_q;
+  logic [TRACKER_W-1:0] free_index_q;
+
+  assign head_i1   = search_match & valid_d & head_d;
+  assign tail_i1   = search_match & valid_d & tail_d;
+  assign free_next = ~valid_d[TRACKERS-1:0];
+
+  always_comb begin
+    free_next_index = '0;
+    for (int t = TRACKERS - 1; t >= 0; t--) begin
+      if (free_next[t]) begin
+        free_next_index = TRACKER_W'(t);
+      end
     end
   end
 
-  // i2 result from the live chain flags
-  logic [ENTRIES-1:0] head_i2;
-  logic [ENTRIES-1:0] tail_i2;
-  logic [ENTRY_W-1:0] tail_i2_entry;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_q <= 1'b0;
+      head_entry_q <= '0;
+      tail_entry_q <= '0;
+      duplicate_q <= 1'b0;
+      free_valid_q <= 1'b0;
+      free_index_q <= '0;
+    end else begin
+      hit_q <= search_valid && (head_i1 != '0);
+      head_entry_q <= encode(head_i1);
+      tail_entry_q <= encode(tail_i1);
+      duplicate_q <= search_valid && (search_requester != REQUESTER_W'(IO_REQUESTER)) &&
+          ((search_duplicate & valid_d[TRACKERS-1:0]) != '0);
+      free_valid_q <= (free_next != '0);
+      free_index_q <= free_next_index;
+    end
+  end
 
-  assign head_i2 = match_i2_q & valid_q & head_q;
-  assign tail_i2 = match_i2_q & valid_q & tail_q;
-  assign tail_i2_entry = encode(tail_i2);
+  assign free_index  = free_index_q;
+  assign alloc_entry = ENTRY_W'(free_index_q);
 
   always_comb begin
     result_i2 = '0;
-    result_i2.hit = (head_i2 != '0);
-    result_i2.head_hid = entry_hid(encode(head_i2));
-    result_i2.tail_hid = entry_hid(tail_i2_entry);
-    result_i2.duplicate = !search_requester_io_q &&
-        ((duplicate_i2_q & valid_q[TRACKERS-1:0]) != '0);
-    result_i2.free_valid = (tracker_free != '0);
-    result_i2.free_index = free_index;
+    result_i2.hit = hit_q;
+    result_i2.head_hid = entry_hid(head_entry_q);
+    result_i2.tail_hid = entry_hid(tail_entry_q);
+    result_i2.duplicate = duplicate_q;
+    result_i2.free_valid = free_valid_q;
+    result_i2.free_index = free_index_q;
   end
 
   // slot search, shared with the snapshot search
@@ -200,8 +208,7 @@ module mhn_trk_cam
       snap_pending_q <= 1'b0;
       snap_line_q <= '0;
       snap_done <= 1'b0;
-      snap_found <= 1'b0;
-      snap_head <= '0;
+      snap_match <= '0;
     end else begin
       if (snap_req.valid) begin
         snap_pending_q <= 1'b1;
@@ -211,8 +218,7 @@ module mhn_trk_cam
       end
       snap_done <= snap_search && !snap_req.valid;
       if (snap_search) begin
-        snap_found <= ((port_match & head_q) != '0);
-        snap_head  <= encode(port_match & head_q);
+        snap_match <= port_match;
       end
     end
   end
@@ -280,8 +286,8 @@ module mhn_trk_cam
 
   assign alloc_same_insert = insert_q && (alloc_line == insert_line_q);
   assign alloc_to_slot = alloc_valid && alloc_same_insert && insert_slot_tail;
-  assign alloc_to_tail = alloc_valid && !alloc_to_slot && (tail_i2 != '0) &&
-      !(remove_valid && tail_i2[remove_entry]);
+  assign alloc_to_tail = alloc_valid && !alloc_to_slot && hit_q &&
+      !(remove_valid && (remove_entry == tail_entry_q));
   assign alloc_linked_i2 = alloc_to_slot || alloc_to_tail;
 
   // successor of the removed entry
@@ -330,9 +336,9 @@ module mhn_trk_cam
     end
 
     if (alloc_to_tail) begin
-      next_valid_d[tail_i2_entry] = 1'b1;
-      next_d[tail_i2_entry] = alloc_entry;
-      tail_d[tail_i2_entry] = 1'b0;
+      next_valid_d[tail_entry_q] = 1'b1;
+      next_d[tail_entry_q] = alloc_entry;
+      tail_d[tail_entry_q] = 1'b0;
     end
     if (alloc_valid) begin
       valid_d[alloc_entry] = 1'b1;

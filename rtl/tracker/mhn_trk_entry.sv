@@ -334,7 +334,7 @@ module mhn_trk_entry
         owner_valid_q <= (result_decision.state_before == DIR_E);
         owner_q <= '0;
         for (int unsigned c = 0; c < CLUSTERS; c++) begin
-          if (result_decision.presence_before[c]) begin
+          if (result_decision.presence_before[c] && (result_decision.state_before == DIR_E)) begin
             owner_q <= CLUSTER_W'(c);
           end
         end
@@ -374,6 +374,7 @@ module mhn_trk_entry
       retire_pick_q <= 1'b0;
     end else if (alloc) begin
       line_valid_q <= 1'b0;
+      line_q <= '0;
       line_owned_q <= 1'b0;
       line_pick_q <= 1'b0;
       snoop_pick_q <= 1'b0;
@@ -446,7 +447,7 @@ module mhn_trk_entry
       if (pick_data) begin
         data_pick_q <= 1'b1;
       end
-      if (dat_sent_hit || (sent_data && (grant_q == GRANT_ATOMIC_DATA))) begin
+      if (dat_sent_hit) begin
         granted_q <= 1'b1;
       end
       if (pick_rsp) begin
