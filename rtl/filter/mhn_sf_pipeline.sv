@@ -67,6 +67,8 @@ module mhn_sf_pipeline
   sf_op_t s1_op_q;
   sf_op_t s2_op_q;
   sf_op_t s3_op_q;
+  logic s3_row_write_q;
+  sf_row_errors_t s3_errors_q;
 
   // S0 arbitration: every op in S1 to S3 may still add a write queue entry
   // and a ras record, so room is kept for all of them
@@ -102,7 +104,8 @@ module mhn_sf_pipeline
 
   // S0 row source, newest first: an op in S1 (taken from S3 when this op is
   // in S2), an op in S2 (taken from S3 in S1), the op in S3 or the write
-  // queue (captured now), else the bank
+  // queue (captured now), else the bank. An op in S3 that writes nothing left
+  // the row as the queue or the bank holds it, so the row is read there.
   logic [SF_SET_W-1:0] s0_set;
   logic s0_match_s1;
   logic s0_match_s2;
@@ -116,7 +119,9 @@ module mhn_sf_pipeline
   assign s0_set = line_set(s0_op.req.line_addr);
   assign s0_match_s1 = s1_op_q.valid && (line_set(s1_op_q.req.line_addr) == s0_set);
   assign s0_match_s2 = s2_op_q.valid && (line_set(s2_op_q.req.line_addr) == s0_set);
-  assign s0_match_s3 = s3_op_q.valid && (line_set(s3_op_q.req.line_addr) == s0_set);
+  assign s0_match_s3 = s3_op_q.valid && s3_row_write_q && (line_set(
+      s3_op_q.req.line_addr
+  ) == s0_set);
   assign s0_capture = !s0_match_s1 && !s0_match_s2 && (s0_match_s3 || s0_wq_hit);
   assign s0_read = s0_op.valid && !s0_match_s1 && !s0_match_s2 && !s0_match_s3 && !s0_wq_hit;
 
@@ -217,16 +222,25 @@ module mhn_sf_pipeline
     end
   end
 
-  // bypassed rows carry no error, because they were encoded here
+  // A row taken from an op that wrote it back is clean. A row taken from an op
+  // that wrote nothing (a debug read) still has its errors in the bank, so
+  // they are taken along and logged again.
   always_ff @(posedge clk) begin
     if (s1_op_q.valid) begin
       s2_row_q <= s1_from_s3_q ? s3_row_q : s1_row_decoded;
-      s2_errors_q <= (s1_from_s3_q || s1_from_s3_at_s2_q) ? '0 : s1_errors_decoded;
+      if (s1_from_s3_q) begin
+        s2_errors_q <= s3_row_write_q ? '0 : s3_errors_q;
+      end else if (s1_from_s3_at_s2_q) begin
+        s2_errors_q <= '0;
+      end else begin
+        s2_errors_q <= s1_errors_decoded;
+      end
     end
   end
 
   // S2 match, decision and next row
   sf_plain_row_t s2_row;
+  sf_row_errors_t s2_errors;
   logic s2_row_had_error;
   lookup_outcome_e s2_outcome;
   logic [BI_SLOT_W-1:0] s2_outcome_slot;
@@ -239,7 +253,8 @@ module mhn_sf_pipeline
   sf_evict_mark_t s3_evict_q;
 
   assign s2_row = s2_from_s3_q ? s3_row_q : s2_row_q;
-  assign s2_row_had_error = |{s2_errors_q.corrected, s2_errors_q.uncorrected};
+  assign s2_errors = (s2_from_s3_q && !s3_row_write_q) ? s3_errors_q : s2_errors_q;
+  assign s2_row_had_error = |{s2_errors.corrected, s2_errors.uncorrected};
 
   mhn_sf_update u_update (
       .op            (s2_op_q),
@@ -267,10 +282,8 @@ module mhn_sf_pipeline
   lookup_outcome_e s3_outcome_q;
   logic [BI_SLOT_W-1:0] s3_outcome_slot_q;
   dir_decision_t s3_decision_q;
-  logic s3_row_write_q;
   logic s3_hit_q;
   sf_entry_t s3_hit_entry_q;
-  sf_row_errors_t s3_errors_q;
   logic s3_error_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -297,7 +310,7 @@ module mhn_sf_pipeline
       s3_row_q <= s2_row_next;
       s3_hit_q <= s2_hit;
       s3_hit_entry_q <= s2_hit_entry;
-      s3_errors_q <= s2_errors_q;
+      s3_errors_q <= s2_errors;
     end
   end
 

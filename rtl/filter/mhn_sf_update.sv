@@ -160,8 +160,9 @@ module mhn_sf_update
     end
   end
 
-  // a lookup that changes nothing still writes back a row it corrected
-  assign row_write = done || (op.valid && row_had_error);
+  // a lookup that changes nothing still writes back a row it corrected, and a
+  // debug read writes nothing
+  assign row_write = done || (op.valid && !op.debug && row_had_error);
 
   // eviction into the free slot
   always_comb begin

@@ -215,9 +215,15 @@ class FilterModel:
                 return way, entry
         return None, None
 
-    def resolve_errors(self, set_index):
-        events = []
-        for way, bits in sorted(self.errors.pop(set_index, {}).items()):
+    def resolve_errors(self, set_index, write_back=True):
+        """Log every way with an injected error. A lookup writes the row back,
+        which clears the errors and drops the uncorrectable ways; a debug read
+        writes nothing, so the errors stay."""
+        flips = self.errors.get(set_index, {})
+        if write_back:
+            self.errors.pop(set_index, None)
+        events, dropped = [], set()
+        for way, bits in sorted(flips.items()):
             syndrome = 0
             for bit in bits:
                 syndrome ^= bit_syndrome(bit)
@@ -225,20 +231,22 @@ class FilterModel:
                 events.append((RAS_CORRECTED, set_index, way, syndrome))
             else:
                 events.append((RAS_UNCORRECTED, set_index, way, syndrome))
-                self.rows[set_index][way] = None
-        return events
+                dropped.add(way)
+                if write_back:
+                    self.rows[set_index][way] = None
+        return events, dropped
 
     def debug(self, line):
-        events = self.resolve_errors(line % SETS)
-        _, entry = self.entry_for(line)
-        return entry, events
+        events, dropped = self.resolve_errors(line % SETS, write_back=False)
+        way, entry = self.entry_for(line)
+        return (None if way in dropped else entry), events
 
     def lookup(self, request, mask, slot_lines, previous_evict, free_slot):
         """slot_lines: slot to line as seen in S2; previous_evict: (slot, line) or None;
         free_slot: the free slot offered in S2, or None."""
         line, requester, opcode = request["line"], request["requester"], request["opcode"]
         set_index, tag = line % SETS, line >> SET_W
-        events = self.resolve_errors(set_index)
+        events, _ = self.resolve_errors(set_index)
         row = self.rows[set_index]
         allowed = mask or (1 << WAYS) - 1
         outcome = {"outcome": DONE, "slot": 0, "decision": 0, "evict": None, "events": events}
@@ -675,9 +683,10 @@ async def behind_slot(dut):
 
 @cocotb.test()
 async def secded_errors(dut):
-    """Single-bit errors are corrected and logged, double-bit errors drop the way and are logged."""
+    """Single-bit errors are corrected and logged, double-bit errors drop the way and are logged.
+    A debug read logs them too and writes nothing."""
     harness, _ = await start(dut)
-    sets = random.sample(range(SETS), 24)
+    sets = random.sample(range(SETS), 48)
     lines = {}
     for set_index in sets:
         lines[set_index] = [line_in_set(set_index, tag) for tag in range(1, 5)]
@@ -693,12 +702,17 @@ async def secded_errors(dut):
         flip_bits(dut, set_index, injected)
         harness.model.errors[set_index] = injected
         dut._log.info("cycle %d: set %d errors %s", harness.cycle, set_index, injected)
-        if round_index % 4 == 0:
+        if round_index % 2 == 0:
+            # a debug read logs and writes nothing, so the lookup right behind it logs again
             harness.debug_read(lines[set_index][0])
+            harness.lookup(random.choice(lines[set_index]), random.randrange(CLUSTERS), READ_SHARED,
+                           gap=random.choice((0, 1, 2, 3, 4, 10)))
         else:
             harness.lookup(random.choice(lines[set_index]), random.randrange(CLUSTERS), READ_SHARED)
-        # the corrected row was written back, so a second access is clean
-        harness.lookup(random.choice(lines[set_index]), random.randrange(CLUSTERS), CLEAN_EVICT, gap=10)
+        # the corrected row was written back, so later accesses are clean
+        harness.lookup(random.choice(lines[set_index]), random.randrange(CLUSTERS), CLEAN_EVICT,
+                       gap=random.choice((0, 1, 2, 10)))
+        harness.debug_read(lines[set_index][1])
         await harness.drain()
     assert harness.ras_seen > 0
     harness.finish()
