@@ -128,6 +128,8 @@ module mhn_ingress_chk
         reg_ing_cfg.cap[p]
     )));
   end
+  a_one_grant :
+  assert property ($onehot0(u_credit_arb.chosen));
   a_grant_waiting :
   assert property (pool_grant.valid |-> u_pool.wait_ready_q[pool_grant.requester] != '0);
   a_grant_available :

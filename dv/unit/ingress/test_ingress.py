@@ -854,6 +854,18 @@ async def admission_ahead(dut):
 
 
 @cocotb.test()
+async def grant_yields_to_admission(dut):
+    """Small caps and a small allowance, so a grant and an acceptance meet on the last shared tracker."""
+    rng = random.Random(16)
+    cfg = default_config(rng, allowance=100, caps=[3, 3, 3, 3, 3, 3, 3, 3])
+    cfg.partition = [r % 2 for r in range(REQUESTERS)]
+    bench = Bench(dut, 16, cfg, cycles=8000, lifetime=(5, 40), idle_chance=0.5, error_chance=0.0,
+                  credit_return_chance=0.0)
+    await bench.run()
+    require(bench, "grant_ahead", "grant_yields", "accept_shared")
+
+
+@cocotb.test()
 async def admission_io_and_backpressure(dut):
     """Busy I/O port and a slow RSP out, so the REQ port gives way and the queues fill."""
     rng = random.Random(13)
