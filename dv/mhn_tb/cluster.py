@@ -192,6 +192,9 @@ class ClusterModel:
                 self._complete(op)
                 return True
             return self._request(record, ReqOp.UPGRADE, op)
+        if op.kind == "raw":
+            # a request whatever the line's state, for lookups that change nothing
+            return self._request(record, ReqOp(op.value), op)
         self.fail(f"unknown op {op.kind}")
 
     def _store(self, record, op):
@@ -414,7 +417,7 @@ class ClusterModel:
             record.request = None
             self._free(request)
             op = request.op
-            if op.kind == "upgrade":
+            if op.kind in ("upgrade", "raw"):
                 self._complete(op)
             else:
                 op.mode = "readexclusive"

@@ -97,7 +97,7 @@ class SliceModel:
         self.protocol_errors = []
         self.io_reads = collections.defaultdict(collections.deque)
         self.io_writes = collections.defaultdict(collections.deque)
-        self.io_aw = collections.deque()
+        self.io_aw_pending = collections.deque()
         self.io_w = []
         self.io_order = 0
         self.cycle = 0
@@ -347,7 +347,7 @@ class SliceModel:
         requests = split(addr, length, size, burst, Kind.WRITE_UNIQUE, axi_id, self.io_order)
         self.io_order += 1
         from .iosplit import beats
-        self.io_aw.append((axi_id, requests, beats(addr, length, size, burst)))
+        self.io_aw_pending.append((axi_id, requests, beats(addr, length, size, burst)))
         self._io_writes_ready(cycle)
 
     def io_wbeat(self, cycle, data, strobe, last):
@@ -499,13 +499,13 @@ class SliceModel:
         self._run(record)
 
     def _io_writes_ready(self, cycle):
-        while self.io_aw:
-            axi_id, requests, beat_list = self.io_aw[0]
+        while self.io_aw_pending:
+            axi_id, requests, beat_list = self.io_aw_pending[0]
             if len(self.io_w) < len(beat_list):
                 return
             data = self.io_w[:len(beat_list)]
             del self.io_w[:len(beat_list)]
-            self.io_aw.popleft()
+            self.io_aw_pending.popleft()
             lines = apply_write(requests, beat_list, data)
             self.io_writes[axi_id].append(lines)
             for request in lines:
@@ -1211,11 +1211,11 @@ class SliceModel:
     def _on_write(self, record, cycle, payload):
         data, strobe, axi_id = payload
         if not record.writes:
-            active = record.active
+            active = self._current(record, ("write", cycle, payload))
             if active is not None and not active.retired:
                 self._try_retire(record, active, cycle)
             if not record.writes:
-                if record.queue and len(record.queue) > 1:
+                if active is None and (record.chain or record.io_pending):
                     return False
                 self.fail(f"memory write to line {record.line:#x} that no transaction makes")
         if record.write_outstanding is not None:

@@ -1,0 +1,323 @@
+import collections
+import logging
+import os
+import random
+
+from cocotb.triggers import Event, RisingEdge
+
+from . import regs
+from .checkers import CoherenceChecker
+from .cluster import ClusterModel, Op
+from .golden import Golden
+from .messages import CLUSTERS, DatOutMsg, SnpMsg
+from .refmodel.model import SliceModel
+from .refmodel.protocol import payload_hash
+
+OUTPUT_ORDER = 0
+PROCESS_ORDER = 5
+RESP_OKAY = 0
+
+
+def _bits(signal):
+    return int(signal.value)
+
+
+class AxiTap:
+    """Handshakes of one AXI channel, sampled at the clock edge."""
+
+    def __init__(self, dut, prefix, channel, fields):
+        self.valid = getattr(dut, f"{prefix}_{channel}valid")
+        self.ready = getattr(dut, f"{prefix}_{channel}ready")
+        self.fields = [(name, getattr(dut, f"{prefix}_{channel}{name}")) for name in fields]
+
+    def fire(self):
+        return self.valid.value.is_resolvable and self.ready.value.is_resolvable and \
+            int(self.valid.value) and int(self.ready.value)
+
+    def sample(self):
+        return {name: int(signal.value) for name, signal in self.fields}
+
+
+class Bench:
+    """Reference model, cluster models, golden history and checkers on the
+    harness's ports; one per test."""
+
+    def __init__(self, env, seed=None, log=None):
+        self.env = env
+        self.dut = env.dut
+        self.clock_reset = env.clock_reset
+        self.log = log or logging.getLogger("bench")
+        self.rng = random.Random(seed if seed is not None else random.getrandbits(32))
+        self.build = env.build_config
+        self.golden = Golden(log=self.log)
+        self.model = SliceModel(self.build, memory_reader=env.memory.read_line, log=self.log)
+        if os.environ.get("MHN_MODEL_DEBUG"):
+            self.log.setLevel(logging.DEBUG)
+        self.checker = CoherenceChecker(self.model, log=self.log)
+        self.clusters = [ClusterModel(c, env.cluster(c), self.golden, lambda: self.clock_reset.cycle,
+                                      random.Random(self.rng.getrandbits(32)), self.checker, log=self.log)
+                         for c in range(CLUSTERS)]
+        self.checker.clusters = self.clusters
+        self.lines = set()
+        self.pending = collections.defaultdict(list)
+        self.snp_waiting = None
+        self.io_enabled = False
+        self.listeners = []
+        self.cycle_hooks = []
+        self.port_log = None
+        self._bind_ports()
+        self.model.listeners.append(self._model_event)
+        self.clock_reset.add_hook(self._on_reset)
+        env.watchdog.add_busy(self.busy)
+        env.watchdog.add_progress(lambda: sum(sum(c.completed.values()) for c in self.clusters))
+
+    # wiring
+
+    def _bind_ports(self):
+        monitors = self.env.monitors
+        for name in ("req", "rsp_in", "dat_in", "rsp_out", "dat_out"):
+            monitors[name].listeners.append(lambda cycle, msg, name=name: self.pending[name].append(msg))
+        dut = self.dut
+        self.snp_valid = dut.snp_valid
+        self.snp_ready = dut.snp_ready
+        self.snp_bus = monitors["snp"].buses[0]
+        self.m_ar = AxiTap(dut, "m_axi", "ar", ["id", "addr"])
+        self.m_aw = AxiTap(dut, "m_axi", "aw", ["id", "addr"])
+        self.m_w = AxiTap(dut, "m_axi", "w", ["data", "strb"])
+        self.m_r = AxiTap(dut, "m_axi", "r", ["id", "data", "resp"])
+        self.m_b = AxiTap(dut, "m_axi", "b", ["id", "resp"])
+        self.s_ar = AxiTap(dut, "s_axi", "ar", ["id", "addr", "len", "size", "burst"])
+        self.s_aw = AxiTap(dut, "s_axi", "aw", ["id", "addr", "len", "size", "burst"])
+        self.s_w = AxiTap(dut, "s_axi", "w", ["data", "strb", "last"])
+        self.s_r = AxiTap(dut, "s_axi", "r", ["id", "data", "resp", "last"])
+        self.s_b = AxiTap(dut, "s_axi", "b", ["id", "resp"])
+        self.clock_reset.on_edge(self._sample, OUTPUT_ORDER)
+        self.clock_reset.on_edge(self._process, PROCESS_ORDER)
+
+    def _sample(self):
+        if self.clock_reset.in_reset:
+            self.snp_waiting = None
+            return
+        cycle = self.clock_reset.cycle
+        valid = self.snp_valid.value
+        if valid.is_resolvable and int(valid):
+            msg = self.snp_bus.sample()
+            if self.snp_waiting is None:
+                self.snp_waiting = (cycle, msg)
+                self.pending["snp_presented"].append(msg)
+            if int(self.snp_ready.value):
+                self.pending["snp"].append((msg, self.snp_waiting[0]))
+                self.snp_waiting = None
+        for name, tap in (("m_ar", self.m_ar), ("m_aw", self.m_aw), ("m_w", self.m_w), ("m_r", self.m_r),
+                          ("m_b", self.m_b)):
+            if tap.fire():
+                self.pending[name].append(tap.sample())
+        if self.io_enabled:
+            for name, tap in (("s_ar", self.s_ar), ("s_aw", self.s_aw), ("s_w", self.s_w), ("s_r", self.s_r),
+                              ("s_b", self.s_b)):
+                if tap.fire():
+                    self.pending[name].append(tap.sample())
+
+    def _process(self):
+        if self.clock_reset.in_reset:
+            self.pending.clear()
+            return
+        cycle = self.clock_reset.cycle
+        model = self.model
+        pending = self.pending
+        if pending and self.port_log is not None:
+            self._log_ports(cycle, pending)
+        if pending:
+            for msg in pending.pop("snp_presented", ()):
+                model.snp_presented(cycle, msg)
+            for msg, presented in pending.pop("snp", ()):
+                model.snp(cycle, msg, presented)
+            for msg in pending.pop("rsp_out", ()):
+                model.rsp_out(cycle, msg)
+            for msg in pending.pop("dat_out", ()):
+                model.dat_out(cycle, msg)
+                if msg.opcode == 2:
+                    self.golden.atomic_done(msg.dst, msg.txn_id, msg.data & ((1 << 64) - 1), msg.error)
+            for beat in pending.pop("m_ar", ()):
+                model.mem_ar(cycle, beat["id"], beat["addr"])
+            for beat in pending.pop("m_aw", ()):
+                model.mem_aw(cycle, beat["id"], beat["addr"])
+            for beat in pending.pop("m_w", ()):
+                model.mem_w(cycle, beat["data"], beat["strb"])
+            for beat in pending.pop("s_r", ()):
+                model.io_rbeat(cycle, beat["id"], beat["data"], beat["resp"], beat["last"])
+            for beat in pending.pop("s_b", ()):
+                model.io_b(cycle, beat["id"], beat["resp"])
+            for msg in pending.pop("req", ()):
+                model.req(cycle, msg)
+            for msg in pending.pop("rsp_in", ()):
+                model.rsp_in(cycle, msg)
+            for msg in pending.pop("dat_in", ()):
+                model.dat_in(cycle, msg)
+            for beat in pending.pop("m_r", ()):
+                model.mem_r(cycle, beat["id"], beat["data"], beat["resp"])
+            for beat in pending.pop("m_b", ()):
+                model.mem_b(cycle, beat["id"], beat["resp"])
+            for beat in pending.pop("s_ar", ()):
+                model.io_ar(cycle, beat["id"], beat["addr"], beat["len"], beat["size"], beat["burst"])
+            for beat in pending.pop("s_aw", ()):
+                model.io_aw(cycle, beat["id"], beat["addr"], beat["len"], beat["size"], beat["burst"])
+            for beat in pending.pop("s_w", ()):
+                model.io_wbeat(cycle, beat["data"], beat["strb"], beat["last"])
+        model.end_cycle(cycle)
+        self.checker.end_cycle(cycle)
+        for cluster in self.clusters:
+            port = cluster.port
+            while not port.rsp.empty():
+                cluster.receive_rsp(port.rsp.get_nowait())
+            while not port.dat.empty():
+                cluster.receive_dat(port.dat.get_nowait())
+            while not port.snp.empty():
+                cluster.receive_snp(port.snp.get_nowait())
+            cluster.tick()
+        for hook in self.cycle_hooks:
+            hook(cycle)
+
+    def _log_ports(self, cycle, pending):
+        """Port events as the trace taps must record them:
+        (cycle, type, point, source, destination, txn_id, line, hash)."""
+        log = self.port_log
+        sightings = self.model.sightings
+        for msg in pending.get("req", ()):
+            operand = msg.operand if msg.opcode == 5 else 0
+            log.append((cycle, msg.opcode, 0, msg.src, 17, msg.txn_id, msg.addr >> 6, payload_hash(operand)))
+        for msg in pending.get("rsp_in", ()):
+            log.append((cycle, 0x14 + msg.opcode, 0, msg.src, 17, msg.txn_id, sightings.get(msg.txn_id, 0), 0))
+        for msg in pending.get("dat_in", ()):
+            line = 0 if msg.txn_id == 0xFF else sightings.get(msg.txn_id, 0)
+            log.append((cycle, 0x13, 0, msg.src, 17, msg.txn_id, line, payload_hash(msg.data)))
+        for msg, _ in pending.get("snp", ()):
+            for target in msg.target_list():
+                log.append((cycle, 0x10 + msg.opcode, 1, 17, target, msg.txn_id, msg.addr >> 6, 0))
+        for msg in pending.get("rsp_out", ()):
+            txn = self.model._by_key(msg.dst, msg.txn_id, lambda t: True)
+            line = txn.line if txn is not None and msg.opcode != 1 else None
+            log.append((cycle, 0x20 + msg.opcode, 1, 17, msg.dst, msg.txn_id, 0 if msg.opcode == 1 else line, 0))
+        for msg in pending.get("dat_out", ()):
+            txn = self.model._by_key(msg.dst, msg.txn_id, lambda t: True)
+            log.append((cycle, 0x28 + msg.opcode, 1, 17, msg.dst, msg.txn_id, txn.line if txn else None,
+                        payload_hash(msg.data)))
+        for beat in pending.get("m_ar", ()):
+            log.append((cycle, 0x2C, 3, 17, 18, None, beat["addr"] >> 6, 0))
+        for beat in pending.get("m_aw", ()):
+            log.append((cycle, 0x2E, 3, 17, 18, None, beat["addr"] >> 6, None))
+        for beat in pending.get("m_r", ()):
+            log.append((cycle, 0x2D, 3, 18, 17, None, None, payload_hash(beat["data"])))
+        for beat in pending.get("m_b", ()):
+            log.append((cycle, 0x2F, 3, 18, 17, None, None, 0))
+
+    def _model_event(self, kind, cycle, payload):
+        if kind == "retire" and payload.io is not None and payload.kind == 9 and self.golden.known(payload.line):
+            request = payload.io
+            self.golden.write(payload.line, request.data, request.mask, "I/O write")
+        for listener in self.listeners:
+            listener(kind, cycle, payload)
+
+    def _on_reset(self, asserted):
+        if asserted:
+            self.model.reset()
+            self.checker.reset()
+            for cluster in self.clusters:
+                cluster.reset()
+            self.pending.clear()
+            self.snp_waiting = None
+        else:
+            self.golden.reset(self.env.memory.read_line, self.lines)
+
+    # setup
+
+    def init_lines(self, lines, data=None):
+        """Give each line a random (or given) memory value and a golden history."""
+        for line in lines:
+            value = data[line] if data is not None else self.rng.getrandbits(512)
+            self.env.memory.write_line(line << 6, value)
+            self.model.preload(line << 6, value)
+            self.golden.init_line(line, value)
+            self.lines.add(line)
+
+    def cluster(self, index):
+        return self.clusters[index]
+
+    def busy(self):
+        return any(cluster.busy() for cluster in self.clusters)
+
+    # register writes that the model must follow
+
+    async def write_register(self, offset, value):
+        await self.env.apb.write(offset, value)
+        self._apply_register(offset, value)
+
+    def _apply_register(self, offset, value):
+        if 0x100 <= offset < 0x100 + 4 * 17:
+            self.model.set_requester((offset - 0x100) // 4, value & 7, value >> 4 & 3)
+        elif offset == 0x180:
+            self.model.set_weights([value >> (4 * k) & 0xF for k in range(4)])
+        elif offset == 0x184:
+            self.model.set_allowance(value & 0xFFFF)
+        elif 0x200 <= offset < 0x220:
+            self.model.set_way_mask((offset - 0x200) // 4, value & 0xFFFF)
+        elif 0x220 <= offset < 0x240:
+            self.model.set_cap((offset - 0x220) // 4, value & 0xFF)
+
+    # scripted operations
+
+    async def run_op(self, cluster, op, timeout=4000):
+        done = Event()
+        op.done = lambda finished: done.set()
+        self.clusters[cluster].submit(op)
+        for _ in range(timeout):
+            if done.is_set():
+                return op.result
+            await RisingEdge(self.dut.clk)
+        raise AssertionError(f"cluster {cluster} {op.kind} of line {op.line:#x} not done in {timeout} cycles")
+
+    async def load(self, cluster, line, offset=0):
+        return await self.run_op(cluster, Op("load", line, offset))
+
+    async def store(self, cluster, line, value, offset=0, readexclusive=False):
+        return await self.run_op(cluster, Op("store", line, offset, value=value,
+                                             mode="readexclusive" if readexclusive else ""))
+
+    async def atomic(self, cluster, line, offset, amo_op, operand, size=1):
+        return await self.run_op(cluster, Op("atomic", line, offset, size=size, amo_op=amo_op, operand=operand))
+
+    async def evict(self, cluster, line, silent=False):
+        return await self.run_op(cluster, Op("evict", line, mode="silent" if silent else ""))
+
+    def start(self, cluster, op):
+        """Submit without waiting; returns an Event set when the op is done."""
+        done = Event()
+        op.done = lambda finished: done.set()
+        self.clusters[cluster].submit(op)
+        return done
+
+    async def quiesce(self, limit=20000):
+        """Wait until no cluster has work and the model has placed every event."""
+        idle = 0
+        for cycle in range(limit):
+            await RisingEdge(self.dut.clk)
+            quiet = not self.busy() and not self.model.outstanding() and not self.env.interconnect.busy() \
+                and not self.env.memory.busy() and not any(r.queue for r in self.model.lines.values())
+            idle = idle + 1 if quiet else 0
+            if idle >= 16:
+                return cycle
+        open_ops = {c.index: sorted(f"{t:#x}" for t in c.requests) for c in self.clusters if c.requests}
+        raise AssertionError(f"not quiet after {limit} cycles; open requests {open_ops}; "
+                             f"model: {self.model.drain_report()[:6]}")
+
+    def final_checks(self):
+        """The end-of-test checks: nothing open, every copy recorded, no error."""
+        self.checker.sweep()
+        problems = self.model.drain_report()
+        assert not problems, "model not idle at the end: " + "; ".join(problems[:8])
+        assert not self.model.errors, self.model.errors[0]
+        assert not self.golden.errors, self.golden.errors[0]
+        assert not self.checker.errors, self.checker.errors[0]
+        for cluster in self.clusters:
+            assert not cluster.errors, cluster.errors[0]
+            assert not cluster.requests, f"cluster {cluster.index} has requests without an answer"
