@@ -120,7 +120,7 @@ module mhn_ingress
   proto_error_e proto_kind_i2;
   ras_event_t ras_q;
 
-  // REQ has the port unless an i/o request waited behind it in the last cycle
+  // messages that may still need a queue entry
   always_comb begin
     req_in_flight = '0;
     write_backs_in_flight = '0;
@@ -139,6 +139,7 @@ module mhn_ingress
       && FORCED_COUNT_W'(rsp_forced_count) + FORCED_COUNT_W'(write_backs_in_flight)
       < FORCED_COUNT_W'(FORCED_QUEUE_DEPTH);
 
+  // REQ has the port unless an i/o request waited behind it in the last cycle
   assign req_ready = sf_init_done && queues_ready && !io_turn_q;
   assign ing_io_req_ready = sf_init_done && (io_turn_q || !(req_valid && req_ready));
   assign req_fire = req_valid && req_ready;
