@@ -61,63 +61,73 @@ module mhn_atomic_chk
     end
   end
 
-  // The checks are disabled while rst_n is low. The flops see the same net
-  // as an asynchronous reset, which is intended.
+  // The checks are disabled while rst_n is low, and until reset has been
+  // seen at a clock edge, because state before the first reset is random.
+  // The flops see the same net as an asynchronous reset, which is intended.
   /* verilator lint_off SYNCASYNCNET */
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
 
   // request handshake
   req_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     trk_alu_req_valid && !alu_trk_req_ready |=> trk_alu_req_valid && $stable(
       trk_alu_req
   ));
 
   req_known_op :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     trk_alu_req_valid |-> trk_alu_req.op <= AMO_CAS);
 
   req_line_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) request_fire |-> !line_busy_q[request_line]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) request_fire |-> !line_busy_q[request_line]);
 
   // data buffer handshakes
   read_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     alu_db_rd.valid && !db_alu_rd_ready |=> alu_db_rd.valid && $stable(
       alu_db_rd.line
   ));
 
   write_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     alu_db_wr.valid && !db_alu_wr_ready |=> alu_db_wr.valid && $stable(
       alu_db_wr
   ));
 
   write_full_mask :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     alu_db_wr.valid |-> alu_db_wr.mask == '1 && !alu_db_wr.error);
 
   // queues and credits
   context_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) read_fire |-> context_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) read_fire |-> context_ready);
 
   data_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) db_alu_rd_data.valid |-> context_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) db_alu_rd_data.valid |-> context_valid);
 
   result_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_valid_q |-> result_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s1_valid_q |-> result_in_ready);
 
   credits_add_up :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     credits_used_q == context_count + CREDIT_W'(s1_valid_q) + result_count);
 
   credits_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) credits_used_q <= CREDIT_W'(CREDITS));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) credits_used_q <= CREDIT_W'(CREDITS));
 
   request_queue_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) request_count <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) request_count <= 2'd2);
 
   done_for_busy_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     alu_trk_done.valid |-> line_busy_q[hid_line_q[done_hid]]);
 
   /* verilator lint_on SYNCASYNCNET */

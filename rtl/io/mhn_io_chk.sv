@@ -83,128 +83,138 @@ module mhn_io_chk
   assign done_entry   = trk_io_done.io_tag[IO_ENTRY_W-1:0];
   assign held_entries = ($bits(held_entries))'($countones(entry_valid_q));
 
-  // The checks are disabled while rst_n is low. The flops see the same net
-  // as an asynchronous reset, which is intended.
+  // The checks are disabled while rst_n is low, and until reset has been
+  // seen at a clock edge, because state before the first reset is random.
+  // The flops see the same net as an asynchronous reset, which is intended.
   /* verilator lint_off SYNCASYNCNET */
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
 
   // axi handshakes, master side
   aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(
       {s_axi_awid, s_axi_awaddr, s_axi_awlen}
   ));
 
   ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid && $stable(
       {s_axi_arid, s_axi_araddr, s_axi_arlen}
   ));
 
   w_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid);
 
   wlast_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     gather_beat_fire |-> s_axi_wlast == (gather_last_beat && gather_segment_last));
 
   // axi handshakes, slave side
   not_ready_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     !sf_init_done |-> !s_axi_awready && !s_axi_arready && !s_axi_wready);
 
   r_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
       {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}
   ));
 
   b_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
       {s_axi_bid, s_axi_bresp}
   ));
 
   // line requests and admission
   request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     io_ing_req_valid && !ing_io_req_ready |=> io_ing_req_valid && $stable(
       io_ing_req
   ));
 
   request_opcode :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     io_ing_req_valid |-> io_ing_req.opcode == REQ_READ_ONCE || io_ing_req.opcode == REQ_WRITE_UNIQUE);
 
   admit_offered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     ing_io_admit.valid |-> entry_valid_q[admit_entry] && entry_state_q[admit_entry] == ENTRY_OFFERED);
 
   done_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     trk_io_done.valid |-> entry_valid_q[done_entry] && entry_state_q[done_entry] == ENTRY_ACCEPTED);
 
   credited_from_refused :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     present_load && present_credited |->
       entry_state_q[present_entry] == ENTRY_REFUSED);
 
   uncredited_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     present_load && !present_credited |->
       entry_state_q[present_entry] == ENTRY_READY && !entry_empty_q[present_entry]);
 
   credits_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) credits_q <= refused_count);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) credits_q <= refused_count);
 
   refused_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) refusal |-> refused_space);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) refusal |-> refused_space);
 
   // data buffer ports and the line budget
   alloc_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     io_db_alloc.valid && !db_io_alloc_ready |=> io_db_alloc.valid);
 
   alloc_by_discard :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     io_db_alloc.valid |-> io_db_alloc.hid == HID_DISCARD && !io_db_alloc.bind_line);
 
   lines_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> held_entries < ($bits(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) alloc_fire |-> held_entries < ($bits(
       held_entries
   ))'(IO_DB_LINES));
 
   write_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     io_db_wr.valid && !db_io_wr_ready |=> io_db_wr.valid && $stable(
       io_db_wr
   ));
 
   write_has_bytes :
-  assert property (@(posedge clk) disable iff (!rst_n) io_db_wr.valid |-> io_db_wr.mask != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) io_db_wr.valid |-> io_db_wr.mask != '0);
 
   write_order_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_split_ready |-> write_order_space);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) aw_split_ready |-> write_order_space);
 
   read_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     io_db_rd.valid && !db_io_rd_ready |=> io_db_rd.valid && $stable(
       io_db_rd.line
   ));
 
   read_slots_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) read_request_load |-> read_flight_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) read_request_load |-> read_flight_ready);
 
   read_data_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     db_io_rd_data.valid |-> read_flight_valid && read_stream_ready);
 
   // burst slots
   b_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) b_burst_done |-> b_queue_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) b_burst_done |-> b_queue_in_ready);
 
   commit_counted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     line_commit |-> slot_valid_q[line_commit_slot] && slot_lines_q[line_commit_slot] != '0);
 
   /* verilator lint_on SYNCASYNCNET */

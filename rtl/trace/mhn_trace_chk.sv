@@ -36,79 +36,89 @@ module mhn_trace_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // The checks are disabled while rst_n is low. The flops see the same net
-  // as an asynchronous reset, which is intended.
+  // The checks are disabled while rst_n is low, and until reset has been
+  // seen at a clock edge, because state before the first reset is random.
+  // The flops see the same net as an asynchronous reset, which is intended.
   /* verilator lint_off SYNCASYNCNET */
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
 
   // register window
   request_held :
-  assert property (@(posedge clk) disable iff (!rst_n) window_access |-> reg_trc_req.valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) window_access |-> reg_trc_req.valid);
 
   ack_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) trc_reg_rsp.ack |=> !trc_reg_rsp.ack);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) trc_reg_rsp.ack |=> !trc_reg_rsp.ack);
 
   ack_for_request :
-  assert property (@(posedge clk) disable iff (!rst_n) trc_reg_rsp.ack |-> !window_idle);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) trc_reg_rsp.ack |-> !window_idle);
 
   // staging fifo
   stage_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_count <= STAGE_COUNT_W'(STAGE_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) stage_count <= STAGE_COUNT_W'(STAGE_DEPTH));
 
   stage_pointers :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     STAGE_PTR_W'(stage_tail - stage_head) == STAGE_PTR_W'(stage_count));
 
   stage_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     !flush |-> stage_count + STAGE_COUNT_W'(write_count) - STAGE_COUNT_W'(pop_count)
         <= STAGE_COUNT_W'(STAGE_DEPTH));
 
   stage_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) STAGE_COUNT_W'(pop_count) <= stage_count);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) STAGE_COUNT_W'(pop_count) <= stage_count);
 
   writes_within_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) write_count <= limit);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) write_count <= limit);
 
   marker_never_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n) marker_taken |-> write_count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) marker_taken |-> write_count != '0);
 
   staging_only_while_running :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     !stage_on |-> write_count == '0 && drop_count == '0 && pop_count == '0);
 
   // buffer port
   buffer_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n) !(buffer_write && buffer_read));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(buffer_write && buffer_read));
 
   buffer_read_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n) buffer_read |-> !running);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) buffer_read |-> !running);
 
   // status
   frozen_after_trigger :
-  assert property (@(posedge clk) disable iff (!rst_n) frozen |-> triggered);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) frozen |-> triggered);
 
   frozen_not_running :
-  assert property (@(posedge clk) disable iff (!rst_n) frozen |-> !running);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) frozen |-> !running);
 
   count_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) record_count <= COUNT_W'(TRACE_RECORDS));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) record_count <= COUNT_W'(TRACE_RECORDS));
 
   time_counts :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> timestamp_q == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 1'b1 |=> timestamp_q == $past(
       timestamp_q
   ) + 1'b1);
 
   // snapshot ports
   debug_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     trc_sf_debug_req.valid |=> !trc_sf_debug_req.valid);
 
   snap_requests_together :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     trc_sf_debug_req.valid == trc_trk_snap_req.valid);
 
   debug_answer_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) sf_trc_debug_rsp.valid |-> snap_waiting);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sf_trc_debug_rsp.valid |-> snap_waiting);
 
   /* verilator lint_on SYNCASYNCNET */
 
