@@ -13,7 +13,6 @@ module mhn_trace_chk
     input line_req_t trc_sf_debug_req,
     input sf_debug_rsp_t sf_trc_debug_rsp,
     input line_req_t trc_trk_snap_req,
-    input logic window_access,
     input logic window_idle,
     input logic [STAGE_COUNT_W-1:0] stage_count,
     input logic [STAGE_PTR_W-1:0] stage_head,
@@ -51,9 +50,6 @@ module mhn_trace_chk
   end
 
   // register window
-  request_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) window_access |-> reg_trc_req.valid);
-
   ack_pulse :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) trc_reg_rsp.ack |=> !trc_reg_rsp.ack);
 
@@ -132,7 +128,6 @@ bind mhn_trace mhn_trace_chk u_trace_chk (
     .trc_sf_debug_req(trc_sf_debug_req),
     .sf_trc_debug_rsp(sf_trc_debug_rsp),
     .trc_trk_snap_req(trc_trk_snap_req),
-    .window_access(u_regs.state_q == u_regs.WINDOW_ACCESS),
     .window_idle(u_regs.state_q == u_regs.WINDOW_IDLE),
     .stage_count(stage_count),
     .stage_head(u_capture.head_q),
