@@ -37,67 +37,81 @@ module mhn_bi_engine_chk
   localparam logic [2:0] WAIT_START = 3'd1;
   localparam logic [2:0] MEM_WRITE = 3'd5;
 
+  // The checks wait for a first reset, because state before it is random.
+  // The unit's flops see rst_n as an asynchronous reset, which is intended.
+  /* verilator lint_off SYNCASYNCNET */
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
   // valid/ready ports hold their payload
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     bi_snp_req_valid && !snp_bi_req_ready |=> bi_snp_req_valid && $stable(
       bi_snp_req
   ));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     bi_db_alloc.valid && !db_bi_alloc_ready |=> bi_db_alloc.valid && $stable(
       bi_db_alloc
   ));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     bi_mem_wr_valid && !mem_bi_wr_ready |=> bi_mem_wr_valid && $stable(
       bi_mem_wr
   ));
 
   // a slot is filled only while free, and announced in the next cycle
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     sf_bi_evict.valid |-> !bi_sf_slot_valid[sf_bi_evict.slot]);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     sf_bi_evict.valid |=> bi_trk_slot_create.valid && (bi_trk_slot_create.slot == $past(
       sf_bi_evict.slot
   )) && bi_sf_slot_valid[bi_trk_slot_create.slot]);
 
-  assert property (@(posedge clk) disable iff (!rst_n) bi_trk_slot_create.valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) bi_trk_slot_create.valid |-> $past(
       sf_bi_evict.valid
   ));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     bi_sf_free_valid |-> !bi_sf_slot_valid[bi_sf_free_slot]);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     (bi_sf_slot_valid != '1) |-> bi_sf_free_valid);
 
   // start only for a slot that waits for it
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     trk_bi_slot_start.valid |-> (state[trk_bi_slot_start.slot] == WAIT_START));
 
   // completion frees the slot
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     bi_trk_slot_done.valid |-> bi_sf_slot_valid[bi_trk_slot_done.slot] ##1
       !bi_sf_slot_valid[$past(
       bi_trk_slot_done.slot
   )]);
 
   // requests carry slot ids
-  assert property (@(posedge clk) disable iff (!rst_n) bi_snp_req_valid |-> hid_is_slot(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) bi_snp_req_valid |-> hid_is_slot(
       bi_snp_req.hid
   ) && (bi_snp_req.opcode == SNP_INVALIDATE));
 
-  assert property (@(posedge clk) disable iff (!rst_n) bi_mem_wr_valid |-> hid_is_slot(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) bi_mem_wr_valid |-> hid_is_slot(
       bi_mem_wr.hid
   ) && bi_mem_wr.release_line && !bi_mem_wr.partial);
 
-  assert property (@(posedge clk) disable iff (!rst_n) bi_db_alloc.valid |-> hid_is_slot(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) bi_db_alloc.valid |-> hid_is_slot(
       bi_db_alloc.hid
   ));
 
   // a write is handed over only for a slot whose write was taken
-  assert property (@(posedge clk) disable iff (!rst_n) mem_wr_handed.valid && hid_is_slot(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mem_wr_handed.valid && hid_is_slot(
       mem_wr_handed.hid
   ) |-> (state[mem_wr_handed.hid[BI_SLOT_W-1:0]] == MEM_WRITE) &&
       (written[mem_wr_handed.hid[BI_SLOT_W-1:0]] ||
@@ -118,7 +132,7 @@ module mhn_bi_engine_chk
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) !line_twice);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !line_twice);
 
 endmodule
 

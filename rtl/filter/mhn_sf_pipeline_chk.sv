@@ -44,34 +44,48 @@ module mhn_sf_pipeline_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // The checks wait for a first reset, because state before it is random.
+  // The unit's flops see rst_n as an asynchronous reset, which is intended.
+  /* verilator lint_off SYNCASYNCNET */
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
   // lookup port
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     trk_sf_lookup_valid && !sf_trk_lookup_ready |=> trk_sf_lookup_valid && $stable(
       trk_sf_lookup
   ));
 
-  assert property (@(posedge clk) disable iff (!rst_n) !sf_init_done |-> !sf_trk_lookup_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !sf_init_done |-> !sf_trk_lookup_ready);
 
-  assert property (@(posedge clk) disable iff (!rst_n) sf_init_done |=> sf_init_done);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sf_init_done |=> sf_init_done);
 
   // every lookup answers from S3, three cycles after S0
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     s0_lookup_issue |-> ##3 sf_trk_result.valid && (sf_trk_result.hid == $past(
       trk_sf_lookup.hid, 3
   )));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     s0_debug_issue |-> ##3 sf_trc_debug_rsp.valid && !sf_trk_result.valid);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     sf_trk_result.valid |-> s3_op_q.valid && !s3_op_q.debug);
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(s0_lookup_issue && s0_debug_issue));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(s0_lookup_issue && s0_debug_issue));
 
   // banks are single-port
-  assert property (@(posedge clk) disable iff (!rst_n) drain_valid |-> !bank_read_s0[drain_bank]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) drain_valid |-> !bank_read_s0[drain_bank]);
 
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_read_s0));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(bank_read_s0));
 
   // write queue never overflows and holds a set once
   logic wq_duplicate;
@@ -87,47 +101,51 @@ module mhn_sf_pipeline_chk
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) wq_push |-> $onehot(wq_push_pick));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wq_push |-> $onehot(
+      wq_push_pick
+  ));
 
-  assert property (@(posedge clk) disable iff (!rst_n) !wq_duplicate);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !wq_duplicate);
 
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(wq_count) <= SF_WQ_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 32'(wq_count) <= SF_WQ_DEPTH);
 
-  assert property (@(posedge clk) disable iff (!rst_n) !sf_init_done |-> (wq_valid == '0));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !sf_init_done |-> (wq_valid == '0));
 
   // error records never overflow their queue
-  assert property (@(posedge clk) disable iff (!rst_n) s3_error_q |-> ras_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s3_error_q |-> ras_push_ready);
 
   // one tag per set
-  assert property (@(posedge clk) disable iff (!rst_n) s2_op_q.valid |-> $onehot0(s2_way_hit));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s2_op_q.valid |-> $onehot0(
+      s2_way_hit
+  ));
 
   // evictions only into the offered free slot
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     sf_bi_evict.valid |-> bi_sf_free_valid && (sf_bi_evict.slot == bi_sf_free_slot) &&
       !bi_sf_slot_valid[sf_bi_evict.slot]);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     sf_bi_evict.valid |-> (sf_bi_evict.state == DIR_S) || (sf_bi_evict.state == DIR_E));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     sf_bi_evict.valid |-> s2_op_q.valid && !s2_op_q.debug);
 
   // a result with a snoop never targets its requester, except to take the line away
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     sf_trk_result.valid && (sf_trk_result.outcome == LOOKUP_DONE) &&
       sf_trk_result.decision.snoop_valid && (s3_op_q.req.requester < REQUESTER_W'(CLUSTERS)) &&
       (s3_op_q.req.opcode != REQ_ATOMIC) |->
       !sf_trk_result.decision.snoop_targets[s3_op_q.req.requester[CLUSTER_W-1:0]]);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     sf_trk_result.valid && sf_trk_result.decision.snoop_valid |->
       (sf_trk_result.decision.snoop_targets != '0));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     sf_trk_result.valid |-> sf_trk_result.outcome != 2'd3);
 
   // ras events carry a filter kind
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     sf_reg_ras.valid |-> (sf_reg_ras.kind == RAS_SF_CORRECTED) ||
       (sf_reg_ras.kind == RAS_SF_UNCORRECTED));
 
