@@ -35,6 +35,10 @@ VERILATOR_ARGS = [
     "-Wno-style",
 ]
 PLUSARGS = ["+verilator+rand+reset+2"]
+
+# The slice's generated C++ takes minutes at the default -Os; these levels
+# build it several times faster and the tests are short.
+COMPILE_LEVELS = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 DEFAULT_TIMEOUT = 900
 
 
@@ -155,6 +159,7 @@ def build_model(key, waves):
         if not public.exists() or public.read_text() != text:
             public.write_text(text)
         waiver.append(str(public))
+    os.environ["MAKEFLAGS"] = COMPILE_LEVELS
     started = time.monotonic()
     try:
         runner.build(
