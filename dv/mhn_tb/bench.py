@@ -51,7 +51,8 @@ class Bench:
         self.build = env.build_config
         self.golden = Golden(log=self.log)
         self.model = SliceModel(self.build, memory_reader=env.memory.read_line, log=self.log)
-        if os.environ.get("MHN_MODEL_DEBUG"):
+        self.debug = bool(os.environ.get("MHN_MODEL_DEBUG"))
+        if self.debug:
             self.log.setLevel(logging.DEBUG)
         self.checker = CoherenceChecker(self.model, log=self.log)
         self.clusters = [ClusterModel(c, env.cluster(c), self.golden, lambda: self.clock_reset.cycle,
@@ -65,11 +66,13 @@ class Bench:
         self.listeners = []
         self.cycle_hooks = []
         self.port_log = None
+        self.io_beats = 0
         self._bind_ports()
         self.model.listeners.append(self._model_event)
         self.clock_reset.add_hook(self._on_reset)
         env.watchdog.add_busy(self.busy)
         env.watchdog.add_progress(lambda: sum(sum(c.completed.values()) for c in self.clusters))
+        env.watchdog.add_progress(lambda: self.io_beats)
 
     # wiring
 
@@ -117,6 +120,7 @@ class Bench:
                               ("s_b", self.s_b)):
                 if tap.fire():
                     self.pending[name].append(tap.sample())
+                    self.io_beats += 1
 
     def _process(self):
         if self.clock_reset.in_reset:
@@ -127,6 +131,10 @@ class Bench:
         pending = self.pending
         if pending and self.port_log is not None:
             self._log_ports(cycle, pending)
+        if pending and self.debug:
+            for name, items in pending.items():
+                for item in items:
+                    self.log.debug("port @%d %s %s", cycle, name, self._brief(item))
         if pending:
             for msg in pending.pop("snp_presented", ()):
                 model.snp_presented(cycle, msg)
@@ -177,6 +185,19 @@ class Bench:
             cluster.tick()
         for hook in self.cycle_hooks:
             hook(cycle)
+
+    @staticmethod
+    def _brief(item):
+        if isinstance(item, tuple):
+            item = item[0]
+        fields = dict(item) if isinstance(item, dict) else dict(vars(item))
+        for name in ("data", "operand"):
+            if fields.get(name):
+                fields[name] = f"..{fields[name] & 0xFFFFFFFF:08x}"
+        for name in ("addr", "targets", "strb"):
+            if name in fields:
+                fields[name] = hex(fields[name])
+        return f"{type(item).__name__ if not isinstance(item, dict) else ''}{fields}"
 
     def _log_ports(self, cycle, pending):
         """Port events as the trace taps must record them:

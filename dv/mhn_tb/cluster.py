@@ -637,3 +637,35 @@ class SetGate:
 
         op.done = release
         return True
+
+
+class ReadSharedWorkload:
+    """Keeps `depth` ReadShared misses in flight, each on a line the cluster
+    does not hold, and drops lines silently once it holds more than `keep`,
+    so that the lines come back as misses."""
+
+    def __init__(self, rng, lines, depth=8, keep=32, stop=None):
+        self.rng = rng
+        self.lines = list(lines)
+        self.depth = depth
+        self.keep = keep
+        self.stop = stop
+        self.held = collections.deque()
+
+    def tick(self, cluster, credit=False):
+        if self.stop is not None and self.stop():
+            return
+        while len(self.held) > self.keep:
+            line = self.held.popleft()
+            record = cluster.line(line)
+            if record.state in (S, E) and record.request is None and not record.ops:
+                cluster.submit(Op("evict", line, mode="silent"))
+        if len(cluster.requests) >= self.depth or not cluster.can_request():
+            return
+        for _ in range(4):
+            line = self.rng.choice(self.lines)
+            record = cluster.line(line)
+            if record.state != I or record.ops or record.request is not None or record.writeback is not None:
+                continue
+            cluster.submit(Op("load", line, done=lambda op: self.held.append(op.line)))
+            return

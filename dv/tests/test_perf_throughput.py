@@ -2,7 +2,7 @@ import pyuvm
 from cocotb.triggers import ClockCycles
 
 from mhn_tb.benchtest import BenchTest, results_dir
-from mhn_tb.cluster import RandomWorkload
+from mhn_tb.cluster import ReadSharedWorkload
 from mhn_tb.env import TbConfig
 from mhn_tb.interconnect import InterconnectConfig
 from mhn_tb.memory import MemoryConfig
@@ -37,11 +37,22 @@ class ThroughputReadShared(BenchTest):
 
     async def body(self):
         bench = self.bench
+        reads = {"open": 0, "peak": 0, "issued": 0, "sum": 0, "cycles": 0}
+
+        def count():
+            pending = bench.pending
+            reads["open"] += len(pending.get("m_ar", ())) - len(pending.get("m_r", ()))
+            reads["issued"] += len(pending.get("m_ar", ()))
+            reads["peak"] = max(reads["peak"], reads["open"])
+            reads["sum"] += reads["open"]
+            reads["cycles"] += 1
+
+        bench.clock_reset.on_edge(count, 4)
         start = self.env.clock_reset.cycle
         running = [True]
         for cluster in bench.clusters:
-            cluster.workload = RandomWorkload(cluster.rng, self.working_set, mix={"load": 75, "silent": 25},
-                                              depth=16, rate=1.0, stop=lambda: not running[0])
+            cluster.workload = ReadSharedWorkload(cluster.rng, self.working_set, depth=6,
+                                                  stop=lambda: not running[0])
         await ClockCycles(self.env.dut.clk, RUN)
         end = self.env.clock_reset.cycle
         running[0] = False
@@ -51,6 +62,10 @@ class ThroughputReadShared(BenchTest):
         assert accepted, "no ReadShared was accepted after the warm-up"
         window = end - accepted[0]
         rate = len(accepted) / window
+        self.logger.info("%d ReadShared accepted, %d refusals in the run", len(accepted),
+                         len(bench.model.admission.refusals))
+        self.logger.info("memory reads: %.3f per cycle, %.1f in flight on average, %d at most",
+                         reads["issued"] / reads["cycles"], reads["sum"] / reads["cycles"], reads["peak"])
         text = (f"Throughput on ReadShared traffic only, a first figure before the full request mix: "
                 f"{rate:.3f} accepted requests per cycle over {window} cycles after a {WARM_UP}-cycle warm-up "
                 f"(target {TARGET}); measured by make test, test_perf_throughput.ThroughputReadShared, "

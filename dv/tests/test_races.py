@@ -189,12 +189,15 @@ class RefusedWritebackInvalidate(RaceTest):
         await bench.load(owner, self.second)
         await bench.load(owner, self.third)
         env.interconnect.hold("snp", owner)
-        reads = [bench.start(victim, Op("load", line)) for line in (self.second, self.third)]
-        await self.until(lambda: sum(1 for t in bench.model.by_key_all(victim) if t.kind == Kind.READ_SHARED) == 2,
-                         what="the victim's two reads at the home")
+        held = [self.second, self.third][:env.build_config.reserved_per_requester]
+        reads = [bench.start(victim, Op("load", line)) for line in held]
+        await self.until(lambda: sum(1 for t in bench.model.by_key_all(victim)
+                                     if t.kind == Kind.READ_SHARED) == len(held),
+                         what="the victim's reads at the home")
         await ClockCycles(env.dut.clk, 10)
         writeback = bench.start(victim, Op("evict", self.line))
         await self.until(lambda: bench.cluster(victim).retries > 0, what="Retry for the WriteBack")
+        assert bench.cluster(victim).line(self.line).writeback.refused, "the refused request is not the WriteBack"
         atomic = bench.start(other, Op("atomic", self.line, 0, size=1, amo_op=1, operand=2))
         await atomic.wait()
         await writeback.wait()

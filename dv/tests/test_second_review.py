@@ -1,13 +1,12 @@
 import collections
 
 import cocotb
-
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.axi import AxiResp
 
 from mhn_tb.benchtest import BenchTest
-from mhn_tb.cluster import M, Op, RandomWorkload
+from mhn_tb.cluster import M, Op, RandomWorkload, ReadSharedWorkload
 from mhn_tb.env import TbConfig
 from mhn_tb.memory import MemoryConfig
 from mhn_tb.pacing import Pacing
@@ -182,8 +181,7 @@ class SharesUnderWeights(ReviewTest):
         bench.init_lines(lines)
         running = [True]
         for cluster in bench.clusters:
-            cluster.workload = RandomWorkload(cluster.rng, lines, mix={"load": 75, "silent": 25}, depth=16,
-                                              rate=1.0, stop=lambda: not running[0])
+            cluster.workload = ReadSharedWorkload(cluster.rng, lines, depth=12, stop=lambda: not running[0])
         start = env.clock_reset.cycle
         await ClockCycles(env.dut.clk, 7000)
         end = env.clock_reset.cycle

@@ -2,7 +2,7 @@ import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from mhn_tb.benchtest import BenchTest, busy_config
-from mhn_tb.cluster import Op, RandomWorkload
+from mhn_tb.cluster import Op, RandomWorkload, ReadSharedWorkload
 from mhn_tb.refmodel import Kind
 from mhn_tb.refmodel.trace import TraceReader, TraceRebuild, compare_with_ports
 
@@ -53,10 +53,8 @@ class TraceTest(BenchTest):
                                               self.filter_line, self.ignore_low_lines)
         assert not problems, f"trace against the ports (offset {offset}): " + "; ".join(problems[:6])
         for line in lines:
-            traced = [entry for entry in rebuild.serialization(line)]
-            times = {id(e): e.time for e in rebuild.order.get(line, [])}
-            inside = [e for e in rebuild.order.get(line, [])
-                      if self.window_start + 4 <= e.time - offset <= self.window_end - 4 and e.kind != "back-invalidation"]
+            inside = [e for e in rebuild.order.get(line, []) if e.kind != "back-invalidation"
+                      and self.window_start + 4 <= e.time - offset <= self.window_end - 4]
             traced = [(e.requester, e.opcode, e.txn_id) for e in inside]
             modelled = self.model_serialization(line)
             assert traced[:len(modelled)] == modelled or modelled[:len(traced)] == traced, \
@@ -112,8 +110,8 @@ class TraceHotLineBurst(TraceTest):
         await self.start_capture()
         running = [True]
         for cluster in bench.clusters:
-            cluster.workload = RandomWorkload(cluster.rng, self.others, mix={"load": 70, "silent": 30}, depth=6,
-                                              rate=1.0, stop=lambda: not running[0])
+            cluster.workload = ReadSharedWorkload(cluster.rng, self.others, depth=6, keep=8,
+                                                  stop=lambda: not running[0])
         for round_index in range(4):
             loads = [bench.start(c, Op("load", self.hot, 8 * (c % 8))) for c in range(16)]
             for done in loads:

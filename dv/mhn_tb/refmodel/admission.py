@@ -7,9 +7,13 @@ ALLOWANCE_RESET = 8192
 STEP = [4096] + [4096 // w for w in range(1, 16)]
 
 # Ingress takes a few cycles from the REQ handshake to its decision, and a
-# retirement reaches the counters a few cycles after its last port event. The
-# specification fixes neither, so counts are bounded over this many cycles.
+# retirement reaches the counters some cycles after its last port event. The
+# specification fixes neither, so a tracker counts as certainly held from
+# SLACK cycles before its decision, and as possibly held until RETIRE_SLACK
+# cycles after its last port event, which allows for retirements that queue
+# behind each other under load.
 SLACK = 6
+RETIRE_SLACK = 64
 
 
 def vt_diff(a, b):
@@ -45,7 +49,7 @@ class TrackerUse:
 
     def possibly_used(self, cycle):
         _, high = self.bounds()
-        return self.possible_from <= cycle + SLACK and (high is None or high + SLACK >= cycle)
+        return self.possible_from <= cycle + SLACK and (high is None or high + RETIRE_SLACK >= cycle)
 
 
 class Admission:
@@ -195,7 +199,7 @@ class Admission:
         return self.io_outstanding > 0
 
     def prune(self, cycle):
-        horizon = cycle - 8 * SLACK
+        horizon = cycle - 2 * RETIRE_SLACK
         kept = []
         for use in self.uses:
             _, high = use.bounds()

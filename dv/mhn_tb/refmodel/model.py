@@ -547,15 +547,22 @@ class SliceModel:
         """Pick the next transaction of a line for an event when the chain head
         and I/O line requests compete; None holds the event."""
         candidates = []
-        if record.chain and record.chain[0].fate is not None and record.chain[0].pulled_by is None:
-            candidates.append(record.chain[0])
+        head = record.chain[0] if record.chain else None
+        # an undecided head may own the event only when nothing else could
+        alone = len(record.chain) == 1 and not record.io_pending
+        if head is not None and head.fate != "refused" and head.pulled_by is None and (head.fate or alone):
+            candidates.append(head)
         for request in record.io_pending:
             if not any(c.io is not None and c.io.kind == request.kind for c in candidates):
                 candidates.append(self._io_txn(request))
         matching = [c for c in candidates if self._explains(c, record, event)]
         if len(matching) == 1:
-            return matching[0]
-        if len(candidates) == 1 and not matching:
+            choice = matching[0]
+            if choice.fate is None:
+                choice.fate = "accepted"
+                self._run_order()
+            return choice
+        if len(candidates) == 1 and not matching and candidates[0].io is None and candidates[0].fate is not None:
             return candidates[0]
         return None
 
@@ -603,7 +610,7 @@ class SliceModel:
                 return head
         if txn is not None and not txn.retired:
             return txn
-        if not record.io_pending:
+        if not record.io_pending and not (record.chain and record.chain[0].fate is None):
             return None
         choice = self._choose(record, event)
         if choice is None:

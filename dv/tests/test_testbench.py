@@ -1,0 +1,27 @@
+import cocotb
+
+from mhn_tb import selfcheck
+
+BUILDS = ("default",)
+SEEDS = [1701]
+
+RUNS = [
+    dict(build="small", workload="mix", lines=64, cycles=3000),
+    dict(build="default", workload="random", lines=24, cycles=3000),
+    dict(build="default", workload="random", lines=8, cycles=3000, evicting=True, rate=0.3, depth=2),
+]
+
+
+@cocotb.test()
+async def models_against_python_slice(dut):
+    """The cluster models, the reference model and the checkers against the
+    Python slice of refmodel.pyslice, with no RTL involved: retries and
+    credits, forced and stale WriteBacks, forwards, atomics and
+    back-invalidations must all check out."""
+    for index, run in enumerate(RUNS):
+        result = selfcheck.run(seed=1701 + index, **run)
+        dut._log.info("%s: %d acceptances, %d refusals, %d reads checked", run, result["acceptances"],
+                      result["refusals"], result["reads_checked"])
+        assert not result["problems"], result["problems"][:5]
+        assert not result["open"], f"operations never completed: {result['open']}"
+        assert result["reads_checked"] > 100
