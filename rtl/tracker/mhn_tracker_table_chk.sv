@@ -70,6 +70,21 @@ module mhn_tracker_table_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // The first clock edge can come before the synchronized reset reaches the
+  // unit, with every flop at its random initial value, so the checks start
+  // only after an edge has seen reset low. Checker code may start from an
+  // initial value.
+  /* verilator lint_off PROCASSINIT */
+  logic armed_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic off;
+
+  always_ff @(posedge clk) begin
+    armed_q <= armed_q || !rst_n;
+  end
+
+  assign off = !rst_n || !armed_q;
+
   // shadow of the allocated trackers
   logic [ TRACKERS-1:0] allocated_q;
   logic [TRACKER_W-1:0] alloc_index;
@@ -193,166 +208,166 @@ module mhn_tracker_table_chk
 
   // handshakes
   lookup_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     trk_sf_lookup_valid && !sf_trk_lookup_ready |=> trk_sf_lookup_valid && $stable(
       trk_sf_lookup
   ));
 
   snoop_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     trk_snp_req_valid && !snp_trk_req_ready |=> trk_snp_req_valid && $stable(
       trk_snp_req
   ));
 
   line_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     trk_db_alloc.valid && !db_trk_alloc_ready |=> trk_db_alloc.valid && $stable(
       trk_db_alloc
   ));
 
   data_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     trk_db_datout_valid && !db_trk_datout_ready |=> trk_db_datout_valid && $stable(
       trk_db_datout
   ));
 
   read_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     trk_mem_rd_valid && !mem_trk_rd_ready |=> trk_mem_rd_valid && $stable(
       trk_mem_rd
   ));
 
   write_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     trk_mem_wr_valid && !mem_trk_wr_ready |=> trk_mem_wr_valid && $stable(
       trk_mem_wr
   ));
 
   alu_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     trk_alu_req_valid && !alu_trk_req_ready |=> trk_alu_req_valid && $stable(
       trk_alu_req
   ));
 
   rsp_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     trk_ing_rsp_valid && !ing_trk_rsp_ready |=> trk_ing_rsp_valid && $stable(
       trk_ing_rsp
   ));
 
   // queues
   lookup_order_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) order_count <= (TRACKER_W + 1)'(TRACKERS));
+  assert property (@(posedge clk) disable iff (off) order_count <= (TRACKER_W + 1)'(TRACKERS));
 
   atomic_results_never_full :
-  assert property (@(posedge clk) disable iff (!rst_n) atomic_result_push |-> atomic_result_ready);
+  assert property (@(posedge clk) disable iff (off) atomic_result_push |-> atomic_result_ready);
 
   atomic_results_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     atomic_result_count <= AMO_COUNT_W'(AMO_QUEUE_DEPTH));
 
   // ingress pipeline alignment
   alloc_follows_search :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     ing_trk_alloc_i2.valid |-> search_valid_q &&
         (search_line_q == ing_trk_alloc_i2.addr[ADDR_W-1:LINE_OFFSET_W]));
 
   alloc_into_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     ing_trk_alloc_i2.valid |-> trk_ing_cam_i2.free_valid && !allocated_q[alloc_index] &&
         !entry_valid[ENTRY_W'(alloc_index)]);
 
   // one active transaction per line
   one_head_per_line :
-  assert property (@(posedge clk) disable iff (!rst_n) !head_clash);
+  assert property (@(posedge clk) disable iff (off) !head_clash);
 
   active_is_head :
-  assert property (@(posedge clk) disable iff (!rst_n) active_off_head == '0);
+  assert property (@(posedge clk) disable iff (off) active_off_head == '0);
 
   done_only_for_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     sf_trk_result.valid && (sf_trk_result.outcome == LOOKUP_DONE) |->
         (sf_trk_result.hid < TXN_W'(TRACKERS)) && head[ENTRY_W'(sf_trk_result.hid[TRACKER_W-1:0])] &&
         (view[sf_trk_result.hid[TRACKER_W-1:0]].lk_state == LK_LOOKUP));
 
   result_for_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     sf_trk_result.valid |-> (view[sf_trk_result.hid[TRACKER_W-1:0]].lk_state == LK_LOOKUP));
 
   // chains
   chain_links_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) !chain_broken);
+  assert property (@(posedge clk) disable iff (off) !chain_broken);
 
   no_orphan_waiter :
-  assert property (@(posedge clk) disable iff (!rst_n) !orphan);
+  assert property (@(posedge clk) disable iff (off) !orphan);
 
   released_waiter_moves :
-  assert property (@(posedge clk) disable iff (!rst_n) waiting_at_head == '0);
+  assert property (@(posedge clk) disable iff (off) waiting_at_head == '0);
 
   pulled_never_looks_up :
-  assert property (@(posedge clk) disable iff (!rst_n) (issue & pulled) == '0);
+  assert property (@(posedge clk) disable iff (off) (issue & pulled) == '0);
 
   one_removal :
-  assert property (@(posedge clk) disable iff (!rst_n) !(retire_q && slot_done_q));
+  assert property (@(posedge clk) disable iff (off) !(retire_q && slot_done_q));
 
   no_retire_at_insert :
-  assert property (@(posedge clk) disable iff (!rst_n) !(retire_q && insert_q));
+  assert property (@(posedge clk) disable iff (off) !(retire_q && insert_q));
 
   removal_from_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     remove_valid |-> entry_valid[remove_entry] && head[remove_entry]);
 
   slot_start_at_head :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_bi_slot_start.valid |-> head[slot_entry(
+  assert property (@(posedge clk) disable iff (off) trk_bi_slot_start.valid |-> head[slot_entry(
       trk_bi_slot_start.slot
   )] && entry_valid[slot_entry(
       trk_bi_slot_start.slot
   )]);
 
   slot_created_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     bi_trk_slot_create.valid |-> !entry_valid[slot_entry(
       bi_trk_slot_create.slot
   )]);
 
   // no grant before every acknowledgment
   data_after_acks :
-  assert property (@(posedge clk) disable iff (!rst_n) data_grant |-> settled(
+  assert property (@(posedge clk) disable iff (off) data_grant |-> settled(
       snp_trk_status[data_grant_index]
   ));
 
   direct_after_acks :
-  assert property (@(posedge clk) disable iff (!rst_n) direct_grant |-> settled(
+  assert property (@(posedge clk) disable iff (off) direct_grant |-> settled(
       snp_trk_status[direct_grant_index]
   ));
 
   grant_m_after_acks :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_grant |-> settled(
+  assert property (@(posedge clk) disable iff (off) rsp_grant |-> settled(
       snp_trk_status[rsp_out_index]
   ));
 
   atomic_after_acks :
-  assert property (@(posedge clk) disable iff (!rst_n) atomic_sent |-> settled(
+  assert property (@(posedge clk) disable iff (off) atomic_sent |-> settled(
       snp_trk_status[atomic_sent_index]
   ));
 
   io_after_acks :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_io_done.valid |-> settled(
+  assert property (@(posedge clk) disable iff (off) trk_io_done.valid |-> settled(
       snp_trk_status[io_out_index]
   ));
 
   // each allocation retires once
   free_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     trk_ing_free.valid |-> allocated_q[retire_index_q] && entry_valid[ENTRY_W'(retire_index_q)]);
 
   free_matches_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     trk_ing_free.valid |-> (trk_ing_free.requester == view[retire_index_q].requester) &&
         (trk_ing_free.partition == view[retire_index_q].partition));
 
   shadow_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) allocated_q == entry_valid[TRACKERS-1:0]);
+  assert property (@(posedge clk) disable iff (off) allocated_q == entry_valid[TRACKERS-1:0]);
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -309,6 +309,8 @@ class Bench:
         self.read_error_chance = 0.0
         self.snap_line = None
         self.snapshots = []
+        self.bogus_compacks = []
+        self.ras_log = []
 
         # filter
         self.filter_pipe = []
@@ -849,6 +851,8 @@ class Bench:
         self.pull_now = pull
 
         lanes = []
+        while self.bogus_compacks and len(lanes) < 2:
+            lanes.append(pack(HID_EVENT, {"valid": 1, "hid": self.bogus_compacks.pop(0)}))
         while self.compacks and len(lanes) < 2 and self.compacks[0][0] <= self.cycle:
             _, hid = self.compacks.popleft()
             lanes.append(pack(HID_EVENT, {"valid": 1, "hid": hid}))
@@ -1275,7 +1279,9 @@ class Bench:
                 self.check(txn.handed and io["error"] == 0, f"WriteUnique {txn.name} completes early")
             txn.io_done = True
         ras = outputs["ras"]
-        self.check(not ras["valid"] or getattr(self, "expect_ras", False), f"unexpected ras event {ras}")
+        if ras["valid"]:
+            self.ras_log.append(ras)
+            self.check(getattr(self, "expect_ras", False), f"unexpected ras event {ras}")
 
     # ------------------------------------------------------------------ running
 
@@ -1473,6 +1479,33 @@ async def oldest_first_lookups(dut):
 
 
 @cocotb.test()
+async def every_tracker_in_use(dut):
+    """With every tracker held, i2 shows no free tracker until one retires, then the lowest free one."""
+    bench = await start(dut)
+    bench.ready = {name: 1.0 for name in bench.ready}
+    bench.hold_compack = set(range(bench.trackers))
+    extra = 10
+    for n in range(bench.trackers + extra):
+        bench.submit(RS, n % 16, cluster_line(2000 + n))
+    for _ in range(bench.trackers + 60):
+        await bench.step()
+    live = [t for t in bench.txns.values() if not t.freed]
+    assert len(live) == bench.trackers and len(bench.queue) >= extra - 1
+    assert int(dut.trk_ing_cam_i2.value) & (1 << bench.tracker_w) == 0, "free_valid with every tracker held"
+    bench.hold_compack.clear()
+    for txn in sorted(live, key=lambda t: -t.hid)[:extra]:
+        bench.release_compack(txn.hid, delay=1)
+    for _ in range(400):
+        await bench.step()
+        for txn in bench.txns.values():
+            if not txn.freed and txn.granted and not txn.compack_done and \
+                    all(h != txn.hid for _, h in bench.compacks):
+                bench.release_compack(txn.hid, delay=3)
+    await bench.drain()
+    assert len(bench.history) == bench.trackers + extra
+
+
+@cocotb.test()
 async def slot_behind_looked_up(dut):
     """A slot goes directly behind an active transaction that has looked up, ahead of its waiters."""
     bench = await start(dut)
@@ -1604,6 +1637,30 @@ async def snapshot_of_line(dut):
                     all(h != txn.hid for _, h in bench.compacks):
                 bench.release_compack(txn.hid, delay=1)
     await bench.drain()
+
+
+@cocotb.test()
+async def unexpected_compack(dut):
+    """A CompAck for a tracker that waits for none is logged as a protocol error, two lanes at once included."""
+    bench = await start(dut)
+    bench.expect_ras = True
+    bench.hold_compack = set(range(bench.trackers))
+    line = cluster_line(1400)
+    bench.submit(RS, 5, line)
+    await bench.run(30)
+    txn = bench.history[0]
+    assert txn.granted and not txn.compack_done
+    bench.bogus_compacks = [7, SLOT_BASE + 1]
+    await bench.run(2)
+    bench.bogus_compacks = [9]
+    await bench.run(6)
+    assert len(bench.ras_log) == 3, bench.ras_log
+    for ras in bench.ras_log:
+        assert ras["kind"] == 5 and ras["line"] == 0 and ras["info"] == (4 << 12) | (1 << 4) | 0, ras
+    bench.hold_compack.clear()
+    bench.release_compack(txn.hid, delay=1)
+    await bench.drain()
+    assert len(bench.ras_log) == 3
 
 
 @cocotb.test()
