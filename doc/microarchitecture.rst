@@ -223,15 +223,159 @@ taken from the same registers in parallel.
 Tracker table
 -------------
 
-The lookup arbiter picks one ready tracker per cycle, oldest first, so the
-pipeline never stalls ingress. The lookup result is a decision stored in the
-tracker: snoop type and targets, whether memory is read, the data source, the
-grant type and whether a buffer line is needed. From then on each tracker
-advances on events (pipeline result, acknowledgments, memory data and write
-hand-off, DAT in, ALU done, port handshakes), and one arbiter per action picks
-one tracker per cycle for SNP, RSP out, DAT out, memory read and memory
-write. Every tracker makes progress at once, and none waits for another
-transaction that is not on its line.
+The tracker table holds one entry per accepted request and one chain entry per
+back-invalidation slot, 136 in all at full size. Each tracker keeps its
+request, the decision of its lookup and a set of progress flags, and every
+tracker advances on its own events, so none waits for a transaction that is
+not on its line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Module
+     - Contents
+   * - ``mhn_trk_cam``
+     - Line addresses and chain links of every entry, the three CAM searches,
+       the I2 result and link, slot insertion and removal from the head.
+   * - ``mhn_trk_entry``
+     - One tracker: request fields, lookup state, decision, progress flags,
+       and its request to each action arbiter.
+   * - ``mhn_trk_lookup_arb``
+     - Ready-order FIFO of tracker indices and the lookup output register.
+   * - ``mhn_trk_action_arb``
+     - Round-robin arbiter over all trackers with a pick stage and an output
+       register, one instance per action.
+   * - ``mhn_trk_retire``
+     - Retirement arbiter and the single removal per cycle.
+   * - ``mhn_trk_atomic``
+     - Operand store, ALU requests and the AtomicData queue in front of the
+       DAT out command.
+   * - ``mhn_trk_snapshot``
+     - Trace snapshot of the entries that hold a line.
+
+Chains
+~~~~~~
+
+A chain is a singly linked list in accept order. Every entry has a valid bit,
+its line, a next pointer and head and tail flags, and the head is the line's
+active transaction or slot. Three CAM searches compare a line with every
+entry: the ingress search in I1, the search for a new slot (shared with the
+snapshot, which waits for a free cycle), and the rule 5 search for waiting
+WriteBacks.
+
+The I1 search is registered into the I2 result from the chain flags as they
+will stand after the cycle's removal, slot insertion and allocation, and the
+allocation of that cycle is forwarded by comparing its line. The request in
+I2 is linked behind the registered tail, or becomes the head and is ready for
+lookup when that tail leaves the chain in the same cycle.
+
+A slot is entered into the CAM in the cycle of ``bi_trk_slot_create`` and
+linked one cycle later, after a search of its line. It goes behind the head
+when the head is a tracker that has looked up, and otherwise becomes the head,
+which turns a ready head back into a waiter. An allocation for the same line
+in the insertion cycle is linked behind the slot when the slot becomes the
+tail. The accept record of the slot is written in the insertion cycle.
+
+At most one entry leaves a chain per cycle. A slot leaves in the cycle after
+its ``bi_trk_slot_done``, and no tracker retirement is picked in a cycle that
+brings a slot create or a slot done, so a tracker never leaves in the cycle in
+which a slot is linked behind it. The successor of the leaving entry becomes
+the head: a slot then starts, a waiting tracker becomes ready, and a pulled
+WriteBack retires once its WbPull has left.
+
+Lookup order
+~~~~~~~~~~~~
+
+Ready trackers wait in a FIFO of tracker indices in the order they became
+ready, which can take three indices per cycle: a released waiter, a woken
+tracker and a new allocation, in that order. A queued flag per tracker keeps
+each index in the FIFO at most once. The FIFO head is taken into the lookup
+output register only if the tracker is still ready, so an entry left behind by
+a tracker that a slot turned back into a waiter is dropped. A tracker woken
+after LOOKUP_REPLAY_NO_SLOT (by any ``bi_trk_slot_done``, including one seen
+while its lookup was in the pipeline) or after LOOKUP_BEHIND_SLOT (when it is
+already the head again) goes through a round-robin arbiter into the FIFO.
+
+Actions
+~~~~~~~
+
+Each action has one arbiter. The winner's index is registered in the pick
+stage, and its request is cleared in the same edge, and the payload is read
+from the tracker into the output register in the next cycle. An action moves
+two cycles after its request rises at the earliest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Action
+     - Port
+     - Raised when
+   * - Buffer line
+     - ``trk_db_alloc``
+     - An I/O request binds its line at once. Otherwise after the lookup, when
+       the decision needs a line or the snoop goes to an E owner, whose
+       waiting WriteBack may be pulled into it.
+   * - Snoop
+     - ``trk_snp_req``
+     - The decision has a snoop and the line is held where needed.
+   * - Memory read
+     - ``trk_mem_rd``
+     - At once for a read in the decision, or after the acknowledgments for
+       a FwdAck miss or an Invalidate that brought no data. It is direct,
+       with the DataS or DataE command, when nothing else is outstanding.
+   * - Data
+     - ``trk_db_datout``
+     - DataS or DataE from a line after the acknowledgments, when the owner
+       did not deliver the data.
+   * - Response
+     - ``trk_ing_rsp``
+     - GrantM after the acknowledgments, Nack and Comp at once, the WbPull of
+       a looked-up WriteBack after its line, and the WbPull of a pulled
+       WriteBack at once.
+   * - Memory write
+     - ``trk_mem_wr``
+     - The home copy or a pulled WriteBack's data for a ReadShared (after its
+       DataS), a WriteBack's data, the ALU result, dirty ReadOnce data, and
+       every WriteUnique.
+   * - ALU
+     - ``trk_alu_req``
+     - An Atomic with its data after the acknowledgments.
+   * - I/O completion
+     - ``trk_io_done``
+     - ReadOnce data in its line (and written to memory when dirty), or a
+       WriteUnique write handed to the memory master.
+   * - Release
+     - ``trk_db_release``
+     - A reserved line that no command releases: a forward the owner answered
+       to the requester, or a failed Atomic.
+
+The acknowledgment status of a tracker's home id is read only after its own
+snoop has been taken by the snoop unit and the search of that snoop has
+answered (``snooped``), because the status still holds the previous
+transaction's flags until then.
+
+The operand store is read when the ALU arbiter loads its output register, and
+the operand joins the request in the next cycle. ALU results enter a queue of
+four in front of the DAT out command, and an Atomic is picked for the ALU only
+while the queue has room for every Atomic between the pick and the queue, as
+``alu_trk_done`` cannot wait. The queue and the data arbiter take turns on
+the command port.
+
+A tracker retires when its grant, completion or I/O response has been sent,
+its CompAck has arrived if it needs one, its acknowledgments and data have
+arrived, its memory write has been handed and its buffer line is released.
+The retirement arbiter picks one tracker per cycle, the tracker leaves its
+chain in the next cycle, and ``trk_ing_free`` is pulsed in that cycle.
+
+Snapshot
+~~~~~~~~
+
+The snapshot search registers the match vector of the line, and the entries
+are taken one per cycle in home txn_id order, trackers before slots. The
+eight records are shown on ``trk_trc_snap`` together in one cycle, after the
+last one is taken, and are 0 in every other cycle.
 
 Snoop-filter pipeline
 ---------------------
