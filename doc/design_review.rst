@@ -337,3 +337,15 @@ and the protocol models in ``model``.
      - The interface requires in-order delivery per channel between one
        cluster and the slice. Different channels stay unordered.
      - Planned: assertion in the interconnect model of the testbench.
+   * - SP-12
+     - The first virtual-time rule moved vt_sys to the start time of every
+       acceptance. A requester then never leads vt_sys by more than its own
+       step (4,096 at most), which is below the default allowance of 8,192,
+       so no request is ever refused for running ahead and weights 8, 4, 2
+       and 1 give equal shares.
+     - Serious
+     - vt_sys follows the smallest vt among the requesters active in the
+       last 64 cycles or waiting for a credit, and an acceptance no longer
+       moves it.
+     - The share target test (dv/tests/test_second_review.py,
+       SharesUnderWeights), which showed equal shares under the first rule.

@@ -1202,18 +1202,27 @@ class of weight w is STEP[w] = floor(4096 / w), with a weight of 0 used as 1.
      -
      -
 
+A requester is active while it has a message on REQ (accepted or refused) in
+the last 64 cycles, or while it is waiting for a credit. The system virtual
+time follows the slowest active requester: in every cycle in which at least
+one requester is active, vt_sys becomes max(vt_sys, m), where m is the
+smallest vt[r] over the active requesters as registered in the previous
+cycle. vt_sys never decreases, and it holds while no requester is active.
+
 On every acceptance of a request from r, credited or not, with w the weight of
 r's class at that time:
 
 * start = max(vt[r], vt_sys)
 * vt[r] = start + STEP[w]
-* vt_sys = max(vt_sys, start)
 
 In every cycle, a requester whose vt lags vt_sys by more than 2^22 is pulled
 up to vt_sys minus 2^22, so that wrapping never turns a lag into a lead. An
 idle requester is brought up to vt_sys by its next acceptance, so it banks no
-credit while idle. A requester r is ahead when vt[r] minus vt_sys is greater
-than BURST_ALLOWANCE.
+credit while idle, and it leaves the minimum 64 cycles after its last message,
+so it holds back no one. A requester r is ahead when vt[r] minus vt_sys is
+greater than BURST_ALLOWANCE. With every requester busy, a requester of weight
+w can therefore lead the slowest one by at most BURST_ALLOWANCE plus one step,
+and the acceptances of busy requesters settle in proportion to their weights.
 
 Admission of a request
 ~~~~~~~~~~~~~~~~~~~~~~
