@@ -33,6 +33,11 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 test: deps
 	$(VENV_PYTHON) dv/run_tests.py
 
+# deliberate RTL faults of the units in dv/mutants/due.txt, each in a copy
+.PHONY: mutants
+mutants: deps
+	$(VENV_PYTHON) dv/mutants/run.py
+
 # Undriven bits show up as constant x after read_slang, which check does not
 # report, so they are found in the RTLIL dump instead.
 elab: $(addprefix elab-,$(BUILDS))
