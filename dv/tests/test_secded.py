@@ -76,9 +76,16 @@ class SecdedTest(BenchTest):
         return changed
 
     @staticmethod
-    def flip(location):
-        mem, addr, bit = location
-        mem[addr].value = int(mem[addr].value) ^ (1 << bit)
+    def flip(*locations):
+        # writes take effect at the end of the time step, so bits of one word are flipped together
+        words = {}
+        for mem, addr, bit in locations:
+            key = (id(mem), addr)
+            if key not in words:
+                words[key] = [mem, addr, 0]
+            words[key][2] ^= 1 << bit
+        for mem, addr, mask in words.values():
+            mem[addr].value = int(mem[addr].value) ^ mask
 
     def entry_word(self):
         build = self.env.build_config
@@ -151,12 +158,15 @@ class SecdedDoubleError(SecdedTest):
     async def body(self):
         found = await self.entry_bits(2)
         await self.bench.evict(3, self.line, silent=True)
-        for location, _ in found:
-            self.flip(location)
+        self.flip(*(location for location, _ in found))
         await self.clear_logs()
         await self.lookup()
         status = await self.env.apb.read(SF_UE_STATUS)
-        assert status & 1, f"SF_UE_STATUS {status:#x}: the double error was not logged"
+        corrected = await self.env.apb.read(SF_CE_STATUS)
+        corrected_at = await self.env.apb.read(SF_CE_LOCATION)
+        assert status & 1, (f"SF_UE_STATUS {status:#x}: the double error was not logged; SF_CE_STATUS "
+                            f"{corrected:#x} at {corrected_at:#x}; the two bits alone gave "
+                            f"{[hex(where) for _, where in found]}")
         where = await self.env.apb.read(SF_UE_LOCATION)
         assert where & 0xFFF == self.set_index, f"SF_UE_LOCATION {where:#x}"
         irq = await self.env.apb.read(IRQ_STATUS)

@@ -334,6 +334,9 @@ class TraceRebuild:
         for line, entries in self.order.items():
             previous_after = None
             for entry in entries:
+                if entry.kind == "back-invalidation":
+                    previous_after = 0
+                    continue
                 chain = sorted(self.chains.get(id(entry), []), key=lambda r: (r.time, r.index))
                 acks = [r for r in chain if 0x14 <= r.type <= 0x17]
                 snoops = [r for r in chain if r.type in T_SNP]
