@@ -12,6 +12,7 @@ from .golden import Golden
 from .messages import CLUSTERS, DatOutMsg, SnpMsg
 from .refmodel.model import SliceModel
 from .refmodel.protocol import payload_hash
+from .refmodel.trace import port_events
 
 OUTPUT_ORDER = 0
 PROCESS_ORDER = 5
@@ -200,29 +201,10 @@ class Bench:
         return f"{type(item).__name__ if not isinstance(item, dict) else ''}{fields}"
 
     def _log_ports(self, cycle, pending):
-        """Port events as the trace taps must record them:
-        (cycle, type, point, source, destination, txn_id, line, hash)."""
+        """Port events as the trace taps must record them."""
         log = self.port_log
-        sightings = self.model.sightings
-        for msg in pending.get("req", ()):
-            operand = msg.operand if msg.opcode == 5 else 0
-            log.append((cycle, msg.opcode, 0, msg.src, 17, msg.txn_id, msg.addr >> 6, payload_hash(operand)))
-        for msg in pending.get("rsp_in", ()):
-            log.append((cycle, 0x14 + msg.opcode, 0, msg.src, 17, msg.txn_id, sightings.get(msg.txn_id, 0), 0))
-        for msg in pending.get("dat_in", ()):
-            line = 0 if msg.txn_id == 0xFF else sightings.get(msg.txn_id, 0)
-            log.append((cycle, 0x13, 0, msg.src, 17, msg.txn_id, line, payload_hash(msg.data)))
-        for msg, _ in pending.get("snp", ()):
-            for target in msg.target_list():
-                log.append((cycle, 0x10 + msg.opcode, 1, 17, target, msg.txn_id, msg.addr >> 6, 0))
-        for msg in pending.get("rsp_out", ()):
-            txn = self.model._by_key(msg.dst, msg.txn_id, lambda t: True)
-            line = txn.line if txn is not None and msg.opcode != 1 else None
-            log.append((cycle, 0x20 + msg.opcode, 1, 17, msg.dst, msg.txn_id, 0 if msg.opcode == 1 else line, 0))
-        for msg in pending.get("dat_out", ()):
-            txn = self.model._by_key(msg.dst, msg.txn_id, lambda t: True)
-            log.append((cycle, 0x28 + msg.opcode, 1, 17, msg.dst, msg.txn_id, txn.line if txn else None,
-                        payload_hash(msg.data)))
+        log.extend(port_events(cycle, self.model, pending, "out"))
+        log.extend(port_events(cycle, self.model, pending, "in"))
         for beat in pending.get("m_ar", ()):
             log.append((cycle, 0x2C, 3, 17, 18, None, beat["addr"] >> 6, 0))
         for beat in pending.get("m_aw", ()):

@@ -11,6 +11,7 @@ from .messages import CLUSTERS
 from .pacing import Pacing
 from .refmodel.model import SliceModel
 from .refmodel.pyslice import PySlice
+from .refmodel.trace import port_events
 
 INBOUND = ("req", "rsp_in", "dat_in")
 OUTBOUND = ("snp", "rsp_out", "dat_out", "peer")
@@ -62,8 +63,21 @@ class Fabric:
         return any(pipe.entries for pipes in self.pipes.values() for pipe in pipes)
 
 
+def trace_records(port_log, accepts):
+    """The records an unfiltered trace of the run would hold, without memory
+    records, one per port event and one per acceptance."""
+    from .refmodel.trace import Record
+    events = [(cycle, kind, point, src, dst, txn_id, line, hash_value)
+              for cycle, kind, point, src, dst, txn_id, line, hash_value in port_log if point != 3]
+    events += [(cycle, 0x30, 2, requester, 17, hid, line, 0) for cycle, requester, hid, line in accepts]
+    order = {0: 0, 2: 1, 1: 2}
+    events.sort(key=lambda e: (e[0], order[e[2]]))
+    return [Record(index, line or 0, kind, point, src, dst, txn_id or 0, 0, 0, cycle, None, None, hash_value or 0)
+            for index, (cycle, kind, point, src, dst, txn_id, line, hash_value) in enumerate(events)]
+
+
 def run(seed=1, cycles=4000, build="default", lines=24, workload="random", log_level=logging.WARNING,
-        evicting=False, rate=0.3, depth=3):
+        evicting=False, rate=0.3, depth=3, trace=False):
     """Clusters, fabric, Python slice, reference model and checkers in one loop."""
     logging.basicConfig(level=log_level)
     rng = random.Random(seed)
@@ -105,13 +119,15 @@ def run(seed=1, cycles=4000, build="default", lines=24, workload="random", log_l
     def out(kind, payload):
         outputs[kind].append(payload)
 
-    accepted = 0
+    port_log = []
     for cycle in range(cycles + 3000):
         fabric.cycle = cycle
         if cycle == cycles:
             running[0] = False
         outputs.clear()
         slice_.tick(cycle, out)
+        if trace:
+            port_log.extend(port_events(cycle, model, outputs, "out"))
         for msg in outputs["snp"]:
             model.snp_presented(cycle, msg)
             model.snp(cycle, msg)
@@ -139,6 +155,11 @@ def run(seed=1, cycles=4000, build="default", lines=24, workload="random", log_l
             inbound.append(("rsp_in", msg))
         for msg in fabric.take("dat_in", 1):
             inbound.append(("dat_in", msg))
+        if trace:
+            grouped = collections.defaultdict(list)
+            for kind, msg in inbound:
+                grouped[kind].append(msg)
+            port_log.extend(port_events(cycle, model, grouped, "in"))
         for kind, msg in inbound:
             getattr(model, kind)(cycle, msg)
             getattr(slice_, kind)(msg)
@@ -162,6 +183,18 @@ def run(seed=1, cycles=4000, build="default", lines=24, workload="random", log_l
 
     checker.sweep()
     problems = model.drain_report()
+    if trace:
+        from .refmodel.trace import TraceRebuild
+        rebuild = TraceRebuild(trace_records(port_log, slice_.accepts)).rebuild()
+        problems += [f"trace: {text}" for text in rebuild.problems[:5]]
+        for line, txns in model.serial.items():
+            modelled = [(t.requester, int(t.kind), t.txn_id) for t in txns if not t.is_slot]
+            traced = rebuild.serialization(line)
+            if traced != modelled:
+                first = next((i for i, (a, b) in enumerate(zip(traced, modelled)) if a != b),
+                             min(len(traced), len(modelled)))
+                problems.append(f"trace: line {line:#x} differs from entry {first}: rebuilt "
+                                f"{traced[first:first + 4]}, model {modelled[first:first + 4]}")
     open_ops = {c.index: c.outstanding_ops for c in clusters if c.outstanding_ops}
     return {
         "cycles": cycle,

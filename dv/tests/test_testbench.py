@@ -6,18 +6,18 @@ BUILDS = ("default",)
 SEEDS = [1701]
 
 RUNS = [
-    dict(build="small", workload="mix", lines=64, cycles=3000),
-    dict(build="default", workload="random", lines=24, cycles=3000),
+    dict(build="small", workload="mix", lines=64, cycles=3000, trace=True),
+    dict(build="default", workload="random", lines=24, cycles=3000, trace=True),
     dict(build="default", workload="random", lines=8, cycles=3000, evicting=True, rate=0.3, depth=2),
 ]
 
 
 @cocotb.test()
 async def models_against_python_slice(dut):
-    """The cluster models, the reference model and the checkers against the
-    Python slice of refmodel.pyslice, with no RTL involved: retries and
-    credits, forced and stale WriteBacks, forwards, atomics and
-    back-invalidations must all check out."""
+    """The cluster models, the reference model, the checkers and the trace
+    rebuild against the Python slice of refmodel.pyslice, with no RTL
+    involved: retries and credits, forced and stale WriteBacks, forwards,
+    atomics and back-invalidations must all check out."""
     for index, run in enumerate(RUNS):
         result = selfcheck.run(seed=1701 + index, **run)
         dut._log.info("%s: %d acceptances, %d refusals, %d reads checked", run, result["acceptances"],

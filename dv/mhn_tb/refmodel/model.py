@@ -532,6 +532,7 @@ class SliceModel:
                     return
                 if head.pulled_by is not None:
                     record.chain.popleft()
+                    self.serial[record.line].append(head)
                     self._finish_standin(head, cycle)
                     continue
                 if record.io_pending and not head.is_slot:

@@ -92,6 +92,7 @@ class PySlice:
         self.req_idle = True
         self.discard_hids = set()
         self.replay = collections.deque()
+        self.accepts = []
 
     # inputs
 
@@ -183,6 +184,7 @@ class PySlice:
         else:
             self.shared_used += 1
         self.trackers[hid] = tracker
+        self.accepts.append((self.cycle, r, hid, msg.addr >> 6))
         start = self.vt[r] if vt_diff(self.vt[r], self.vt_sys) > 0 else self.vt_sys
         self.vt[r] = (start + STEP[self.weights[self.klass[r]] or 1]) & VT_MASK
         if vt_diff(start, self.vt_sys) > 0:

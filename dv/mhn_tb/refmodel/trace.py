@@ -1,6 +1,8 @@
 import collections
 from dataclasses import dataclass
 
+from .protocol import payload_hash
+
 TRACE_CTRL = 0x1000
 TRACE_STATUS = 0x1004
 TRACE_POSITION = 0x1008
@@ -423,3 +425,36 @@ def compare_with_ports(records, port_log, window, filter_line=None, ignore_low_l
             if id(record) not in matched and record.type not in (T_MEM_R, T_MEM_B):
                 problems.append(f"record {record} matches no port event")
     return offset, problems
+
+
+def port_events(cycle, model, messages, direction):
+    """The in and out records that the cluster channels' handshakes of one
+    cycle must leave: (cycle, type, point, source, destination, txn_id, line,
+    hash), with None where the port does not tell."""
+    events = []
+    sightings = model.sightings
+    if direction == "in":
+        for msg in messages.get("req", ()):
+            operand = msg.operand if msg.opcode == 5 else 0
+            events.append((cycle, msg.opcode, IN, msg.src, AGENT_HOME, msg.txn_id, msg.addr >> 6,
+                           payload_hash(operand)))
+        for msg in messages.get("rsp_in", ()):
+            events.append((cycle, 0x14 + msg.opcode, IN, msg.src, AGENT_HOME, msg.txn_id,
+                           sightings.get(msg.txn_id, 0), 0))
+        for msg in messages.get("dat_in", ()):
+            line = 0 if msg.txn_id == 0xFF else sightings.get(msg.txn_id, 0)
+            events.append((cycle, T_DAT_IN, IN, msg.src, AGENT_HOME, msg.txn_id, line, payload_hash(msg.data)))
+        return events
+    for msg in messages.get("snp", ()):
+        msg = msg[0] if isinstance(msg, tuple) else msg
+        for target in msg.target_list():
+            events.append((cycle, 0x10 + msg.opcode, OUT, AGENT_HOME, target, msg.txn_id, msg.addr >> 6, 0))
+    for msg in messages.get("rsp_out", ()):
+        txn = model._by_key(msg.dst, msg.txn_id, lambda t: True)
+        line = 0 if msg.opcode == 1 else (txn.line if txn is not None else None)
+        events.append((cycle, T_RSP_OUT + msg.opcode, OUT, AGENT_HOME, msg.dst, msg.txn_id, line, 0))
+    for msg in messages.get("dat_out", ()):
+        txn = model._by_key(msg.dst, msg.txn_id, lambda t: True)
+        events.append((cycle, T_DAT_OUT + msg.opcode, OUT, AGENT_HOME, msg.dst, msg.txn_id,
+                       txn.line if txn is not None else None, payload_hash(msg.data)))
+    return events
