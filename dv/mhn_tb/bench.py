@@ -5,11 +5,10 @@ import random
 
 from cocotb.triggers import Event, RisingEdge
 
-from . import regs
 from .checkers import CoherenceChecker
 from .cluster import ClusterModel, Op
 from .golden import Golden
-from .messages import CLUSTERS, DatOutMsg, SnpMsg
+from .messages import CLUSTERS
 from .refmodel.model import SliceModel
 from .refmodel.protocol import payload_hash
 from .refmodel.trace import port_events

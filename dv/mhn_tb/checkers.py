@@ -1,7 +1,7 @@
 import collections
 import logging
 
-from .cluster import E, I, M, S
+from .cluster import E, I, M
 
 
 class InvariantError(AssertionError):
@@ -79,18 +79,3 @@ class CoherenceChecker:
                 continue
             for cluster in list(holders):
                 self._recorded(cluster, line)
-
-
-class CompletionChecker:
-    """Every request a cluster sends is answered exactly once; the cluster
-    models already refuse a second answer, so this counts what is left."""
-
-    def __init__(self, clusters):
-        self.clusters = clusters
-
-    def open_requests(self):
-        left = {}
-        for cluster in self.clusters:
-            if cluster.requests:
-                left[cluster.index] = sorted(f"{txn:#x}" for txn in cluster.requests)
-        return left

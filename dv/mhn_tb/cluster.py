@@ -3,7 +3,7 @@ import logging
 import random
 from dataclasses import dataclass, field
 
-from .messages import (DISCARD_TXN_ID, DatInMsg, DatOp, DatOutMsg, PeerDatMsg, ReqMsg, ReqOp, RspInMsg, RspInOp,
+from .messages import (DatInMsg, DatOp, PeerDatMsg, ReqMsg, ReqOp, RspInMsg, RspInOp,
                        RspOutOp, SnpOp)
 
 FULL_LINE = (1 << 64) - 1

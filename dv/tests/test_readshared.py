@@ -2,7 +2,7 @@ import pyuvm
 
 from mhn_tb.benchtest import BenchTest
 from mhn_tb.cluster import E, I, M, S
-from mhn_tb.refmodel import DirState, Grant, Kind, Snoop
+from mhn_tb.refmodel import Grant, Kind, Snoop
 
 SEEDS = [1101]
 

@@ -1,9 +1,10 @@
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
+from mhn_tb.bench import Bench
 from mhn_tb.benchtest import BenchTest, busy_config
 from mhn_tb.cluster import E, Op, RandomWorkload
-from mhn_tb.messages import ReqMsg, ReqOp
+from mhn_tb.ports import TOP_PORTS
 
 SEEDS = [5501]
 
@@ -73,11 +74,10 @@ class RequestAtResetRelease(FirstCycleTest):
 
     async def run_phase(self):
         self.raise_objection()
-        from mhn_tb.bench import Bench
         self.bench = Bench(self.env, log=self.logger)
         self.prepare()
         env = self.env
-        for name, _, direction in __import__("mhn_tb.ports", fromlist=["TOP_PORTS"]).TOP_PORTS:
+        for name, _, direction in TOP_PORTS:
             if direction == "in" and name != "clk":
                 getattr(env.dut, name).value = 0
         env.clock_reset.start()
@@ -109,7 +109,6 @@ class RequestAtInitEnd(FirstCycleTest):
 
     async def run_phase(self):
         self.raise_objection()
-        from mhn_tb.bench import Bench
         self.bench = Bench(self.env, log=self.logger)
         self.prepare()
         env = self.env

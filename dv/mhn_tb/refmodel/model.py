@@ -2,10 +2,9 @@ import collections
 import logging
 
 from .admission import Admission, IO_REQUESTER
-from .directory import DirState, Entry, SnoopFilter, bits
-from .iosplit import IoLine, split, apply_write
-from .protocol import (Decision, Grant, Kind, MEM_NOW, MEM_ON_MISS, Snoop, atomic_apply, back_invalidation,
-                       decide)
+from .directory import DirState, SnoopFilter, bits
+from .iosplit import apply_write, beats, split
+from .protocol import Grant, Kind, MEM_NOW, Snoop, atomic_apply, back_invalidation, decide
 from .transaction import (FORCED, FWD_CLEAN, FWD_DIRTY, FWD_MISS, INV_ACK, NO_HID, PENDING, SLOT_BASE,
                           STAND_IN, Txn)
 
@@ -346,7 +345,6 @@ class SliceModel:
         self.cycle = cycle
         requests = split(addr, length, size, burst, Kind.WRITE_UNIQUE, axi_id, self.io_order)
         self.io_order += 1
-        from .iosplit import beats
         self.io_aw_pending.append((axi_id, requests, beats(addr, length, size, burst)))
         self._io_writes_ready(cycle)
 
@@ -651,7 +649,6 @@ class SliceModel:
         self.serial[record.line].append(txn)
         self.note(f"active {txn.describe()}: {decision.describe()}")
         self._emit("active", cycle, txn)
-        self._check_forced_candidates(record, txn)
         self._try_retire(record, txn, cycle)
 
     def _evict(self, txn, evicted, cycle):
@@ -823,9 +820,6 @@ class SliceModel:
             for c in bits(msg.targets):
                 self._forced_by_snoop(record, c, cycle)
         return True
-
-    def _check_forced_candidates(self, record, txn):
-        pass
 
     def _on_snp(self, record, cycle, payload):
         msg, presented = payload

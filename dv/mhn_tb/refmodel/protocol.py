@@ -59,11 +59,6 @@ class Decision:
     grant_on_miss: Grant = Grant.NONE
     writes_line: bool = False
 
-    @property
-    def owner_data_used(self):
-        return self.owner is not None and self.snoop == Snoop.INVALIDATE and self.kind in (
-            Kind.ATOMIC, Kind.WRITE_UNIQUE)
-
     def describe(self):
         text = f"{self.kind.name} by {self.requester} on {self.before}: "
         if self.snoop is not None:

@@ -1,7 +1,7 @@
 import collections
 import random
 
-from ..messages import DatOutMsg, ReqMsg, RspOutMsg, SnpMsg
+from ..messages import DatOutMsg, RspOutMsg, SnpMsg
 from .admission import STEP, vt_diff, VT_MASK, VT_LAG_LIMIT
 from .directory import DirState, SnoopFilter, bits
 from .protocol import Grant, Kind, MEM_NOW, Snoop, atomic_apply, back_invalidation, decide
