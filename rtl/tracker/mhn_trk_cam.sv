@@ -171,18 +171,17 @@ module mhn_trk_cam
     end
   end
 
-  assign free_index  = free_index_q;
+  assign free_index = free_index_q;
   assign alloc_entry = ENTRY_W'(free_index_q);
 
-  always_comb begin
-    result_i2 = '0;
-    result_i2.hit = hit_q;
-    result_i2.head_hid = entry_hid(head_entry_q);
-    result_i2.tail_hid = entry_hid(tail_entry_q);
-    result_i2.duplicate = duplicate_q;
-    result_i2.free_valid = free_valid_q;
-    result_i2.free_index = free_index_q;
-  end
+  assign result_i2 = '{
+          hit: hit_q,
+          head_hid: entry_hid(head_entry_q),
+          tail_hid: entry_hid(tail_entry_q),
+          duplicate: duplicate_q,
+          free_valid: free_valid_q,
+          free_index: free_index_q
+      };
 
   // slot search, shared with the snapshot search
   logic snap_pending_q;

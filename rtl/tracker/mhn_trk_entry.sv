@@ -541,20 +541,20 @@ module mhn_trk_entry
         (pulled_q || (active && (((grant_q == GRANT_GRANT_M) && settled) ||
                                  (grant_q == GRANT_NACK) || (grant_q == GRANT_COMP) ||
                                  ((grant_q == GRANT_WB_PULL) && line_ready))));
+    // a ReadShared writes the pulled data after its DataS has left
     unique case (grant_q)
-      GRANT_DATA_S: view.req_write = settled && cluster_data && (owner_delivered || granted_q);
-      GRANT_WB_PULL: view.req_write = write_needed && own_arrived;
-      GRANT_ATOMIC_DATA: view.req_write = write_needed;
-      GRANT_IO_READ: view.req_write = settled && io_write_needed;
+      GRANT_DATA_S: view.req_write = settled && (owner_delivered || granted_q);
+      GRANT_WB_PULL: view.req_write = own_arrived;
+      GRANT_IO_READ: view.req_write = settled;
       GRANT_IO_WRITE: view.req_write = settled && line_valid_q;
-      default: view.req_write = 1'b0;
+      default: view.req_write = 1'b1;
     endcase
-    view.req_write = view.req_write && active && !write_pick_q;
+    view.req_write = view.req_write && write_needed && active && !write_pick_q;
     view.req_alu = active && (grant_q == GRANT_ATOMIC_DATA) && settled && data_in_line &&
         !alu_pick_q;
     view.req_io = active && !io_pick_q &&
         (((grant_q == GRANT_IO_READ) && settled && data_in_line &&
-          (!io_write_needed || handed_q)) || ((grant_q == GRANT_IO_WRITE) && handed_q));
+          (!write_needed || handed_q)) || ((grant_q == GRANT_IO_WRITE) && handed_q));
     view.req_release = active && line_owned_q && !release_pick_q &&
         ((grant_data && owner_delivered && !cluster_data) ||
          (own_pull && own_arrived && !wb_to_mem_q) ||

@@ -19,6 +19,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 TOPLEVEL = "mhn_tracker_table"
+BUILDS = ("default", "small")
 TIMEOUT = 1800
 ROOT = Path(__file__).resolve().parents[3]
 
@@ -1735,30 +1736,32 @@ async def random_traffic(dut):
 
 
 def test_tracker():
-    """Builds the tracker table with Verilator and runs the cocotb tests above."""
+    """Builds the tracker table with Verilator and runs the cocotb tests above on both builds."""
     from cocotb_tools.runner import get_runner
 
-    build_dir = ROOT / "build" / "unit" / "tracker"
-    runner = get_runner("verilator")
-    runner.build(
-        hdl_toplevel=TOPLEVEL,
-        build_dir=build_dir,
-        build_args=["--assert", "--x-initial", "unique", "--x-assign", "unique",
-                    "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", "rtl/mhn_common.f", "-f", "rtl/macros/sim.f",
-                    "-f", "rtl/tracker/rtl.f", "-f", "rtl/tracker/checkers.f"],
-        always=True,
-        cwd=ROOT,
-    )
-    results = runner.test(
-        hdl_toplevel=TOPLEVEL,
-        test_module="test_tracker",
-        hdl_toplevel_lang="verilog",
-        test_dir=build_dir,
-        build_dir=build_dir,
-        plusargs=["+verilator+rand+reset+2"],
-        results_xml=str(build_dir / "results.xml"),
-        extra_env={"PYTHONPATH": os.pathsep.join([str(Path(__file__).parent), os.environ.get("PYTHONPATH", "")])},
-    )
-    failures = [case.get("name") for case in ElementTree.parse(results).getroot().iter("testcase")
-                if case.find("failure") is not None or case.find("error") is not None]
-    assert not failures, f"failed: {failures}"
+    for build, defines in (("default", []), ("small", ["+define+MHN_SMALL"])):
+        build_dir = ROOT / "build" / "unit" / "tracker" / build
+        runner = get_runner("verilator")
+        runner.build(
+            hdl_toplevel=TOPLEVEL,
+            build_dir=build_dir,
+            build_args=defines + ["--assert", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal",
+                                  "-Wno-lint", "-Wno-style", "-f", "rtl/mhn_common.f", "-f", "rtl/macros/sim.f",
+                                  "-f", "rtl/tracker/rtl.f", "-f", "rtl/tracker/checkers.f"],
+            always=True,
+            cwd=ROOT,
+        )
+        results = runner.test(
+            hdl_toplevel=TOPLEVEL,
+            test_module="test_tracker",
+            hdl_toplevel_lang="verilog",
+            test_dir=build_dir,
+            build_dir=build_dir,
+            plusargs=["+verilator+rand+reset+2"],
+            results_xml=str(build_dir / "results.xml"),
+            extra_env={"MHN_BUILD": build,
+                       "PYTHONPATH": os.pathsep.join([str(Path(__file__).parent), os.environ.get("PYTHONPATH", "")])},
+        )
+        failures = [case.get("name") for case in ElementTree.parse(results).getroot().iter("testcase")
+                    if case.find("failure") is not None or case.find("error") is not None]
+        assert not failures, f"failed on the {build} build: {failures}"
