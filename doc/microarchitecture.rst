@@ -153,8 +153,9 @@ tracker free pulsed on ``trk_ing_free`` in cycle t.
        requester granted with Retries left counts as older than one refused
        in the same cycle.
    * - Virtual time
-     - ``vt`` per requester and ``vt_sys``, 24 bits each, and a registered
-       ahead flag per requester.
+     - ``vt`` per requester and ``vt_sys``, 24 bits each, a registered
+       ahead flag and an activity count per requester, and the registered
+       minimum over the active requesters.
 
 The free flags of the shared pool and of each partition are registers too.
 They are compared at the end of the cycle from the room left and the small
@@ -162,13 +163,28 @@ change of that cycle, so the arbiter starts from a flag rather than from a
 comparison. A write to SHARED_CAP or BURST_ALLOWANCE reaches admission one
 cycle after the register changes.
 
+A requester is active for 64 cycles after any message of its own enters I0
+from REQ or from the I/O port, and while it has unanswered Retries. A 7-bit
+count per requester is reloaded at entry and counts down. The smallest ``vt``
+of the active requesters is found by a five-level tree over the signed leads
+``vt[r] - vt_sys`` and registered with a flag that some requester was active.
+In the next cycle ``vt_sys`` takes the registered minimum when it lies ahead,
+so ``vt_sys`` of cycle t + 1 is the larger of ``vt_sys`` of cycle t and the
+minimum over the active requesters and their ``vt`` of cycle t - 1. An
+acceptance does not move ``vt_sys``.
+
 The ahead flags are computed at the end of the cycle for both outcomes of the
 decision in I2 and selected by it, so the flags are exact at the start of the
-next cycle. This works because an acceptance from r moves ``vt_sys`` to its
-start, so r then leads by exactly STEP and every other requester's lead is
-taken against the larger of ``vt[r]`` and the old ``vt_sys``. It also means
-that a requester leads ``vt_sys`` by at most the largest STEP (4096), so with
-a burst allowance of 4096 or more no request is refused for running ahead.
+next cycle. The next ``vt_sys`` depends only on registers, so each
+requester's next ``vt`` is taken against it twice, once as stepped from the
+larger of ``vt[r]`` and ``vt_sys`` and once as held or pulled up by the lag
+clamp. The step of each requester is looked up from its class weight for the
+stepped value.
+
+A requester that keeps being accepted on credits while it is ahead can lead
+the slowest active requester by more than the burst allowance plus one step.
+The checker asserts that no lead reaches 2^22, where the lag clamp would
+take it for a lag.
 
 A credited request or a CreditReturn spends the requester's shared credits
 before its reserved ones. A credit spent after its requester moved to another
@@ -218,7 +234,9 @@ the allocation pulse and the admission counts. The decision itself is taken
 from registered counts, flags and the credit arbiter's result, so only the
 forced-WriteBack gate follows the snoop unit's answer. The virtual time update
 adds the step to the start time in I2, and the leads for the next cycle are
-taken from the same registers in parallel.
+taken from the same registers in parallel. The minimum over the active
+requesters takes one subtraction and five signed comparisons, and its result
+is registered before ``vt_sys`` uses it.
 
 Tracker table
 -------------

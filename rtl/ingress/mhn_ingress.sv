@@ -74,7 +74,6 @@ module mhn_ingress
 
   // i2 decision
   logic [PARTITION_W-1:0] partition_i2;
-  logic [WEIGHT_W-1:0] weight_i2;
   logic pool_reserved_free_i2;
   logic pool_shared_free_i2;
   logic pool_holdoff_i2;
@@ -97,7 +96,8 @@ module mhn_ingress
   logic return_credit_i2;
   logic duplicate_i2;
   admit_event_t admit_i2;
-  acceptance_t acceptance_i2;
+  requester_event_t acceptance_i2;
+  requester_event_t entry_i0;
   requester_event_t new_wait_i2;
   retry_entry_t retry_entry_i2;
   forced_entry_t forced_entry_i2;
@@ -107,6 +107,7 @@ module mhn_ingress
   requester_event_t pool_grant;
   logic pool_grant_rewait;
   logic [REQUESTERS-1:0] pool_waiting;
+  logic [REQUESTERS-1:0] pool_unanswered;
   logic [REQUESTERS-1:0] pool_available;
   requester_event_t rsp_retry_left;
   logic io_credit_q;
@@ -196,6 +197,10 @@ module mhn_ingress
     end
   end
 
+  // every message entering i0 makes its requester active for virtual time
+  assign entry_i0.valid = req_fire || io_fire;
+  assign entry_i0.requester = entry_msg.requester;
+
   // i0 decode
   always_comb begin
     i0_class = '0;
@@ -218,7 +223,6 @@ module mhn_ingress
 
   // i2 configuration of the requester
   assign partition_i2 = reg_ing_cfg.partition[i2_msg_q.requester];
-  assign weight_i2 = reg_ing_cfg.weight[reg_ing_cfg.qos_class[i2_msg_q.requester]];
 
   // i2 message class
   assign unknown_i2 = i2_valid_q && !i2_class_q.known;
@@ -268,7 +272,6 @@ module mhn_ingress
 
   assign acceptance_i2.valid = allocate_i2;
   assign acceptance_i2.requester = i2_msg_q.requester;
-  assign acceptance_i2.step = vt_step(weight_i2);
 
   assign new_wait_i2.valid = refuse_i2 && pool_first_wait_i2;
   assign new_wait_i2.requester = i2_msg_q.requester;
@@ -323,6 +326,7 @@ module mhn_ingress
       .pool_grant(pool_grant),
       .pool_grant_rewait(pool_grant_rewait),
       .pool_waiting(pool_waiting),
+      .pool_unanswered(pool_unanswered),
       .pool_available(pool_available),
       .trk_ing_free(trk_ing_free),
       .rsp_retry_left(rsp_retry_left)
@@ -332,6 +336,10 @@ module mhn_ingress
       .clk(clk),
       .rst_n(rst_n),
       .reg_ing_allowance(reg_ing_cfg.allowance),
+      .reg_ing_class(reg_ing_cfg.qos_class),
+      .reg_ing_weight(reg_ing_cfg.weight),
+      .ing_vt_entry_i0(entry_i0),
+      .pool_unanswered(pool_unanswered),
       .acceptance_i2(acceptance_i2),
       .vt_ahead(vt_ahead)
   );

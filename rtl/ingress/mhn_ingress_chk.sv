@@ -45,7 +45,6 @@ module mhn_ingress_chk
 );
 
   localparam int unsigned COUNT_W = 16;
-  localparam int unsigned MAX_STEP = 4096;
 
   default clocking @(posedge clk);
   endclocking
@@ -148,7 +147,9 @@ module mhn_ingress_chk
 
   for (genvar r = 0; r < REQUESTERS; r++) begin : g_requester
     logic [VT_W-1:0] lead;
+    logic [VT_W-1:0] over;
     assign lead = u_vtime.vt_q[r] - u_vtime.vt_sys_q;
+    assign over = lead - VT_W'($past(u_vtime.threshold_q));
 
     a_reserved_limit :
     assert property ((RESERVED_W + 1)'(u_pool.held_reserved_q[r])
@@ -158,9 +159,27 @@ module mhn_ingress_chk
     assert property (u_pool.wait_ready_q[r] <= u_pool.wait_total_q[r]);
     a_wait_no_wrap :
     assert property (u_pool.wait_total_q[r] != '1);
-    a_lead_bounded :
-    assert property (lead[VT_W-1] || lead <= VT_W'(MAX_STEP));
+    a_lead_no_wrap :
+    assert property (settled_q |-> lead[VT_W-1] || !lead[VT_W-2]);
+    a_ahead_exact :
+    assert property (settled_q |-> vt_ahead[r] == !over[VT_W-1]);
+    a_active_after_entry :
+    assert property (u_vtime.ing_vt_entry_i0.valid && u_vtime.ing_vt_entry_i0.requester == REQUESTER_W'(r)
+                     |=> u_vtime.active[r] [* ACTIVE_CYCLES]);
   end
+
+  // system virtual time
+  logic [VT_W-1:0] sys_move;
+  logic [VT_W-1:0] sys_behind_minimum;
+  assign sys_move = u_vtime.vt_sys_q - $past(u_vtime.vt_sys_q);
+  assign sys_behind_minimum = u_vtime.vt_sys_q - $past(u_vtime.min_vt_q);
+
+  a_vt_sys_forward :
+  assert property (settled_q |-> !sys_move[VT_W-1]);
+  a_vt_sys_holds_idle :
+  assert property (!u_vtime.min_valid_q |=> $stable(u_vtime.vt_sys_q));
+  a_vt_sys_catches_minimum :
+  assert property (settled_q && $past(u_vtime.min_valid_q) |-> !sys_behind_minimum[VT_W-1]);
 
   // a cluster's Retry leaves rsp out before its CreditGrant
   logic [CLUSTERS-1:0][COUNT_W-1:0] retries_sent_q;

@@ -8,6 +8,10 @@ package mhn_ingress_pkg;
   localparam int unsigned WAIT_W = TXN_W + 1;
   localparam int unsigned STAGE_COUNT_W = 2;
 
+  // a requester stays active this many cycles after its last message
+  localparam int unsigned ACTIVE_CYCLES = 64;
+  localparam int unsigned ACTIVE_COUNT_W = $clog2(ACTIVE_CYCLES + 1);
+
   // queues on rsp out
   localparam int unsigned FORCED_QUEUE_DEPTH = 8;
   localparam int unsigned COMPLETION_QUEUE_DEPTH = 2;
@@ -65,12 +69,6 @@ package mhn_ingress_pkg;
     logic                   valid;
     logic [REQUESTER_W-1:0] requester;
   } requester_event_t;
-
-  typedef struct packed {
-    logic                   valid;
-    logic [REQUESTER_W-1:0] requester;
-    logic [VT_STEP_W-1:0]   step;
-  } acceptance_t;
 
   typedef struct packed {
     logic [CLUSTER_W-1:0]   dst;

@@ -23,6 +23,7 @@ module mhn_ingress_pool
     output requester_event_t pool_grant,
     output logic pool_grant_rewait,
     output logic [REQUESTERS-1:0] pool_waiting,
+    output logic [REQUESTERS-1:0] pool_unanswered,
     output logic [REQUESTERS-1:0] pool_available,
 
     // tracker frees and retries that left rsp out
@@ -83,6 +84,7 @@ module mhn_ingress_pool
       credit_from_shared[r] = credit_shared_q[r] != '0;
       credit_held[r] = credit_from_shared[r] || credit_reserved_q[r] != '0;
       pool_waiting[r] = wait_ready_q[r] != '0;
+      pool_unanswered[r] = wait_total_q[r] != '0;
       pool_available[r] = reserved_free[r] || (pool_free_q && partition_free_q[requester_partition[r]]
           && (!credit_from_shared[r] || credit_partition_q[r] == requester_partition[r]));
     end

@@ -6,28 +6,41 @@ module mhn_ingress_vtime
     input logic rst_n,
 
     input logic [ALLOWANCE_W-1:0] reg_ing_allowance,
-    input acceptance_t acceptance_i2,
+    input logic [REQUESTERS-1:0][QOS_W-1:0] reg_ing_class,
+    input logic [QOS_CLASSES-1:0][WEIGHT_W-1:0] reg_ing_weight,
+
+    input requester_event_t ing_vt_entry_i0,
+    input logic [REQUESTERS-1:0] pool_unanswered,
+    input requester_event_t acceptance_i2,
 
     output logic [REQUESTERS-1:0] vt_ahead
 );
+
+  localparam int unsigned MIN_DEPTH = $clog2(REQUESTERS);
+  localparam int unsigned MIN_LEAVES = 1 << MIN_DEPTH;
 
   logic [REQUESTERS-1:0][VT_W-1:0] vt_q;
   logic [VT_W-1:0] vt_sys_q;
   logic [REQUESTERS-1:0] ahead_q;
   logic [ALLOWANCE_W:0] threshold_q;
+  logic [REQUESTERS-1:0][ACTIVE_COUNT_W-1:0] active_count_q;
+  logic min_valid_q;
+  logic [VT_W-1:0] min_vt_q;
 
+  logic [REQUESTERS-1:0] active;
+  logic [REQUESTERS-1:0][VT_STEP_W-1:0] step;
   logic [REQUESTERS-1:0][VT_W-1:0] lead_sys;
-  logic [REQUESTERS-1:0][VT_W-1:0] above_threshold;
-  logic [REQUESTERS-1:0][VT_W-1:0] over_sys;
-  logic [REQUESTERS-1:0][VT_W-1:0] over_accepted;
   logic [REQUESTERS-1:0] lagging;
-  logic [VT_W-1:0] accepted_vt;
-  logic accepted_leads;
-  logic [VT_W-1:0] start;
-  logic [VT_W-1:0] accepted_next;
+  logic [REQUESTERS-1:0][VT_W-1:0] vt_idle;
+  logic [REQUESTERS-1:0][VT_W-1:0] vt_accepted;
+  logic [REQUESTERS-1:0][VT_W-1:0] over_idle;
+  logic [REQUESTERS-1:0][VT_W-1:0] over_accepted;
   logic [REQUESTERS-1:0] ahead_idle;
   logic [REQUESTERS-1:0] ahead_accepted;
-  logic [REQUESTERS-1:0][VT_W-1:0] vt_next;
+  logic [REQUESTERS-1:0] accepted_here;
+  logic [VT_W-1:0] min_lead_sys;
+  logic sys_advance;
+  logic [VT_W-1:0] vt_sys_next;
 
   // The burst allowance plus one is registered, so a lead is tested with one
   // subtraction after the time it is taken against.
@@ -39,48 +52,98 @@ module mhn_ingress_vtime
     end
   end
 
-  // Leads stay within the largest step ahead and 2^22 plus a step behind,
-  // so every difference below is exact in 24 bits and its sign is the test.
+  // activity
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_count_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < REQUESTERS; r++) begin
+        if (ing_vt_entry_i0.valid && ing_vt_entry_i0.requester == REQUESTER_W'(r)) begin
+          active_count_q[r] <= ACTIVE_COUNT_W'(ACTIVE_CYCLES);
+        end else if (active_count_q[r] != '0) begin
+          active_count_q[r] <= active_count_q[r] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Leads stay well inside half the range of 24 bits, so every difference
+  // below is exact and its sign is the comparison.
   always_comb begin
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      active[r] = active_count_q[r] != '0 || pool_unanswered[r];
+      step[r] = vt_step(reg_ing_weight[reg_ing_class[r]]);
       lead_sys[r] = vt_q[r] - vt_sys_q;
       lagging[r] = lead_sys[r][VT_W-1] && !lead_sys[r][VT_W-2];
-      above_threshold[r] = vt_q[r] - VT_W'(threshold_q);
-      over_sys[r] = above_threshold[r] - vt_sys_q;
     end
   end
 
-  assign accepted_vt = vt_q[acceptance_i2.requester];
-  assign accepted_leads = !lead_sys[acceptance_i2.requester][VT_W-1];
-  assign start = accepted_leads ? accepted_vt : vt_sys_q;
-  assign accepted_next = accepted_leads ? accepted_vt + VT_W'(acceptance_i2.step)
-                                        : vt_sys_q + VT_W'(acceptance_i2.step);
+  // slowest active requester, as a tree of signed leads
+  for (genvar level = 0; level <= MIN_DEPTH; level++) begin : g_level
+    localparam int unsigned NODES = MIN_LEAVES >> level;
+    logic [NODES-1:0] valid;
+    // the root keeps its time and drops its lead
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [NODES-1:0][VT_W-1:0] lead;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [NODES-1:0][VT_W-1:0] vt;
 
-  // ahead flags for the next cycle, with and without an acceptance in this one
-  // An acceptance moves vt_sys to its start, so the accepted requester then
-  // leads by its step, and every other lead is taken against its start.
-  always_comb begin
-    for (int unsigned r = 0; r < REQUESTERS; r++) begin
-      over_accepted[r] = above_threshold[r] - accepted_vt;
-      ahead_idle[r] = !over_sys[r][VT_W-1];
-      if (REQUESTER_W'(r) == acceptance_i2.requester) begin
-        ahead_accepted[r] = (ALLOWANCE_W + 1)'(acceptance_i2.step) >= threshold_q;
-      end else begin
-        ahead_accepted[r] = accepted_leads ? !over_accepted[r][VT_W-1] : ahead_idle[r];
+    if (level == 0) begin : g_leaf
+      for (genvar i = 0; i < NODES; i++) begin : g_node
+        if (i < REQUESTERS) begin : g_requester
+          assign valid[i] = active[i];
+          assign lead[i] = lead_sys[i];
+          assign vt[i] = vt_q[i];
+        end else begin : g_pad
+          assign valid[i] = 1'b0;
+          assign lead[i] = '0;
+          assign vt[i] = '0;
+        end
+      end
+    end else begin : g_pair
+      for (genvar i = 0; i < NODES; i++) begin : g_node
+        logic lower_valid;
+        logic upper_valid;
+        logic signed [VT_W-1:0] lower_lead;
+        logic signed [VT_W-1:0] upper_lead;
+        logic take_upper;
+        assign lower_valid = g_level[level-1].valid[2*i];
+        assign upper_valid = g_level[level-1].valid[2*i+1];
+        assign lower_lead = g_level[level-1].lead[2*i];
+        assign upper_lead = g_level[level-1].lead[2*i+1];
+        assign take_upper = upper_valid && (!lower_valid || upper_lead < lower_lead);
+        assign valid[i] = lower_valid || upper_valid;
+        assign lead[i] = take_upper ? upper_lead : lower_lead;
+        assign vt[i] = take_upper ? g_level[level-1].vt[2*i+1] : g_level[level-1].vt[2*i];
       end
     end
   end
 
-  // step on acceptance, lag clamp otherwise
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      min_valid_q <= 1'b0;
+      min_vt_q <= '0;
+    end else begin
+      min_valid_q <= g_level[MIN_DEPTH].valid[0];
+      min_vt_q <= g_level[MIN_DEPTH].vt[0];
+    end
+  end
+
+  // vt_sys follows the minimum registered in the cycle before, never back
+  assign min_lead_sys = min_vt_q - vt_sys_q;
+  assign sys_advance  = min_valid_q && !min_lead_sys[VT_W-1];
+  assign vt_sys_next  = sys_advance ? min_vt_q : vt_sys_q;
+
+  // next time and ahead flag, for an acceptance and for none
   always_comb begin
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
-      if (acceptance_i2.valid && REQUESTER_W'(r) == acceptance_i2.requester) begin
-        vt_next[r] = accepted_next;
-      end else if (lagging[r]) begin
-        vt_next[r] = vt_sys_q - VT_LAG_LIMIT;
-      end else begin
-        vt_next[r] = vt_q[r];
-      end
+      vt_idle[r] = lagging[r] ? vt_sys_q - VT_LAG_LIMIT : vt_q[r];
+      vt_accepted[r] = (lead_sys[r][VT_W-1] ? vt_sys_q : vt_q[r]) + VT_W'(step[r]);
+      over_idle[r] = vt_idle[r] - VT_W'(threshold_q) - vt_sys_next;
+      over_accepted[r] = vt_accepted[r] - VT_W'(threshold_q) - vt_sys_next;
+      ahead_idle[r] = !over_idle[r][VT_W-1];
+      ahead_accepted[r] = !over_accepted[r][VT_W-1];
+      accepted_here[r] = acceptance_i2.valid && acceptance_i2.requester == REQUESTER_W'(r);
     end
   end
 
@@ -90,11 +153,13 @@ module mhn_ingress_vtime
       vt_sys_q <= '0;
       ahead_q <= '0;
     end else begin
-      vt_q <= vt_next;
-      if (acceptance_i2.valid) begin
-        vt_sys_q <= start;
+      for (int unsigned r = 0; r < REQUESTERS; r++) begin
+        vt_q[r] <= accepted_here[r] ? vt_accepted[r] : vt_idle[r];
+        ahead_q[r] <= accepted_here[r] ? ahead_accepted[r] : ahead_idle[r];
       end
-      ahead_q <= acceptance_i2.valid ? ahead_accepted : ahead_idle;
+      if (sys_advance) begin
+        vt_sys_q <= vt_sys_next;
+      end
     end
   end
 

@@ -15,6 +15,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ReadOnly, RisingEdge
 
 TOPLEVEL = "mhn_ingress"
@@ -32,6 +33,7 @@ RESERVED = 2
 SHARED = TRACKERS - REQUESTERS * RESERVED
 VT_BITS = 24
 LAG_LIMIT = 1 << 22
+ACTIVE_CYCLES = 64
 HID_DISCARD = 0xFF
 AGENT_HOME = 17
 
@@ -177,6 +179,9 @@ class AdmissionModel:
         self.wait_ready = [0] * REQUESTERS
         self.vt = [0] * REQUESTERS
         self.vt_sys = 0
+        self.active_left = [0] * REQUESTERS
+        # smallest vt among the active requesters, as found one cycle earlier
+        self.minimum = None
         self.order = []
         self.turn = 0
         self.turn_grants = 0
@@ -259,8 +264,9 @@ class AdmissionModel:
             self.events.append("grant_ahead")
         return g, keep, chosen_class
 
-    def step(self, msg, free, retries_left, req_valid):
+    def step(self, msg, free, retries_left, req_valid, entered=()):
         """Advance one cycle. Returns the decision and the grant."""
+        active = [self.active_left[r] > 0 or self.wait_total[r] > 0 for r in range(REQUESTERS)]
         decision = self.decide(msg) if msg else None
         grant = self.choose_grant(decision)
         new_wait = []
@@ -327,6 +333,7 @@ class AdmissionModel:
         # virtual time
         accepted = msg.requester if decision and decision.kind == "accept" else None
         vt_sys = self.vt_sys
+        vt = list(self.vt)
         for r in range(REQUESTERS):
             if r != accepted and signed24(self.vt[r] - vt_sys) < -LAG_LIMIT:
                 self.vt[r] = (vt_sys - LAG_LIMIT) % (1 << VT_BITS)
@@ -334,7 +341,12 @@ class AdmissionModel:
             start = self.vt[accepted] if signed24(self.vt[accepted] - vt_sys) >= 0 else vt_sys
             weight = self.cfg.weight[self.cfg.qos_class[accepted]]
             self.vt[accepted] = (start + STEP[weight]) % (1 << VT_BITS)
-            self.vt_sys = start
+        if self.minimum is not None and signed24(self.minimum - vt_sys) > 0:
+            self.vt_sys = self.minimum
+        leads = [(signed24(vt[r] - vt_sys), vt[r]) for r in range(REQUESTERS) if active[r]]
+        self.minimum = min(leads)[1] if leads else None
+        for r in range(REQUESTERS):
+            self.active_left[r] = ACTIVE_CYCLES if r in entered else max(self.active_left[r] - 1, 0)
         self.req_idle_previous = not req_valid
         return decision, granted
 
@@ -435,7 +447,7 @@ class IoPort:
 class Bench:
     def __init__(self, dut, seed, cfg, cycles, free_policy="shared_first", io_rate=0.05,
                  rsp_ready_chance=0.8, lifetime=(20, 150), error_chance=0.02, idle_chance=0.1,
-                 credit_return_chance=0.3, completion_chance=0.05):
+                 credit_return_chance=0.3, completion_chance=0.05, free_chance=0.5, warmup=0):
         self.dut = dut
         self.rng = random.Random(seed)
         self.cfg = cfg
@@ -447,6 +459,9 @@ class Bench:
         self.idle_chance = idle_chance
         self.credit_return_chance = credit_return_chance
         self.completion_chance = completion_chance
+        self.free_chance = free_chance
+        self.warmup = warmup
+        self.accepted = [0] * REQUESTERS
         self.model = AdmissionModel(cfg)
         self.clusters = [Cluster(c, self.rng) for c in range(CLUSTERS)]
         self.io = IoPort(self.rng, io_rate)
@@ -602,7 +617,7 @@ class Bench:
         dut.rsp_out_ready.value = int(rng.random() < self.rsp_ready_chance)
 
     def pick_free(self):
-        if self.rng.random() < 0.5:
+        if self.rng.random() >= self.free_chance:
             return None
         due = [t for t, (_, _, info) in self.trackers.items() if info["due"] <= self.cycle]
         if not due:
@@ -626,12 +641,15 @@ class Bench:
         io_valid = int(dut.io_ing_req_valid.value)
         io_ready = int(dut.ing_io_req_ready.value)
         self.check(not (req_valid and req_ready and io_valid and io_ready), "REQ and I/O entered together")
+        entered = []
         if req_valid and req_ready:
+            entered.append(self.req_msg.requester)
             self.pipeline[self.cycle + DECISION_LATENCY] = self.req_msg
             self.clusters[self.req_msg.requester].sent[self.req_msg.txn_id] = self.req_msg
             self.req_msg = None
             self.count("req")
         if io_valid and io_ready:
+            entered.append(IO)
             self.pipeline[self.cycle + DECISION_LATENCY] = self.io_msg
             self.io_msg = None
             self.count("io")
@@ -676,7 +694,7 @@ class Bench:
             self.free_trackers.add(self.free)
             free = (requester, info["pool"])
             self.count("free")
-        decision, granted = model.step(msg, free, retries_left, req_valid)
+        decision, granted = model.step(msg, free, retries_left, req_valid, entered)
         for event in model.events:
             self.count(event)
         model.events.clear()
@@ -753,6 +771,8 @@ class Bench:
         if decision.reason:
             self.count(f"refuse_{decision.reason}")
         accepted = decision.kind == "accept"
+        if accepted and self.warmup <= self.cycle < self.cycles:
+            self.accepted[msg.requester] += 1
         self.check(alloc["valid"] == int(accepted), f"{decision.kind} {msg} but alloc {alloc['valid']}")
         if accepted and alloc["valid"]:
             want = {"valid": 1, "opcode": msg.opcode, "requester": msg.requester,
@@ -801,6 +821,9 @@ class Bench:
                                  "info": info & 0xFFFF}
 
     async def run(self):
+        # random initial state must not meet a clock edge out of reset
+        self.dut.clk.set(Immediate(0))
+        self.dut.rst_n.set(Immediate(0))
         cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
         await self.reset()
         drain = 400
@@ -857,7 +880,7 @@ async def admission_ahead(dut):
 async def grant_yields_to_admission(dut):
     """Small caps and a small allowance, so a grant and an acceptance meet on the last shared tracker."""
     rng = random.Random(16)
-    cfg = default_config(rng, allowance=100, caps=[3, 3, 3, 3, 3, 3, 3, 3])
+    cfg = default_config(rng, allowance=1500, caps=[3, 3, 3, 3, 3, 3, 3, 3])
     cfg.partition = [r % 2 for r in range(REQUESTERS)]
     bench = Bench(dut, 16, cfg, cycles=8000, lifetime=(5, 40), idle_chance=0.5, error_chance=0.0,
                   credit_return_chance=0.0)
@@ -886,10 +909,33 @@ async def free_returns_to_its_pool(dut):
 
 
 @cocotb.test()
+async def shares_follow_weights(dut):
+    """Every cluster always offers, so acceptances settle in proportion to the class weights."""
+    rng = random.Random(17)
+    cfg = default_config(rng, caps=[SHARED] * PARTITIONS)
+    cfg.qos_class = [r % CLASSES for r in range(REQUESTERS)]
+    cfg.weight = [8, 4, 2, 1]
+    bench = Bench(dut, 17, cfg, cycles=14000, io_rate=0.0, rsp_ready_chance=1.0, lifetime=(10, 40),
+                  error_chance=0.0, idle_chance=0.0, credit_return_chance=0.0, free_chance=1.0, warmup=2000)
+    await bench.run()
+    require(bench, "refuse_ahead", "accept_credit")
+    total = sum(bench.accepted[:CLUSTERS])
+    weight_sum = sum(cfg.weight[cfg.qos_class[c]] for c in range(CLUSTERS))
+    shares = []
+    for c in range(CLUSTERS):
+        expected = total * cfg.weight[cfg.qos_class[c]] / weight_sum
+        shares.append(round(bench.accepted[c] / expected, 3))
+    dut._log.info("accepted %s, share over weight %s", bench.accepted[:CLUSTERS], shares)
+    assert all(abs(share - 1) <= 0.1 for share in shares), shares
+
+
+@cocotb.test()
 async def io_turn(dut):
     """REQ gives the port to a waiting I/O request for one cycle, never two in a row."""
     rng = random.Random(15)
     bench = Bench(dut, 15, default_config(rng), cycles=0)
+    dut.clk.set(Immediate(0))
+    dut.rst_n.set(Immediate(0))
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     await bench.reset()
     dut.req_valid.value = 1
