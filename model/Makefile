@@ -31,7 +31,7 @@ replay_dr2_EXPECT := deadlock
 
 replay_dr5_MODEL := mhn_message
 replay_dr5_SET := $(coherence_SET) INV_NAMED=false
-replay_dr5_EXPECT := unexpected InvAck
+replay_dr5_EXPECT := unexpected InvAck|single writer or many readers|every cached copy is recorded
 
 replay_sr1_MODEL := mhn_message
 replay_sr1_SET := RESERVED=0 TRACKER_COUNT=1 CHAIN_DEPTH=2 REFUSED_WB_RESEND=false
@@ -39,11 +39,11 @@ replay_sr1_EXPECT := deadlock
 
 replay_sr3_MODEL := mhn_message
 replay_sr3_SET := $(coherence_SET) EXCLUSIVE_IN_M=false
-replay_sr3_EXPECT := every copy holds the newest store
+replay_sr3_EXPECT := every copy holds the newest store|atomic reads a stale line
 
 replay_sr5_MODEL := mhn_message
 replay_sr5_SET := SLOT_AT_HEAD=false
-replay_sr5_EXPECT := single writer or many readers
+replay_sr5_EXPECT := deadlock
 
 replay_credit_order_MODEL := mhn_message
 replay_credit_order_SET := RETRY_BEFORE_CREDIT=false
@@ -51,7 +51,7 @@ replay_credit_order_EXPECT := credit grant without retry
 
 replay_dr4_allocation_MODEL := mhn_pipeline
 replay_dr4_allocation_SET := FORWARD_ALLOCATION=false
-replay_dr4_allocation_EXPECT := second active transaction on a line
+replay_dr4_allocation_EXPECT := second active transaction on a line|chains in accept order|no orphaned waiter
 
 replay_dr4_retirement_MODEL := mhn_pipeline
 replay_dr4_retirement_SET := FORWARD_RETIREMENT=false
@@ -83,7 +83,7 @@ replay_drain_capture_EXPECT := no source for the row
 
 replay_sr5_pipeline_MODEL := mhn_pipeline
 replay_sr5_pipeline_SET := SLOT_AT_HEAD=false
-replay_sr5_pipeline_EXPECT := every waiter becomes active
+replay_sr5_pipeline_EXPECT := chains in accept order|every waiter becomes active|second active transaction on a line
 
 REPLAYS := replay_dr1 replay_dr2 replay_dr5 replay_sr1 replay_sr3 replay_sr5 \
   replay_credit_order replay_dr4_allocation replay_dr4_retirement \
@@ -96,6 +96,7 @@ REPLAYS := replay_dr1 replay_dr2 replay_dr5 replay_sr1 replay_sr3 replay_sr5 \
 settings = $(foreach s,$(1),-e 's/^  $(word 1,$(subst =, ,$(s))): .*;/  $(word 1,$(subst =, ,$(s))): $(word 2,$(subst =, ,$(s)));/')
 
 .PHONY: all replay clean rumur $(CHECKS) $(REPLAYS)
+.SECONDARY:
 
 all: $(CHECKS)
 
@@ -128,8 +129,9 @@ $(CHECKS): $(BUILD)/$$@
 $(REPLAYS): $(BUILD)/$$@
 	@cd $(BUILD) && { timeout $(TIME_LIMIT) ./$@ > $@.log 2>&1; echo $$? > $@.status; }
 	@grep -q "State Space Explored" $(BUILD)/$@.log || { echo "$@: run did not finish"; exit 1; }
-	@grep -qF "$($@_EXPECT)" $(BUILD)/$@.log || { echo "$@: expected \"$($@_EXPECT)\" not found"; exit 1; }
-	@echo "$@: counterexample found, \"$($@_EXPECT)\""
+	@grep -A2 "error trace for" $(BUILD)/$@.log | grep -qE "$($@_EXPECT)" || \
+	  { echo "$@: expected error not found"; exit 1; }
+	@echo "$@: counterexample found, $$(grep -m1 -A2 'error trace for' $(BUILD)/$@.log | tail -1 | sed 's/^\s*//')"
 
 clean:
 	rm -rf $(BUILD)

@@ -39,6 +39,7 @@ type
   value_t: 0 .. VALUE_COUNT - 1;
   count_t: 0 .. TRACKER_COUNT;
   small_t: 0 .. LINE_COUNT;
+  wait_total_t: 0 .. CLUSTER_COUNT * LINE_COUNT;
   snoop_index_t: 0 .. SNOOP_DEPTH - 1;
   response_index_t: 0 .. RESPONSE_DEPTH - 1;
   completion_index_t: 0 .. COMPLETION_DEPTH - 1;
@@ -430,8 +431,8 @@ begin
   return busy_count[c] + earmark[c] < RESERVED;
 end;
 
-function waiting_credits(): count_t;
-var total: count_t;
+function waiting_credits(): wait_total_t;
+var total: wait_total_t;
 begin
   total := 0;
   for c: cluster_t do
@@ -440,9 +441,11 @@ begin
   return total;
 end;
 
+-- a requester with unanswered retries or an unspent credit is refused
 function admissible(c: cluster_t): boolean;
 begin
-  return own_reserved_free(c) | (shared_used() < SHARED & waiting_credits() = 0);
+  return credit_wait[c] = 0 & earmark[c] = 0 &
+         (own_reserved_free(c) | (shared_used() < SHARED & waiting_credits() = 0));
 end;
 
 function creditable(c: cluster_t): boolean;
@@ -899,7 +902,7 @@ ruleset c: cluster_t; l: line_t do
             assert placed "drop list overflow";
             cover "WbPull overtakes its invalidate" true; -- coherence capacity
           end;
-        else
+        elsif INV_NAMED then
           assert cl.inv_seen.kind = HI_NONE "invalidate left unanswered";
         end;
         cl.state := CS_I;

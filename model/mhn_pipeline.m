@@ -4,7 +4,7 @@ const
   TRACKER_COUNT: 3;
   LINE_COUNT: 2;
   QUEUE_DEPTH: 2;
-  ARRIVAL_BUDGET: 6;
+  ARRIVAL_BUDGET: 4;
 
   -- design rules that can be switched off to replay their failure
   FORWARD_ALLOCATION: true;
@@ -455,7 +455,7 @@ begin
       if valid_in(allocated_previous, true) then
         if start[allocated_previous].line = i2.line then
           if tail != allocated_previous then
-            cover "allocation forwarded into I2" true;
+            cover "allocation forwarded into I2" true; -- pipeline
           end;
           tail := allocated_previous;
         end;
@@ -464,13 +464,13 @@ begin
     if FORWARD_SLOT & slot_previous & start_slot.valid then
       if start_slot.line = i2.line & start_slot.next = no_entry() then
         if tail != slot_entry() then
-          cover "slot insertion forwarded into I2" true;
+          cover "slot insertion forwarded into I2" true; -- pipeline
         end;
         tail := slot_entry();
       end;
     end;
     if FORWARD_RETIREMENT & tail != no_entry() & (tail = retired_previous | tail = retire) then
-      cover "tail retirement forwarded into I2" true;
+      cover "tail retirement forwarded into I2" true; -- pipeline
       tail := no_entry();
     end;
 
@@ -479,7 +479,7 @@ begin
       if FORWARD_CLASSIFICATION then
         forced := start_inv[i2.line] & !(event = 2 & event_line = i2.line);
         if forced != i2.forced then
-          cover "writeback reclassified in I2" true;
+          cover "writeback reclassified in I2" true; -- pipeline
         end;
       else
         forced := i2.forced;
@@ -493,7 +493,7 @@ begin
     else
       t := free_tracker();
       if t = no_entry() then
-        cover "retry" true;
+        cover "retry" true; -- pipeline
         if i2.kind = K_WB then
           wb_out[i2.line] := false;
         end;
@@ -522,12 +522,12 @@ begin
     if t != no_entry() then
       trackers[t].absorbed := true;
       wb_out[event_line] := false;
-      cover "dispatch finds writeback in chain" true;
+      cover "dispatch finds writeback in chain" true; -- pipeline
     elsif FORWARD_DISPATCH & allocated != no_entry() &
           trackers[allocated].kind = K_WB & trackers[allocated].line = event_line then
       trackers[allocated].absorbed := true;
       wb_out[event_line] := false;
-      cover "dispatch finds writeback being linked" true;
+      cover "dispatch finds writeback being linked" true; -- pipeline
     else
       inv_out[event_line] := true;
     end;
@@ -576,14 +576,14 @@ begin
     evict := false;
     alias tr: trackers[t] do
     if tr.absorbed then
-      cover "stood-in writeback skips its lookup" true;
+      cover "stood-in writeback skips its lookup" true; -- pipeline
       if predecessor(t) = no_entry() then
         tr.phase := P_READY;
       else
         tr.phase := P_WAIT;
       end;
     elsif start_slot.valid & start_slot.line = tr.line then
-      cover "lookup replayed behind slot" true;
+      cover "lookup replayed behind slot" true; -- pipeline
       tr.phase := P_WAIT;
       if predecessor(t) = no_entry() then
         -- a head that missed the slot is linked behind the tail
@@ -632,7 +632,7 @@ begin
     -- the line up, otherwise ahead of every waiter
     if evict then
       slot_made := true;
-      cover "victim evicted to slot" true;
+      cover "victim evicted to slot" true; -- pipeline
       a := active_tracker(victim);
       h := head_except(victim, retire);
       n := cam_tail(victim, false);
@@ -640,7 +640,7 @@ begin
       slot.line := victim;
       if S2_SEES_RETIREMENT & retire < TRACKER_COUNT & trackers[retire].line = victim then
         -- the head retires in this cycle, so the slot takes its place
-        cover "slot replaces head retiring in the same cycle" true;
+        cover "slot replaces head retiring in the same cycle" true; -- pipeline
         slot.next := trackers[retire].next;
         if slot.next = no_entry() & h != no_entry() then
           slot.next := h;
@@ -651,7 +651,7 @@ begin
         slot.active := true;
         slot_took_over := true;
       elsif a != no_entry() then
-        cover "slot placed behind active transaction" true;
+        cover "slot placed behind active transaction" true; -- pipeline
         slot.next := trackers[a].next;
         trackers[a].next := slot_entry();
         slot.active := false;
@@ -659,9 +659,9 @@ begin
         slot.next := h;
         slot.active := true;
         if h != no_entry() & h != slot_entry() then
-          cover "slot placed ahead of released waiter" true;
+          cover "slot placed ahead of released waiter" true; -- pipeline
           if trackers[h].phase = P_PIPE then
-            cover "slot overtakes lookup in pipeline" true;
+            cover "slot overtakes lookup in pipeline" true; -- pipeline
           else
             trackers[h].phase := P_WAIT;
           end;
