@@ -497,8 +497,10 @@ transfer is one beat of one whole line.
    * - Signals
      - Use
    * - ``m_axi_awid``, ``m_axi_arid`` (5)
-     - Any of the 32 IDs. The memory must keep AXI4 order per ID and may
-       reorder between IDs.
+     - Any of the 32 IDs. A write holds its AWID alone until its B. Up to
+       four reads (``MHN_SMALL``: two) are outstanding on one ARID, so 128
+       reads (``MHN_SMALL``: 64) can be outstanding in all. The memory must
+       keep AXI4 order per ID and may reorder between IDs.
    * - ``m_axi_awaddr``, ``m_axi_araddr`` (48)
      - Line address, bits 5:0 at 0.
    * - ``m_axi_awlen``, ``m_axi_arlen`` (8)

@@ -73,15 +73,15 @@ module mhn_mem_master
 
   localparam int unsigned RAS_PTR_W = $clog2(MEM_RAS_DEPTH);
 
-  // id table
-  logic [MEM_IDS-1:0] busy_q;
-  logic [MEM_IDS-1:0] wait_q;
-  logic [MEM_IDS-1:0][MEM_ID_W-1:0] wait_id_q;
-  logic [MEM_IDS-1:0] successor_q;
-  logic [MEM_IDS-1:0] picked_q;
-  id_info_t [MEM_IDS-1:0] info_q;
-  logic [1:0] id_free_found;
-  logic [1:0][MEM_ID_W-1:0] id_free;
+  // write table, one write per id
+  logic [MEM_IDS-1:0] write_busy_q;
+  logic [MEM_IDS-1:0] write_wait_q;
+  logic [MEM_IDS-1:0][MEM_ID_W-1:0] write_wait_id_q;
+  logic [MEM_IDS-1:0] write_successor_q;
+  logic [MEM_IDS-1:0] write_picked_q;
+  write_context_t [MEM_IDS-1:0] write_context_q;
+  logic write_free_found;
+  logic [MEM_ID_W-1:0] write_free_id;
 
   // write acceptance
   logic [1:0] write_request;
@@ -94,7 +94,7 @@ module mhn_mem_master
   logic [MEM_IDS-1:0] tail_candidate;
   logic write_tail_found;
   logic [MEM_ID_W-1:0] write_tail;
-  id_info_t write_info;
+  write_context_t write_context;
 
   // read acceptance and issue
   logic read_tail_found;
@@ -108,7 +108,8 @@ module mhn_mem_master
   mem_read_req_t issue_req;
   logic [MEM_ID_W-1:0] issue_id;
   logic issue_poisoned;
-  id_info_t issue_info;
+  read_context_t issue_context;
+  logic read_alloc_ready;
   logic ar_valid_q;
   logic [MEM_ID_W-1:0] ar_id_q;
   logic [LINE_ADDR_W-1:0] ar_line_q;
@@ -136,6 +137,7 @@ module mhn_mem_master
   logic b_partial;
   logic poison_lost;
   logic r_fire;
+  read_context_t r_context;
   logic r_error;
   logic [LINE_ADDR_W-1:0] r_line;
   logic [TXN_W-1:0] r_hid;
@@ -160,20 +162,14 @@ module mhn_mem_master
   trace_tap_t tap_r_q;
   trace_tap_t tap_b_q;
 
-  // two free ids per cycle, one for a write and one for a read
+  // free write id
   always_comb begin
-    id_free_found = '0;
-    id_free = '0;
+    write_free_found = 1'b0;
+    write_free_id = '0;
     for (int id = MEM_IDS - 1; id >= 0; id--) begin
-      if (!busy_q[id]) begin
-        id_free_found[0] = 1'b1;
-        id_free[0] = MEM_ID_W'(id);
-      end
-    end
-    for (int id = MEM_IDS - 1; id >= 0; id--) begin
-      if (!busy_q[id] && (MEM_ID_W'(id) != id_free[0])) begin
-        id_free_found[1] = 1'b1;
-        id_free[1] = MEM_ID_W'(id);
+      if (!write_busy_q[id]) begin
+        write_free_found = 1'b1;
+        write_free_id = MEM_ID_W'(id);
       end
     end
   end
@@ -186,13 +182,13 @@ module mhn_mem_master
     read_tail_found = 1'b0;
     read_tail = '0;
     for (int id = 0; id < MEM_IDS; id++) begin
-      tail_candidate[id] = busy_q[id] && info_q[id].write && !successor_q[id] &&
+      tail_candidate[id] = write_busy_q[id] && !write_successor_q[id] &&
           !(b_fire && (m_axi_bid == MEM_ID_W'(id)));
-      if (tail_candidate[id] && (info_q[id].line_addr == write_req.line_addr)) begin
+      if (tail_candidate[id] && (write_context_q[id].line_addr == write_req.line_addr)) begin
         write_tail_found = 1'b1;
         write_tail = MEM_ID_W'(id);
       end
-      if (tail_candidate[id] && (info_q[id].line_addr == trk_mem_rd.line_addr)) begin
+      if (tail_candidate[id] && (write_context_q[id].line_addr == trk_mem_rd.line_addr)) begin
         read_tail_found = 1'b1;
         read_tail = MEM_ID_W'(id);
       end
@@ -215,19 +211,17 @@ module mhn_mem_master
   );
 
   assign write_req = write_grant_index ? bi_mem_wr : trk_mem_wr;
-  assign write_accept = write_grant_valid && id_free_found[0];
-  assign write_id = id_free[0];
+  assign write_accept = write_grant_valid && write_free_found;
+  assign write_id = write_free_id;
   assign mem_trk_wr_ready = write_accept && write_grant[0];
   assign mem_bi_wr_ready = write_accept && write_grant[1];
 
   always_comb begin
-    write_info = '0;
-    write_info.write = 1'b1;
-    write_info.line_addr = write_req.line_addr;
-    write_info.hid = write_req.hid;
-    write_info.db_line = write_req.line;
-    write_info.partial = write_req.partial;
-    write_info.release_line = write_req.release_line;
+    write_context.line_addr = write_req.line_addr;
+    write_context.hid = write_req.hid;
+    write_context.db_line = write_req.line;
+    write_context.partial = write_req.partial;
+    write_context.release_line = write_req.release_line;
   end
 
   // reads wait in the hold table for the youngest write to their line
@@ -259,9 +253,7 @@ module mhn_mem_master
   );
 
   // ar, checked against the poison table as it issues
-  assign issue_id = write_accept ? id_free[1] : id_free[0];
-  assign issue_ready = (write_accept ? id_free_found[1] : id_free_found[0]) &&
-      (!ar_valid_q || m_axi_arready);
+  assign issue_ready = read_alloc_ready && (!ar_valid_q || m_axi_arready);
   assign issue = issue_valid && issue_ready;
   assign ar_fire = ar_valid_q && m_axi_arready;
 
@@ -278,15 +270,26 @@ module mhn_mem_master
   );
 
   always_comb begin
-    issue_info = '0;
-    issue_info.line_addr = issue_req.line_addr;
-    issue_info.hid = issue_req.hid;
-    issue_info.db_line = issue_req.line;
-    issue_info.line_valid = issue_req.line_valid;
-    issue_info.direct = issue_req.direct;
-    issue_info.direct_cmd = issue_req.direct_cmd;
-    issue_info.poisoned = issue_poisoned;
+    issue_context.line_addr = issue_req.line_addr;
+    issue_context.hid = issue_req.hid;
+    issue_context.line_valid = issue_req.line_valid;
+    issue_context.db_line = issue_req.line;
+    issue_context.direct = issue_req.direct;
+    issue_context.direct_cmd = issue_req.direct_cmd;
+    issue_context.poisoned = issue_poisoned;
   end
+
+  mhn_mem_read_contexts u_read_contexts (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_ready     (read_alloc_ready),
+      .alloc_id        (issue_id),
+      .alloc           (issue),
+      .alloc_context   (issue_context),
+      .response        (r_fire),
+      .response_id     (m_axi_rid),
+      .response_context(r_context)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -319,7 +322,7 @@ module mhn_mem_master
   // writes whose line is free of older writes read their data
   always_comb begin
     for (int id = 0; id < MEM_IDS; id++) begin
-      pick_request[id] = busy_q[id] && info_q[id].write && !wait_q[id] && !picked_q[id];
+      pick_request[id] = write_busy_q[id] && !write_wait_q[id] && !write_picked_q[id];
     end
   end
 
@@ -340,17 +343,17 @@ module mhn_mem_master
       .rst_n          (rst_n),
       .pick_valid     (pick_valid),
       .pick_id        (pick_id),
-      .pick_db_line   (info_q[pick_id].db_line),
+      .pick_db_line   (write_context_q[pick_id].db_line),
       .pick_accept    (pick_accept),
       .mem_db_rd      (mem_db_rd),
       .db_mem_rd_ready(db_mem_rd_ready),
       .db_mem_rd_data (db_mem_rd_data),
       .return_id      (return_id),
-      .return_line    (info_q[return_id].line_addr),
-      .return_hid     (info_q[return_id].hid),
-      .return_db_line (info_q[return_id].db_line),
-      .return_partial (info_q[return_id].partial),
-      .return_release (info_q[return_id].release_line),
+      .return_line    (write_context_q[return_id].line_addr),
+      .return_hid     (write_context_q[return_id].hid),
+      .return_db_line (write_context_q[return_id].db_line),
+      .return_partial (write_context_q[return_id].partial),
+      .return_release (write_context_q[return_id].release_line),
       .mem_wr_handed  (mem_wr_handed),
       .mem_db_release (mem_db_release),
       .aw_valid       (m_axi_awvalid),
@@ -376,27 +379,27 @@ module mhn_mem_master
   // b is taken in every cycle out of reset
   assign m_axi_bready = rst_n;
   assign b_fire = m_axi_bvalid && m_axi_bready;
-  assign b_line = info_q[m_axi_bid].line_addr;
-  assign b_hid = info_q[m_axi_bid].hid;
-  assign b_partial = info_q[m_axi_bid].partial;
+  assign b_line = write_context_q[m_axi_bid].line_addr;
+  assign b_hid = write_context_q[m_axi_bid].hid;
+  assign b_partial = write_context_q[m_axi_bid].partial;
   assign b_error = m_axi_bresp[1];
 
   // r waits in reset and while the fill queue or the error log is full
   assign m_axi_rready = rst_n && fill_in_ready && ras_room;
   assign r_fire = m_axi_rvalid && m_axi_rready;
-  assign r_line = info_q[m_axi_rid].line_addr;
-  assign r_hid = info_q[m_axi_rid].hid;
+  assign r_line = r_context.line_addr;
+  assign r_hid = r_context.hid;
   assign r_error = m_axi_rresp[1];
 
   always_comb begin
     fill = '0;
     fill.hid = r_hid;
-    fill.line_valid = info_q[m_axi_rid].line_valid;
-    fill.line = info_q[m_axi_rid].db_line;
+    fill.line_valid = r_context.line_valid;
+    fill.line = r_context.db_line;
     fill.data = m_axi_rdata;
-    fill.error = r_error || info_q[m_axi_rid].poisoned;
-    fill.direct = info_q[m_axi_rid].direct;
-    fill.direct_cmd = info_q[m_axi_rid].direct_cmd;
+    fill.error = r_error || r_context.poisoned;
+    fill.direct = r_context.direct;
+    fill.direct_cmd = r_context.direct_cmd;
   end
 
   mhn_fifo #(
@@ -414,56 +417,42 @@ module mhn_mem_master
       .count    (fill_count)
   );
 
-  // id table
+  // write table
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q <= '0;
-      wait_q <= '0;
-      successor_q <= '0;
-      picked_q <= '0;
+      write_busy_q <= '0;
+      write_wait_q <= '0;
+      write_successor_q <= '0;
+      write_picked_q <= '0;
     end else begin
       for (int id = 0; id < MEM_IDS; id++) begin
         if (b_fire && (m_axi_bid == MEM_ID_W'(id))) begin
-          busy_q[id] <= 1'b0;
+          write_busy_q[id] <= 1'b0;
         end
-        if (r_fire && (m_axi_rid == MEM_ID_W'(id))) begin
-          busy_q[id] <= 1'b0;
-        end
-        if (b_fire && (wait_id_q[id] == m_axi_bid)) begin
-          wait_q[id] <= 1'b0;
+        if (b_fire && (write_wait_id_q[id] == m_axi_bid)) begin
+          write_wait_q[id] <= 1'b0;
         end
         if (write_accept && write_tail_found && (write_tail == MEM_ID_W'(id))) begin
-          successor_q[id] <= 1'b1;
+          write_successor_q[id] <= 1'b1;
         end
         if (pick_accept && (pick_id == MEM_ID_W'(id))) begin
-          picked_q[id] <= 1'b1;
+          write_picked_q[id] <= 1'b1;
         end
 
         if (write_accept && (write_id == MEM_ID_W'(id))) begin
-          busy_q[id] <= 1'b1;
-          wait_q[id] <= write_tail_found;
-          successor_q[id] <= 1'b0;
-          picked_q[id] <= 1'b0;
-        end
-        if (issue && (issue_id == MEM_ID_W'(id))) begin
-          busy_q[id] <= 1'b1;
-          wait_q[id] <= 1'b0;
-          successor_q[id] <= 1'b0;
-          picked_q[id] <= 1'b1;
+          write_busy_q[id] <= 1'b1;
+          write_wait_q[id] <= write_tail_found;
+          write_successor_q[id] <= 1'b0;
+          write_picked_q[id] <= 1'b0;
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int id = 0; id < MEM_IDS; id++) begin
-      if (write_accept && (write_id == MEM_ID_W'(id))) begin
-        info_q[id] <= write_info;
-        wait_id_q[id] <= write_tail;
-      end
-      if (issue && (issue_id == MEM_ID_W'(id))) begin
-        info_q[id] <= issue_info;
-      end
+    if (write_accept) begin
+      write_context_q[write_id] <= write_context;
+      write_wait_id_q[write_id] <= write_tail;
     end
   end
 

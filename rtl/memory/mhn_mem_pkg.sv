@@ -2,6 +2,13 @@ package mhn_mem_pkg;
 
   import mhn_pkg::*;
 
+  // Reads queue in order behind each ID, deep enough for every tracker to wait
+  // on a fill at once. Two per ID is the floor, which avoids a zero-width slot
+  // pointer in the reduced build.
+  localparam int unsigned READS_PER_ID = (TRACKERS / MEM_IDS > 2) ? TRACKERS / MEM_IDS : 2;
+  localparam int unsigned READ_SLOT_W = $clog2(READS_PER_ID);
+  localparam int unsigned READ_COUNT_W = $clog2(READS_PER_ID + 1);
+
   localparam int unsigned READ_HOLD_ENTRIES = 8;
   localparam int unsigned HOLD_INDEX_W = $clog2(READ_HOLD_ENTRIES);
   localparam int unsigned WRITE_DATA_DEPTH = 2;
@@ -28,19 +35,25 @@ package mhn_mem_pkg;
   // memory error info: response, and the channel in bit 4
   localparam int unsigned RAS_CHANNEL_BIT = 4;
 
-  // what an id remembers until its R or B
+  // what a read remembers until its R
   typedef struct packed {
-    logic                   write;
+    logic [LINE_ADDR_W-1:0] line_addr;
+    logic [TXN_W-1:0]       hid;
+    logic                   line_valid;
+    logic [DB_LINE_W-1:0]   db_line;
+    logic                   direct;
+    dat_out_cmd_t           direct_cmd;
+    logic                   poisoned;
+  } read_context_t;
+
+  // what a write remembers until its B
+  typedef struct packed {
     logic [LINE_ADDR_W-1:0] line_addr;
     logic [TXN_W-1:0]       hid;
     logic [DB_LINE_W-1:0]   db_line;
     logic                   partial;
     logic                   release_line;
-    logic                   line_valid;
-    logic                   direct;
-    dat_out_cmd_t           direct_cmd;
-    logic                   poisoned;
-  } id_info_t;
+  } write_context_t;
 
   typedef struct packed {
     logic [MEM_ID_W-1:0]    id;

@@ -47,17 +47,29 @@ module mhn_memory_chk
     input logic [MEM_ID_W-1:0] m_axi_rid,
     input logic m_axi_rvalid,
     input logic m_axi_rready,
-    input logic [MEM_IDS-1:0] busy_q,
+    input logic [MEM_IDS-1:0] write_busy_q,
     input logic write_accept,
     input logic [MEM_ID_W-1:0] write_id,
     input logic issue,
     input logic [MEM_ID_W-1:0] issue_id,
+    input logic [MEM_IDS-1:0][READ_COUNT_W-1:0] read_count_q,
+    input logic [TXN_W-1:0] ar_hid_q,
+    input logic [TXN_W-1:0] r_hid,
+    input logic [LINE_ADDR_W-1:0] r_line,
     input logic fill_in_ready,
     input logic [MEM_RAS_COUNT_W-1:0] ras_count_q,
     input logic [POISON_ENTRIES-1:0] poison_valid,
     input logic [POISON_ENTRIES-1:0][LINE_ADDR_W-1:0] poison_line
     /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  // The first clock edge can come before reset with every flop at a random
+  // initial value, so the checks start once an edge has seen reset low.
+  // Checker code may start from an initial value.
+  /* verilator lint_off PROCASSINIT */
+  logic armed_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic off;
 
   logic ar_fire;
   logic aw_fire;
@@ -66,30 +78,46 @@ module mhn_memory_chk
   logic [LINE_ADDR_W-1:0] ar_line;
   logic [LINE_ADDR_W-1:0] aw_line;
 
-  // what the port has seen: ids in flight and the line of each write
-  logic [MEM_IDS-1:0] read_out_q;
+  // what the port has seen: reads per id in ar order, and the line of each write
+  logic [MEM_IDS-1:0][READ_COUNT_W-1:0] read_out_q;
+  logic [MEM_IDS-1:0][READ_SLOT_W-1:0] read_head_q;
+  logic [MEM_IDS-1:0][READ_SLOT_W-1:0] read_tail_q;
+  logic [MEM_IDS-1:0][READS_PER_ID-1:0][TXN_W-1:0] read_hid_q;
+  logic [MEM_IDS-1:0][READS_PER_ID-1:0][LINE_ADDR_W-1:0] read_line_q;
+  logic [TXN_W-1:0] r_expected_hid;
+  logic [LINE_ADDR_W-1:0] r_expected_line;
   logic [MEM_IDS-1:0] write_out_q;
   logic [MEM_IDS-1:0][LINE_ADDR_W-1:0] write_line_q;
   logic [MEM_IDS-1:0] write_same_line;
 
+  always_ff @(posedge clk) begin
+    armed_q <= armed_q || !rst_n;
+  end
+
+  assign off = !rst_n || !armed_q;
+
   assign ar_fire = m_axi_arvalid && m_axi_arready;
   assign aw_fire = m_axi_awvalid && m_axi_awready;
-  assign r_fire  = m_axi_rvalid && m_axi_rready;
-  assign b_fire  = m_axi_bvalid && m_axi_bready;
+  assign r_fire = m_axi_rvalid && m_axi_rready;
+  assign b_fire = m_axi_bvalid && m_axi_bready;
   assign ar_line = m_axi_araddr[ADDR_W-1:LINE_OFFSET_W];
   assign aw_line = m_axi_awaddr[ADDR_W-1:LINE_OFFSET_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_out_q  <= '0;
+      read_head_q <= '0;
+      read_tail_q <= '0;
       write_out_q <= '0;
     end else begin
       for (int id = 0; id < MEM_IDS; id++) begin
+        read_out_q[id] <= read_out_q[id] + READ_COUNT_W'(ar_fire && (m_axi_arid == MEM_ID_W'(id))) -
+            READ_COUNT_W'(r_fire && (m_axi_rid == MEM_ID_W'(id)));
         if (r_fire && (m_axi_rid == MEM_ID_W'(id))) begin
-          read_out_q[id] <= 1'b0;
+          read_head_q[id] <= next_slot(read_head_q[id]);
         end
         if (ar_fire && (m_axi_arid == MEM_ID_W'(id))) begin
-          read_out_q[id] <= 1'b1;
+          read_tail_q[id] <= next_slot(read_tail_q[id]);
         end
         if (b_fire && (m_axi_bid == MEM_ID_W'(id))) begin
           write_out_q[id] <= 1'b0;
@@ -102,10 +130,17 @@ module mhn_memory_chk
   end
 
   always_ff @(posedge clk) begin
+    if (ar_fire) begin
+      read_hid_q[m_axi_arid][read_tail_q[m_axi_arid]]  <= ar_hid_q;
+      read_line_q[m_axi_arid][read_tail_q[m_axi_arid]] <= ar_line;
+    end
     if (aw_fire) begin
       write_line_q[m_axi_awid] <= aw_line;
     end
   end
+
+  assign r_expected_hid  = read_hid_q[m_axi_rid][read_head_q[m_axi_rid]];
+  assign r_expected_line = read_line_q[m_axi_rid][read_head_q[m_axi_rid]];
 
   always_comb begin
     for (int id = 0; id < MEM_IDS; id++) begin
@@ -117,7 +152,7 @@ module mhn_memory_chk
 
   // axi handshakes
   ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
       $stable(
       m_axi_arid
@@ -126,7 +161,7 @@ module mhn_memory_chk
   ));
 
   aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
       $stable(
       m_axi_awid
@@ -135,7 +170,7 @@ module mhn_memory_chk
   ));
 
   w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid &&
       $stable(
       m_axi_wdata
@@ -144,102 +179,106 @@ module mhn_memory_chk
   ));
 
   one_beat_bursts :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     (m_axi_arlen == 8'd0) && (m_axi_awlen == 8'd0) && (m_axi_arsize == 3'd6) &&
       (m_axi_awsize == 3'd6) && (m_axi_arburst == AXI_BURST_INCR) &&
       (m_axi_awburst == AXI_BURST_INCR) && m_axi_wlast);
 
   line_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     (m_axi_araddr[LINE_OFFSET_W-1:0] == '0) && (m_axi_awaddr[LINE_OFFSET_W-1:0] == '0));
 
   b_always_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bready);
+  assert property (@(posedge clk) disable iff (off) m_axi_bready);
 
   fill_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     mem_db_fill_valid && !db_mem_fill_ready |=> mem_db_fill_valid && $stable(
       mem_db_fill
   ));
 
   buffer_read_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     mem_db_rd.valid && !db_mem_rd_ready |=> mem_db_rd.valid && $stable(
       mem_db_rd.line
   ));
 
   read_request_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     trk_mem_rd_valid && !mem_trk_rd_ready |=> trk_mem_rd_valid && $stable(
       trk_mem_rd
   ));
 
   write_request_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     trk_mem_wr_valid && !mem_trk_wr_ready |=> trk_mem_wr_valid && $stable(
       trk_mem_wr
   ));
 
   slot_write_request_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
     bi_mem_wr_valid && !mem_bi_wr_ready |=> bi_mem_wr_valid && $stable(
       bi_mem_wr
   ));
 
-  // ids are never reused while in flight
+  // a write id is never reused while in flight, a read id holds a bounded queue
   write_id_free :
-  assert property (@(posedge clk) disable iff (!rst_n) write_accept |-> !busy_q[write_id]);
+  assert property (@(posedge clk) disable iff (off) write_accept |-> !write_busy_q[write_id]);
 
-  read_id_free :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !busy_q[issue_id]);
+  read_id_room :
+  assert property (@(posedge clk) disable iff (off)
+    issue |-> (read_count_q[issue_id] != READ_COUNT_W'(READS_PER_ID)));
 
-  ids_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    write_accept && issue |-> (write_id != issue_id));
-
-  ar_id_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ar_fire |-> !read_out_q[m_axi_arid] && !write_out_q[m_axi_arid]);
+  ar_id_room :
+  assert property (@(posedge clk) disable iff (off)
+    ar_fire |-> (read_out_q[m_axi_arid] != READ_COUNT_W'(READS_PER_ID)));
 
   aw_id_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    aw_fire |-> !read_out_q[m_axi_awid] && !write_out_q[m_axi_awid]);
+  assert property (@(posedge clk) disable iff (off) aw_fire |-> !write_out_q[m_axi_awid]);
 
   // no read of a line with a write outstanding, one write per line
   read_after_write_held :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> !(|(write_same_line & line_match(
+  assert property (@(posedge clk) disable iff (off) ar_fire |-> !(|(write_same_line & line_match(
       ar_line
   ))));
 
   write_after_write_held :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> !(|(write_same_line & line_match(
+  assert property (@(posedge clk) disable iff (off) aw_fire |-> !(|(write_same_line & line_match(
       aw_line
   ))));
 
-  // responses name ids in flight
+  // responses name ids in flight, and r goes to the oldest read of its id
   r_for_read :
-  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> read_out_q[m_axi_rid]);
+  assert property (@(posedge clk) disable iff (off) r_fire |-> (read_out_q[m_axi_rid] != '0));
+
+  r_in_id_order :
+  assert property (@(posedge clk) disable iff (off)
+    r_fire |-> (r_hid == r_expected_hid) && (r_line == r_expected_line));
 
   b_for_write :
-  assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> write_out_q[m_axi_bid]);
+  assert property (@(posedge clk) disable iff (off) b_fire |-> write_out_q[m_axi_bid]);
 
   fill_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> fill_in_ready);
+  assert property (@(posedge clk) disable iff (off) r_fire |-> fill_in_ready);
 
   ras_queue_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(ras_count_q) <= MEM_RAS_DEPTH);
+  assert property (@(posedge clk) disable iff (off) 32'(ras_count_q) <= MEM_RAS_DEPTH);
 
   // each line at most once in the poison table
   for (genvar first = 0; first < POISON_ENTRIES; first++) begin : g_poison
     for (genvar second = first + 1; second < POISON_ENTRIES; second++) begin : g_pair
       poison_unique :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (off)
         !(poison_valid[first] && poison_valid[second] &&
           (poison_line[first] == poison_line[second])));
     end
   end
 
   /* verilator lint_on SYNCASYNCNET */
+
+  function automatic logic [READ_SLOT_W-1:0] next_slot(input logic [READ_SLOT_W-1:0] slot);
+    return (slot == READ_SLOT_W'(READS_PER_ID - 1)) ? '0 : slot + 1'b1;
+  endfunction
 
   function automatic logic [MEM_IDS-1:0] line_match(input logic [LINE_ADDR_W-1:0] line);
     logic [MEM_IDS-1:0] match;
@@ -293,11 +332,15 @@ bind mhn_mem_master mhn_memory_chk u_memory_chk (
     .m_axi_rid(m_axi_rid),
     .m_axi_rvalid(m_axi_rvalid),
     .m_axi_rready(m_axi_rready),
-    .busy_q(busy_q),
+    .write_busy_q(write_busy_q),
     .write_accept(write_accept),
     .write_id(write_id),
     .issue(issue),
     .issue_id(issue_id),
+    .read_count_q(u_read_contexts.count_q),
+    .ar_hid_q(ar_hid_q),
+    .r_hid(r_hid),
+    .r_line(r_line),
     .fill_in_ready(fill_in_ready),
     .ras_count_q(ras_count_q),
     .poison_valid(u_poison.valid_q),

@@ -8,7 +8,7 @@ from pathlib import Path
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import Lock, ReadOnly, RisingEdge
-from cocotbext.axi import AxiBus, AxiRam
+from cocotbext.axi import AxiBus, AxiRam, AxiResp
 
 TOPLEVEL = "mhn_mem_master"
 ROOT = Path(__file__).resolve().parents[3]
@@ -18,6 +18,7 @@ LINE_BITS = 512
 FULL_MASK = (1 << LINE_BYTES) - 1
 MEMORY_SIZE = 1 << 20
 POISON_ENTRIES = 8
+MEM_IDS = 32
 
 RAS_MEM_READ = 2
 RAS_MEM_WRITE = 3
@@ -94,13 +95,16 @@ class Expectation:
 
 
 class Bench:
-    def __init__(self, dut, seed, ready_chance=0.8, b_pause=0.0):
+    def __init__(self, dut, seed, ready_chance=0.8, b_pause=0.0, read_latency=0):
         self.dut = dut
         self.rng = random.Random(seed)
         self.ready_chance = ready_chance
         self.model = Expectation()
         self.ram = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
                           reset_active_level=False, size=MEMORY_SIZE)
+        self.read_latency = read_latency
+        if read_latency:
+            self.ram.read_if._process_read = self.delayed_reads
         if b_pause:
             self.ram.write_if.b_channel.set_pause_generator(self.pauses(b_pause))
         self.fail_write = {}
@@ -108,6 +112,7 @@ class Bench:
         self.ram.write_if._write = self.faulty_write
         self.ram.read_if._read = self.faulty_read
         self.buffer_lines = {}
+        self.read_lines = {}
         self.free_db_lines = list(range(64))
         self.free_hids = list(range(128))
         self.handed = {}
@@ -120,6 +125,11 @@ class Bench:
         self.ar_lines = []
         self.b_lines = []
         self.aw_lines = []
+        self.ar_reads = []
+        self.r_beats = []
+        self.fill_order = []
+        self.reads_out = 0
+        self.reads_peak = 0
 
     def pauses(self, chance):
         while True:
@@ -130,6 +140,38 @@ class Bench:
         if queue and queue.pop(0):
             raise IOError("injected write error")
         self.ram.write(address % MEMORY_SIZE, data)
+
+    async def delayed_reads(self):
+        """AxiRam's read side with a fixed AR to R latency and many reads in flight.
+
+        The stock read process holds AR until the R of the previous burst has
+        been sent, so it keeps one read in flight. Here every AR is taken at
+        once, the line is read from the RAM, and R leaves no earlier than
+        read_latency cycles later, in order per ID, with a random pick among
+        the IDs whose head is due.
+        """
+        read_if = self.ram.read_if
+        queues = {}
+        cycle = 0
+        while True:
+            while not read_if.ar_channel.empty():
+                request = read_if.ar_channel.recv_nowait()
+                axi_id = int(request.arid)
+                address = int(request.araddr)
+                try:
+                    data, resp = await read_if._read(address, LINE_BYTES), AxiResp.OKAY
+                except IOError:
+                    data, resp = bytes(LINE_BYTES), AxiResp.SLVERR
+                queues.setdefault(axi_id, []).append((cycle + self.read_latency, address, data, resp))
+            due = [axi_id for axi_id, queue in queues.items() if queue and queue[0][0] <= cycle]
+            if due and read_if.r_channel.count() < 2:
+                axi_id = self.rng.choice(due)
+                _, address, data, resp = queues[axi_id].pop(0)
+                beat = read_if.r_channel._transaction_obj()
+                beat.rid, beat.rdata, beat.rresp, beat.rlast = axi_id, int.from_bytes(data, "little"), resp, 1
+                read_if.r_channel.send_nowait(beat)
+            await RisingEdge(self.dut.clk)
+            cycle += 1
 
     async def faulty_read(self, address, length):
         queue = self.fail_read.get(address // LINE_BYTES, [])
@@ -180,6 +222,7 @@ class Bench:
                 fill = unpack(FILL, int(dut.mem_db_fill.value))
                 assert fill["hid"] not in self.fills, "second fill for one read"
                 self.fills[fill["hid"]] = fill
+                self.fill_order.append((fill, self.read_lines[fill["hid"]]))
             await RisingEdge(dut.clk)
             cycle += 1
 
@@ -195,6 +238,12 @@ class Bench:
                 line = int(dut.m_axi_araddr.value) // LINE_BYTES
                 assert line not in self.write_open.values(), f"read of line {line:#x} with a write in flight"
                 self.ar_lines.append((self.cycle, line))
+                self.ar_reads.append((int(dut.m_axi_arid.value), line))
+                self.reads_out += 1
+            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value):
+                self.r_beats.append((int(dut.m_axi_rid.value), int(dut.m_axi_rdata.value)))
+                self.reads_out -= 1
+            self.reads_peak = max(self.reads_peak, self.reads_out)
             if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
                 line = int(dut.m_axi_awaddr.value) // LINE_BYTES
                 assert line not in self.write_open.values(), f"second write of line {line:#x} in flight"
@@ -257,6 +306,7 @@ class Bench:
     async def read(self, line, fails=False, timeout=2000):
         """One fill of a memory line, checked against the model."""
         hid = self.free_hids.pop(0)
+        self.read_lines[hid] = line
         self.fail_read.setdefault(line, []).append(fails)
         data, error = self.model.read(line, fails)
         value = pack(READ_REQ, {"hid": hid, "line_addr": line})
@@ -392,6 +442,55 @@ async def random_traffic(dut):
     for task in workers:
         await task
     await bench.settle()
+
+
+@cocotb.test()
+async def many_reads_in_flight(dut):
+    """With 50-cycle memory, more reads are in flight than there are IDs, and
+    each R reaches the fill of its own read in order per ID."""
+    bench = Bench(dut, cocotb.RANDOM_SEED + 6, ready_chance=0.9, b_pause=0.3, read_latency=50)
+    await bench.reset()
+    lines = [0x2000 + 5 * n for n in range(200)]
+    for line in lines:
+        data = bench.rng.getrandbits(LINE_BITS)
+        bench.ram.write(line * LINE_BYTES, data.to_bytes(LINE_BYTES, "little"))
+        bench.model.memory[line] = data
+    written = [0x2800 + n for n in range(8)]
+    start = bench.cycle
+
+    async def reader(share):
+        for line in share:
+            await bench.read(line, fails=bench.rng.random() < 0.02)
+
+    async def writer(line):
+        for _ in range(4):
+            await bench.write(line, bench.rng.getrandbits(LINE_BITS), slot=bench.rng.random() < 0.3)
+            await bench.read(line)
+
+    shares = [lines[index::100] * 3 for index in range(100)]
+    tasks = [cocotb.start_soon(reader(share)) for share in shares]
+    tasks += [cocotb.start_soon(writer(line)) for line in written]
+    for task in tasks:
+        await task
+    elapsed = bench.cycle - start
+    await bench.settle()
+
+    reads = len(bench.ar_reads)
+    dut._log.info("%d reads in %d cycles, at most %d in flight", reads, elapsed, bench.reads_peak)
+    assert bench.reads_peak > MEM_IDS, f"at most {bench.reads_peak} reads in flight"
+    assert reads / elapsed > 0.7, f"{reads} reads in {elapsed} cycles"
+
+    # each R became the fill of the read that its ID sent first
+    assert len(bench.r_beats) == len(bench.fill_order) == reads
+    issued = {}
+    for axi_id, line in bench.ar_reads:
+        issued.setdefault(axi_id, []).append(line)
+    returned = {}
+    for (axi_id, rdata), (fill, line) in zip(bench.r_beats, bench.fill_order):
+        assert fill["data"] == rdata, f"hid {fill['hid']} took the data of another R"
+        returned.setdefault(axi_id, []).append(line)
+    for axi_id, lines_in_order in issued.items():
+        assert returned[axi_id] == lines_in_order, f"ID {axi_id}: fills out of AR order"
 
 
 def test_memory():
