@@ -632,13 +632,15 @@ package mhn_pkg;
     CFG_ZERO_WEIGHT    = 2'd1
   } config_error_e;
 
+  localparam int unsigned RAS_INFO_W = 24;
+
   // info layout depends on kind: set, way and syndrome; line and response;
   // source, opcode and error code; or the configuration error and its index
   typedef struct packed {
     logic                   valid;
     ras_kind_e              kind;
     logic [LINE_ADDR_W-1:0] line_addr;
-    logic [15:0]            info;
+    logic [RAS_INFO_W-1:0]  info;
   } ras_event_t;
 
   localparam int unsigned RAS_SOURCES = 6;

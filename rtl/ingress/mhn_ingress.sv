@@ -113,11 +113,7 @@ module mhn_ingress
   logic io_credit_q;
 
   // ras
-  // The error record keeps the PROTO_INFO layout and loses the fields that
-  // do not fit in ras_event_t.info.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [PROTO_INFO_W-1:0] proto_info_i2;
-  /* verilator lint_on UNUSEDSIGNAL */
   proto_error_e proto_kind_i2;
   ras_event_t ras_q;
 
@@ -438,7 +434,7 @@ module mhn_ingress
       if (ing_trc_tap_req.valid && ing_trc_tap_req.error) begin
         ras_q.kind <= RAS_PROTOCOL;
         ras_q.line_addr <= i2_msg_q.addr[ADDR_W-1:LINE_OFFSET_W];
-        ras_q.info <= proto_info_i2[RAS_INFO_W-1:0];
+        ras_q.info <= RAS_INFO_W'(proto_info_i2);
       end
     end
   end

@@ -27,7 +27,6 @@ package mhn_ingress_pkg;
 
   // protocol error record, laid out as the PROTO_INFO register
   localparam int unsigned PROTO_INFO_W = 24;
-  localparam int unsigned RAS_INFO_W = $bits(ras_event_t) - 1 - $bits(ras_kind_e) - LINE_ADDR_W;
 
   localparam logic [1:0] PROTO_CHANNEL_REQ = 2'd0;
 

@@ -73,7 +73,7 @@ EVICT = Layout(("valid", 1), ("slot", 3), ("line", LINE_W), ("state", 2), ("pres
 LINE_REQ = Layout(("valid", 1), ("line", LINE_W))
 ENTRY = Layout(("tag", TAG_W), ("state", 2), ("presence", 16))
 DEBUG_RSP = Layout(("valid", 1), ("hit", 1), ("entry", ENTRY_W))
-RAS = Layout(("valid", 1), ("kind", 3), ("line", LINE_W), ("info", 16))
+RAS = Layout(("valid", 1), ("kind", 3), ("line", LINE_W), ("info", 24))
 
 
 def hsiao_columns():

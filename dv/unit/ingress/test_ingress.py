@@ -66,7 +66,7 @@ RSP_OUT = [("opcode", 3), ("dst", 4), ("txn_id", 8), ("hid", 8), ("inv_valid", 1
 TAP = [("valid", 1), ("line_addr", 42), ("msg_type", 6), ("point", 2), ("src", 5), ("dst", 5),
        ("txn_id", 8), ("partition", 3), ("error", 1), ("state_before", 2), ("state_after", 2),
        ("hash", 32)]
-RAS = [("valid", 1), ("kind", 3), ("line_addr", 42), ("info", 16)]
+RAS = [("valid", 1), ("kind", 3), ("line_addr", 42), ("info", 24)]
 
 
 def pack(fields, values):
@@ -816,9 +816,8 @@ class Bench:
         self.check(tap == want_tap, f"REQ tap {tap} expected {want_tap}")
         if error:
             self.count(f"error{decision.error}")
-            info = decision.error | (msg.requester << 8) | (msg.opcode << 12)
-            self.expected_ras = {"valid": 1, "kind": RAS_PROTOCOL, "line_addr": msg.addr >> 6,
-                                 "info": info & 0xFFFF}
+            info = decision.error | (msg.requester << 8) | (msg.opcode << 12) | (msg.txn_id << 16)
+            self.expected_ras = {"valid": 1, "kind": RAS_PROTOCOL, "line_addr": msg.addr >> 6, "info": info}
 
     async def run(self):
         # random initial state must not meet a clock edge out of reset

@@ -29,7 +29,8 @@ TRACE_BLOCK = range(0x1000, 0x2000)
 STRAP = 2
 
 # ras_event_t and the kinds of the package
-RAS_EVENT = [("valid", 1), ("kind", 3), ("line_addr", 42), ("info", 16)]
+RAS_EVENT = [("valid", 1), ("kind", 3), ("line_addr", 42), ("info", 24)]
+RAS_EVENT_W = sum(width for _, width in RAS_EVENT)
 RAS_SF_CORRECTED, RAS_SF_UNCORRECTED, RAS_MEM_READ, RAS_MEM_WRITE, RAS_POISON_FULL, RAS_PROTOCOL, RAS_CONFIG = \
     range(7)
 RAS_SRC_INGRESS, RAS_SRC_FILTER, RAS_SRC_SNOOP, RAS_SRC_DATA, RAS_SRC_MEMORY, RAS_SRC_TRACKER = range(6)
@@ -275,7 +276,7 @@ class Bench:
             if source in slots:
                 kind, line, info = slots[source]
                 value = pack(RAS_EVENT, {"valid": 1, "kind": kind, "line_addr": line, "info": info})
-            word = (word << 62) | value
+            word = (word << RAS_EVENT_W) | value
         await RisingEdge(dut.clk)
         dut.ras_events.value = word
         await RisingEdge(dut.clk)
@@ -440,9 +441,9 @@ async def ras_log(dut):
     # REQ before RSP in before DAT in; the first keeps the details, all are counted
     await bench.ras([(RAS_SRC_DATA, RAS_PROTOCOL, 0, 1 | (2 << 4) | (7 << 8)),
                      (RAS_SRC_SNOOP, RAS_PROTOCOL, 0, 0 | (1 << 4) | (3 << 8) | (4 << 12)),
-                     (RAS_SRC_INGRESS, RAS_PROTOCOL, line, 2 | (5 << 8) | (1 << 12))])
+                     (RAS_SRC_INGRESS, RAS_PROTOCOL, line, 2 | (5 << 8) | (1 << 12) | (0xA7 << 16))])
     assert await bench.read(header["MHN_PROTO_STATUS"]) == (3 << 16) | 2 | 1
-    assert await bench.read(header["MHN_PROTO_INFO"]) == 2 | (5 << 8) | (1 << 12)
+    assert await bench.read(header["MHN_PROTO_INFO"]) == 2 | (5 << 8) | (1 << 12) | (0xA7 << 16)
     assert await bench.read(header["MHN_PROTO_ADDR_LO"]) == (line << 6) & 0xFFFFFFFF
     assert await bench.read(header["MHN_PROTO_ADDR_HI"]) == (line << 6) >> 32
     await bench.write(header["MHN_PROTO_STATUS"], 3)
@@ -477,7 +478,7 @@ async def ras_log(dut):
     for _ in range(2):
         await RisingEdge(dut.clk)
     event = pack(RAS_EVENT, {"valid": 1, "kind": RAS_PROTOCOL, "line_addr": 0, "info": 3})
-    dut.ras_events.value = event << (62 * RAS_SRC_INGRESS)
+    dut.ras_events.value = event << (RAS_EVENT_W * RAS_SRC_INGRESS)
     await ReadOnly()
     assert int(dut.apb_penable.value) and int(dut.apb_pready.value) and int(dut.apb_pwrite.value)
     await RisingEdge(dut.clk)
