@@ -594,6 +594,12 @@ package mhn_pkg;
 
   typedef logic [PARTITIONS-1:0][SF_WAYS-1:0] way_masks_t;
 
+  // trace interrupt events
+  localparam int unsigned TRACE_IRQ_W = 3;
+  localparam int unsigned TRACE_IRQ_TRIGGERED = 0;
+  localparam int unsigned TRACE_IRQ_FROZEN = 1;
+  localparam int unsigned TRACE_IRQ_OVERFLOW = 2;
+
   // trace register window, forwarded from the apb block
   typedef struct packed {
     logic                        valid;

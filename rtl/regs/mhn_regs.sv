@@ -32,7 +32,7 @@ module mhn_regs
     input ras_event_t [RAS_SOURCES-1:0] ras_events,
     output trace_reg_req_t reg_trc_req,
     input trace_reg_rsp_t trc_reg_rsp,
-    input logic [1:0] trc_reg_irq,
+    input logic [TRACE_IRQ_W-1:0] trc_reg_irq,
     output logic irq
 );
 
@@ -523,11 +523,9 @@ module mhn_regs
     irq_set[IRQ_POISON_FULL] = poison_full_event;
     irq_set[IRQ_PROTOCOL] = |proto_event;
     irq_set[IRQ_CONFIG] = |cfg_event;
-    // The trace unit signals a trigger or a freeze on one line and a drop on
-    // the other, so a freeze shows as TRACE_TRIGGERED and TRACE_FROZEN stays 0.
-    irq_set[IRQ_TRACE_TRIGGERED] = trc_reg_irq[0];
-    irq_set[IRQ_TRACE_FROZEN] = 1'b0;
-    irq_set[IRQ_TRACE_OVERFLOW] = trc_reg_irq[1];
+    irq_set[IRQ_TRACE_TRIGGERED] = trc_reg_irq[TRACE_IRQ_TRIGGERED];
+    irq_set[IRQ_TRACE_FROZEN] = trc_reg_irq[TRACE_IRQ_FROZEN];
+    irq_set[IRQ_TRACE_OVERFLOW] = trc_reg_irq[TRACE_IRQ_OVERFLOW];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -279,7 +279,7 @@ module mhn_slice
   trace_tap_t io_trc_tap_b;
   trace_reg_req_t reg_trc_req;
   trace_reg_rsp_t trc_reg_rsp;
-  logic [1:0] trc_reg_irq;
+  logic [TRACE_IRQ_W-1:0] trc_reg_irq;
   trace_tap_t [TAPS-1:0] trace_taps;
   ras_event_t [RAS_SOURCES-1:0] ras_events;
 

@@ -11,7 +11,7 @@ module mhn_trace
     // register window
     input trace_reg_req_t reg_trc_req,
     output trace_reg_rsp_t trc_reg_rsp,
-    output logic [1:0] trc_reg_irq,
+    output logic [TRACE_IRQ_W-1:0] trc_reg_irq,
 
     // snapshot
     output line_req_t trc_sf_debug_req,
@@ -212,13 +212,14 @@ module mhn_trace
       .snap_entries(snap_entries)
   );
 
-  // interrupt events: trigger or freeze, and drops
+  // interrupt events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trc_reg_irq <= '0;
     end else begin
-      trc_reg_irq[0] <= trigger_event || freeze_event;
-      trc_reg_irq[1] <= drop_event;
+      trc_reg_irq[TRACE_IRQ_TRIGGERED] <= trigger_event;
+      trc_reg_irq[TRACE_IRQ_FROZEN] <= freeze_event;
+      trc_reg_irq[TRACE_IRQ_OVERFLOW] <= drop_event;
     end
   end
 

@@ -39,6 +39,7 @@ TRACE_RSP = [("ack", 1), ("rdata", 32), ("error", 1)]
 
 IRQ_SF_CORRECTED, IRQ_SF_UNCORRECTED, IRQ_MEM_READ, IRQ_MEM_WRITE, IRQ_POISON_FULL, IRQ_PROTOCOL, IRQ_CONFIG = \
     range(7)
+IRQ_TRACE_TRIGGERED, IRQ_TRACE_FROZEN, IRQ_TRACE_OVERFLOW = 8, 9, 10
 
 
 def pack(fields, values):
@@ -492,6 +493,23 @@ async def ras_log(dut):
     await ClockCycles(dut.clk, 0x10005)
     dut.ras_events.value = 0
     assert await bench.read(header["MHN_PROTO_STATUS"]) == (0xFFFF << 16) | 2 | 1
+
+
+@cocotb.test()
+async def trace_interrupts(dut):
+    """The trigger, freeze and overflow events of the trace set their own IRQ_STATUS bits."""
+    bench = Bench(dut, 6)
+    await bench.start()
+    header = parse_header()
+    irq_status = header["MHN_IRQ_STATUS"]
+    for event, bit in ((0b001, IRQ_TRACE_TRIGGERED), (0b010, IRQ_TRACE_FROZEN), (0b100, IRQ_TRACE_OVERFLOW)):
+        await RisingEdge(dut.clk)
+        dut.trc_reg_irq.value = event
+        await RisingEdge(dut.clk)
+        dut.trc_reg_irq.value = 0
+        assert await bench.read(irq_status) == 1 << bit, f"trace event {event:#05b}"
+        await bench.write(irq_status, 1 << bit)
+        assert await bench.read(irq_status) == 0
 
 
 @cocotb.test()

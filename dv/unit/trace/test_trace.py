@@ -504,7 +504,7 @@ async def overflow_and_markers(dut):
     assert status & 8, "OVERFLOW not set"
     records, pad, count = await bench.read_buffer()
     check_pad(pad, count)
-    assert any(event & 2 for _, event in bench.irq_events), "no overflow interrupt event"
+    assert any(event & 4 for _, event in bench.irq_events), "no overflow interrupt event"
 
     # walk the model stream, the kept records must appear in order
     expected = expected_values(bench.stream())
@@ -600,8 +600,9 @@ async def match_trigger_freezes(dut):
     assert await bench.read(SNAP_MATCH + 16) == 1 << 2
     entry = await bench.read(SNAP_ENTRY)
     assert entry == 3 | (2 << 8) | (1 << 16) | (9 << 20) | (1 << 28) | (1 << 29), f"SNAP_ENTRY[0] {entry:#x}"
-    events = [event for _, event in bench.irq_events if event & 1]
-    assert len(events) == 2, "one event for the trigger and one for the freeze"
+    triggers = [cycle for cycle, event in bench.irq_events if event & 1]
+    freezes = [cycle for cycle, event in bench.irq_events if event & 2]
+    assert len(triggers) == 1 and len(freezes) == 1 and triggers[0] < freezes[0], bench.irq_events
     # a read while frozen still works after ENABLE goes to 0, and a restart clears the status
     await bench.write(CTRL, 0)
     assert (await bench.read(STATUS)) & 0b100
