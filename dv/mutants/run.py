@@ -18,6 +18,7 @@ WORK = ROOT / "build" / "mutants"
 TABLE = HERE / "table.csv"
 DUE = HERE / "due.txt"
 MAX_WAIVED = 2
+WALL_LIMIT = "wall-clock limit reached"
 RESULT = re.compile(r"^(PASS|FAIL|KNOWN FAIL|SKIP)\S*\s+(?:\(listed as known issue\)\s+)?default/(\S+)/s\d+ ([\d.]+) s(.*)$")
 
 
@@ -68,8 +69,6 @@ def apply(row, tree):
 
 
 def run_tests(tree, pattern, jobs, timeout):
-    """Per test name, True when it passed; None when a model did not build or
-    the run hit the wall-clock limit."""
     command = [sys.executable, "dv/run_tests.py", "--builds", "default", "--tests", pattern, "--jobs", str(jobs)]
     log = tree / "run.log"
     with log.open("w") as handle:
@@ -80,8 +79,16 @@ def run_tests(tree, pattern, jobs, timeout):
             # the runner forks simulators, so its whole session goes
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            return "timeout", {}
-    output = log.read_text(errors="replace")
+            handle.write(f"\n{WALL_LIMIT}\n")
+    return outcome(tree)
+
+
+def outcome(tree):
+    """State of the run and, per test name, True when it passed and None
+    when it gave no result without an assertion (a time-out or a crash)."""
+    output = (tree / "run.log").read_text(errors="replace")
+    if WALL_LIMIT in output:
+        return "timeout", {}
     if "BUILD FAILED" in output:
         return "no-build", {}
     verdicts = {}
@@ -104,7 +111,7 @@ def assertion_fired(tree, name):
     return any("%Error" in log.read_text(errors="replace") for log in logs)
 
 
-def classify(row, outcome, baseline):
+def classify(outcome, baseline):
     state, verdicts = outcome
     if state != "ran":
         return state
@@ -148,7 +155,7 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    # unmutated copy first in the queue, so its verdicts tell which tests can kill
+    # an unmutated copy runs alongside, since only tests that pass on it can kill
     started = time.monotonic()
     base_tree = WORK / "base"
     copy_tree(base_tree)
@@ -163,7 +170,7 @@ def main():
         else:
             statuses[row["id"]] = "line gone"
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs + 1) as pool:
         baseline_future = pool.submit(run_tests, base_tree, ",".join(patterns), 2 * args.sims, 2 * args.timeout)
         futures = {
             pool.submit(run_tests, trees[row["id"]], row["test"], args.sims, args.timeout): row
@@ -175,22 +182,26 @@ def main():
             baseline = (baseline_state, {
                 name: verdict for name, verdict in baseline_verdicts.items() if fnmatch.fnmatch(name, row["test"])
             })
-            statuses[row["id"]] = classify(row, future.result(), baseline)
+            statuses[row["id"]] = classify(future.result(), baseline)
 
+    return report(statuses, args.record, started)
+
+
+def report(statuses, record, started):
     passed = failed = 0
     for row in read_table():
         if row["id"] not in statuses:
             continue
         status, _, killer = statuses[row["id"]].partition(" by ")
         statuses[row["id"]] = status
-        ok = status == "killed" or (status == "survived" and row["waiver"].strip())
+        ok = status == "killed" or (status == "survived" and bool(row["waiver"].strip()))
         passed += ok
         failed += not ok
         label = "WAIVED" if status == "survived" and ok else status.upper()
         detail = f" by {killer}" if killer else f" ({row['test']})"
         print(f"{label:<14} {row['id']} {row['file']}:{row['line']} {row['operator']}{detail}", flush=True)
 
-    if args.record:
+    if record:
         write_statuses(statuses)
     print(f"wall time {time.monotonic() - started:.0f} s")
     print(f"{passed} passed, {failed} failed")
