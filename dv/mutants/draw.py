@@ -342,10 +342,12 @@ def test_for(unit, relative):
     return TESTS[unit]
 
 
-def draw(count, label, exclude):
+def draw(control, data, label, exclude):
     pool = candidates(exclude)
     picked = []
-    for kind, total in (("control", count - count // 2), ("data", count // 2)):
+    for kind, total in (("control", control), ("data", data)):
+        if not total:
+            continue
         weights = {}
         for row in pool:
             if row[3] == kind:
@@ -391,13 +393,22 @@ def main():
         if not args.add:
             parser.error(f"{TABLE.name} exists, so only --add may draw more rows")
         rows = read_table(TABLE)
-        exclude = {(row["file"], code_part(row["old"]).strip()) for row in rows}
-        added = draw(args.add, f"add{len(rows)}", exclude)
     else:
-        rows, added = [], draw(args.add or COUNT, "first", set())
+        rows = []
 
-    for row in added:
-        row["id"] = f"M{len(rows) + 1:02d}"
+    # ids are never reused, so a row that left the table keeps its number
+    last = max((int(row["id"][1:]) for row in rows), default=0)
+    # added rows restore the even split of control and data
+    count = args.add or COUNT
+    held = sum(row["kind"] == "control" for row in rows)
+    control = min(count, max(0, (len(rows) + count + 1) // 2 - held))
+    if rows:
+        exclude = {(row["file"], code_part(row["old"]).strip()) for row in rows}
+        added = draw(control, count - control, f"after{last}", exclude)
+    else:
+        added = draw(control, count - control, "first", set())
+    for number, row in enumerate(added, last + 1):
+        row["id"] = f"M{number:02d}"
         rows.append(row)
     write_table(TABLE, rows)
     print(f"{len(added)} rows drawn, {len(rows)} in {TABLE.name}")
