@@ -1,5 +1,3 @@
--- home node, three clusters and two lines at message level
-
 const
   CLUSTER_COUNT: 3;
   LINE_COUNT: 2;
@@ -766,7 +764,6 @@ ruleset c: cluster_t; l: line_t do
     ==>
     var msg: snp_msg_t;
         dropped: boolean;
-        line: cluster_line_t;
     begin
       msg := snp_ch[c][l][k];
       take_snoop(c, l, k);

@@ -1,5 +1,3 @@
--- ingress, hazard CAM, waiter chains and snoop-filter pipeline, cycle by cycle
-
 const
   TRACKER_COUNT: 3;
   LINE_COUNT: 2;
@@ -203,20 +201,6 @@ begin
   return p;
 end;
 
-function head_of(l: line_t): entry_t;
-var h: entry_t;
-begin
-  h := no_entry();
-  for e: entry_t do
-    if entry_valid(e) then
-      if line_in(e, false) = l & predecessor(e) = no_entry() then
-        h := e;
-      end;
-    end;
-  end;
-  return h;
-end;
-
 function head_except(l: line_t; x: entry_t): entry_t;
 var h: entry_t;
 begin
@@ -401,8 +385,8 @@ begin
   undefine start_slot;
 end;
 
--- one clock cycle; the ruleset chooses what the clusters and the rest of the
--- slice do in it: an arrival, a retirement and an invalidate event
+-- one clock cycle, in which the ruleset picks an arrival, a retirement and an
+-- invalidate event
 ruleset arrive: boolean; arrival_line: line_t; arrival_kind: kind_t;
         retire: entry_t; event: 0 .. 2; event_line: line_t do
 rule "cycle"
