@@ -805,13 +805,20 @@ module mhn_tracker_table
   end
 
   // a CompAck for a tracker that waits for none is a protocol error
-  // Both lanes can report in one cycle, so reports wait in a small count, and
-  // a report that finds it full is lost.
-  localparam int unsigned RAS_PENDING_MAX = 3;
+  // Both lanes can report in one cycle, so the reports pass through a short
+  // queue, and a report that finds it full is lost.
+  localparam int unsigned RAS_DEPTH = 4;
+  localparam int unsigned RAS_PTR_W = $clog2(RAS_DEPTH);
+  localparam int unsigned RAS_COUNT_W = $clog2(RAS_DEPTH + 1);
+  localparam int unsigned PROTO_INFO_BITS = 24;
 
   logic [1:0] compack_unexpected;
-  logic [1:0] ras_pending_q;
-  logic [2:0] ras_total;
+  logic [1:0] ras_push;
+  logic [RAS_DEPTH-1:0][TXN_W-1:0] ras_hid_q;
+  logic [RAS_PTR_W-1:0] ras_head_q;
+  logic [RAS_PTR_W-1:0] ras_tail_q;
+  logic [RAS_COUNT_W-1:0] ras_count_q;
+  logic [PROTO_INFO_BITS-1:0] ras_info;
 
   always_comb begin
     for (int unsigned lane = 0; lane < 2; lane++) begin
@@ -819,27 +826,50 @@ module mhn_tracker_table
           ((snp_trk_compack[lane].hid >= TXN_W'(TRACKERS)) ||
            !view[snp_trk_compack[lane].hid[TRACKER_W-1:0]].compack_expected);
     end
-    ras_total = 3'(ras_pending_q) + 3'(compack_unexpected[0]) + 3'(compack_unexpected[1]);
+    ras_push[0] = compack_unexpected[0] && (ras_count_q < RAS_COUNT_W'(RAS_DEPTH));
+    ras_push[1] = compack_unexpected[1] &&
+        ((ras_count_q + RAS_COUNT_W'(ras_push[0])) < RAS_COUNT_W'(RAS_DEPTH));
   end
+
+  // protocol error detail: kind, channel, source (not known here), opcode, txn_id
+  assign ras_info = {
+    ras_hid_q[ras_head_q],
+    4'(RSPI_COMP_ACK),
+    4'd0,
+    2'd0,
+    PROTO_CHANNEL_RSP_IN,
+    1'b0,
+    PROTO_UNEXPECTED_RSP
+  };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ras_pending_q <= '0;
-      trk_reg_ras   <= '0;
-    end else begin
-      if (ras_total > 3'(RAS_PENDING_MAX)) begin
-        ras_pending_q <= 2'(RAS_PENDING_MAX);
-      end else if (ras_total != '0) begin
-        ras_pending_q <= 2'(ras_total - 3'd1);
-      end
+      ras_head_q  <= '0;
+      ras_tail_q  <= '0;
+      ras_count_q <= '0;
       trk_reg_ras <= '0;
-      if (ras_total != '0) begin
-        trk_reg_ras.valid <= 1'b1;
-        trk_reg_ras.kind <= RAS_PROTOCOL;
-        trk_reg_ras.info[2:0] <= PROTO_UNEXPECTED_RSP;
-        trk_reg_ras.info[5:4] <= PROTO_CHANNEL_RSP_IN;
-        trk_reg_ras.info[15:12] <= 4'(RSPI_COMP_ACK);
+    end else begin
+      ras_tail_q <= ras_tail_q + RAS_PTR_W'(ras_push[0]) + RAS_PTR_W'(ras_push[1]);
+      if (ras_count_q != '0) begin
+        ras_head_q <= ras_head_q + 1'b1;
       end
+      ras_count_q <= ras_count_q + RAS_COUNT_W'(ras_push[0]) + RAS_COUNT_W'(ras_push[1]) -
+          RAS_COUNT_W'(ras_count_q != '0);
+      trk_reg_ras <= '0;
+      if (ras_count_q != '0) begin
+        trk_reg_ras.valid <= 1'b1;
+        trk_reg_ras.kind  <= RAS_PROTOCOL;
+        trk_reg_ras.info  <= $bits(trk_reg_ras.info)'(ras_info);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ras_push[0]) begin
+      ras_hid_q[ras_tail_q] <= snp_trk_compack[0].hid;
+    end
+    if (ras_push[1]) begin
+      ras_hid_q[ras_tail_q+RAS_PTR_W'(ras_push[0])] <= snp_trk_compack[1].hid;
     end
   end
 

@@ -79,9 +79,12 @@ module mhn_tracker_table_chk
   /* verilator lint_on PROCASSINIT */
   logic off;
 
+  // sampled on the clock on purpose, it sees the same net as the async resets
+  /* verilator lint_off SYNCASYNCNET */
   always_ff @(posedge clk) begin
     armed_q <= armed_q || !rst_n;
   end
+  /* verilator lint_on SYNCASYNCNET */
 
   assign off = !rst_n || !armed_q;
 

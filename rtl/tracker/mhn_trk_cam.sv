@@ -85,6 +85,11 @@ module mhn_trk_cam
   logic [ENTRIES-1:0] next_valid_q;
   logic [ENTRIES-1:0][ENTRY_W-1:0] next_q;
   logic [ENTRIES-1:0][LINE_ADDR_W-1:0] line_q;
+  logic [ENTRIES-1:0] valid_pre;
+  logic [ENTRIES-1:0] head_pre;
+  logic [ENTRIES-1:0] tail_pre;
+  logic [ENTRIES-1:0] next_valid_pre;
+  logic [ENTRIES-1:0][ENTRY_W-1:0] next_pre;
   logic [ENTRIES-1:0] valid_d;
   logic [ENTRIES-1:0] head_d;
   logic [ENTRIES-1:0] tail_d;
@@ -98,19 +103,17 @@ module mhn_trk_cam
   assign next = next_q;
   assign lines = line_q;
 
-  logic [  ENTRY_W-1:0] alloc_entry;
-  logic [TRACKER_W-1:0] free_index;
+  logic [ENTRY_W-1:0] alloc_entry;
 
-  // i1 search, with the allocation and slot creation of this cycle forwarded
-  logic [  ENTRIES-1:0] search_match;
-  logic [ TRACKERS-1:0] search_duplicate;
+  // i1 search, with the slot creation of this cycle forwarded
+  logic [ENTRIES-1:0] search_match;
+  logic [TRACKERS-1:0] search_duplicate;
+  logic alloc_same_search;
+  logic alloc_duplicate;
 
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       search_match[e] = valid_q[e] && (line_q[e] == search_line);
-    end
-    if (alloc_valid && (alloc_line == search_line)) begin
-      search_match[alloc_entry] = 1'b1;
     end
     if (slot_create.valid && (slot_create.line_addr == search_line)) begin
       search_match[slot_entry(slot_create.slot)] = 1'b1;
@@ -119,19 +122,24 @@ module mhn_trk_cam
       search_duplicate[t] = search_match[t] && tracker_not_wb[t] &&
           (tracker_requester[t] == search_requester);
     end
-    if (alloc_valid && (alloc_line == search_line)) begin
-      search_duplicate[free_index] = (alloc_opcode != REQ_WRITE_BACK) &&
-          (alloc_requester == search_requester);
-    end
   end
+
+  assign alloc_same_search = (alloc_line == search_line);
+  assign alloc_duplicate = alloc_same_search && (alloc_opcode != REQ_WRITE_BACK) &&
+      (alloc_requester == search_requester);
 
   // The i2 result is registered from the chain flags as they will be after
   // this cycle's removal, insertion and allocation, so the request in i2
-  // sees the tail of its line as it stands in that cycle.
+  // sees the tail of its line as it stands in that cycle. Both outcomes of
+  // the allocation are prepared and alloc_valid, which comes late from the
+  // admission decision, only selects between them.
   logic [ENTRIES-1:0] head_i1;
   logic [ENTRIES-1:0] tail_i1;
   logic [TRACKERS-1:0] free_next;
+  logic [TRACKERS-1:0] free_after_alloc;
   logic [TRACKER_W-1:0] free_next_index;
+  logic [TRACKER_W-1:0] free_after_alloc_index;
+  logic hit_i1;
   logic hit_q;
   logic [ENTRY_W-1:0] head_entry_q;
   logic [ENTRY_W-1:0] tail_entry_q;
@@ -139,18 +147,25 @@ module mhn_trk_cam
   logic free_valid_q;
   logic [TRACKER_W-1:0] free_index_q;
 
-  assign head_i1   = search_match & valid_d & head_d;
-  assign tail_i1   = search_match & valid_d & tail_d;
-  assign free_next = ~valid_d[TRACKERS-1:0];
+  assign head_i1 = search_match & valid_pre & head_pre;
+  assign tail_i1 = search_match & valid_pre & tail_pre;
+  assign hit_i1 = (head_i1 != '0);
+  assign free_next = ~valid_pre[TRACKERS-1:0];
+  assign free_after_alloc = free_next & ~(TRACKERS'(1) << free_index_q);
 
-  always_comb begin
-    free_next_index = '0;
+  function automatic logic [TRACKER_W-1:0] lowest(input logic [TRACKERS-1:0] vector);
+    logic [TRACKER_W-1:0] index;
+    index = '0;
     for (int t = TRACKERS - 1; t >= 0; t--) begin
-      if (free_next[t]) begin
-        free_next_index = TRACKER_W'(t);
+      if (vector[t]) begin
+        index = TRACKER_W'(t);
       end
     end
-  end
+    return index;
+  endfunction
+
+  assign free_next_index = lowest(free_next);
+  assign free_after_alloc_index = lowest(free_after_alloc);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,17 +176,23 @@ module mhn_trk_cam
       free_valid_q <= 1'b0;
       free_index_q <= '0;
     end else begin
-      hit_q <= search_valid && (head_i1 != '0);
-      head_entry_q <= encode(head_i1);
-      tail_entry_q <= encode(tail_i1);
+      if (alloc_valid && alloc_same_search) begin
+        hit_q <= search_valid;
+        head_entry_q <= hit_i1 ? encode(head_i1) : alloc_entry;
+        tail_entry_q <= alloc_entry;
+      end else begin
+        hit_q <= search_valid && hit_i1;
+        head_entry_q <= encode(head_i1);
+        tail_entry_q <= encode(tail_i1);
+      end
       duplicate_q <= search_valid && (search_requester != REQUESTER_W'(IO_REQUESTER)) &&
-          ((search_duplicate & valid_d[TRACKERS-1:0]) != '0);
-      free_valid_q <= (free_next != '0);
-      free_index_q <= free_next_index;
+          (((search_duplicate & valid_pre[TRACKERS-1:0]) != '0) ||
+           (alloc_valid && alloc_duplicate));
+      free_valid_q <= alloc_valid ? (free_after_alloc != '0) : (free_next != '0);
+      free_index_q <= alloc_valid ? free_after_alloc_index : free_next_index;
     end
   end
 
-  assign free_index = free_index_q;
   assign alloc_entry = ENTRY_W'(free_index_q);
 
   assign result_i2 = '{
@@ -293,47 +314,60 @@ module mhn_trk_cam
   assign release_valid = remove_valid && next_valid_q[remove_entry];
   assign release_entry = next_q[remove_entry];
 
-  // chain update
+  // chain update, first without the allocation of this cycle
   always_comb begin
-    valid_d = valid_q;
-    head_d = head_q;
-    tail_d = tail_q;
-    next_valid_d = next_valid_q;
-    next_d = next_q;
+    valid_pre = valid_q;
+    head_pre = head_q;
+    tail_pre = tail_q;
+    next_valid_pre = next_valid_q;
+    next_pre = next_q;
 
     if (remove_valid) begin
-      valid_d[remove_entry] = 1'b0;
-      head_d[remove_entry] = 1'b0;
-      tail_d[remove_entry] = 1'b0;
-      next_valid_d[remove_entry] = 1'b0;
+      valid_pre[remove_entry] = 1'b0;
+      head_pre[remove_entry] = 1'b0;
+      tail_pre[remove_entry] = 1'b0;
+      next_valid_pre[remove_entry] = 1'b0;
     end
     if (release_valid) begin
-      head_d[release_entry] = 1'b1;
+      head_pre[release_entry] = 1'b1;
     end
 
     if (insert_q) begin
       if (insert_after) begin
-        next_valid_d[insert_head_entry] = 1'b1;
-        next_d[insert_head_entry] = insert_entry;
+        next_valid_pre[insert_head_entry] = 1'b1;
+        next_pre[insert_head_entry] = insert_entry;
         if (insert_head_tail) begin
-          tail_d[insert_head_entry] = 1'b0;
+          tail_pre[insert_head_entry] = 1'b0;
         end
       end else if (!insert_empty) begin
-        head_d[insert_head_entry] = 1'b0;
+        head_pre[insert_head_entry] = 1'b0;
       end
-      head_d[insert_entry] = !insert_after;
-      tail_d[insert_entry] = insert_slot_tail && !alloc_to_slot;
-      next_valid_d[insert_entry] = insert_slot_next_valid || alloc_to_slot;
-      next_d[insert_entry] = alloc_to_slot ? alloc_entry : insert_slot_next;
+      head_pre[insert_entry] = !insert_after;
+      tail_pre[insert_entry] = insert_slot_tail;
+      next_valid_pre[insert_entry] = insert_slot_next_valid;
+      next_pre[insert_entry] = insert_slot_next;
     end
 
     if (slot_create.valid) begin
-      valid_d[slot_entry(slot_create.slot)] = 1'b1;
-      head_d[slot_entry(slot_create.slot)] = 1'b0;
-      tail_d[slot_entry(slot_create.slot)] = 1'b0;
-      next_valid_d[slot_entry(slot_create.slot)] = 1'b0;
+      valid_pre[slot_entry(slot_create.slot)] = 1'b1;
+      head_pre[slot_entry(slot_create.slot)] = 1'b0;
+      tail_pre[slot_entry(slot_create.slot)] = 1'b0;
+      next_valid_pre[slot_entry(slot_create.slot)] = 1'b0;
     end
+  end
 
+  always_comb begin
+    valid_d = valid_pre;
+    head_d = head_pre;
+    tail_d = tail_pre;
+    next_valid_d = next_valid_pre;
+    next_d = next_pre;
+
+    if (alloc_to_slot) begin
+      tail_d[insert_entry] = 1'b0;
+      next_valid_d[insert_entry] = 1'b1;
+      next_d[insert_entry] = alloc_entry;
+    end
     if (alloc_to_tail) begin
       next_valid_d[tail_entry_q] = 1'b1;
       next_d[tail_entry_q] = alloc_entry;

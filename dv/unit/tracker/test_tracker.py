@@ -97,7 +97,6 @@ TAP = [("valid", 1), ("line", 42), ("msg_type", 6), ("point", 2), ("src", 5), ("
 LINE_REQ = [("valid", 1), ("line", 42)]
 SNAP = [("valid", 1), ("hid", 8), ("requester", 5), ("opcode", 4), ("txn_id", 8), ("active", 1),
         ("looked_up", 1), ("granted", 1), ("compack_pending", 1)]
-RAS = [("valid", 1), ("kind", 3), ("line", 42), ("info", 16)]
 
 
 def bits(vector):
@@ -281,6 +280,7 @@ class Bench:
         self.trackers = 1 << free_width
         self.cam_result = [("hit", 1), ("head_hid", 8), ("tail_hid", 8), ("duplicate", 1), ("free_valid", 1),
                            ("free_index", free_width)]
+        self.ras_fields = [("valid", 1), ("kind", 3), ("line", 42), ("info", len(dut.trk_reg_ras) - 46)]
         self.cycle = 0
         self.ready = {name: ready for name in ("lookup", "snoop", "line", "data", "read", "write", "alu", "rsp")}
         self.errors = []
@@ -471,7 +471,7 @@ class Bench:
             "rsp": self.read("trk_ing_rsp", RSP),
             "tap": self.read("trk_trc_tap_accept", TAP),
             "bi_tap": self.read("trk_trc_tap_bi_accept", TAP),
-            "ras": self.read("trk_reg_ras", RAS),
+            "ras": self.read("trk_reg_ras", self.ras_fields),
             "snap": int(dut.trk_trc_snap.value),
         }
         if outputs["free"]["valid"]:
@@ -1656,8 +1656,11 @@ async def unexpected_compack(dut):
     bench.bogus_compacks = [9]
     await bench.run(6)
     assert len(bench.ras_log) == 3, bench.ras_log
-    for ras in bench.ras_log:
-        assert ras["kind"] == 5 and ras["line"] == 0 and ras["info"] == (4 << 12) | (1 << 4) | 0, ras
+    info_mask = (1 << bench.ras_fields[-1][1]) - 1
+    for ras, hid in zip(bench.ras_log, [7, SLOT_BASE + 1, 9]):
+        # kind 0 (unexpected response), channel 1 (RSP in), opcode 4 (CompAck), then the txn_id
+        expected = ((hid << 16) | (4 << 12) | (1 << 4)) & info_mask
+        assert ras["kind"] == 5 and ras["line"] == 0 and ras["info"] == expected, ras
     bench.hold_compack.clear()
     bench.release_compack(txn.hid, delay=1)
     await bench.drain()
