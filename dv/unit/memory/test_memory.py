@@ -54,7 +54,7 @@ DB_READ_DATA = [("valid", 1), ("data", 512), ("mask", 64), ("error", 1)]
 DB_RELEASE = [("valid", 1), ("line", 6)]
 FILL = [("hid", 8), ("line_valid", 1), ("line", 6), ("data", 512), ("error", 1), ("direct", 1),
         ("direct_cmd", 96)]
-RAS = [("valid", 1), ("kind", 3), ("line_addr", 42), ("info", 16)]
+RAS = [("valid", 1), ("kind", 3), ("line_addr", 42), ("info", 24)]
 
 
 def merge(old, new, mask):
