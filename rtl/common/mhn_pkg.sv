@@ -103,6 +103,7 @@ package mhn_pkg;
   // apb
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned APB_STRB_W = APB_DATA_W / 8;
   localparam int unsigned TRACE_REG_ADDR_W = 12;
 
   // request opcodes, 0 to 6 on REQ, the rest internal to the i/o path
@@ -606,6 +607,7 @@ package mhn_pkg;
     logic                        write;
     logic [TRACE_REG_ADDR_W-1:0] addr;
     logic [APB_DATA_W-1:0]       wdata;
+    logic [APB_STRB_W-1:0]       strobe;
   } trace_reg_req_t;
 
   typedef struct packed {

@@ -295,9 +295,10 @@ module mhn_regs
     end else begin
       trace_req_q.valid <= setup && in_trace_block;
       if (setup && in_trace_block) begin
-        trace_req_q.write <= apb_pwrite;
-        trace_req_q.addr  <= apb_paddr[TRACE_REG_ADDR_W-1:0];
-        trace_req_q.wdata <= apb_pwdata;
+        trace_req_q.write  <= apb_pwrite;
+        trace_req_q.addr   <= apb_paddr[TRACE_REG_ADDR_W-1:0];
+        trace_req_q.wdata  <= apb_pwdata;
+        trace_req_q.strobe <= apb_pstrb;
       end
     end
   end

@@ -62,6 +62,7 @@ module mhn_trace_regs
   logic request_write_q;
   logic [TRC_REG_W-1:0] request_offset_q;
   logic [APB_DATA_W-1:0] request_wdata_q;
+  logic [APB_STRB_W-1:0] request_strobe_q;
   trace_reg_rsp_t response_q;
   logic take;
   logic [TRC_REG_W-1:0] offset;
@@ -87,6 +88,7 @@ module mhn_trace_regs
       request_write_q  <= reg_trc_req.write;
       request_offset_q <= offset;
       request_wdata_q  <= reg_trc_req.wdata;
+      request_strobe_q <= reg_trc_req.strobe;
     end
   end
 
@@ -277,10 +279,19 @@ module mhn_trace_regs
 
   // writes take effect at the end of the acknowledge cycle
   logic apply;
+  logic [APB_DATA_W-1:0] write_mask;
   logic [APB_DATA_W-1:0] wdata;
 
+  // A lane without strobe keeps the register's current bits, which read_value
+  // still holds for the request's offset.
+  always_comb begin
+    for (int unsigned lane = 0; lane < APB_STRB_W; lane++) begin
+      write_mask[lane*8+:8] = {8{request_strobe_q[lane]}};
+    end
+  end
+
   assign apply = (state_q == WINDOW_ACK) && request_write_q && writable;
-  assign wdata = request_wdata_q;
+  assign wdata = (request_wdata_q & write_mask) | (read_value & ~write_mask);
   assign start = apply && request_offset == TRC_CTRL && wdata[0] && !enable_q;
   assign stop  = apply && request_offset == TRC_CTRL && !wdata[0] && enable_q;
 

@@ -34,7 +34,7 @@ RAS_EVENT_W = sum(width for _, width in RAS_EVENT)
 RAS_SF_CORRECTED, RAS_SF_UNCORRECTED, RAS_MEM_READ, RAS_MEM_WRITE, RAS_POISON_FULL, RAS_PROTOCOL, RAS_CONFIG = \
     range(7)
 RAS_SRC_INGRESS, RAS_SRC_FILTER, RAS_SRC_SNOOP, RAS_SRC_DATA, RAS_SRC_MEMORY, RAS_SRC_TRACKER = range(6)
-TRACE_REQ = [("valid", 1), ("write", 1), ("addr", 12), ("wdata", 32)]
+TRACE_REQ = [("valid", 1), ("write", 1), ("addr", 12), ("wdata", 32), ("strobe", 4)]
 TRACE_RSP = [("ack", 1), ("rdata", 32), ("error", 1)]
 
 IRQ_SF_CORRECTED, IRQ_SF_UNCORRECTED, IRQ_MEM_READ, IRQ_MEM_WRITE, IRQ_POISON_FULL, IRQ_PROTOCOL, IRQ_CONFIG = \
@@ -526,10 +526,13 @@ async def trace_window(dut):
         data = await bench.read(offset)
         assert data == bench.trace_values[offset], f"{offset:#06x}"
         request = bench.trace_requests.pop()
-        assert request == {"valid": 1, "write": 0, "addr": offset & 0xFFF, "wdata": request["wdata"]}
+        assert request == {"valid": 1, "write": 0, "addr": offset & 0xFFF, "wdata": request["wdata"],
+                           "strobe": request["strobe"]}
         value = bench.rng.randrange(1 << 32)
-        await bench.write(offset, value)
-        assert bench.trace_requests.pop() == {"valid": 1, "write": 1, "addr": offset & 0xFFF, "wdata": value}
+        strobe = bench.rng.randrange(1, 16)
+        await bench.write(offset, value, strobe)
+        assert bench.trace_requests.pop() == {"valid": 1, "write": 1, "addr": offset & 0xFFF, "wdata": value,
+                                              "strobe": strobe}
     assert await bench.read(0x1FFC, expect_error=True) == 0
     assert not bench.trace_requests[1:], "one request per access"
 

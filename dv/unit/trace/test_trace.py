@@ -58,7 +58,7 @@ def unpack(fields, word):
 TAP = [("valid", 1), ("line_addr", 42), ("msg_type", 6), ("point", 2), ("src", 5), ("dst", 5),
        ("txn_id", 8), ("partition", 3), ("error", 1), ("state_before", 2), ("state_after", 2), ("hash", 32)]
 TAP_W = sum(width for _, width in TAP)
-REG_REQ = [("valid", 1), ("write", 1), ("addr", 12), ("wdata", 32)]
+REG_REQ = [("valid", 1), ("write", 1), ("addr", 12), ("wdata", 32), ("strobe", 4)]
 REG_RSP = [("ack", 1), ("rdata", 32), ("error", 1)]
 LINE_REQ = [("valid", 1), ("line_addr", 42)]
 SF_RSP = [("valid", 1), ("hit", 1), ("tag", 30), ("state", 2), ("presence", 16)]
@@ -231,9 +231,10 @@ class Bench:
         for _ in range(count):
             await self.tick()
 
-    async def access(self, offset, write=False, data=0):
+    async def access(self, offset, write=False, data=0, strobe=0xF):
         """One register access; returns (rdata, error, the cycle it takes effect)."""
-        self.request = pack(REG_REQ, {"valid": 1, "write": int(write), "addr": offset, "wdata": data})
+        self.request = pack(REG_REQ, {"valid": 1, "write": int(write), "addr": offset, "wdata": data,
+                                      "strobe": strobe if write else 0})
         for _ in range(6):
             await self.tick()
             if self.response["ack"]:
@@ -629,6 +630,22 @@ async def register_trigger_and_zero_post(dut):
     await run_trigger(bench, pre=0, post=0, register=True, lines=lines, cycles=100)
     status = await bench.read(STATUS)
     assert status & 0b110 == 0b110, "POST 0 did not freeze at the trigger"
+
+
+@cocotb.test()
+async def partial_writes(dut):
+    """A byte lane whose strobe is low keeps its bits, and CTRL without lane 0 neither starts nor triggers."""
+    bench = Bench(dut, cocotb.RANDOM_SEED + 5)
+    await bench.reset()
+    await bench.access(FILTER_TYPE_LO, True, 0x12345678, strobe=0b0101)
+    assert await bench.read(FILTER_TYPE_LO) == 0xFF34FF78
+    await bench.access(FILTER_ADDR_LO, True, 0xABCDEF40, strobe=0b1000)
+    assert await bench.read(FILTER_ADDR_LO) == 0xAB000000
+    await bench.access(PRE, True, 0x00000305, strobe=0b0010)
+    assert await bench.read(PRE) == 0x300 | (2048 & 0xFF)
+    await bench.access(CTRL, True, 0x3, strobe=0b1110)
+    assert await bench.read(CTRL) == 0
+    assert await bench.read(STATUS) == 0, "a write without lane 0 started or triggered the trace"
 
 
 @cocotb.test()
