@@ -19,6 +19,7 @@ OKAY, SLVERR = 0, 2
 READ_ONCE, WRITE_UNIQUE = 8, 9
 IO_LINES = 16
 DB_LINES = 64
+FILL_RESERVE = 4
 LANES = 16
 
 
@@ -106,12 +107,15 @@ class Memory:
 class Bench:
     """One cycle loop drives every input and samples every output, so handshakes are exact."""
 
-    def __init__(self, dut, seed, refuse_chance=0.15, error_lines=(), ready_chance=0.8):
+    def __init__(self, dut, seed, refuse_chance=0.15, error_lines=(), ready_chance=0.8, r_ready_chance=None,
+                 buffer_rules=False):
         self.dut = dut
         self.rng = random.Random(seed)
         self.refuse_chance = refuse_chance
         self.error_lines = set(error_lines)
         self.ready_chance = ready_chance
+        self.r_ready_chance = ready_chance if r_ready_chance is None else r_ready_chance
+        self.buffer_rules = buffer_rules
         self.memory = Memory()
         self.expected = Memory()
         self.cycle = 0
@@ -145,8 +149,10 @@ class Bench:
         self.db_error = [False] * DB_LINES
         self.db_free = list(range(DB_LINES))
         self.io_lines = set()
+        self.other_lines = set()
         self.read_returns = deque()
         self.max_io_lines = 0
+        self.alloc_offer = None
 
         # trace records the port owes, checked a cycle later on its taps
         self.owed_taps = {"req": deque(), "rsp": deque(), "b": deque()}
@@ -257,7 +263,7 @@ class Bench:
             dut.s_axi_arburst.value = burst
         dut.s_axi_arvalid.value = int(self.ar_valid)
         dut.s_axi_bready.value = int(rng.random() < self.ready_chance)
-        dut.s_axi_rready.value = int(rng.random() < self.ready_chance)
+        dut.s_axi_rready.value = int(rng.random() < self.r_ready_chance)
 
         # ingress
         dut.ing_io_req_ready.value = int(rng.random() < self.ready_chance)
@@ -297,8 +303,12 @@ class Bench:
         dut.trk_io_done.value = done
 
         # data buffer
-        dut.db_io_alloc_ready.value = int(rng.random() < self.ready_chance and bool(self.db_free))
-        dut.db_io_alloc_line.value = self.db_free[0] if self.db_free else 0
+        if self.buffer_rules:
+            self.drive_buffer()
+        else:
+            self.alloc_offer = self.db_free[0] if self.db_free else None
+            dut.db_io_alloc_ready.value = int(rng.random() < self.ready_chance and bool(self.db_free))
+            dut.db_io_alloc_line.value = self.db_free[0] if self.db_free else 0
         dut.db_io_wr_ready.value = int(rng.random() < self.ready_chance)
         dut.db_io_rd_ready.value = int(rng.random() < self.ready_chance)
         if self.read_returns and self.read_returns[0][0] <= self.cycle:
@@ -374,7 +384,8 @@ class Bench:
         alloc = unpack(ALLOC, int(dut.io_db_alloc.value))
         if alloc["valid"] and int(dut.db_io_alloc_ready.value):
             self.check(alloc["hid"] == 0xFF and not alloc["bind_line"], "I/O reservation not by hid 0xFF")
-            line = self.db_free.pop(0)
+            line = self.alloc_offer
+            self.db_free.remove(line)
             self.io_lines.add(line)
             self.db_mask[line] = 0
             self.max_io_lines = max(self.max_io_lines, len(self.io_lines))
@@ -389,12 +400,32 @@ class Bench:
         if read["valid"] and int(dut.db_io_rd_ready.value):
             self.check(read["line"] in self.io_lines, "read of a line the port does not hold")
             last = self.read_returns[-1][0] if self.read_returns else self.cycle
-            self.read_returns.append((max(self.cycle + rng.choice([1, 2]), last + 1), read["line"]))
+            delay = 1 if self.buffer_rules else rng.choice([1, 2])
+            self.read_returns.append((max(self.cycle + delay, last + 1), read["line"]))
         release = unpack(RELEASE, int(dut.io_db_release.value))
         if release["valid"]:
             self.check(release["line"] in self.io_lines, "release of a line the port does not hold")
             self.io_lines.discard(release["line"])
             self.db_free.append(release["line"])
+
+    def drive_buffer(self):
+        """Reservation rules of the data buffer: the I/O port gets a line only while it holds fewer than 16
+        and more than FILL_RESERVE lines stay free, and it shares the free lines with other users that
+        take and release lines at random. Counts are those at the start of the cycle."""
+        dut = self.dut
+        rng = self.rng
+        if self.other_lines and rng.random() < 0.3:
+            line = rng.choice(sorted(self.other_lines))
+            self.other_lines.discard(line)
+            self.db_free.append(line)
+        if len(self.db_free) > FILL_RESERVE and rng.random() < 0.3:
+            line = rng.choice(self.db_free)
+            self.db_free.remove(line)
+            self.other_lines.add(line)
+        allowed = len(self.db_free) > FILL_RESERVE and len(self.io_lines) < IO_LINES
+        self.alloc_offer = rng.choice(self.db_free) if self.db_free else None
+        dut.db_io_alloc_ready.value = int(allowed and rng.random() < 0.8)
+        dut.db_io_alloc_line.value = self.alloc_offer if self.alloc_offer is not None else 0
 
     def check_taps(self):
         """Every tap record names the port and home, at the capture point of its type."""
@@ -571,6 +602,30 @@ async def full_rate(dut):
     beats = 64 * 16
     cycles = bench.cycle - start
     assert beats / cycles > 0.8, f"{beats} beats in {cycles} cycles"
+
+
+@cocotb.test()
+async def reads_against_buffer(dut):
+    """Multi-line read bursts with RREADY low 95% of cycles, against a buffer that keeps its fill reserve and
+    gives the port at most 16 lines: every beat still returns in order per ID once RREADY recovers."""
+    bench = Bench(dut, cocotb.RANDOM_SEED + 9, refuse_chance=0.1, r_ready_chance=0.05, buffer_rules=True)
+    await bench.reset()
+    rng = bench.rng
+    for index in range(64):
+        base = 0x3000_0000 + index * 256
+        shape = rng.random()
+        if shape < 0.6:
+            bench.read_burst(index % 4, base, 7, 4, INCR)
+        elif shape < 0.8:
+            bench.read_burst(index % 4, base + rng.randrange(1, 64), rng.randrange(8, 12), 4, INCR)
+        else:
+            bench.read_burst(index % 4, base + rng.randrange(0, 8) * 16, 7, 4, WRAP)
+    await bench.run(4000, finish=False)
+    assert bench.outstanding(), "reads finished while R was held back"
+    assert bench.max_io_lines == IO_LINES, f"at most {bench.max_io_lines} lines held"
+    bench.r_ready_chance = 0.8
+    await bench.run(20000)
+    assert bench.completed_reads == 64
 
 
 @cocotb.test()
