@@ -26,7 +26,9 @@ class IoMaster(uvm_component):
     def backpressure(self, r=None, b=None):
         for channel, pacing in ((self.master.read_if.r_channel, r), (self.master.write_if.b_channel, b)):
             if pacing is None:
+                # clearing the generator leaves the last pause in force
                 channel.clear_pause_generator()
+                channel.pause = False
             else:
                 channel.set_pause_generator(pacing.pause_generator())
 
