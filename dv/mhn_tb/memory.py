@@ -90,6 +90,7 @@ class MemoryModel(uvm_component):
             channel = getattr(self, name)
             if pacing is None:
                 channel.clear_pause_generator()
+                channel.pause = False
             else:
                 channel.set_pause_generator(pacing.pause_generator())
 
