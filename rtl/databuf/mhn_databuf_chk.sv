@@ -57,6 +57,19 @@ module mhn_databuf_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // The checks wait for a first reset, because state before it is random.
+  /* verilator lint_off SYNCASYNCNET */
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
   logic [ALLOC_PORTS-1:0] reserve_fire;
   logic [DB_LINES-1:0] taken_now;
   logic taken_twice;
@@ -65,80 +78,80 @@ module mhn_databuf_chk
 
   // handshakes
   dat_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     dat_out_valid && !dat_out_ready |=> dat_out_valid && $stable(
       dat_out_msg
   ));
 
   fill_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     mem_db_fill_valid && !db_mem_fill_ready |=> mem_db_fill_valid && $stable(
       mem_db_fill
   ));
 
   datout_command_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     trk_db_datout_valid && !db_trk_datout_ready |=> trk_db_datout_valid && $stable(
       trk_db_datout
   ));
 
   memory_read_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     mem_db_rd.valid && !db_mem_rd_ready |=> mem_db_rd.valid && $stable(
       mem_db_rd.line
   ));
 
   alu_read_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     alu_db_rd.valid && !db_alu_rd_ready |=> alu_db_rd.valid && $stable(
       alu_db_rd.line
   ));
 
   io_read_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     io_db_rd.valid && !db_io_rd_ready |=> io_db_rd.valid && $stable(
       io_db_rd.line
   ));
 
   alu_write_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     alu_db_wr.valid && !db_alu_wr_ready |=> alu_db_wr.valid && $stable(
       alu_db_wr
   ));
 
   io_write_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     io_db_wr.valid && !db_io_wr_ready |=> io_db_wr.valid && $stable(
       io_db_wr
   ));
 
   dat_in_always_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) dat_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) dat_in_ready);
 
   // read data one cycle after the read is taken
   memory_read_returns :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     mem_db_rd.valid && db_mem_rd_ready |=> db_mem_rd_data.valid);
 
   alu_read_returns :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     alu_db_rd.valid && db_alu_rd_ready |=> db_alu_rd_data.valid);
 
   io_read_returns :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     io_db_rd.valid && db_io_rd_ready |=> db_io_rd_data.valid);
 
   // one read and one write of the ram per cycle, never of a stale word
   merge_read_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) !(merge_read && client_read));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(merge_read && client_read));
 
   client_read_not_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     client_read |-> !(w1_valid && (w1_line == ram_read_line)) &&
       !(w2_valid && (w2_line == ram_read_line)));
 
   write_to_held_line :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_write |-> !line_free[ram_write_line]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ram_write |-> !line_free[ram_write_line]);
 
   // no line allocated twice, released while free, or bound while free
   always_comb begin
@@ -158,35 +171,37 @@ module mhn_databuf_chk
   end
 
   allocated_lines_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n) !taken_twice);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !taken_twice);
 
   allocated_line_free :
-  assert property (@(posedge clk) disable iff (!rst_n) ((taken_now & ~line_free) == '0));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ((taken_now & ~line_free) == '0));
 
   for (genvar port = 0; port < ALLOC_PORTS; port++) begin : g_alloc
     bound_line_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       alloc_req[port].valid && alloc_req[port].bind_line |-> !line_free[alloc_req[port].line]);
   end
 
   for (genvar port = 0; port < RELEASE_PORTS; port++) begin : g_release
     released_line_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       release_req[port].valid |-> !line_free[release_req[port].line]);
   end
 
   io_line_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(io_q) <= IO_DB_LINES);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $countones(
+      io_q
+  ) <= IO_DB_LINES);
 
   // queues
   direct_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) direct_push |-> direct_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) direct_push |-> direct_in_ready);
 
   out_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_push |-> out_in_ready);
 
   bypass_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) !(bypass_valid && o2_valid_q));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(bypass_valid && o2_valid_q));
 
   /* verilator lint_on SYNCASYNCNET */
 

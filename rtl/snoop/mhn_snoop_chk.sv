@@ -42,6 +42,19 @@ module mhn_snoop_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // The checks wait for a first reset, because state before it is random.
+  /* verilator lint_off SYNCASYNCNET */
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
   logic [TXN_W-1:0] pull_hid_q;
   logic [CLUSTERS-1:0] pull_targets_q;
   ack_index_t accept_index;
@@ -65,98 +78,98 @@ module mhn_snoop_chk
 
   // handshakes
   snp_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     snp_valid && !snp_ready |=> snp_valid && $stable(
       snp_msg
   ));
 
   trk_request_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     trk_snp_req_valid && !snp_trk_req_ready |=> trk_snp_req_valid && $stable(
       trk_snp_req
   ));
 
   bi_request_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     bi_snp_req_valid && !snp_bi_req_ready |=> bi_snp_req_valid && $stable(
       bi_snp_req
   ));
 
   one_request_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     !(snp_trk_req_ready && trk_snp_req_valid && snp_bi_req_ready && bi_snp_req_valid));
 
   rsp_in_always_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rsp_in_ready);
 
   // snp messages
   snp_has_target :
-  assert property (@(posedge clk) disable iff (!rst_n) snp_valid |-> (snp_msg.targets != '0));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) snp_valid |-> (snp_msg.targets != '0));
 
   forward_one_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     snp_valid && (snp_msg.opcode != SNP_INVALIDATE) |-> $onehot(
       snp_msg.targets
   ));
 
   snp_opcode_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     snp_valid |-> (snp_msg.opcode != snp_op_e'(2'd3)));
 
   snp_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) queue_push |-> queue_in_ready);
 
   // rule 5 search: one pull per snoop, answered before the commit
   pull_once_per_request :
-  assert property (@(posedge clk) disable iff (!rst_n) snp_trk_pull.valid == s1_valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) snp_trk_pull.valid == s1_valid_q);
 
   pull_follows_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) accept_s0 |=> snp_trk_pull.valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) accept_s0 |=> snp_trk_pull.valid);
 
   commit_follows_pull :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     snp_trk_pull.valid |=> commit_s2.valid && (commit_s2.hid == pull_hid_q));
 
   commit_within_targets :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     commit_s2.valid |-> ((commit_s2.pending & ~pull_targets_q) == '0));
 
   // a hid is snooped again only after its last snoop has been answered
   snoop_not_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     acks_accept_valid && accept_index.known |->
       !entry_q[accept_index.index].in_flight && (entry_q[accept_index.index].pending == '0));
 
   // a forced writeback answers an invalidate still pending
   forced_was_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_snp_forced_wb_i2.valid |-> ack_index(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ing_snp_forced_wb_i2.valid |-> ack_index(
       ing_snp_forced_wb_i2.hid
   ).known && snp_ing_inv_pending_i2);
 
   two_lanes_one_bit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     !(lane_ack[0] && lane_ack[1] && (lane_index[0].index == lane_index[1].index) &&
       (lane_src_q[0] == lane_src_q[1])));
 
   lane_forced_one_bit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     !(lane_ack[0] && acks_forced.valid && forced_index.known && (lane_index[0].index == forced_index.index) &&
       (lane_src_q[0] == acks_forced.cluster)) &&
     !(lane_ack[1] && acks_forced.valid && forced_index.known && (lane_index[1].index == forced_index.index) &&
       (lane_src_q[1] == acks_forced.cluster)));
 
   compack_for_tracker :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     snp_trk_compack[0].valid || snp_trk_compack[1].valid |->
       (!snp_trk_compack[0].valid || (32'(snp_trk_compack[0].hid) < TRACKERS)) &&
       (!snp_trk_compack[1].valid || (32'(snp_trk_compack[1].hid) < TRACKERS)));
 
   ras_protocol_only :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     snp_reg_ras.valid |-> (snp_reg_ras.kind == RAS_PROTOCOL));
 
   ras_queue_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(ras_count_q) <= SNP_RAS_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 32'(ras_count_q) <= SNP_RAS_DEPTH);
 
   // pending bits are set only by the commit of a snoop, and none while the
   // search is still running
@@ -174,15 +187,15 @@ module mhn_snoop_chk
     end
 
     pending_set_by_commit :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ((entry_q[index].pending & ~pending_q) != '0) |-> commit_hit_q);
 
     no_pending_in_flight :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       entry_q[index].in_flight |-> (entry_q[index].pending == '0));
 
     forward_single_pending :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (entry_q[index].opcode != SNP_INVALIDATE) |-> $onehot0(
         entry_q[index].pending
     ));
