@@ -66,6 +66,7 @@ class Bench:
         self.listeners = []
         self.cycle_hooks = []
         self.port_log = None
+        self.message_hooks = []
         self.io_beats = 0
         self._bind_ports()
         self.model.listeners.append(self._model_event)
@@ -131,6 +132,9 @@ class Bench:
         pending = self.pending
         if pending and self.port_log is not None:
             self._log_ports(cycle, pending)
+        if pending:
+            for hook in self.message_hooks:
+                hook(cycle, pending)
         if pending and self.debug:
             for name, items in pending.items():
                 for item in items:

@@ -137,6 +137,7 @@ class BackInvalidationInAcceptOrder(ReviewTest):
         bench.init_lines([victim, newcomer])
         await bench.write_register(0x0200, 0x0001)
         reader = TraceReader(env.apb)
+        env.watchdog.add_progress(lambda: reader.accesses)
         await reader.set_filter(victim)
         await reader.start()
         await bench.store(1, victim, 0x55)

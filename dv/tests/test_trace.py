@@ -20,6 +20,7 @@ class TraceTest(BenchTest):
 
     async def start_capture(self):
         self.reader = TraceReader(self.env.apb)
+        self.env.watchdog.add_progress(lambda: self.reader.accesses)
         await self.reader.set_filter(self.filter_line, ignore_low_lines=self.ignore_low_lines)
         await self.reader.start()
         await RisingEdge(self.env.dut.clk)

@@ -122,49 +122,59 @@ def record_words(with_state, with_hash):
 
 
 class TraceReader:
-    """Trace control and readout through the APB window."""
+    """Trace control and readout through the APB window. `accesses` counts
+    APB accesses, for the watchdog's progress."""
 
     def __init__(self, apb):
         self.apb = apb
+        self.accesses = 0
+
+    async def _read(self, offset):
+        self.accesses += 1
+        return await self.apb.read(offset)
+
+    async def _write(self, offset, value):
+        self.accesses += 1
+        await self.apb.write(offset, value)
 
     async def build_options(self):
-        build = await self.apb.read(0x0004)
+        build = await self._read(0x0004)
         return bool(build >> 16 & 1), bool(build >> 17 & 1)
 
     async def set_filter(self, line=None, agents=0x7FFFF, types=(0xFFFFFFFF, 0xFFFFFFFF), partitions=0xFF,
                          ignore_low_lines=0):
         addr = (line or 0) << 6
         mask = ((1 << 48) - 1) & ~63 & ~(ignore_low_lines << 6) if line is not None else 0
-        await self.apb.write(FILTER_ADDR_LO, addr & 0xFFFFFFC0)
-        await self.apb.write(FILTER_ADDR_HI, addr >> 32 & 0xFFFF)
-        await self.apb.write(FILTER_MASK_LO, mask & 0xFFFFFFC0)
-        await self.apb.write(FILTER_MASK_HI, mask >> 32 & 0xFFFF)
-        await self.apb.write(FILTER_AGENT, agents)
-        await self.apb.write(FILTER_TYPE_LO, types[0])
-        await self.apb.write(FILTER_TYPE_HI, types[1])
-        await self.apb.write(FILTER_PARTITION, partitions)
+        await self._write(FILTER_ADDR_LO, addr & 0xFFFFFFC0)
+        await self._write(FILTER_ADDR_HI, addr >> 32 & 0xFFFF)
+        await self._write(FILTER_MASK_LO, mask & 0xFFFFFFC0)
+        await self._write(FILTER_MASK_HI, mask >> 32 & 0xFFFF)
+        await self._write(FILTER_AGENT, agents)
+        await self._write(FILTER_TYPE_LO, types[0])
+        await self._write(FILTER_TYPE_HI, types[1])
+        await self._write(FILTER_PARTITION, partitions)
 
     async def start(self, pre=2048, post=2048):
-        await self.apb.write(TRACE_CTRL, 0)
-        await self.apb.write(TRACE_PRE, pre)
-        await self.apb.write(TRACE_POST, post)
-        await self.apb.write(TRACE_CTRL, 1)
+        await self._write(TRACE_CTRL, 0)
+        await self._write(TRACE_PRE, pre)
+        await self._write(TRACE_POST, post)
+        await self._write(TRACE_CTRL, 1)
 
     async def stop(self, limit=200):
-        await self.apb.write(TRACE_CTRL, 0)
+        await self._write(TRACE_CTRL, 0)
         for _ in range(limit):
-            status = await self.apb.read(TRACE_STATUS)
+            status = await self._read(TRACE_STATUS)
             if not status & STATUS_RUNNING:
                 return status
         raise AssertionError("trace still running after ENABLE was written 0")
 
     async def trigger(self):
-        await self.apb.write(TRACE_CTRL, 1 | 2)
+        await self._write(TRACE_CTRL, 1 | 2)
 
     async def status(self):
-        status = await self.apb.read(TRACE_STATUS)
-        position = await self.apb.read(TRACE_POSITION)
-        drops = await self.apb.read(TRACE_DROPS)
+        status = await self._read(TRACE_STATUS)
+        position = await self._read(TRACE_POSITION)
+        drops = await self._read(TRACE_DROPS)
         return {
             "running": bool(status & STATUS_RUNNING),
             "triggered": bool(status & STATUS_TRIGGERED),
@@ -190,12 +200,12 @@ class TraceReader:
         records = []
         for offset in range(count):
             index = (start + offset) % 4096
-            await self.apb.write(READ_INDEX, index)
+            await self._write(READ_INDEX, index)
             value = 0
             for word in range(words):
-                value |= await self.apb.read(READ_DATA + 4 * word) << (32 * word)
+                value |= await self._read(READ_DATA + 4 * word) << (32 * word)
             for word in range(words, 5):
-                extra = await self.apb.read(READ_DATA + 4 * word)
+                extra = await self._read(READ_DATA + 4 * word)
                 if extra:
                     raise AssertionError(f"READ_DATA[{word}] reads {extra:#x} past the record width")
             records.append(decode(index, value, with_state, with_hash))
@@ -413,8 +423,9 @@ def compare_with_ports(records, port_log, window, filter_line=None, ignore_low_l
         if found is None:
             if line is None:
                 continue
+            near = [str(r) for r in records if r.type == type_code and abs(r.time - offset - cycle) <= 4]
             problems.append(f"no record of {type_code:#04x} {src}->{dst} txn {txn_id} line "
-                            f"{line:#x} at cycle {cycle} (time {cycle + offset})")
+                            f"{line:#x} at cycle {cycle} (time {cycle + offset}); near it: {near[:3]}")
             continue
         matched.add(id(found))
     for key, candidates in pool.items():
@@ -424,7 +435,30 @@ def compare_with_ports(records, port_log, window, filter_line=None, ignore_low_l
         for record in candidates:
             if id(record) not in matched and record.type not in (T_MEM_R, T_MEM_B):
                 problems.append(f"record {record} matches no port event")
+    if problems:
+        present = collections.Counter(f"{r.type:#04x}" for r in records)
+        problems.insert(0, "record time minus handshake cycle, by record type: " + timing_summary(records, expected)
+                        + f"; records by type: {dict(sorted(present.items()))}")
     return offset, problems
+
+
+def timing_summary(records, expected):
+    """How far each type's records sit from their handshakes, most common first."""
+    by_type = collections.defaultdict(collections.Counter)
+    index = collections.defaultdict(list)
+    for record in records:
+        index[(record.type, record.src, record.dst, record.txn_id)].append(record)
+    for cycle, type_code, point, src, dst, txn_id, line, hash_value in expected:
+        if txn_id is None or line is None:
+            continue
+        for record in index.get((type_code, src, dst, txn_id), []):
+            if record.line == line and abs(record.time - cycle) < 64:
+                by_type[type_code][record.time - cycle] += 1
+    parts = []
+    for type_code, counter in sorted(by_type.items()):
+        common = ", ".join(f"{delta} ({count})" for delta, count in counter.most_common(2))
+        parts.append(f"{type_code:#04x}: {common}")
+    return "; ".join(parts)
 
 
 def port_events(cycle, model, messages, direction):
