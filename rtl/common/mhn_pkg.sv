@@ -579,9 +579,10 @@ package mhn_pkg;
   } snap_entry_t;
 
   typedef struct packed {
-    logic      valid;
-    logic      hit;
-    sf_entry_t entry;
+    logic                valid;
+    logic                hit;
+    logic [SF_WAY_W-1:0] way;
+    sf_entry_t           entry;
   } sf_debug_rsp_t;
 
   // register configuration

@@ -249,6 +249,7 @@ module mhn_sf_pipeline
   logic s2_row_write;
   evict_t s2_evict;
   logic s2_hit;
+  logic [SF_WAY_W-1:0] s2_hit_way;
   sf_entry_t s2_hit_entry;
   sf_evict_mark_t s3_evict_q;
 
@@ -273,6 +274,7 @@ module mhn_sf_pipeline
       .row_write     (s2_row_write),
       .evict         (s2_evict),
       .hit           (s2_hit),
+      .hit_way       (s2_hit_way),
       .hit_entry     (s2_hit_entry)
   );
 
@@ -283,6 +285,7 @@ module mhn_sf_pipeline
   logic [BI_SLOT_W-1:0] s3_outcome_slot_q;
   dir_decision_t s3_decision_q;
   logic s3_hit_q;
+  logic [SF_WAY_W-1:0] s3_hit_way_q;
   sf_entry_t s3_hit_entry_q;
   logic s3_error_q;
 
@@ -309,6 +312,7 @@ module mhn_sf_pipeline
       s3_decision_q <= s2_decision;
       s3_row_q <= s2_row_next;
       s3_hit_q <= s2_hit;
+      s3_hit_way_q <= s2_hit_way;
       s3_hit_entry_q <= s2_hit_entry;
       s3_errors_q <= s2_errors;
     end
@@ -335,6 +339,7 @@ module mhn_sf_pipeline
     sf_trc_debug_rsp = '0;
     sf_trc_debug_rsp.valid = s3_op_q.valid && s3_op_q.debug;
     sf_trc_debug_rsp.hit = s3_hit_q;
+    sf_trc_debug_rsp.way = s3_hit_way_q;
     sf_trc_debug_rsp.entry = s3_hit_entry_q;
   end
 

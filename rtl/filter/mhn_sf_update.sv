@@ -21,6 +21,7 @@ module mhn_sf_update
     output logic                            row_write,
     output evict_t                          evict,
     output logic                            hit,
+    output logic            [ SF_WAY_W-1:0] hit_way,
     output sf_entry_t                       hit_entry
 );
 
@@ -29,7 +30,6 @@ module mhn_sf_update
   logic [SF_WAYS-1:0] allowed;
   logic [SF_WAYS-1:0] way_valid;
   logic [SF_WAYS-1:0] way_hit;
-  logic [SF_WAY_W-1:0] hit_way;
   logic [SF_WAYS-1:0] invalid_allowed;
   logic [SF_WAY_W-1:0] invalid_way;
   logic [SF_WAY_W-1:0] plru_victim;

@@ -51,6 +51,7 @@ module mhn_trace
   logic snap_valid;
   logic [LINE_ADDR_W-1:0] snap_line;
   logic snap_dir_hit;
+  logic [SF_WAY_W-1:0] snap_dir_way;
   /* verilator lint_off UNUSEDSIGNAL */
   // the tag of the snapshot entry is known from the line
   sf_entry_t snap_dir;
@@ -82,6 +83,7 @@ module mhn_trace
       .snap_valid(snap_valid),
       .snap_line(snap_line),
       .snap_dir_hit(snap_dir_hit),
+      .snap_dir_way(snap_dir_way),
       .snap_dir_state(snap_dir.state),
       .snap_dir_presence(snap_dir.presence),
       .snap_entries(snap_entries)
@@ -208,6 +210,7 @@ module mhn_trace
       .snap_valid(snap_valid),
       .snap_line(snap_line),
       .snap_dir_hit(snap_dir_hit),
+      .snap_dir_way(snap_dir_way),
       .snap_dir(snap_dir),
       .snap_entries(snap_entries)
   );

@@ -39,6 +39,7 @@ module mhn_trace_regs
     input logic snap_valid,
     input logic [LINE_ADDR_W-1:0] snap_line,
     input logic snap_dir_hit,
+    input logic [SF_WAY_W-1:0] snap_dir_way,
     input dir_state_e snap_dir_state,
     input logic [CLUSTERS-1:0] snap_dir_presence,
     input snap_entry_t [TRACE_SNAP_ENTRIES-1:0] snap_entries
@@ -248,7 +249,8 @@ module mhn_trace_regs
       TRC_SNAP_ADDR_LO: read_value = line_words(snap_line) [APB_DATA_W-1:0];
       TRC_SNAP_ADDR_HI: read_value = line_words(snap_line) [2*APB_DATA_W-1:APB_DATA_W];
       TRC_SNAP_DIR: begin
-        read_value[5:4]   = snap_dir_state;
+        read_value[SF_WAY_W-1:0] = snap_dir_way;
+        read_value[5:4] = snap_dir_state;
         read_value[31:16] = snap_dir_presence;
       end
       default: begin

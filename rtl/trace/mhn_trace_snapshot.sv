@@ -19,6 +19,7 @@ module mhn_trace_snapshot
     output logic snap_valid,
     output logic [LINE_ADDR_W-1:0] snap_line,
     output logic snap_dir_hit,
+    output logic [SF_WAY_W-1:0] snap_dir_way,
     output sf_entry_t snap_dir,
     output snap_entry_t [TRACE_SNAP_ENTRIES-1:0] snap_entries
 );
@@ -113,6 +114,7 @@ module mhn_trace_snapshot
       snap_line <= '0;
       snap_entries <= '0;
       snap_dir_hit <= 1'b0;
+      snap_dir_way <= '0;
       snap_dir <= '0;
     end else if (issue) begin
       snap_line <= pending_q ? pending_line_q : trigger_line;
@@ -123,6 +125,7 @@ module mhn_trace_snapshot
       end
       if (state_q == SNAP_WAIT && sf_trc_debug_rsp.valid) begin
         snap_dir_hit <= sf_trc_debug_rsp.hit;
+        snap_dir_way <= sf_trc_debug_rsp.hit ? sf_trc_debug_rsp.way : '0;
         snap_dir <= sf_trc_debug_rsp.hit ? sf_trc_debug_rsp.entry : '0;
       end
     end

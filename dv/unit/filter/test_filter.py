@@ -19,6 +19,7 @@ SET_W = SETS.bit_length() - 1
 LINE_W = 42
 TAG_W = LINE_W - SET_W
 WAYS = 16
+WAY_W = 4
 CLUSTERS = 16
 ENTRY_W = TAG_W + 2 + CLUSTERS
 CHECK_W = 7
@@ -72,7 +73,7 @@ RESULT = Layout(("valid", 1), ("hid", 8), ("outcome", 2), ("slot", 3), ("decisio
 EVICT = Layout(("valid", 1), ("slot", 3), ("line", LINE_W), ("state", 2), ("presence", 16), ("partition", 3))
 LINE_REQ = Layout(("valid", 1), ("line", LINE_W))
 ENTRY = Layout(("tag", TAG_W), ("state", 2), ("presence", 16))
-DEBUG_RSP = Layout(("valid", 1), ("hit", 1), ("entry", ENTRY_W))
+DEBUG_RSP = Layout(("valid", 1), ("hit", 1), ("way", WAY_W), ("entry", ENTRY_W))
 RAS = Layout(("valid", 1), ("kind", 3), ("line", LINE_W), ("info", 24))
 
 
@@ -239,7 +240,7 @@ class FilterModel:
     def debug(self, line):
         events, dropped = self.resolve_errors(line % SETS, write_back=False)
         way, entry = self.entry_for(line)
-        return (None if way in dropped else entry), events
+        return way, (None if way in dropped else entry), events
 
     def lookup(self, request, mask, slot_lines, previous_evict, free_slot):
         """slot_lines: slot to line as seen in S2; previous_evict: (slot, line) or None;
@@ -477,11 +478,12 @@ class Harness:
         self.results.append((request, result["outcome"]))
 
     def compare_debug(self, line, rsp):
-        entry, events = self.model.debug(line)
+        way, entry, events = self.model.debug(line)
         self.expected_ras.extend(events)
         self.check(rsp["hit"] == int(entry is not None), f"debug hit {rsp['hit']} for line {line:#x}")
         if entry is not None:
             self.check(ENTRY.unpack(rsp["entry"]) == entry, f"debug entry {ENTRY.unpack(rsp['entry'])}, expected {entry}")
+            self.check(rsp["way"] == way, f"debug way {rsp['way']}, expected {way}")
         self.debug_results.append((line, rsp["hit"]))
 
     def finish(self):

@@ -61,7 +61,7 @@ TAP_W = sum(width for _, width in TAP)
 REG_REQ = [("valid", 1), ("write", 1), ("addr", 12), ("wdata", 32), ("strobe", 4)]
 REG_RSP = [("ack", 1), ("rdata", 32), ("error", 1)]
 LINE_REQ = [("valid", 1), ("line_addr", 42)]
-SF_RSP = [("valid", 1), ("hit", 1), ("tag", 30), ("state", 2), ("presence", 16)]
+SF_RSP = [("valid", 1), ("hit", 1), ("way", 4), ("tag", 30), ("state", 2), ("presence", 16)]
 SNAP_ENTRY_FIELDS = [("valid", 1), ("hid", 8), ("requester", 5), ("opcode", 4), ("txn_id", 8), ("active", 1),
                      ("looked_up", 1), ("granted", 1), ("compack_pending", 1)]
 
@@ -573,7 +573,7 @@ async def match_trigger_freezes(dut):
     rng = bench.rng
     lines = [rng.getrandbits(42) for _ in range(6)]
     trigger_line = rng.getrandbits(42)
-    bench.sf_response = {"hit": 1, "tag": 0x1234, "state": 1, "presence": 0x00F1}
+    bench.sf_response = {"hit": 1, "way": 11, "tag": 0x1234, "state": 1, "presence": 0x00F1}
     bench.snap_response = [{"hid": 3, "requester": 2, "opcode": 1, "txn_id": 9, "active": 1, "looked_up": 1},
                            {"hid": 0x82, "requester": 17, "opcode": 10, "txn_id": 0xFF}]
     post = 37
@@ -593,7 +593,7 @@ async def match_trigger_freezes(dut):
     assert [line for _, line in bench.snap_requests] == [trigger_line], "tracker search of the trigger line"
     snap = await bench.read(SNAP_STATUS)
     assert snap & 1 and snap & 2 and (snap >> 8) & 0xF == 2 and (snap >> 16) & 0xFF == 2, f"SNAP_STATUS {snap:#x}"
-    assert await bench.read(SNAP_DIR) == (0x00F1 << 16) | (1 << 4)
+    assert await bench.read(SNAP_DIR) == (0x00F1 << 16) | (1 << 4) | 11
     low = await bench.read(SNAP_ADDR_LO)
     high = await bench.read(SNAP_ADDR_HI)
     assert ((high << 32) | low) >> 6 == trigger_line
