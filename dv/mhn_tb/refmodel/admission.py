@@ -1,3 +1,5 @@
+import bisect
+
 REQUESTERS = 17
 IO_REQUESTER = 16
 VT_BITS = 24
@@ -5,6 +7,7 @@ VT_MASK = (1 << VT_BITS) - 1
 VT_LAG_LIMIT = 1 << 22
 ALLOWANCE_RESET = 8192
 STEP = [4096] + [4096 // w for w in range(1, 16)]
+ACTIVE_WINDOW = 64
 
 # Ingress takes a few cycles from the REQ handshake to its decision, and a
 # retirement reaches the counters some cycles after its last port event. The
@@ -80,6 +83,9 @@ class Admission:
         self.acceptances = []
         self.refusals = []
         self.io_outstanding = 0
+        self.messages = [[] for _ in range(REQUESTERS)]
+        self.vt_cycle = None
+        self.vt_jump = None
 
     def step(self, requester):
         return STEP[self.weights[self.klass[requester]] or 1]
@@ -90,11 +96,48 @@ class Admission:
     def accept_time(self, requester):
         start = self.vt[requester] if vt_diff(self.vt[requester], self.vt_sys) > 0 else self.vt_sys
         self.vt[requester] = (start + self.step(requester)) & VT_MASK
-        if vt_diff(start, self.vt_sys) > 0:
-            self.vt_sys = start
-        for other in range(REQUESTERS):
-            if vt_diff(self.vt_sys, self.vt[other]) > VT_LAG_LIMIT:
-                self.vt[other] = (self.vt_sys - VT_LAG_LIMIT) & VT_MASK
+
+    def message(self, requester, cycle):
+        """A REQ message from the requester, accepted or not, makes it active."""
+        self.messages[requester].append(cycle)
+
+    def _active(self, requester, cycle):
+        cycles = self.messages[requester]
+        index = bisect.bisect_left(cycles, cycle - ACTIVE_WINDOW)
+        if index < len(cycles) and cycles[index] < cycle:
+            return True
+        granted = bisect.bisect_left(self.grants_sent[requester], cycle)
+        return self.retries_given[requester] > granted
+
+    def advance(self, cycle):
+        """The system virtual time up to the given cycle: it follows the
+        smallest vt of the active requesters and never decreases."""
+        first = cycle if self.vt_cycle is None else self.vt_cycle + 1
+        for now in range(first, cycle + 1):
+            leads = [vt_diff(self.vt[r], self.vt_sys) for r in range(REQUESTERS) if self._active(r, now)]
+            if leads and min(leads) > 0:
+                if min(leads) > STEP[1]:
+                    self.vt_jump = now
+                self.vt_sys = (self.vt_sys + min(leads)) & VT_MASK
+            for other in range(REQUESTERS):
+                if vt_diff(self.vt_sys, self.vt[other]) > VT_LAG_LIMIT:
+                    self.vt[other] = (self.vt_sys - VT_LAG_LIMIT) & VT_MASK
+        self.vt_cycle = max(cycle, self.vt_cycle or cycle)
+
+    def ahead_at(self, requester, cycle):
+        """True or False when the lead over vt_sys decides it over the whole
+        decision window, None when the decision cycle matters."""
+        if not self.vt_exact:
+            return None
+        lead = vt_diff(self.vt[requester], self.vt_sys) - self.allowance
+        margin = 2 * self.step(requester)
+        if self.vt_jump is not None and cycle - self.vt_jump <= 2 * SLACK:
+            return None
+        if lead > margin:
+            return True
+        if lead <= -margin:
+            return False
+        return None
 
     def io_accepted(self):
         # an I/O acceptance is not seen at the ports, so later virtual times are unknown
@@ -142,6 +185,7 @@ class Admission:
         """Check one REQ decision, taken in REQ order, against the admission rules."""
         r = txn.requester
         where = f"{txn.describe()} at {cycle}"
+        self.advance(cycle)
         if txn.credited:
             if fate in ("accepted", "forced", "credit_return", "dropped_spent"):
                 self.spent[r] += 1
@@ -158,8 +202,9 @@ class Admission:
             return
         if fate in ("forced", "dropped"):
             return
+        self.advance(cycle)
         waiting = self._waiting(r)
-        ahead = self.ahead(r) if self.vt_exact else None
+        ahead = self.ahead_at(r, cycle)
         reserved_low, reserved_high, shared_low, shared_high, part_low, part_high = self._counts(cycle, r)
         cap = self.caps[self.partition[r]]
         if fate == "refused":

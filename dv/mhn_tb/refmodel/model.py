@@ -181,6 +181,7 @@ class SliceModel:
         self.cycle = cycle
         r = msg.src
         self.counts["req"] += 1
+        self.admission.message(r, cycle)
         if msg.opcode >= REQ_OPCODES or (msg.opcode == Kind.ATOMIC and msg.amo_op >= AMO_OPS):
             self._protocol("unknown opcode", msg)
             if msg.credited:

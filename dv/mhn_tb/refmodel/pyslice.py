@@ -93,11 +93,13 @@ class PySlice:
         self.discard_hids = set()
         self.replay = collections.deque()
         self.accepts = []
+        self.last_message = [None] * 17
 
     # inputs
 
     def req(self, msg):
         r = msg.src
+        self.last_message[r] = self.cycle
         if msg.opcode == Kind.CREDIT_RETURN:
             self.spent[r] += 1
             self._release_earmark(r)
@@ -187,11 +189,6 @@ class PySlice:
         self.accepts.append((self.cycle, r, hid, msg.addr >> 6))
         start = self.vt[r] if vt_diff(self.vt[r], self.vt_sys) > 0 else self.vt_sys
         self.vt[r] = (start + STEP[self.weights[self.klass[r]] or 1]) & VT_MASK
-        if vt_diff(start, self.vt_sys) > 0:
-            self.vt_sys = start
-        for other in range(17):
-            if vt_diff(self.vt_sys, self.vt[other]) > VT_LAG_LIMIT:
-                self.vt[other] = (self.vt_sys - VT_LAG_LIMIT) & VT_MASK
         self.chains[tracker.line].append(tracker)
         self._advance(tracker.line)
 
@@ -450,6 +447,15 @@ class PySlice:
 
     def tick(self, cycle, out):
         self.cycle = cycle
+        active = [r for r in range(17) if (self.last_message[r] is not None and cycle - self.last_message[r] <= 64)
+                  or self.retries[r] > self.grants[r]]
+        if active:
+            lead = min(vt_diff(self.vt[r], self.vt_sys) for r in active)
+            if lead > 0:
+                self.vt_sys = (self.vt_sys + lead) & VT_MASK
+        for other in range(17):
+            if vt_diff(self.vt_sys, self.vt[other]) > VT_LAG_LIMIT:
+                self.vt[other] = (self.vt_sys - VT_LAG_LIMIT) & VT_MASK
         if self.snp_q and self.rng.random() >= self.stall:
             out("snp", self.snp_q.popleft())
         sources = [self.completions, self.retry_q, self.credit_q]
