@@ -173,7 +173,7 @@ module mhn_trk_cam
       head_entry_q <= '0;
       tail_entry_q <= '0;
       duplicate_q <= 1'b0;
-      free_valid_q <= 1'b0;
+      free_valid_q <= 1'b1;
       free_index_q <= '0;
     end else begin
       if (alloc_valid && alloc_same_search) begin

@@ -1706,6 +1706,54 @@ async def writeback_pulled_in_i2(dut):
     assert {"i2", "chain", "late"} <= set(outcomes), outcomes
 
 
+VALID_OUTPUTS = ["trk_sf_lookup_valid", "trk_snp_req_valid", "trk_db_datout_valid", "trk_mem_rd_valid",
+                 "trk_mem_wr_valid", "trk_alu_req_valid", "trk_ing_rsp_valid"]
+PULSE_OUTPUTS = ["trk_ing_free", "trk_bi_slot_start", "trk_db_alloc", "trk_db_release", "trk_io_done",
+                 "trk_trc_tap_accept", "trk_trc_tap_bi_accept", "trk_reg_ras", "trk_snp_expect_data"]
+
+
+def quiet(dut):
+    """Every valid and pulse output of the unit is low."""
+    busy = [name for name in VALID_OUTPUTS if int(getattr(dut, name).value)]
+    busy += [name for name in PULSE_OUTPUTS if int(getattr(dut, name).value) >> (len(getattr(dut, name)) - 1)]
+    busy += ["trk_trc_snap"] if int(dut.trk_trc_snap.value) else []
+    return busy
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """A reset in mid-traffic abandons every transaction, and a request in the first cycle after it is served."""
+    bench = await start(dut, ready=0.7)
+    lines = [cluster_line(1500 + n) for n in range(8)]
+    for _ in range(300):
+        requester = bench.rng.randrange(16)
+        line = bench.rng.choice(lines)
+        if bench.rng.random() < 0.7 and not bench.outstanding(requester, line):
+            bench.submit(bench.rng.choice([RS, RE, UP, CE, AT]), requester, line)
+        await bench.step()
+    assert [t for t in bench.txns.values() if not t.freed], "no traffic in flight at the reset"
+
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    bench.drive_idle()
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+        assert not quiet(dut), f"outputs active in reset: {quiet(dut)}"
+    fresh = Bench(dut, cocotb.RANDOM_SEED + 1)
+    fresh.drive_idle()
+    dut.rst_n.value = 1
+    assert not quiet(dut), f"outputs active as reset ends: {quiet(dut)}"
+    cam = unpack(fresh.cam_result, int(dut.trk_ing_cam_i2.value))
+    assert cam["free_valid"] and cam["free_index"] == 0 and not cam["hit"]
+    fresh.ready = {name: 1.0 for name in fresh.ready}
+    fresh.submit(RS, 3, lines[0])
+    fresh.submit(RS, 4, lines[0])
+    await fresh.step()
+    assert fresh.i1 is not None, "no search in the first cycle after reset"
+    await fresh.drain()
+    assert [t.hid for t in fresh.history] == [0, 1]
+
+
 @cocotb.test()
 async def random_traffic(dut):
     """Random mix from every requester on a small set of lines, with random back-pressure everywhere."""
