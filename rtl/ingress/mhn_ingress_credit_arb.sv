@@ -136,7 +136,9 @@ module mhn_ingress_credit_arb
     end else if (|youngest) begin
       for (int unsigned i = 0; i < REQUESTERS; i++) begin
         for (int unsigned j = 0; j < REQUESTERS; j++) begin
-          if (i != j) begin
+          if (i == j) begin
+            older_q[i][j] <= 1'b0;
+          end else begin
             if (youngest[i] && youngest[j]) begin
               older_q[i][j] <= rewait[i];
             end else if (youngest[i] || youngest[j]) begin
