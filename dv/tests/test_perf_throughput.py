@@ -62,8 +62,8 @@ class ThroughputReadShared(BenchTest):
         assert accepted, "no ReadShared was accepted after the warm-up"
         window = end - accepted[0]
         rate = len(accepted) / window
-        self.logger.info("%d ReadShared accepted, %d refusals in the run", len(accepted),
-                         len(bench.model.admission.refusals))
+        self.logger.info("%d ReadShared accepted, %d refusals in the run (%s)", len(accepted),
+                         len(bench.model.admission.refusals), dict(bench.model.admission.refusal_reasons))
         self.logger.info("memory reads: %.3f per cycle, %.1f in flight on average, %d at most",
                          reads["issued"] / reads["cycles"], reads["sum"] / reads["cycles"], reads["peak"])
         text = (f"Throughput on ReadShared traffic only, a first figure before the full request mix: "

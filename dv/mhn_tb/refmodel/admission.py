@@ -1,4 +1,5 @@
 import bisect
+import collections
 
 REQUESTERS = 17
 IO_REQUESTER = 16
@@ -7,7 +8,7 @@ VT_MASK = (1 << VT_BITS) - 1
 VT_LAG_LIMIT = 1 << 22
 ALLOWANCE_RESET = 8192
 STEP = [4096] + [4096 // w for w in range(1, 16)]
-ACTIVE_WINDOW = 64
+ACTIVE_WINDOW = 24
 
 # Ingress takes a few cycles from the REQ handshake to its decision, and a
 # retirement reaches the counters some cycles after its last port event. The
@@ -84,6 +85,7 @@ class Admission:
         self.refusals = []
         self.io_outstanding = 0
         self.messages = [[] for _ in range(REQUESTERS)]
+        self.refusal_reasons = collections.Counter()
         self.vt_cycle = None
         self.vt_jump = None
 
@@ -210,6 +212,8 @@ class Admission:
         if fate == "refused":
             self.retries_given[r] += 1
             self.refusals.append((cycle, r))
+            reason = "waiting" if waiting else {True: "ahead", None: "ahead or not"}.get(ahead, "no tracker")
+            self.refusal_reasons[reason] += 1
             if waiting or ahead is not False:
                 return
             if reserved_high < self.reserved:
