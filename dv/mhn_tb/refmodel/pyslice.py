@@ -2,7 +2,7 @@ import collections
 import random
 
 from ..messages import DatOutMsg, RspOutMsg, SnpMsg
-from .admission import STEP, vt_diff, VT_MASK, VT_LAG_LIMIT
+from .admission import ACTIVE_WINDOW, STEP, vt_diff, VT_MASK, VT_LAG_LIMIT
 from .directory import DirState, SnoopFilter, bits
 from .protocol import Grant, Kind, MEM_NOW, Snoop, atomic_apply, back_invalidation, decide
 
@@ -447,7 +447,8 @@ class PySlice:
 
     def tick(self, cycle, out):
         self.cycle = cycle
-        active = [r for r in range(17) if (self.last_message[r] is not None and cycle - self.last_message[r] <= 64)
+        active = [r for r in range(17)
+                  if (self.last_message[r] is not None and cycle - self.last_message[r] <= ACTIVE_WINDOW)
                   or self.retries[r] > self.grants[r]]
         if active:
             lead = min(vt_diff(self.vt[r], self.vt_sys) for r in active)
