@@ -57,25 +57,8 @@ module mhn_trk_cam
     output logic [ENTRIES-1:0][LINE_ADDR_W-1:0] lines
 );
 
-  // one-hot to index as one or-tree per index bit
-  function automatic logic [ENTRY_W-1:0][ENTRIES-1:0] index_masks();
-    logic [ENTRY_W-1:0][ENTRIES-1:0] masks;
-    for (int unsigned b = 0; b < ENTRY_W; b++) begin
-      for (int unsigned e = 0; e < ENTRIES; e++) begin
-        masks[b][e] = ((e >> b) & 1) != 0;
-      end
-    end
-    return masks;
-  endfunction
-
-  localparam logic [ENTRY_W-1:0][ENTRIES-1:0] INDEX_MASKS = index_masks();
-
   function automatic logic [ENTRY_W-1:0] encode(input logic [ENTRIES-1:0] vector);
-    logic [ENTRY_W-1:0] index;
-    for (int unsigned b = 0; b < ENTRY_W; b++) begin
-      index[b] = |(vector & INDEX_MASKS[b]);
-    end
-    return index;
+    return entry_index(vector);
   endfunction
 
   // entry storage
@@ -154,14 +137,7 @@ module mhn_trk_cam
   assign free_after_alloc = free_next & ~(TRACKERS'(1) << free_index_q);
 
   function automatic logic [TRACKER_W-1:0] lowest(input logic [TRACKERS-1:0] vector);
-    logic [TRACKER_W-1:0] index;
-    index = '0;
-    for (int t = TRACKERS - 1; t >= 0; t--) begin
-      if (vector[t]) begin
-        index = TRACKER_W'(t);
-      end
-    end
-    return index;
+    return tracker_index(vector & (~vector + 1'b1));
   endfunction
 
   assign free_next_index = lowest(free_next);
@@ -204,15 +180,18 @@ module mhn_trk_cam
           free_index: free_index_q
       };
 
-  // slot search, shared with the snapshot search
+  // slot search, shared with the snapshot search, which waits for a cycle
+  // without a slot create
   logic snap_pending_q;
   logic [LINE_ADDR_W-1:0] snap_line_q;
+  logic [LINE_ADDR_W-1:0] snap_line;
   logic [LINE_ADDR_W-1:0] port_line;
   logic [ENTRIES-1:0] port_match;
   logic snap_search;
 
-  assign snap_search = snap_pending_q && !slot_create.valid;
-  assign port_line   = slot_create.valid ? slot_create.line_addr : snap_line_q;
+  assign snap_search = (snap_req.valid || snap_pending_q) && !slot_create.valid;
+  assign snap_line   = snap_req.valid ? snap_req.line_addr : snap_line_q;
+  assign port_line   = slot_create.valid ? slot_create.line_addr : snap_line;
 
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
@@ -230,13 +209,13 @@ module mhn_trk_cam
       snap_done <= 1'b0;
       snap_match <= '0;
     end else begin
-      if (snap_req.valid) begin
+      if (snap_req.valid && slot_create.valid) begin
         snap_pending_q <= 1'b1;
         snap_line_q <= snap_req.line_addr;
       end else if (snap_search) begin
         snap_pending_q <= 1'b0;
       end
-      snap_done <= snap_search && !snap_req.valid;
+      snap_done <= snap_search;
       if (snap_search) begin
         snap_match <= port_match;
       end

@@ -139,6 +139,20 @@ module mhn_trk_entry
   logic owner_pulled_q;
   logic retire_pick_q;
 
+  // the owner of an E entry is its only presence bit
+  function automatic logic [CLUSTER_W-1:0] cluster_of(input logic [CLUSTERS-1:0] onehot);
+    logic [CLUSTER_W-1:0] index;
+    index = '0;
+    for (int unsigned b = 0; b < CLUSTER_W; b++) begin
+      for (int unsigned c = 0; c < CLUSTERS; c++) begin
+        if (((c >> b) & 1) != 0) begin
+          index[b] = index[b] | onehot[c];
+        end
+      end
+    end
+    return index;
+  endfunction
+
   // decoded request and decision
   logic is_io;
   logic active;
@@ -332,12 +346,9 @@ module mhn_trk_entry
         wb_to_mem_q <= result_decision.wb_data_to_mem;
         grant_q <= result_decision.grant;
         owner_valid_q <= (result_decision.state_before == DIR_E);
-        owner_q <= '0;
-        for (int unsigned c = 0; c < CLUSTERS; c++) begin
-          if (result_decision.presence_before[c] && (result_decision.state_before == DIR_E)) begin
-            owner_q <= CLUSTER_W'(c);
-          end
-        end
+        owner_q <= (result_decision.state_before == DIR_E) ? cluster_of(
+            result_decision.presence_before
+        ) : '0;
       end
     end
   end

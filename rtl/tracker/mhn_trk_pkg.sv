@@ -70,6 +70,33 @@ package mhn_trk_pkg;
     logic                     io_error;
   } entry_view_t;
 
+  // one-hot to index, one or-reduction per index bit
+  function automatic logic [TRACKER_W-1:0] tracker_index(input logic [TRACKERS-1:0] onehot);
+    logic [TRACKER_W-1:0] index;
+    index = '0;
+    for (int unsigned b = 0; b < TRACKER_W; b++) begin
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        if (((t >> b) & 1) != 0) begin
+          index[b] = index[b] | onehot[t];
+        end
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [ENTRY_W-1:0] entry_index(input logic [ENTRIES-1:0] onehot);
+    logic [ENTRY_W-1:0] index;
+    index = '0;
+    for (int unsigned b = 0; b < ENTRY_W; b++) begin
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        if (((e >> b) & 1) != 0) begin
+          index[b] = index[b] | onehot[e];
+        end
+      end
+    end
+    return index;
+  endfunction
+
   function automatic logic [TXN_W-1:0] entry_hid(input logic [ENTRY_W-1:0] entry);
     if (entry < ENTRY_W'(TRACKERS)) begin
       return TXN_W'(entry);

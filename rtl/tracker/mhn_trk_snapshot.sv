@@ -17,49 +17,54 @@ module mhn_trk_snapshot
     output snap_entry_t [TRACE_SNAP_ENTRIES-1:0] snap
 );
 
-  localparam int unsigned SNAP_W = $clog2(TRACE_SNAP_ENTRIES);
+  localparam int unsigned POSITION_W = $clog2(TRACE_SNAP_ENTRIES);
   localparam logic [3:0] SNAP_OPCODE_SLOT = 4'd10;
 
-  // The lowest matching home id is taken one per cycle, and the whole set
+  function automatic snap_entry_t record(input logic [ENTRY_W-1:0] entry);
+    snap_entry_t result;
+    result = '0;
+    result.valid = entry_valid[entry];
+    result.hid = entry_hid(entry);
+    result.active = head[entry];
+    if (entry >= ENTRY_W'(TRACKERS)) begin
+      result.requester = AGENT_HOME;
+      result.opcode = req_op_e'(SNAP_OPCODE_SLOT);
+      result.txn_id = HID_DISCARD;
+    end else begin
+      result.requester = view[entry[TRACKER_W-1:0]].requester;
+      result.opcode = view[entry[TRACKER_W-1:0]].opcode;
+      result.txn_id = view[entry[TRACKER_W-1:0]].txn_id;
+      result.looked_up = (view[entry[TRACKER_W-1:0]].lk_state == LK_ACTIVE);
+      result.granted = view[entry[TRACKER_W-1:0]].granted;
+      result.compack_pending = view[entry[TRACKER_W-1:0]].compack_pending;
+    end
+    return result;
+  endfunction
+
+
+
+  // The two lowest matching home ids are taken per cycle, and the whole set
   // is shown in one cycle at the end, so a reader never sees part of it.
   logic walking_q;
   logic [ENTRIES-1:0] remaining_q;
-  logic [SNAP_W-1:0] position_q;
+  logic [POSITION_W-1:0] position_q;
   snap_entry_t [TRACE_SNAP_ENTRIES-1:0] staged_q;
+  snap_entry_t [TRACE_SNAP_ENTRIES-1:0] staged;
   logic [ENTRIES-1:0] first;
-  logic [ENTRY_W-1:0] first_entry;
+  logic [ENTRIES-1:0] rest;
+  logic [ENTRIES-1:0] second;
   logic last;
-  snap_entry_t record;
 
-  assign first = remaining_q & (~remaining_q + 1'b1);
-
-  always_comb begin
-    first_entry = '0;
-    for (int unsigned e = 0; e < ENTRIES; e++) begin
-      if (first[e]) begin
-        first_entry = ENTRY_W'(e);
-      end
-    end
-  end
-
-  assign last = ((remaining_q & ~first) == '0) || (position_q == SNAP_W'(TRACE_SNAP_ENTRIES - 1));
+  assign first  = remaining_q & (~remaining_q + 1'b1);
+  assign rest   = remaining_q & ~first;
+  assign second = rest & (~rest + 1'b1);
+  assign last   = ((rest & ~second) == '0) || (position_q >= POSITION_W'(TRACE_SNAP_ENTRIES - 2));
 
   always_comb begin
-    record = '0;
-    record.valid = entry_valid[first_entry];
-    record.hid = entry_hid(first_entry);
-    record.active = head[first_entry];
-    if (first_entry >= ENTRY_W'(TRACKERS)) begin
-      record.requester = AGENT_HOME;
-      record.opcode = req_op_e'(SNAP_OPCODE_SLOT);
-      record.txn_id = HID_DISCARD;
-    end else begin
-      record.requester = view[first_entry[TRACKER_W-1:0]].requester;
-      record.opcode = view[first_entry[TRACKER_W-1:0]].opcode;
-      record.txn_id = view[first_entry[TRACKER_W-1:0]].txn_id;
-      record.looked_up = (view[first_entry[TRACKER_W-1:0]].lk_state == LK_ACTIVE);
-      record.granted = view[first_entry[TRACKER_W-1:0]].granted;
-      record.compack_pending = view[first_entry[TRACKER_W-1:0]].compack_pending;
+    staged = staged_q;
+    staged[position_q] = record(entry_index(first));
+    if (rest != '0) begin
+      staged[position_q+1'b1] = record(entry_index(second));
     end
   end
 
@@ -78,13 +83,12 @@ module mhn_trk_snapshot
         position_q <= '0;
         staged_q <= '0;
       end else if (walking_q) begin
-        remaining_q <= remaining_q & ~first;
-        position_q <= position_q + 1'b1;
-        staged_q[position_q] <= record;
+        remaining_q <= rest & ~second;
+        position_q <= position_q + POSITION_W'(2);
+        staged_q <= staged;
         if (last) begin
           walking_q <= 1'b0;
-          snap <= staged_q;
-          snap[position_q] <= record;
+          snap <= staged;
         end
       end
     end
