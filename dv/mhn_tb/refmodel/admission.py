@@ -8,7 +8,7 @@ VT_MASK = (1 << VT_BITS) - 1
 VT_LAG_LIMIT = 1 << 22
 ALLOWANCE_RESET = 8192
 STEP = [4096] + [4096 // w for w in range(1, 16)]
-ACTIVE_WINDOW = 24
+ACTIVE_WINDOW = 64
 
 # Ingress takes a few cycles from the REQ handshake to its decision, and a
 # retirement reaches the counters some cycles after its last port event. The
