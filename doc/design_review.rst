@@ -26,9 +26,7 @@ Rows are identified by a prefix and a number.
    * - MC
      - Counterexamples found by the protocol models.
 
-No test or run named in the table exists yet. Every entry in the Covered by
-column is planned. Directed tests and performance runs live in ``dv/tests``,
-and the protocol models in ``model``.
+The Covered by column names the test or run and says whether it exists. Tests live in ``dv/tests`` (top level, run by ``make test``), ``dv/unit`` (unit testbenches, run by ``make test``) and ``dv/tests/cases`` (directed cases, run by ``test_cases``). A row whose test still fails names it as listed in ``dv/known_issues.txt``. An entry that begins with Planned names a test that does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -50,9 +48,9 @@ and the protocol models in ``model``.
        held until it arrives. Clusters answer every snoop at once from their
        current state. RSP in carries two responses per beat for the added
        load.
-     - Planned: rumur message-level model, and directed tests
-       ``dr1_upgrade_race``, ``dr1_readex_behind_self_invalidate`` and
-       ``dr1_atomic_on_own_m``.
+     - ``make model`` (coherence and replay of the held snoop), and
+       ``test_cases`` Dr1UpgradeRace, Dr1ReadexBehindSelfInvalidate and
+       Dr1AtomicOnOwnM.
    * - DR-2
      - E{o} with o in M and its voluntary WriteBack unpulled. A ReadShared
        from r forwards to o and the entry becomes S{o, r}. A ReadExclusive
@@ -64,8 +62,7 @@ and the protocol models in ``model``.
        reused until all its WbPull data has arrived. No snoop goes to a
        cluster whose WriteBack waits in the chain, which stands in for its
        answer.
-     - Planned: directed test ``dr2_forced_wb_nowhere``, and the rumur
-       message-level model.
+     - ``make model`` replay, and ``test_cases`` Dr2ForcedWbNowhere.
    * - DR-3
      - o's WriteBack is retried, an Invalidate to o goes out, and o's
        credited re-send arrives while the Invalidate is outstanding. It is
@@ -83,9 +80,9 @@ and the protocol models in ``model``.
      - Serious
      - Retirement, acknowledgment clears and snoop-dispatch searches are
        forwarded into I2.
-     - Planned: rumur pipeline model, and directed test
-       ``dr4_tail_retire_sweep``, which sweeps the arrival cycle of a
-       same-line request across the retirement of the tail.
+     - ``make model`` (pipeline, with each I2 forward switched off in a
+       replay), ``test_cases`` Dr4TailRetireSweep, and the tracker unit
+       testbench's same-line sweep (``dv/unit/tracker``).
    * - DR-5
      - A crossing WriteBack is taken as the implicit acknowledgment and its
        WbPull reaches the cluster before the Invalidate. The cluster answers
@@ -94,9 +91,9 @@ and the protocol models in ``model``.
      - Serious
      - The WbPull names the Invalidate it answered, and the cluster drops
        that Invalidate when it arrives.
-     - Planned: rumur model with independent channel delays, and directed test
-       ``dr5_wbpull_overtakes_invalidate``, in which the interconnect model
-       delays SNP behind RSP out.
+     - ``make model`` replay. ``test_cases`` Dr5WbpullOvertakesInvalidate is
+       listed as a known issue, because its WriteBack reaches the home before
+       the Invalidate is sent.
    * - DR-6
      - Reserved trackers gave every cluster a throughput floor and the
        weights acted only on credits, while the REQ port is the bottleneck,
@@ -104,7 +101,8 @@ and the protocol models in ``model``.
      - Serious
      - Weights are enforced at admission by per-requester virtual time.
        Reserved trackers guarantee availability, not rate.
-     - Planned: performance run ``perf_share``.
+     - ``test_second_review`` SharesUnderWeights: passes on the default
+       build, listed as a known issue on the reduced build.
    * - DR-7
      - Refusing every new request while anyone waited, with a small
        partition cap, made each acceptance cost two REQ slots and over two
@@ -129,8 +127,9 @@ and the protocol models in ``model``.
      - Serious
      - Every matching tap is captured in its cycle, and the staging FIFO is
        sized for the worst single-line burst.
-     - Planned: performance run ``perf_trace_hot_line`` (zero drops with a
-       single-line filter and a 15-sharer invalidation).
+     - ``dv/unit/trace`` single_line_burst (no drops in the worst single-line
+       burst). The top-level ``test_trace`` TraceHotLineBurst is listed as a
+       known issue.
    * - DR-10
      - An Atomic's fill returns SLVERR and the ALU result is written back
        with full strobes, or a WriteBack's write fails and later reads get
@@ -138,13 +137,14 @@ and the protocol models in ``model``.
      - Serious
      - A flagged source writes nothing, and a poison table flags reads of
        lines whose write failed.
-     - Planned: directed tests ``dr10_memory_read_error`` and
-       ``dr10_memory_write_error``, injecting SLVERR on R and on B.
+     - ``dv/unit/memory`` (SLVERR on R and on B, poison table set, cleared
+       and full). Planned: top-level tests through an Atomic and a partial
+       write.
    * - DR-11
      - ReadShared on E{r}, after a silent drop of E, had no row.
      - Minor
      - The row is in the decision table.
-     - Planned: directed test ``dr11_readshared_on_own_e``.
+     - ``test_readshared`` ReadSharedOwnExclusive.
    * - DR-12
      - Two I/O writes to one line raised duplicate-request errors.
      - Minor
@@ -154,7 +154,7 @@ and the protocol models in ``model``.
      - Drops during a trace filter change could not be placed.
      - Minor
      - A marker record carries the drop count at each change.
-     - Planned: directed test ``dr13_trace_marker_drops``.
+     - ``dv/unit/trace`` overflow_and_markers.
    * - DR-14
      - A class weight of 0 stopped all credits.
      - Minor
@@ -164,15 +164,14 @@ and the protocol models in ``model``.
      - A back-invalidation had no place in the traced order.
      - Minor
      - Its creation is traced as an accept record.
-     - Planned: directed test ``dr15_backinval_accept_record`` with the
-       trace checker.
+     - ``test_second_review`` BackInvalidationInAcceptOrder.
    * - DR-16
      - The reduced layout build kept large flop arrays.
      - Minor
      - The operand store maps onto ``fakeregfile_32x46``, and the cell count
        is measured at the first synthesis.
-     - Planned: synthesis of the ``MHN_SMALL`` build (``syn``), with the
-       cell count recorded.
+     - ``make synth`` and ``make pnr``, not yet completed (see the README's
+       known issues).
    * - SR-1
      - A WriteBack refused with Retry is not at the home, so it cannot answer
        an Invalidate of its line. The cluster waits for the WbPull that never
@@ -185,8 +184,8 @@ and the protocol models in ``model``.
        next request, or on the new opcode CreditReturn, which frees the
        tracker and gets no answer. Every Retry is matched by one CreditGrant
        and one credited REQ message, so a cancellation cannot race a grant.
-     - Planned: directed test ``sr1_refused_writeback_invalidate``, and the rumur
-       message-level model.
+     - ``make model`` (capacity configuration and its replay), and
+       ``test_cases`` Sr1RefusedWritebackInvalidate.
    * - SR-2
      - Two I/O writes with the same AWID to different lines. The earlier
        one's line waits behind a transaction while the later one's line is
@@ -197,7 +196,8 @@ and the protocol models in ``model``.
        write with the same AWID has collected all its acknowledgments and
        handed its data to the memory master. The tracker table reports that
        commit point to the I/O slave.
-     - Planned: directed test ``sr2_io_same_id_write_order``.
+     - ``test_second_review`` SameIdWriteOrder, and ``dv/unit/io``
+       random_bursts.
    * - SR-3
      - A ReadExclusive gets dirty data (from a pulled WriteBack or an owner)
        while memory is stale. If the cluster installs it as E and later drops
@@ -205,7 +205,10 @@ and the protocol models in ``model``.
      - Serious
      - A line received for a ReadExclusive is always installed in M, so its
        eviction always writes back.
-     - Planned: directed test ``sr3_readexclusive_dirty_evict``.
+     - ``make model`` replay and ``test_second_review``
+       ReadExclusiveInstallsModified. ``test_cases``
+       Sr3ReadexclusiveDirtyEvict is listed as a known issue (its WriteBack
+       is logged as a duplicate request).
    * - SR-4
      - I/O reads take data buffer lines as their fills arrive, out of AXI
        order. When the lines run out, the read that R must return next can
@@ -214,7 +217,8 @@ and the protocol models in ``model``.
      - The I/O slave reserves a buffer line for each ReadOnce in AXI order
        before presenting it, and the I/O port holds at most 16 of the 64
        lines.
-     - Planned: directed test ``sr4_io_read_buffer_pressure``.
+     - ``test_second_review`` IoReadsAgainstDataBuffer, and ``dv/unit/io``
+       reads_against_buffer.
    * - SR-5
      - A slot linked only behind the active transaction has no defined place
        when the line has waiters but no transaction that has looked it up,
@@ -226,8 +230,10 @@ and the protocol models in ``model``.
        has looked the line up, else at the head of the chain, and a lookup
        already in the pipeline is made again behind it. The slot's accept
        record carries the home txn_id of the transaction it follows, or 0xFF.
-     - Planned: directed tests ``sr5_evict_with_waiters`` and
-       ``sr5_evict_lookup_in_pipeline``, checked by the trace checker.
+     - ``make model`` (both models, with replays), and ``test_second_review``
+       BackInvalidationInAcceptOrder. ``test_cases`` Sr5EvictWithWaiters and
+       Sr5EvictLookupInPipeline are listed as known issues, since their
+       expected order does not match the directory states the cases create.
    * - SR-6
      - The work-conserving credit arbiter grants a requester that is ahead
        whenever no eligible requester waits in that cycle, so a requester
@@ -237,8 +243,8 @@ and the protocol models in ``model``.
        allowance is withheld until it is back within it. It is granted
        earlier only in a cycle after REQ was idle, so the arbiter stays
        work-conserving.
-     - Planned: performance run ``perf_share``, and directed test
-       ``sr6_ahead_credit_withheld``.
+     - ``test_second_review`` SharesUnderWeights, and ``dv/unit/ingress``
+       shares_follow_weights.
    * - SP-1
      - A cluster sends requests A and B in consecutive cycles. A is refused,
        and B reaches the home before the cluster has seen the Retry. With one
@@ -337,6 +343,39 @@ and the protocol models in ``model``.
      - The interface requires in-order delivery per channel between one
        cluster and the slice. Different channels stay unordered.
      - Planned: assertion in the interconnect model of the testbench.
+   * - MC-1
+     - A slot made for line Y in the cycle in which the head of Y's chain
+       retires is linked behind an entry freed in that cycle, so the slot is
+       orphaned and Y hangs.
+     - Serious
+     - No retirement in a cycle that creates a slot.
+     - ``make model`` (pipeline replay), and ``test_cases``
+       Mc1SlotBehindRetiringHead.
+   * - MC-2
+     - A request's I1 search misses a slot inserted behind the active
+       transaction in the same cycle, so at I2 it links behind that
+       transaction and cuts the slot out of the chain.
+     - Serious
+     - Slot insertion is among the events forwarded into I2.
+     - ``make model`` (pipeline replay), and ``test_cases``
+       Mc2SlotInsertedBeforeLink.
+   * - MC-3
+     - On back-to-back lookups of one set, the second skips its bank read
+       while the first is still in S2, so S1 has no row but the one S2
+       writes in that cycle, and a stale row can allocate over a recorded
+       copy.
+     - Serious
+     - The later-stage bypass includes the row S2 writes in the same cycle.
+     - ``make model`` (pipeline replay), ``test_cases``
+       Mc3BackToBackSameSet, and the filter unit testbench.
+   * - MC-4
+     - S0 skips a read because the write queue holds the set, and that
+       entry drains into the idle bank in the same cycle, leaving S1 with no
+       source for the row.
+     - Serious
+     - The drained row stays an S1 source for one cycle.
+     - ``make model`` (pipeline replay), and ``test_cases``
+       Mc4DrainDuringSkippedRead.
    * - SP-12
      - The first virtual-time rule moved vt_sys to the start time of every
        acceptance. A requester then never leads vt_sys by more than its own
