@@ -194,7 +194,9 @@ module mhn_trace_capture
   // staging banks, each written by at most one record a cycle
   logic [STAGE_PTR_W-1:0] tail_q;
   logic [STAGE_PTR_W-1:0] head_q;
-  logic [RECORD_W-1:0] stage_q[2][STAGE_BANKS];
+  // packed, so synthesis keeps the staging rows in flops rather than
+  // inferring a memory the layout flow would refuse
+  logic [1:0][STAGE_BANKS-1:0][RECORD_W-1:0] stage_q;
   logic [STAGE_BANKS-1:0] bank_write;
   logic [STAGE_BANKS-1:0] bank_row;
   logic [STAGE_BANKS-1:0][RECORD_W-1:0] bank_data;
