@@ -105,7 +105,7 @@ module mhn_tracker_table
   logic [TRACKERS-1:0][PARTITION_W-1:0] tracker_partition;
   logic [TRACKERS-1:0][CLUSTER_W-1:0] tracker_cluster;
   logic [TRACKERS-1:0][TXN_W-1:0] tracker_txn_id;
-  logic [TRACKERS-1:0] tracker_not_wb;
+  logic [TRACKERS-1:0] tracker_unanswered;
   logic [TRACKERS-1:0] looked_up;
   logic [TRACKERS-1:0] pull_eligible;
   logic remove_valid;
@@ -136,7 +136,7 @@ module mhn_tracker_table
       tracker_partition[t] = view[t].partition;
       tracker_cluster[t] = view[t].requester[CLUSTER_W-1:0];
       tracker_txn_id[t] = view[t].txn_id;
-      tracker_not_wb[t] = !view[t].wb_request;
+      tracker_unanswered[t] = view[t].unanswered;
       looked_up[t] = (view[t].lk_state == LK_ACTIVE);
       pull_eligible[t] = view[t].pull_eligible;
     end
@@ -155,7 +155,7 @@ module mhn_tracker_table
       .alloc_requester(ing_trk_alloc_i2.requester),
       .alloc_linked_i2(alloc_linked),
       .tracker_requester(tracker_requester),
-      .tracker_not_wb(tracker_not_wb),
+      .tracker_unanswered(tracker_unanswered),
       .remove_valid(remove_valid),
       .remove_entry(remove_entry),
       .release_valid(release_valid),

@@ -16,7 +16,7 @@ module mhn_trk_cam
     input logic [REQUESTER_W-1:0] alloc_requester,
     output logic alloc_linked_i2,
     input logic [TRACKERS-1:0][REQUESTER_W-1:0] tracker_requester,
-    input logic [TRACKERS-1:0] tracker_not_wb,
+    input logic [TRACKERS-1:0] tracker_unanswered,
 
     // removal from the head of a chain
     input logic remove_valid,
@@ -102,7 +102,7 @@ module mhn_trk_cam
       search_match[slot_entry(slot_create.slot)] = 1'b1;
     end
     for (int unsigned t = 0; t < TRACKERS; t++) begin
-      search_duplicate[t] = search_match[t] && tracker_not_wb[t] &&
+      search_duplicate[t] = search_match[t] && tracker_unanswered[t] &&
           (tracker_requester[t] == search_requester);
     end
   end

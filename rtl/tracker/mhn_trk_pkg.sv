@@ -28,7 +28,7 @@ package mhn_trk_pkg;
     logic                     granted;
     logic                     compack_pending;
     logic                     compack_expected;
-    logic                     wb_request;
+    logic                     unanswered;
     // action requests
     logic                     req_line;
     logic                     req_snoop;

@@ -311,6 +311,7 @@ class Bench:
         self.snap_line = None
         self.snapshots = []
         self.bogus_compacks = []
+        self.duplicate_log = []
         self.ras_log = []
 
         # filter
@@ -623,52 +624,29 @@ class Bench:
     def expected_cam(self, req):
         line = req["addr"] >> 6
         chain = self.chain_ids(line)
-        duplicate = req["requester"] != IO_REQUESTER and any(
-            kind == "t" and self.txns[value].req["requester"] == req["requester"] and
-            self.txns[value].req["opcode"] != WB for kind, value in chain)
         return {"hit": int(bool(chain)), "head_hid": self.hid_of(chain[0]) if chain else None,
-                "tail_hid": self.hid_of(chain[-1]) if chain else None, "duplicate": int(duplicate)}
+                "tail_hid": self.hid_of(chain[-1]) if chain else None}
+
+    @staticmethod
+    def unanswered(txn):
+        """A request whose grant, response or forward has not yet left can still be outstanding at its cluster."""
+        forwarded = txn.snoop_sent and txn.forward and not txn.decision["fwd_home"]
+        return txn.req["opcode"] != WB and not txn.granted and not txn.rsp_sent and not forwarded
+
+    def expected_duplicate(self, req):
+        """Duplicate flag as the i1 search sees the trackers, before this cycle's events."""
+        if req["requester"] == IO_REQUESTER:
+            return 0
+        line = req["addr"] >> 6
+        holders = [t for t in self.txns.values() if not t.freed and t.line == line]
+        if self.accepting is not None and self.accepting.line == line:
+            holders.append(self.accepting)
+        return int(any(t.req["requester"] == req["requester"] and self.unanswered(t) for t in holders))
 
     def ingress_side(self, inputs, outputs, end_of_cycle):
         search = 0
         alloc = 0
-        i2 = self.i1
-        self.i1 = None
-        if i2 is not None:
-            cam = outputs["cam"]
-            expected = self.expected_cam(i2)
-            for key in ("hit", "duplicate"):
-                self.check(cam[key] == expected[key], f"i2 {key} {cam[key]}, expected {expected[key]} for {i2}")
-            if expected["hit"]:
-                self.check(cam["head_hid"] == expected["head_hid"] and cam["tail_hid"] == expected["tail_hid"],
-                           f"i2 head/tail {cam['head_hid']:#x}/{cam['tail_hid']:#x}, expected "
-                           f"{expected['head_hid']:#x}/{expected['tail_hid']:#x}")
-            accept = cam["free_valid"] and (i2["requester"] != IO_REQUESTER or self.free_lines)
-            if not cam["free_valid"]:
-                self.check(len([t for t in self.txns.values() if not t.freed]) == self.trackers,
-                           "no free tracker while the reference has one")
-            if accept:
-                hid = cam["free_index"]
-                self.check(hid not in self.txns or self.txns[hid].freed, f"free index {hid} is in use")
-                if i2["requester"] == IO_REQUESTER:
-                    line = self.free_lines.pop(0)
-                    self.line_owner[line] = "io"
-                    i2["db_valid"] = 1
-                    i2["db_line"] = line
-                alloc = pack(ALLOC, i2)
-                txn = Txn(hid, dict(i2), self.order, self.cycle)
-                self.order += 1
-                self.accepting = txn
-                end_of_cycle.append(lambda t=txn: self.link(t))
-            else:
-                self.queue.appendleft((0, i2))
-        if self.queue and self.queue[0][0] <= self.cycle and not self.hold_ingress():
-            _, req = self.queue.popleft()
-            self.i1 = req
-            search = pack(CAM_SEARCH, {"valid": 1, "line": req["addr"] >> 6, "requester": req["requester"],
-                                       "opcode": req["opcode"]})
-        inputs["ing_trk_search_i1"] = search
-        inputs["ing_trk_alloc_i2"] = alloc
+        held = len([t for t in self.txns.values() if not t.freed])
 
         free = outputs["free"]
         if free["valid"]:
@@ -681,6 +659,47 @@ class Bench:
             txn.freed = True
             self.free_log.append((self.cycle, hid))
             end_of_cycle.insert(0, lambda t=txn: self.remove_head(("t", t.hid)))
+
+        i2 = self.i1
+        self.i1 = None
+        if i2 is not None:
+            cam = outputs["cam"]
+            expected = self.expected_cam(i2)
+            self.check(cam["hit"] == expected["hit"], f"i2 hit {cam['hit']}, expected {expected['hit']} for {i2}")
+            self.check(cam["duplicate"] == i2["_duplicate"],
+                       f"i2 duplicate {cam['duplicate']}, expected {i2['_duplicate']} for {i2}")
+            self.duplicate_log.append((i2["requester"], i2["addr"] >> 6, cam["duplicate"]))
+            if expected["hit"]:
+                self.check(cam["head_hid"] == expected["head_hid"] and cam["tail_hid"] == expected["tail_hid"],
+                           f"i2 head/tail {cam['head_hid']:#x}/{cam['tail_hid']:#x}, expected "
+                           f"{expected['head_hid']:#x}/{expected['tail_hid']:#x}")
+            accept = cam["free_valid"] and (i2["requester"] != IO_REQUESTER or self.free_lines)
+            if not cam["free_valid"]:
+                self.check(held == self.trackers, "no free tracker while the reference has one")
+            if accept:
+                hid = cam["free_index"]
+                self.check(hid not in self.txns or self.txns[hid].freed, f"free index {hid} is in use")
+                if i2["requester"] == IO_REQUESTER:
+                    line = self.free_lines.pop(0)
+                    self.line_owner[line] = "io"
+                    i2["db_valid"] = 1
+                    i2["db_line"] = line
+                fields = {name: i2[name] for name, _ in ALLOC}
+                alloc = pack(ALLOC, fields)
+                txn = Txn(hid, fields, self.order, self.cycle)
+                self.order += 1
+                self.accepting = txn
+                end_of_cycle.append(lambda t=txn: self.link(t))
+            else:
+                self.queue.appendleft((0, i2))
+        if self.queue and self.queue[0][0] <= self.cycle and not self.hold_ingress():
+            _, req = self.queue.popleft()
+            req["_duplicate"] = self.expected_duplicate(req)
+            self.i1 = req
+            search = pack(CAM_SEARCH, {"valid": 1, "line": req["addr"] >> 6, "requester": req["requester"],
+                                       "opcode": req["opcode"]})
+        inputs["ing_trk_search_i1"] = search
+        inputs["ing_trk_alloc_i2"] = alloc
 
         tap = outputs["tap"]
         if tap["valid"]:
@@ -1665,6 +1684,47 @@ async def unexpected_compack(dut):
     bench.release_compack(txn.hid, delay=1)
     await bench.drain()
     assert len(bench.ras_log) == 3
+
+
+@cocotb.test()
+async def duplicate_requests(dut):
+    """A second request from a cluster counts as a duplicate only while its first is still unanswered."""
+    bench = await start(dut)
+    bench.ready = {name: 1.0 for name in bench.ready}
+    bench.hold_compack = set(range(bench.trackers))
+    waiting = cluster_line(1600)
+    forwarded = cluster_line(1601)
+    set_entry(bench, waiting, DIR_S, [7])
+    set_entry(bench, forwarded, DIR_E, [5])
+    bench.answer_policy = lambda txn, cluster: "clean" if txn.forward else None
+    bench.submit(RS, 2, waiting)
+    bench.submit(RS, 1, waiting)
+    await bench.run(6)
+    bench.submit(RE, 1, waiting)
+    bench.submit(RE, 3, forwarded)
+    for _ in range(40):
+        await bench.step()
+        reader = next((t for t in bench.history if t.line == forwarded), None)
+        if reader is not None and reader.snoop_sent:
+            break
+    bench.submit(WB, 3, forwarded)
+    bench.submit(CE, 3, waiting)
+    await bench.run(8)
+    log = {(requester, line): flag for requester, line, flag in bench.duplicate_log}
+    assert log[(1, waiting)] == 1, "a request behind its cluster's waiting request is a duplicate"
+    assert log[(3, forwarded)] == 0, "a request after a forward to its cluster is not a duplicate"
+    assert log[(3, waiting)] == 0
+    bench.hold_compack.clear()
+    for txn in bench.history:
+        if txn.compack_needed and (txn.granted or txn.delivered) and not txn.compack_done:
+            bench.release_compack(txn.hid, delay=1)
+    for _ in range(300):
+        await bench.step()
+        for txn in bench.txns.values():
+            if not txn.freed and txn.compack_needed and (txn.granted or txn.delivered) and \
+                    not txn.compack_done and all(h != txn.hid for _, h in bench.compacks):
+                bench.release_compack(txn.hid, delay=2)
+    await bench.drain()
 
 
 @cocotb.test()
