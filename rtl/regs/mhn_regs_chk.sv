@@ -36,7 +36,20 @@ module mhn_regs_chk
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The checks wait for a first reset, because state before it is random.
+  /* verilator lint_off SYNCASYNCNET */
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
+  default disable iff (!rst_n || !reset_seen);
 
   // apb master rules
   a_setup_then_access :
