@@ -261,9 +261,12 @@ not on its line.
        and its request to each action arbiter.
    * - ``mhn_trk_lookup_arb``
      - Ready-order FIFO of tracker indices and the lookup output register.
+   * - ``mhn_trk_actions``
+     - The payload of every action, one arbiter per action and the
+       handshakes back to the trackers.
    * - ``mhn_trk_action_arb``
      - Round-robin arbiter over all trackers with a pick stage and an output
-       register, one instance per action.
+       register.
    * - ``mhn_trk_retire``
      - Retirement arbiter and the single removal per cycle.
    * - ``mhn_trk_atomic``

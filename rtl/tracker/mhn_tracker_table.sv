@@ -275,120 +275,7 @@ module mhn_tracker_table
   );
 
   // action arbiters
-  typedef struct packed {
-    logic                 bind_line;
-    logic [DB_LINE_W-1:0] line;
-  } line_payload_t;
-
-  typedef struct packed {
-    logic [DB_LINE_W-1:0]     line;
-    amo_op_e                  op;
-    logic                     size;
-    logic [LINE_OFFSET_W-1:0] offset;
-  } alu_payload_t;
-
-  typedef struct packed {
-    logic [IO_TAG_W-1:0] io_tag;
-    logic                error;
-  } io_payload_t;
-
-  line_payload_t [TRACKERS-1:0] line_payload;
-  snoop_req_t [TRACKERS-1:0] snoop_payload;
-  mem_read_req_t [TRACKERS-1:0] read_payload;
-  dat_out_cmd_t [TRACKERS-1:0] data_payload;
-  rsp_out_msg_t [TRACKERS-1:0] rsp_payload;
-  mem_write_req_t [TRACKERS-1:0] write_payload;
-  alu_payload_t [TRACKERS-1:0] alu_payload;
-  io_payload_t [TRACKERS-1:0] io_payload;
-  logic [TRACKERS-1:0][DB_LINE_W-1:0] release_payload;
-
-  logic [TRACKERS-1:0] line_request;
-  logic [TRACKERS-1:0] snoop_request;
-  logic [TRACKERS-1:0] read_request;
-  logic [TRACKERS-1:0] data_request;
-  logic [TRACKERS-1:0] rsp_request;
-  logic [TRACKERS-1:0] write_request;
-  logic [TRACKERS-1:0] alu_request;
-  logic [TRACKERS-1:0] io_request;
-  logic [TRACKERS-1:0] release_request;
   logic alu_allowed;
-
-  always_comb begin
-    for (int unsigned t = 0; t < TRACKERS; t++) begin
-      line_request[t] = view[t].req_line;
-      snoop_request[t] = view[t].req_snoop;
-      read_request[t] = view[t].req_read;
-      data_request[t] = view[t].req_data;
-      rsp_request[t] = view[t].req_rsp;
-      write_request[t] = view[t].req_write;
-      alu_request[t] = view[t].req_alu && alu_allowed;
-      io_request[t] = view[t].req_io;
-      release_request[t] = view[t].req_release;
-
-      line_payload[t].bind_line = view[t].bind_line;
-      line_payload[t].line = view[t].bind_target;
-
-      snoop_payload[t] = '0;
-      snoop_payload[t].hid = TXN_W'(t);
-      snoop_payload[t].opcode = view[t].snoop_op;
-      snoop_payload[t].targets = view[t].snoop_targets;
-      snoop_payload[t].line_addr = lines[t];
-      snoop_payload[t].owner_valid = view[t].owner_valid;
-      snoop_payload[t].owner = view[t].owner;
-      if (view[t].snoop_op != SNP_INVALIDATE) begin
-        snoop_payload[t].fwd_home = view[t].fwd_home;
-        if (!view[t].fwd_home) begin
-          snoop_payload[t].fwd_cluster = view[t].requester[CLUSTER_W-1:0];
-          snoop_payload[t].fwd_txn_id  = view[t].txn_id;
-        end
-      end
-
-      data_payload[t] = '0;
-      data_payload[t].opcode = view[t].data_op;
-      data_payload[t].dst = view[t].requester[CLUSTER_W-1:0];
-      data_payload[t].txn_id = view[t].txn_id;
-      data_payload[t].hid = TXN_W'(t);
-      data_payload[t].source = DATSRC_LINE;
-      data_payload[t].line = view[t].line;
-      data_payload[t].error = view[t].data_error;
-      data_payload[t].release_line = view[t].data_release;
-
-      read_payload[t] = '0;
-      read_payload[t].hid = TXN_W'(t);
-      read_payload[t].line_addr = lines[t];
-      read_payload[t].line_valid = view[t].line_valid;
-      read_payload[t].line = view[t].line;
-      read_payload[t].direct = view[t].read_direct;
-      if (view[t].read_direct) begin
-        read_payload[t].direct_cmd = data_payload[t];
-        read_payload[t].direct_cmd.error = 1'b0;
-        read_payload[t].direct_cmd.release_line = 1'b1;
-      end
-
-      rsp_payload[t] = '0;
-      rsp_payload[t].opcode = view[t].rsp_op;
-      rsp_payload[t].dst = view[t].requester[CLUSTER_W-1:0];
-      rsp_payload[t].txn_id = view[t].txn_id;
-      rsp_payload[t].hid = view[t].rsp_hid;
-
-      write_payload[t].hid = TXN_W'(t);
-      write_payload[t].line_addr = lines[t];
-      write_payload[t].line = view[t].line;
-      write_payload[t].partial = view[t].write_partial;
-      write_payload[t].release_line = view[t].write_release;
-
-      alu_payload[t].line = view[t].line;
-      alu_payload[t].op = view[t].amo_op;
-      alu_payload[t].size = view[t].amo_size;
-      alu_payload[t].offset = view[t].offset;
-
-      io_payload[t].io_tag = view[t].io_tag;
-      io_payload[t].error = view[t].io_error;
-
-      release_payload[t] = view[t].line;
-    end
-  end
-
   logic [TRACKERS-1:0] line_pick;
   logic [TRACKERS-1:0] snoop_pick;
   logic [TRACKERS-1:0] read_pick;
@@ -398,233 +285,77 @@ module mhn_tracker_table
   logic [TRACKERS-1:0] alu_pick;
   logic [TRACKERS-1:0] io_pick;
   logic [TRACKERS-1:0] release_pick;
-  logic line_out_valid;
-  logic snoop_out_valid;
-  logic read_out_valid;
+  logic [TRACKERS-1:0] line_sent;
+  logic [TRACKERS-1:0] snoop_sent;
+  logic [TRACKERS-1:0] read_sent;
+  logic [TRACKERS-1:0] data_arb_sent;
+  logic [TRACKERS-1:0] data_sent;
+  logic [TRACKERS-1:0] rsp_sent;
+  logic [TRACKERS-1:0] write_sent;
+  logic [TRACKERS-1:0] io_sent;
+  logic [TRACKERS-1:0] release_sent;
   logic data_out_valid;
-  logic rsp_out_valid;
-  logic write_out_valid;
-  logic alu_out_valid;
-  logic io_out_valid;
-  logic release_out_valid;
-  line_payload_t line_out;
-  alu_payload_t alu_out;
-  io_payload_t io_out;
   dat_out_cmd_t data_out;
-  logic [DB_LINE_W-1:0] release_out;
-  logic [TRACKER_W-1:0] line_out_index;
-  logic [TRACKER_W-1:0] snoop_out_index;
-  logic [TRACKER_W-1:0] read_out_index;
-  logic [TRACKER_W-1:0] data_out_index;
-  logic [TRACKER_W-1:0] rsp_out_index;
-  logic [TRACKER_W-1:0] write_out_index;
-  logic [TRACKER_W-1:0] alu_out_index;
-  logic [TRACKER_W-1:0] io_out_index;
-  logic [TRACKER_W-1:0] release_out_index;
   logic data_out_ready;
-  logic alu_out_ready;
   logic alu_load_valid;
   logic [TRACKER_W-1:0] alu_load_index;
+  logic alu_out_valid;
+  alu_req_t alu_out;
+  logic alu_out_ready;
 
-  // only the alu arbiter uses its load stage, for the operand store read
-  /* verilator lint_off PINCONNECTEMPTY */
-  mhn_trk_action_arb #(
-      .N(TRACKERS),
-      .WIDTH($bits(line_payload_t))
-  ) u_line_arb (
+  mhn_trk_actions u_actions (
       .clk(clk),
       .rst_n(rst_n),
-      .request(line_request),
-      .payload(line_payload),
-      .pick(line_pick),
-      .load_valid(),
-      .load_index(),
-      .out_valid(line_out_valid),
-      .out_payload(line_out),
-      .out_index(line_out_index),
-      .out_ready(db_trk_alloc_ready)
+      .view(view),
+      .lines(lines),
+      .alu_allowed(alu_allowed),
+      .line_pick(line_pick),
+      .snoop_pick(snoop_pick),
+      .read_pick(read_pick),
+      .data_pick(data_pick),
+      .rsp_pick(rsp_pick),
+      .write_pick(write_pick),
+      .alu_pick(alu_pick),
+      .io_pick(io_pick),
+      .release_pick(release_pick),
+      .line_sent(line_sent),
+      .snoop_sent(snoop_sent),
+      .read_sent(read_sent),
+      .data_sent(data_arb_sent),
+      .rsp_sent(rsp_sent),
+      .write_sent(write_sent),
+      .io_sent(io_sent),
+      .release_sent(release_sent),
+      .trk_db_alloc(trk_db_alloc),
+      .db_trk_alloc_ready(db_trk_alloc_ready),
+      .trk_db_release(trk_db_release),
+      .data_out_valid(data_out_valid),
+      .data_out(data_out),
+      .data_out_ready(data_out_ready),
+      .trk_snp_req_valid(trk_snp_req_valid),
+      .trk_snp_req(trk_snp_req),
+      .snp_trk_req_ready(snp_trk_req_ready),
+      .trk_snp_expect_data(trk_snp_expect_data),
+      .trk_mem_rd_valid(trk_mem_rd_valid),
+      .trk_mem_rd(trk_mem_rd),
+      .mem_trk_rd_ready(mem_trk_rd_ready),
+      .trk_mem_wr_valid(trk_mem_wr_valid),
+      .trk_mem_wr(trk_mem_wr),
+      .mem_trk_wr_ready(mem_trk_wr_ready),
+      .alu_load_valid(alu_load_valid),
+      .alu_load_index(alu_load_index),
+      .alu_out_valid(alu_out_valid),
+      .alu_out(alu_out),
+      .alu_out_ready(alu_out_ready),
+      .trk_ing_rsp_valid(trk_ing_rsp_valid),
+      .trk_ing_rsp(trk_ing_rsp),
+      .ing_trk_rsp_ready(ing_trk_rsp_ready),
+      .trk_io_done(trk_io_done)
   );
-
-  mhn_trk_action_arb #(
-      .N(TRACKERS),
-      .WIDTH($bits(snoop_req_t))
-  ) u_snoop_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(snoop_request),
-      .payload(snoop_payload),
-      .pick(snoop_pick),
-      .load_valid(),
-      .load_index(),
-      .out_valid(snoop_out_valid),
-      .out_payload(trk_snp_req),
-      .out_index(snoop_out_index),
-      .out_ready(snp_trk_req_ready)
-  );
-
-  mhn_trk_action_arb #(
-      .N(TRACKERS),
-      .WIDTH($bits(mem_read_req_t))
-  ) u_read_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(read_request),
-      .payload(read_payload),
-      .pick(read_pick),
-      .load_valid(),
-      .load_index(),
-      .out_valid(read_out_valid),
-      .out_payload(trk_mem_rd),
-      .out_index(read_out_index),
-      .out_ready(mem_trk_rd_ready)
-  );
-
-  mhn_trk_action_arb #(
-      .N(TRACKERS),
-      .WIDTH($bits(dat_out_cmd_t))
-  ) u_data_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(data_request),
-      .payload(data_payload),
-      .pick(data_pick),
-      .load_valid(),
-      .load_index(),
-      .out_valid(data_out_valid),
-      .out_payload(data_out),
-      .out_index(data_out_index),
-      .out_ready(data_out_ready)
-  );
-
-  mhn_trk_action_arb #(
-      .N(TRACKERS),
-      .WIDTH($bits(rsp_out_msg_t))
-  ) u_rsp_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(rsp_request),
-      .payload(rsp_payload),
-      .pick(rsp_pick),
-      .load_valid(),
-      .load_index(),
-      .out_valid(rsp_out_valid),
-      .out_payload(trk_ing_rsp),
-      .out_index(rsp_out_index),
-      .out_ready(ing_trk_rsp_ready)
-  );
-
-  mhn_trk_action_arb #(
-      .N(TRACKERS),
-      .WIDTH($bits(mem_write_req_t))
-  ) u_write_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(write_request),
-      .payload(write_payload),
-      .pick(write_pick),
-      .load_valid(),
-      .load_index(),
-      .out_valid(write_out_valid),
-      .out_payload(trk_mem_wr),
-      .out_index(write_out_index),
-      .out_ready(mem_trk_wr_ready)
-  );
-
-  mhn_trk_action_arb #(
-      .N(TRACKERS),
-      .WIDTH($bits(alu_payload_t))
-  ) u_alu_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(alu_request),
-      .payload(alu_payload),
-      .pick(alu_pick),
-      .load_valid(alu_load_valid),
-      .load_index(alu_load_index),
-      .out_valid(alu_out_valid),
-      .out_payload(alu_out),
-      .out_index(alu_out_index),
-      .out_ready(alu_out_ready)
-  );
-
-  mhn_trk_action_arb #(
-      .N(TRACKERS),
-      .WIDTH($bits(io_payload_t))
-  ) u_io_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(io_request),
-      .payload(io_payload),
-      .pick(io_pick),
-      .load_valid(),
-      .load_index(),
-      .out_valid(io_out_valid),
-      .out_payload(io_out),
-      .out_index(io_out_index),
-      .out_ready(1'b1)
-  );
-
-  mhn_trk_action_arb #(
-      .N(TRACKERS),
-      .WIDTH(DB_LINE_W)
-  ) u_release_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(release_request),
-      .payload(release_payload),
-      .pick(release_pick),
-      .load_valid(),
-      .load_index(),
-      .out_valid(release_out_valid),
-      .out_payload(release_out),
-      .out_index(release_out_index),
-      .out_ready(1'b1)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // unit outputs
-  always_comb begin
-    trk_db_alloc = '0;
-    trk_db_alloc.valid = line_out_valid;
-    trk_db_alloc.hid = TXN_W'(line_out_index);
-    trk_db_alloc.bind_line = line_out.bind_line;
-    trk_db_alloc.line = line_out.line;
-
-    trk_io_done = '0;
-    trk_io_done.valid = io_out_valid;
-    trk_io_done.io_tag = io_out.io_tag;
-    trk_io_done.error = io_out.error;
-
-    trk_db_release = '0;
-    trk_db_release.valid = release_out_valid;
-    trk_db_release.line = release_out;
-
-    // the data of a writeback that names its own home id is expected by the ack collector
-    trk_snp_expect_data = '0;
-    trk_snp_expect_data.valid = rsp_out_valid && ing_trk_rsp_ready &&
-        (trk_ing_rsp.opcode == RSPO_WB_PULL) && (trk_ing_rsp.hid == TXN_W'(rsp_out_index));
-    trk_snp_expect_data.hid = trk_ing_rsp.hid;
-  end
-
-  assign trk_snp_req_valid = snoop_out_valid;
-  assign trk_mem_rd_valid  = read_out_valid;
-  assign trk_mem_wr_valid  = write_out_valid;
-  assign trk_ing_rsp_valid = rsp_out_valid;
 
   // atomics and the dat out merge
   logic atomic_sent;
   logic [TRACKER_W-1:0] atomic_sent_index;
-  alu_req_t alu_request_out;
-
-  always_comb begin
-    alu_request_out = '0;
-    alu_request_out.hid = TXN_W'(alu_out_index);
-    alu_request_out.line = alu_out.line;
-    alu_request_out.op = alu_out.op;
-    alu_request_out.size = alu_out.size;
-    alu_request_out.offset = alu_out.offset;
-  end
-
   mhn_trk_atomic u_atomic (
       .clk(clk),
       .rst_n(rst_n),
@@ -636,7 +367,7 @@ module mhn_tracker_table
       .alu_load_valid(alu_load_valid),
       .alu_load_index(alu_load_index),
       .alu_out_valid(alu_out_valid),
-      .alu_out(alu_request_out),
+      .alu_out(alu_out),
       .alu_out_ready(alu_out_ready),
       .trk_alu_req_valid(trk_alu_req_valid),
       .trk_alu_req(trk_alu_req),
@@ -654,28 +385,7 @@ module mhn_tracker_table
       .db_trk_datout_ready(db_trk_datout_ready)
   );
 
-  // handshakes back to the trackers
-  logic [TRACKERS-1:0] line_sent;
-  logic [TRACKERS-1:0] snoop_sent;
-  logic [TRACKERS-1:0] read_sent;
-  logic [TRACKERS-1:0] data_sent;
-  logic [TRACKERS-1:0] rsp_sent;
-  logic [TRACKERS-1:0] write_sent;
-  logic [TRACKERS-1:0] io_sent;
-  logic [TRACKERS-1:0] release_sent;
-
-  assign line_sent = index_decode(line_out_valid && db_trk_alloc_ready, line_out_index);
-  assign snoop_sent = index_decode(snoop_out_valid && snp_trk_req_ready, snoop_out_index);
-  assign read_sent = index_decode(read_out_valid && mem_trk_rd_ready, read_out_index);
-  assign data_sent = index_decode(
-      data_out_valid && data_out_ready, data_out_index
-  ) | index_decode(
-      atomic_sent, atomic_sent_index
-  );
-  assign rsp_sent = index_decode(rsp_out_valid && ing_trk_rsp_ready, rsp_out_index);
-  assign write_sent = index_decode(write_out_valid && mem_trk_wr_ready, write_out_index);
-  assign io_sent = index_decode(io_out_valid, io_out_index);
-  assign release_sent = index_decode(release_out_valid, release_out_index);
+  assign data_sent = data_arb_sent | index_decode(atomic_sent, atomic_sent_index);
 
   // event decode
   logic [TRACKERS-1:0] result_hit;

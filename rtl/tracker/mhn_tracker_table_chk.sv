@@ -432,8 +432,8 @@ bind mhn_tracker_table mhn_tracker_table_chk u_tracker_table_chk (
     .atomic_result_count(u_atomic.result_count),
     .atomic_sent(atomic_sent),
     .atomic_sent_index(atomic_sent_index),
-    .io_out_index(io_out_index),
-    .rsp_out_index(rsp_out_index)
+    .io_out_index(u_actions.io_out_index),
+    .rsp_out_index(u_actions.rsp_out_index)
 );
 
 `endif

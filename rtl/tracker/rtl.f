@@ -5,5 +5,6 @@ rtl/tracker/mhn_trk_entry.sv
 rtl/tracker/mhn_trk_lookup_arb.sv
 rtl/tracker/mhn_trk_retire.sv
 rtl/tracker/mhn_trk_snapshot.sv
+rtl/tracker/mhn_trk_actions.sv
 rtl/tracker/mhn_trk_atomic.sv
 rtl/tracker/mhn_tracker_table.sv
