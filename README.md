@@ -49,8 +49,8 @@ APB4. The design is SystemVerilog, one clock of 333 MHz and one reset.
 
 ## Running
 
-`make lint test elab` is the test command and what CI runs (`.ci/run`
-installs the Python packages into `build/venv` first). Verilator 5.052,
+`make lint test elab` is the test command. CI (`.ci/run`) installs the
+Python packages into `build/venv`, runs it and then `make mutants`. Verilator 5.052,
 slang and Yosys with read_slang must be on PATH.
 
 | Target | What it does |
@@ -58,7 +58,7 @@ slang and Yosys with read_slang must be on PATH.
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint_waivers.vlt` with reasons |
 | `make test` | every unit and top-level test on fixed seeds, from random initial state with assertions on; ends with `N passed, N failed` |
 | `make elab` | Yosys read_slang of both builds, failing on a latch, a loop, an undriven or a multiply driven net |
-| `make mutants` | the due rows of the mutation table, outside CI |
+| `make mutants` | the due rows of the mutation table; CI runs it after the three above |
 | `make model` | both rumur models, outside CI (installs rumur) |
 | `make synth`, `make pnr` | ASAP7 synthesis of the full size and layout of the reduced build, outside CI |
 
@@ -70,7 +70,8 @@ Every unit is written in its final microarchitecture and connected in
 | Result | Figure | Measured by |
 |---|---|---|
 | ReadShared rows (miss, miss with eviction, S hit with DataS and DataE, E{r} re-read, forward clean, dirty, miss) | pass on both builds | `make test`, `test_readshared` |
-| I/O ReadOnce, retries and credits, reset in mid-traffic and first cycles after reset | pass | `make test`, `test_io`, `test_admission`, `test_reset` |
+| I/O ReadOnce, retries and credits, races of the design review, SECDED single and double errors, first cycles after reset | pass on both builds | `make test`, `test_io`, `test_admission`, `test_races`, `test_secded`, `test_reset` |
+| Reset in mid-traffic | passes on the reduced build, listed as a known issue on the default build | `make test`, `test_reset.ResetMidTraffic` |
 | Shares under weights 8, 4, 2, 1 | within 10% on the default build | `make test`, `test_second_review.SharesUnderWeights` |
 | Throughput on ReadShared traffic only, a first figure | 0.503 accepted requests per cycle, target 0.9 | `make test`, `test_perf_throughput` |
 | Protocol models | no error; 16 replays each find their counterexample | `make model` |
