@@ -70,7 +70,8 @@ Every unit is written in its final microarchitecture and connected in
 | Result | Figure | Measured by |
 |---|---|---|
 | ReadShared rows (miss, miss with eviction, S hit with DataS and DataE, E{r} re-read, forward clean, dirty, miss) | pass on both builds | `make test`, `test_readshared` |
-| I/O ReadOnce, retries and credits, races of the design review, SECDED single and double errors, first cycles after reset | pass on both builds | `make test`, `test_io`, `test_admission`, `test_races`, `test_secded`, `test_reset` |
+| I/O ReadOnce, retries and credits, races of the design review, first cycles after reset | pass on both builds | `make test`, `test_io`, `test_admission`, `test_races`, `test_reset` |
+| SECDED single and double errors injected in the filter RAM models | pass on the default build | `make test`, `test_secded` |
 | Reset in mid-traffic | passes on the reduced build, listed as a known issue on the default build | `make test`, `test_reset.ResetMidTraffic` |
 | Shares under weights 8, 4, 2, 1 | within 10% on the default build | `make test`, `test_second_review.SharesUnderWeights` |
 | Throughput on ReadShared traffic only, a first figure | 0.503 accepted requests per cycle, target 0.9 | `make test`, `test_perf_throughput` |
