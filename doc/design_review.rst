@@ -206,9 +206,7 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - A line received for a ReadExclusive is always installed in M, so its
        eviction always writes back.
      - ``make model`` replay and ``test_second_review``
-       ReadExclusiveInstallsModified. ``test_cases``
-       Sr3ReadexclusiveDirtyEvict is listed as a known issue (its WriteBack
-       is logged as a duplicate request).
+       ReadExclusiveInstallsModified. ``test_cases`` Sr3ReadexclusiveDirtyEvict.
    * - SR-4
      - I/O reads take data buffer lines as their fills arrive, out of AXI
        order. When the lines run out, the read that R must return next can
