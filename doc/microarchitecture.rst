@@ -387,6 +387,10 @@ the command port.
 A tracker retires when its grant, completion or I/O response has been sent,
 its CompAck has arrived if it needs one, its acknowledgments and data have
 arrived, its memory write has been handed and its buffer line is released.
+DataS, DataE and AtomicData count as sent when ``db_trk_sent`` reports them
+on DAT out. A response for RSP out counts as sent when ingress takes it into
+its completion queue, because no later event reaches the tracker table, and
+an I/O response when ``trk_io_done`` is pulsed.
 The retirement arbiter picks one tracker per cycle, the tracker leaves its
 chain in the next cycle, and ``trk_ing_free`` is pulsed in that cycle.
 
