@@ -80,8 +80,7 @@ Every unit is written in its final microarchitecture and connected in
 
 The flood target, the full request mix of the throughput target and the
 trace zero-drop target at full load are not measured yet. `make synth` and
-`make pnr` have not completed: the first synthesis of the reduced build
-stopped on an inferred memory over 4,096 bits in the trace staging FIFO.
+`make pnr` have not completed yet.
 
 ## Known issues
 
@@ -102,8 +101,8 @@ those tests:
 - The I/O slave returns B at the commit point, and a memory write error does
   not reach BRESP, while the interface returns B after the memory B
   response.
-- The trace staging FIFO is inferred as a 8,960-bit memory, which the layout
-  flow refuses, and the trace is about 170,000 generic gates. The filter
+- The trace is about 170,000 generic gates, most of it the network that
+  writes up to 31 records of one line into staging in one cycle. The filter
   pipeline of the reduced build is about 69,000 cells, so the reduced layout
   will need the unit-by-unit run.
 - Mutants M18, M22 and M34 survive their tests (`dv/mutants/survivors.txt`),
