@@ -101,10 +101,11 @@ those tests:
 - The I/O slave returns B at the commit point, and a memory write error does
   not reach BRESP, while the interface returns B after the memory B
   response.
-- The trace is about 170,000 generic gates, most of it the network that
-  writes up to 31 records of one line into staging in one cycle. The filter
-  pipeline of the reduced build is about 69,000 cells, so the reduced layout
-  will need the unit-by-unit run.
+- The trace is large: a generic Yosys synthesis of it alone, run by hand and
+  not by a make target, gave about 170,000 gates, most of them in the network
+  that writes up to 31 records of one line into staging in one cycle. The
+  same kind of run gave about 69,000 cells for the filter pipeline of the
+  reduced build, so the reduced layout will likely need the unit-by-unit run.
 - Mutants M18, M22 and M34 survive their tests (`dv/mutants/survivors.txt`),
   and the data buffer rows M02, M03 and M04 survive `test_readshared`.
 - The rumur models bound each check by a request budget and leave out the
