@@ -75,7 +75,7 @@ Every unit is written in its final microarchitecture and connected in
 | Reset in mid-traffic | passes on the reduced build, listed as a known issue on the default build | `make test`, `test_reset.ResetMidTraffic` |
 | Shares under weights 8, 4, 2, 1 | within 10% on the default build | `make test`, `test_second_review.SharesUnderWeights` |
 | Throughput on ReadShared traffic only, a first figure | 0.503 accepted requests per cycle, target 0.9 | `make test`, `test_perf_throughput` |
-| Protocol models | no error; 16 replays each find their counterexample | `make model` |
+| Protocol models | no error in the three configurations; each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
 | Mutants of the due units | 17 of 20 killed | `make mutants` |
 
 The flood target, the full request mix of the throughput target and the
