@@ -76,7 +76,7 @@ Every unit is written in its final microarchitecture and connected in
 | Shares under weights 8, 4, 2, 1 | within 10% on the default build | `make test`, `test_second_review.SharesUnderWeights` |
 | Throughput on ReadShared traffic only, a first figure | 0.503 accepted requests per cycle, target 0.9 | `make test`, `test_perf_throughput` |
 | Protocol models | no error in the three configurations; each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
-| Mutants of the due units | 17 of 20 killed | `make mutants` |
+| Mutants of the due units | 16 of 18 killed, M18 and M22 listed as survivors | `make mutants` |
 
 The flood target, the full request mix of the throughput target and the
 trace zero-drop target at full load are not measured yet. `make synth` and
@@ -106,7 +106,7 @@ those tests:
   that writes up to 31 records of one line into staging in one cycle. The
   same kind of run gave about 69,000 cells for the filter pipeline of the
   reduced build, so the reduced layout will likely need the unit-by-unit run.
-- Mutants M18, M22 and M34 survive their tests (`dv/mutants/survivors.txt`),
+- Mutants M18 and M22 survive their tests (`dv/mutants/survivors.txt`),
   and the data buffer rows M02, M03 and M04 survive `test_readshared`.
 - The rumur models bound each check by a request budget and leave out the
   I/O port, more than one partition, exact virtual time, buffer capacity,
