@@ -220,6 +220,8 @@ RSP out is driven from an output register. It is loaded by a round-robin
 arbiter over three sources: completions, Retries and CreditGrants. The
 completion source is itself a round-robin between the tracker table's
 messages, which enter through a two-entry queue, and the forced WbPulls.
+``ing_trk_rsp_left`` is pulsed when a message of the tracker table leaves the
+port.
 CreditGrants to different clusters leave in round-robin order of the
 clusters. A Retry counts as sent for credit eligibility in the cycle after its
 handshake on RSP out, so a cluster's CreditGrant is granted no earlier than
@@ -388,9 +390,14 @@ A tracker retires when its grant, completion or I/O response has been sent,
 its CompAck has arrived if it needs one, its acknowledgments and data have
 arrived, its memory write has been handed and its buffer line is released.
 DataS, DataE and AtomicData count as sent when ``db_trk_sent`` reports them
-on DAT out. A response for RSP out counts as sent when ingress takes it into
-its completion queue, because no later event reaches the tracker table, and
-an I/O response when ``trk_io_done`` is pulsed.
+on DAT out, and an I/O response when ``trk_io_done`` is pulsed. A response for
+RSP out counts as sent when it leaves the port, which ingress reports on
+``ing_trk_rsp_left``. Ingress keeps the tracker table's messages in order, so
+the table holds the indices of the (at most three) messages that ingress has
+taken in a FIFO and marks the oldest as sent on each pulse. A Comp or Nack
+counted as sent when ingress took it would let its tracker retire, and the
+next transaction of the line could then reach the memory port before the
+Comp reached the cluster.
 The retirement arbiter picks one tracker per cycle, the tracker leaves its
 chain in the next cycle, and ``trk_ing_free`` is pulsed in that cycle.
 

@@ -22,6 +22,7 @@ module mhn_ingress_rsp
     input logic trk_ing_rsp_valid,
     input rsp_out_msg_t trk_ing_rsp,
     output logic ing_trk_rsp_ready,
+    output logic ing_trk_rsp_left,
 
     // rsp out port
     output logic rsp_out_valid,
@@ -53,6 +54,7 @@ module mhn_ingress_rsp
   rsp_out_msg_t tracker_head;
 
   logic out_valid_q;
+  logic out_tracker_q;
   rsp_out_entry_t out_q;
   logic out_load;
 
@@ -228,9 +230,11 @@ module mhn_ingress_rsp
   // output register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q <= 1'b0;
+      out_valid_q   <= 1'b0;
+      out_tracker_q <= 1'b0;
     end else if (out_load) begin
-      out_valid_q <= source_valid;
+      out_valid_q   <= source_valid;
+      out_tracker_q <= tracker_pop;
     end
   end
 
@@ -242,6 +246,9 @@ module mhn_ingress_rsp
 
   assign rsp_out_valid = out_valid_q;
   assign rsp_out_msg = out_q.msg;
+
+  // the tracker table counts its messages as sent only here
+  assign ing_trk_rsp_left = rsp_out_valid && rsp_out_ready && out_tracker_q;
 
   assign rsp_retry_left.valid = rsp_out_valid && rsp_out_ready && out_q.msg.opcode == RSPO_RETRY;
   assign rsp_retry_left.requester = {1'b0, out_q.msg.dst};

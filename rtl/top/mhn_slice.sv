@@ -175,6 +175,7 @@ module mhn_slice
   logic trk_ing_rsp_valid;
   rsp_out_msg_t trk_ing_rsp;
   logic ing_trk_rsp_ready;
+  logic ing_trk_rsp_left;
   rsp_out_msg_t rsp_out_msg;
   trace_tap_t ing_trc_tap_req;
   trace_tap_t ing_trc_tap_rsp_out;
@@ -389,6 +390,7 @@ module mhn_slice
       .trk_ing_rsp_valid(trk_ing_rsp_valid),
       .trk_ing_rsp(trk_ing_rsp),
       .ing_trk_rsp_ready(ing_trk_rsp_ready),
+      .ing_trk_rsp_left(ing_trk_rsp_left),
       .rsp_out_valid(rsp_out_valid),
       .rsp_out_ready(rsp_out_ready),
       .rsp_out_msg(rsp_out_msg),
@@ -443,6 +445,7 @@ module mhn_slice
       .trk_ing_rsp_valid(trk_ing_rsp_valid),
       .trk_ing_rsp(trk_ing_rsp),
       .ing_trk_rsp_ready(ing_trk_rsp_ready),
+      .ing_trk_rsp_left(ing_trk_rsp_left),
       .trk_trc_tap_accept(trk_trc_tap_accept),
       .trk_trc_tap_bi_accept(trk_trc_tap_bi_accept),
       .trc_trk_snap_req(trc_trk_snap_req),

@@ -65,6 +65,7 @@ module mhn_tracker_table
     output logic trk_ing_rsp_valid,
     output rsp_out_msg_t trk_ing_rsp,
     input logic ing_trk_rsp_ready,
+    input logic ing_trk_rsp_left,
 
     // trace
     output trace_tap_t trk_trc_tap_accept,
@@ -350,6 +351,7 @@ module mhn_tracker_table
       .trk_ing_rsp_valid(trk_ing_rsp_valid),
       .trk_ing_rsp(trk_ing_rsp),
       .ing_trk_rsp_ready(ing_trk_rsp_ready),
+      .ing_trk_rsp_left(ing_trk_rsp_left),
       .trk_io_done(trk_io_done)
   );
 

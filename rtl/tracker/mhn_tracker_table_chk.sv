@@ -43,6 +43,7 @@ module mhn_tracker_table_chk
     input logic trk_ing_rsp_valid,
     input rsp_out_msg_t trk_ing_rsp,
     input logic ing_trk_rsp_ready,
+    input logic ing_trk_rsp_left,
 
     // internal state
     input entry_view_t [TRACKERS-1:0] view,
@@ -66,7 +67,9 @@ module mhn_tracker_table_chk
     input logic atomic_sent,
     input logic [TRACKER_W-1:0] atomic_sent_index,
     input logic [TRACKER_W-1:0] io_out_index,
-    input logic [TRACKER_W-1:0] rsp_out_index
+    input logic [TRACKER_W-1:0] rsp_out_index,
+    input logic rsp_in_flight_ready,
+    input logic rsp_in_flight_valid
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -259,6 +262,13 @@ module mhn_tracker_table_chk
   ));
 
   // queues
+  rsp_in_flight_never_full :
+  assert property (@(posedge clk) disable iff (off)
+    trk_ing_rsp_valid && ing_trk_rsp_ready |-> rsp_in_flight_ready);
+
+  rsp_left_was_taken :
+  assert property (@(posedge clk) disable iff (off) ing_trk_rsp_left |-> rsp_in_flight_valid);
+
   lookup_order_bounded :
   assert property (@(posedge clk) disable iff (off) order_count <= (TRACKER_W + 1)'(TRACKERS));
 
@@ -412,6 +422,7 @@ bind mhn_tracker_table mhn_tracker_table_chk u_tracker_table_chk (
     .trk_ing_rsp_valid(trk_ing_rsp_valid),
     .trk_ing_rsp(trk_ing_rsp),
     .ing_trk_rsp_ready(ing_trk_rsp_ready),
+    .ing_trk_rsp_left(ing_trk_rsp_left),
     .view(view),
     .entry_valid(entry_valid),
     .head(head),
@@ -433,7 +444,9 @@ bind mhn_tracker_table mhn_tracker_table_chk u_tracker_table_chk (
     .atomic_sent(atomic_sent),
     .atomic_sent_index(atomic_sent_index),
     .io_out_index(u_actions.io_out_index),
-    .rsp_out_index(u_actions.rsp_out_index)
+    .rsp_out_index(u_actions.rsp_out_index),
+    .rsp_in_flight_ready(u_actions.u_rsp_in_flight.in_ready),
+    .rsp_in_flight_valid(u_actions.rsp_left_valid)
 );
 
 `endif

@@ -60,8 +60,12 @@ module mhn_trk_actions
     output logic trk_ing_rsp_valid,
     output rsp_out_msg_t trk_ing_rsp,
     input logic ing_trk_rsp_ready,
+    input logic ing_trk_rsp_left,
     output io_done_t trk_io_done
 );
+
+  // messages taken by ingress: its completion queue and output register
+  localparam int unsigned RSP_IN_FLIGHT = 4;
 
   function automatic logic [TRACKERS-1:0] index_decode(input logic valid,
                                                        input logic [TRACKER_W-1:0] index);
@@ -402,11 +406,38 @@ module mhn_trk_actions
 
   // handshakes back to the trackers
 
-  assign line_sent = index_decode(line_out_valid && db_trk_alloc_ready, line_out_index);
+  assign line_sent  = index_decode(line_out_valid && db_trk_alloc_ready, line_out_index);
   assign snoop_sent = index_decode(snoop_out_valid && snp_trk_req_ready, snoop_out_index);
-  assign read_sent = index_decode(read_out_valid && mem_trk_rd_ready, read_out_index);
-  assign data_sent = index_decode(data_out_valid && data_out_ready, data_out_index);
-  assign rsp_sent = index_decode(rsp_out_valid && ing_trk_rsp_ready, rsp_out_index);
+  assign read_sent  = index_decode(read_out_valid && mem_trk_rd_ready, read_out_index);
+  assign data_sent  = index_decode(data_out_valid && data_out_ready, data_out_index);
+
+  // A response counts as sent when it leaves RSP out, not when ingress takes
+  // it, because a Comp or Nack that retires its tracker early lets the next
+  // transaction on the line overtake it. Ingress keeps the order of the
+  // tracker's messages, so their indices wait here in the same order.
+  logic rsp_left_valid;
+  logic [TRACKER_W-1:0] rsp_left_index;
+
+  mhn_fifo #(
+      .WIDTH(TRACKER_W),
+      .DEPTH(RSP_IN_FLIGHT)
+  ) u_rsp_in_flight (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(rsp_out_valid && ing_trk_rsp_ready),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data(rsp_out_index),
+      .out_valid(rsp_left_valid),
+      .out_ready(ing_trk_rsp_left),
+      .out_data(rsp_left_index),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign rsp_sent = index_decode(rsp_left_valid && ing_trk_rsp_left, rsp_left_index);
   assign write_sent = index_decode(write_out_valid && mem_trk_wr_ready, write_out_index);
   assign io_sent = index_decode(io_out_valid, io_out_index);
   assign release_sent = index_decode(release_out_valid, release_out_index);

@@ -212,6 +212,7 @@ class Txn:
         self.fill_error = False
         self.data_cmd_sent = False
         self.granted = False
+        self.rsp_taken = False
         self.rsp_sent = False
         self.own_expected = False
         self.own_arrived = False
@@ -301,6 +302,8 @@ class Bench:
 
         # ingress
         self.queue = deque()
+        self.rsp_port = deque()
+        self.rsp_hold = False
         self.i1 = None
         self.txn_next = defaultdict(int)
         self.accepting = None
@@ -388,7 +391,8 @@ class Bench:
         dut = self.dut
         for name in ("ing_trk_search_i1", "ing_trk_alloc_i2", "sf_trk_result", "bi_trk_slot_create",
                      "bi_trk_slot_done", "snp_trk_pull", "snp_trk_compack", "db_trk_sent", "db_trk_fill",
-                     "mem_wr_handed", "alu_trk_done", "trc_trk_snap_req", "db_trk_alloc_line"):
+                     "mem_wr_handed", "alu_trk_done", "trc_trk_snap_req", "db_trk_alloc_line",
+                     "ing_trk_rsp_left"):
             getattr(dut, name).value = 0
         for name in ("sf_trk_lookup_ready", "snp_trk_req_ready", "db_trk_alloc_ready", "db_trk_datout_ready",
                      "mem_trk_rd_ready", "mem_trk_wr_ready", "alu_trk_req_ready", "ing_trk_rsp_ready"):
@@ -478,6 +482,8 @@ class Bench:
         if outputs["free"]["valid"]:
             outputs["free_hid"] = int(dut.u_retire.retire_index_q.value)
         ready = {name: int(self.rng.random() < chance) for name, chance in self.ready.items()}
+        # ingress holds at most two queued messages and one on RSP out
+        ready["rsp"] = int(ready["rsp"] and len(self.rsp_port) < 3)
 
         # inputs of this cycle
         inputs = {}
@@ -489,7 +495,7 @@ class Bench:
         self.buffer_side(inputs, outputs, ready)
         self.memory_side(inputs, outputs, ready)
         self.alu_side(inputs, outputs, ready)
-        self.rsp_side(outputs, ready)
+        self.rsp_side(inputs, outputs, ready)
         self.observe(outputs)
         inputs["trc_trk_snap_req"] = pack(LINE_REQ, {"valid": 1, "line": self.snap_line}) \
             if self.snap_line is not None else 0
@@ -1230,7 +1236,13 @@ class Bench:
 
     # ------------------------------------------------------------------ rsp out and i/o
 
-    def rsp_side(self, outputs, ready):
+    def rsp_side(self, inputs, outputs, ready):
+        inputs["ing_trk_rsp_left"] = 0
+        if self.rsp_port and self.rsp_port[0][0] < self.cycle and not self.rsp_hold and \
+                self.rng.random() < self.ready["rsp"]:
+            _, leave = self.rsp_port.popleft()
+            leave()
+            inputs["ing_trk_rsp_left"] = 1
         if outputs["rsp_valid"] and ready["rsp"]:
             rsp = outputs["rsp"]
             hid = self.rsp_owner(rsp)
@@ -1239,14 +1251,12 @@ class Bench:
             if txn.pulled:
                 expected = {"opcode": RSPO_WB_PULL, "dst": txn.cluster, "txn_id": txn.req["txn_id"],
                             "hid": txn.pull_hid if txn.pull_data else DISCARD, "inv_valid": 0, "inv_hid": 0}
-                self.check(rsp == expected and not txn.wbpull_sent, f"pulled WbPull {rsp}, expected {expected}")
-                txn.wbpull_sent = True
-                if txn.pull_data:
-                    owner = self.txns[txn.pull_hid]
-                    self.at(self.rng.randint(1, 5), lambda o=owner: self.data_lands(o))
+                self.check(rsp == expected and not txn.rsp_taken, f"pulled WbPull {rsp}, expected {expected}")
+                txn.rsp_taken = True
+                self.rsp_port.append((self.cycle, lambda t=txn: self.pulled_rsp_left(t)))
                 return
             g = txn.grant
-            self.check(not txn.rsp_sent, f"second response from {txn.name}")
+            self.check(not txn.rsp_taken, f"second response from {txn.name}")
             if g == G_GRANT_M:
                 self.check(self.settled(txn), f"GrantM for {txn.name} before every acknowledgment")
                 expected_op, expected_hid = RSPO_GRANT_M, hid
@@ -1263,15 +1273,28 @@ class Bench:
             expected = {"opcode": expected_op, "dst": txn.cluster, "txn_id": txn.req["txn_id"],
                         "hid": expected_hid, "inv_valid": 0, "inv_hid": 0}
             self.check(rsp == expected, f"response {rsp}, expected {expected}")
-            txn.rsp_sent = True
-            txn.wbpull_sent = g == G_WB_PULL
-            if g == G_GRANT_M:
-                txn.granted = True
-                self.schedule_compack(txn)
+            txn.rsp_taken = True
             if g == G_WB_PULL and txn.decision["need_db_line"]:
                 txn.own_expected = True
                 self.status[hid].data_pending = True
-                self.at(self.rng.randint(2, 6), lambda t=txn: self.data_lands(t))
+            self.rsp_port.append((self.cycle, lambda t=txn: self.rsp_left(t)))
+
+    def rsp_left(self, txn):
+        """The response has left RSP out, so the cluster can answer it."""
+        g = txn.grant
+        txn.rsp_sent = True
+        txn.wbpull_sent = g == G_WB_PULL
+        if g == G_GRANT_M:
+            txn.granted = True
+            self.schedule_compack(txn)
+        if txn.own_expected:
+            self.at(self.rng.randint(2, 6), lambda t=txn: self.data_lands(t))
+
+    def pulled_rsp_left(self, txn):
+        txn.wbpull_sent = True
+        if txn.pull_data:
+            owner = self.txns[txn.pull_hid]
+            self.at(self.rng.randint(1, 5), lambda o=owner: self.data_lands(o))
 
     def rsp_owner(self, rsp):
         """Tracker of a response, by requester and txn_id among the live ones."""
@@ -1414,6 +1437,29 @@ async def request_rows(dut):
             bench.submit(opcode, requester, line, amo_op=bench.rng.randrange(10),
                          amo_size=bench.rng.getrandbits(1), offset=bench.rng.randrange(0, 64, 8))
         await bench.drain()
+
+
+@cocotb.test()
+async def response_sent_when_it_leaves(dut):
+    """A Comp, Nack or discarded WbPull held on RSP out keeps its tracker, and
+    the next request for the line is not looked up until it leaves."""
+    bench = await start(dut)
+    bench.ready = {name: 1.0 for name in bench.ready}
+    cases = [(CE, 4, DIR_S, [4, 5]), (UP, 2, DIR_S, [3]), (WB, 3, DIR_S, [3, 4])]
+    for index, (opcode, requester, state, holders) in enumerate(cases):
+        line = cluster_line(700 + index)
+        set_entry(bench, line, state, holders)
+        bench.rsp_hold = True
+        bench.submit(opcode, requester, line)
+        bench.submit(RS, 9, line)
+        await bench.run(40)
+        first, second = [t for t in bench.history if t.line == line]
+        assert first.rsp_taken and not first.rsp_sent, f"{first.name} response not held at ingress"
+        assert not first.freed, f"{first.name} retired before its response left"
+        assert not second.looked, f"{second.name} looked up while the response was held"
+        bench.rsp_hold = False
+        await bench.drain()
+        assert first.freed and second.freed and second.looked
 
 
 @cocotb.test()
