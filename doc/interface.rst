@@ -2903,7 +2903,13 @@ cycle that starts at edge 2.
 
 A reset in mid-traffic abandons every transaction in the slice. The clusters,
 the memory and the I/O master must be reset with it, and the testbench resets
-its models at the same time. The trace buffer contents are lost, because its
+its models at the same time.
+
+The memory drops every read and write that it took before the reset. It sends
+no R or B beat for one of them after the reset, and it withdraws a beat that
+it was presenting when the reset was asserted. The slice matches a response
+to its request by ID only, so a late beat would be taken as the answer to a
+read or write issued after the reset. The trace buffer contents are lost, because its
 status is cleared. The RAM contents of the data buffer and the trace are not
 cleared, and nothing can read them until they are written again.
 

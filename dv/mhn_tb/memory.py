@@ -154,6 +154,10 @@ class MemoryModel(uvm_component):
 
     def _on_reset(self, asserted):
         if asserted:
+            # memory is reset with the slice, so beats queued in the AXI
+            # channels before the reset are dropped, not sent after it
+            for channel in (self.ar, self.r, self.aw, self.w, self.b):
+                channel.clear()
             self.reads.clear()
             self.writes.clear()
             self.aw_pending.clear()
