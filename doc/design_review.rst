@@ -324,14 +324,15 @@ The Covered by column names the test or run and says whether it exists. Tests li
        destination, so a missing Invalidate to one cluster cannot be told
        from one sent to another (Trace-First Coherence Debug, field table).
      - Minor
-     - The trace makes one record per target, in ascending cluster order.
+     - The snoop record carries the 16-bit target vector, one record per
+       message.
      - Planned: trace checker in ``perf_trace_hot_line``.
    * - SP-10
      - Up to 136 trackers and slots can hold one line, more than the
        snapshot registers can describe.
      - Minor
-     - The snapshot shows every holder in a match vector and describes the
-       first eight in detail.
+     - The snapshot shows every holder in a match vector and describes each
+       of them in SNAP_ENTRY.
      - Planned: directed test ``sp10_snapshot_many_waiters``.
    * - SP-11
      - The cluster matches a late Invalidate against a WbPull, and a

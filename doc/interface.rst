@@ -1476,6 +1476,8 @@ that reason (Trace-First Coherence Debug, timestamp field).
 Taps
 ~~~~
 
+Each tap makes one record per message or event.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 84
@@ -1487,19 +1489,29 @@ Taps
        included), each valid RSP in lane, DAT in message, and each I/O line
        request as it is presented to admission.
    * - 1 out
-     - SNP message (one record per target), RSP out message, DAT out message,
-       I/O line data released to R, I/O B response, I/O refusal and I/O
-       credit grant.
+     - SNP message, RSP out message, DAT out message, I/O line data released
+       to R, I/O B response, I/O refusal and I/O credit grant.
    * - 2 accept
      - Tracker allocation, back-invalidation slot creation, and markers.
    * - 3 memory
      - AR, AW, R and B handshakes of the memory port.
 
-Records of the taps that fire in one cycle share their timestamp and enter
-the buffer in this order: the marker, then REQ, RSP in lane 0, RSP in lane 1,
-DAT in, I/O request, tracker accept, back-invalidation accept, SNP (ascending
-target), RSP out, DAT out, I/O read data, I/O write response, I/O refusal,
-I/O credit grant, memory AR, AW, R and B.
+A multicast snoop is one record. Its target vector is kept in the record, so
+that an Invalidate to one cluster can be told from one to another
+(Trace-First Coherence Debug, source and destination field).
+
+Every record carries the value of TRACE_TIME in the cycle of its handshake,
+or of its event for accept records. A REQ record thus carries the cycle in
+which its message moved on REQ, and the tracker accept record of the same
+request the cycle of its acceptance, three cycles later.
+
+Records enter the buffer in timestamp order. Records with one timestamp enter
+in this order: the marker, then REQ, RSP in lane 0, RSP in lane 1, DAT in,
+I/O request, tracker accept, back-invalidation accept, SNP, RSP out, DAT out,
+I/O read data, I/O write response, I/O refusal, I/O credit grant, memory AR,
+AW, R and B. At most 17 records share a timestamp, one per tap and a marker,
+because an I/O refusal never shares a cycle with I/O read data, nor an I/O
+credit grant with a write response.
 
 Filters
 ~~~~~~~
@@ -1519,32 +1531,66 @@ every filter.
        every record.
    * - Agent
      - The FILTER_AGENT bit of the record's source or of its destination is
-       1.
+       1. For a snoop every target counts as a destination.
    * - Message type
      - The FILTER_TYPE bit of the record's type code is 1.
    * - Partition
      - The FILTER_PARTITION bit of the record's partition is 1.
 
-A filter register write takes effect on taps from the cycle after its access
-phase. While capture runs, every write to a filter register (offsets 0x1020
-to 0x103C), even one that leaves the value unchanged, inserts a marker record
-in the cycle in which the write takes effect, ahead of the records of that
-cycle's taps. The marker's line
-address field holds the number of records dropped since the previous marker
-(or since capture started), and its error flag is set when that number is
-not zero. Drops can thus be placed relative to each filter change. A marker
-is never dropped.
+While capture runs, every write to a filter register (offsets 0x1020 to
+0x103C), even one that leaves the value unchanged, inserts a marker record.
+The marker carries the timestamp of the cycle in which the write's access
+phase completes (``apb_pready`` high). The new settings select the records
+stamped in that cycle and later, and the old settings those stamped earlier.
+The marker stands after every record stamped before it and ahead of every
+record that shares its timestamp.
+
+The marker's line address field holds the number of records stamped before
+it that were dropped since the previous marker (or since capture started),
+and its error flag is set when that number is not zero. A marker is never
+dropped. Drops can thus be placed relative to each filter change, and no
+record stamped before a change is found after its marker.
 
 Staging and drops
 ~~~~~~~~~~~~~~~~~
 
-Every tap that passes the filters is captured in the cycle it fires, into a
-staging FIFO, and two records per cycle are written from the FIFO into the
-buffer. The FIFO is sized for the worst burst of a single line, so that a
-filter that selects one line drops no record under any traffic. A record that finds
-the FIFO full is dropped. When a cycle's records do not all fit, the ones
-later in the order above are dropped. A drop adds one to TRACE_DROPS, sets
+Every record that passes the filters is written into a staging FIFO of 64
+records, and two records per cycle are moved from the FIFO into the buffer.
+A record that finds the FIFO full is dropped. When the records of one
+timestamp do not all fit, the ones later in the order above are dropped. One
+entry is kept free for a marker. A drop adds one to TRACE_DROPS, sets
 TRACE_STATUS.OVERFLOW and sets IRQ_STATUS.TRACE_OVERFLOW.
+
+The FIFO is sized so that a filter that selects one line drops no record
+under any traffic that the protocol allows. The bound is derived from the
+worst burst of records of one line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Step
+     - Records of one line
+   * - One cycle in which every tap fires for the line, with a marker. Each
+       tap sits on its own port or event, and the line's active transaction,
+       its waiting requests, a back-invalidation and the I/O port drive
+       different taps.
+     - 17
+   * - The acknowledgments of an Invalidate to all 16 clusters (I/O
+       WriteUnique or back-invalidation), two per cycle on RSP in for 8
+       cycles. In each of those cycles REQ, the I/O request, the tracker
+       accept and RSP out can add a record of the line, from other
+       requesters, their acceptances and their Retries.
+     - 8 x 6 = 48
+   * - Drained in those 9 cycles
+     - 9 x 2 = 18
+   * - Peak backlog
+     - 17 + 48 - 18 = 47
+
+Every other tap brings at most one record per transaction of the line, and
+the transactions of a line are served one at a time, so the burst above is
+the largest. The 47 records and the marker's entry fit in 48, and the FIFO
+has 64.
 
 The buffer holds 4,096 records in 2,048 rows of two. Record i is in row i / 2.
 Records are written in pairs, and a record without a partner waits in the
@@ -1563,23 +1609,23 @@ of the next marker, TRACE_STATUS.TRIGGERED, FROZEN, OVERFLOW and SNAP_VALID.
 The trace triggers on the first of these while capture runs and has not
 triggered:
 
-* A captured record that matches the trigger condition, once TRACE_PRE
-  records have been written since the start. A record matches when
-  TRIGGER_CTRL.MATCH_ENABLE is 1, (line address XOR TRIGGER_ADDR) AND
-  TRIGGER_MASK is zero, its type equals TRIGGER_CTRL.TYPE if TYPE_ENABLE is 1,
-  and its error flag is set if ERROR_ONLY is 1. The record may trigger even
-  when it is then dropped.
+* A record written into the buffer that matches the trigger condition, when
+  at least TRACE_PRE records were written before it since the start. A
+  record matches when TRIGGER_CTRL.MATCH_ENABLE is 1, (line address XOR
+  TRIGGER_ADDR) AND TRIGGER_MASK is zero, its type equals
+  TRIGGER_CTRL.TYPE if TYPE_ENABLE is 1, and its error flag is set if
+  ERROR_ONLY is 1. A dropped record cannot trigger.
 * A write of 1 to TRACE_CTRL.TRIGGER.
 
 At the trigger TRIGGERED and IRQ_STATUS.TRACE_TRIGGERED are set.
-TRIGGER_INDEX takes the index at which the trigger record is written. For a
-register trigger, or when the trigger record is dropped, it takes the index
-of the first record captured after the trigger. When TRACE_POST records have
+TRIGGER_INDEX takes the index of the trigger record, or for a register
+trigger the index of the next record written. When TRACE_POST records have
 been written from that index on, capture freezes. FROZEN and
-IRQ_STATUS.TRACE_FROZEN are set, RUNNING falls, and records still in the FIFO
-are discarded without being counted as drops. A TRACE_POST of 0 freezes at
-the trigger. When TRACE_PRE plus TRACE_POST exceeds 4,096, the oldest
-pre-trigger records are overwritten.
+IRQ_STATUS.TRACE_FROZEN are set, RUNNING falls, and records still in the
+FIFO are discarded without being counted as drops. A TRACE_POST of 0 freezes
+at the trigger, and the trigger record is then not written. When TRACE_PRE
+plus TRACE_POST exceeds 4,096, the oldest pre-trigger records are
+overwritten.
 
 Writing ENABLE to 0 stops capture at once. Records in the FIFO are written
 (with a pad when needed), and RUNNING falls when the FIFO is empty. Writing
@@ -1599,14 +1645,17 @@ or the line in TRIGGER_ADDR for a register trigger.
   pseudo-LRU bit. SNAP_DIR and SNAP_STATUS.DIR_HIT show the entry as every
   earlier lookup left it.
 * A search of the hazard check finds every tracker and back-invalidation
-  slot that holds the line. SNAP_MATCH shows all of them and
-  SNAP_STATUS.MATCHES counts them. SNAP_ENTRY holds the first eight in
-  ascending home txn_id order, trackers before slots, and
-  SNAP_STATUS.ENTRIES counts those.
+  slot that holds the line. SNAP_MATCH shows them, SNAP_STATUS.MATCHES counts
+  them, and SNAP_ENTRY holds every one of them in ascending home txn_id
+  order, trackers before slots. SNAP_ENTRY has room for every tracker and
+  slot of the build (136, and 40 for ``MHN_SMALL``), which is the longest
+  chain the tracker table can hold. The entries are read two per cycle from
+  the search on, and each shows its entry as it stands in the cycle it is
+  read.
 
-The snapshot is taken within a few cycles of the trigger, and SNAP_VALID is
-set when both parts are complete. It occupies the snapshot registers only and
-takes no record in the buffer.
+SNAP_VALID is set when both parts are complete, within 80 cycles of the
+trigger. The snapshot occupies the snapshot registers only and takes no
+record in the buffer.
 
 Readout
 ~~~~~~~
@@ -1620,7 +1669,7 @@ reads as 0. The buffer contents do not survive a reset.
 Trace records
 -------------
 
-A record has 140 bits when both optional fields are built, in the layout
+A record has 156 bits when both optional fields are built, in the layout
 below, least significant bit first. The fields are those that the
 trace-first method requires of a coherence trace (Trace-First Coherence
 Debug, field table).
@@ -1652,7 +1701,7 @@ Debug, field table).
    * - 59:55
      - destination
      - 5
-     - Agent code.
+     - Agent code. For a snoop, the lowest-numbered target.
    * - 67:60
      - txn_id
      - 8
@@ -1660,7 +1709,7 @@ Debug, field table).
    * - 70:68
      - partition
      - 3
-     - Partition of the requester of the transaction.
+     - See below.
    * - 71
      - error
      - 1
@@ -1668,16 +1717,21 @@ Debug, field table).
    * - 103:72
      - timestamp
      - 32
-     - TRACE_TIME in the cycle the tap fired.
-   * - 105:104
+     - TRACE_TIME in the cycle of the handshake or event.
+   * - 119:104
+     - targets
+     - 16
+     - For a snoop, bit c is 1 for each target cluster c. 0 on every other
+       record.
+   * - 121:120
      - state before
      - 2
      - Optional. Directory state of the line before the lookup.
-   * - 107:106
+   * - 123:122
      - state after
      - 2
      - Optional. Directory state after the lookup.
-   * - 139:108
+   * - 155:124
      - payload hash
      - 32
      - Optional. Hash of the data carried.
@@ -1685,7 +1739,7 @@ Debug, field table).
 The optional fields are build options, both present by default. Defining
 ``MHN_TRACE_NO_STATE`` removes the two state fields and ``MHN_TRACE_NO_HASH``
 removes the hash. A removed field takes no bits, and the fields above it move
-down, so the hash starts at bit 104 when the states are removed. A record
+down, so the hash starts at bit 120 when the states are removed. A record
 occupies one 32-bit APB word per started 32 bits.
 
 .. list-table::
@@ -1696,23 +1750,17 @@ occupies one 32-bit APB word per started 32 bits.
      - Record bits
      - APB words
    * - states and hash (default)
-     - 140
+     - 156
      - 5
    * - hash only
-     - 136
+     - 152
      - 5
    * - states only
-     - 108
+     - 124
      - 4
    * - neither
-     - 104
+     - 120
      - 4
-
-The states use the directory encoding (0 I, 1 S, 2 E). They are filled on
-every record of a transaction made after its lookup result, and are 0 on
-records made before it (the request, its acceptance, a Retry) and on records
-that belong to no transaction. A back-invalidation slot's records carry the
-victim's state before and I after.
 
 The payload hash is the XOR of the sixteen 32-bit words of the 512-bit line,
 ``data[31:0] ^ data[63:32] ^ ... ^ data[511:480]``. Records that carry no
@@ -1740,8 +1788,8 @@ Message types
    * - 0x10 to 0x12
      - SNP Invalidate, FwdShared, FwdExclusive
      - 1
-     - Home to one target, the home txn_id. An Invalidate to several clusters
-       makes one record per target, in ascending cluster order.
+     - Home to the targets in the targets field, the home txn_id. One record
+       per message, however many clusters it targets.
    * - 0x13
      - DAT in
      - 0
@@ -1825,15 +1873,60 @@ Message types
 
 Codes 0x26, 0x27, 0x2B and 0x35 to 0x3E are not used.
 
-Records of the RSP in and DAT in taps carry the line of the transaction that
-the home txn_id names, and line 0 when it names none (discard, or an unknown
-id). A CreditGrant is not tied to a line and carries line 0. Records of a
-transaction carry the partition its requester had when it was accepted.
-Records that belong to no transaction carry the partition register of the
-cluster at the far end, and markers and pads carry 0. The error flag is set
-on DAT out with ``dat_out_error``, on memory R and B with a response other
-than OKAY, on I/O responses other than OKAY, on every message that is a
-protocol error, and on a marker whose drop count is not zero.
+The line, partition and state fields are filled as below. A record that
+names a home txn_id takes them from the transaction most recently given that
+home txn_id, whether or not the message itself carries the line. The states
+use the directory encoding (0 I, 1 S, 2 E). A transaction's states are those
+of its lookup result once the result has been received, and 0 before. A
+back-invalidation slot's states are the victim's state before and I after.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 26 22
+
+   * - Records
+     - Line
+     - Partition
+     - States
+   * - REQ, I/O request
+     - The request's line
+     - Requester's partition register in the handshake cycle
+     - 0
+   * - Tracker accept
+     - The request's line
+     - Requester's partition register at acceptance
+     - 0
+   * - Back-invalidation accept
+     - The victim's line
+     - Partition of the way the victim held
+     - Victim's state before, I after
+   * - SNP, RSP in, DAT in, RSP out, DAT out, memory AR, AW, R and B whose
+       home txn_id names a tracker or slot
+     - The transaction's line
+     - The transaction's partition
+     - The transaction's
+   * - RSP in and DAT in whose home txn_id is 0xFF, names no tracker or slot,
+       or has not been given since reset, Retry, CreditGrant
+     - The refused request's line for a Retry, else 0
+     - Partition register of the cluster at the far end
+     - 0
+   * - I/O read data, write response, refusal and credit grant
+     - The line of the message
+     - Partition register of the I/O port (requester 16)
+     - 0
+   * - Marker, pad
+     - Drop count, 0
+     - 0
+     - 0
+
+A transaction's partition is the one its requester had when it was
+accepted, and a slot's is that of the victim's way. The I/O port's responses
+carry states 0, because they name no home txn_id.
+
+The error flag is set on DAT out with ``dat_out_error``, on memory R and B
+with a response other than OKAY, on I/O responses other than OKAY, on every
+message that is a protocol error, and on a marker whose drop count is not
+zero.
 
 Register map
 ------------
@@ -2637,11 +2730,11 @@ Trace readout and snapshot
      - The filter holds an entry for the line.
    * -
      -
-     - 11:8
+     - 15:8
      - ENTRIES
      - RO
      - 0
-     - Entries held in SNAP_ENTRY, 0 to 8.
+     - Entries held in SNAP_ENTRY, equal to MATCHES.
    * -
      -
      - 23:16
@@ -2694,7 +2787,7 @@ Trace readout and snapshot
        trackers 0 to 127. Word 4 bits 7:0 are back-invalidation slots 0 to 7.
        Bits for trackers that the build lacks read as 0.
    * - 0x1140 + 4i
-     - SNAP_ENTRY[i], i = 0 to 7
+     - SNAP_ENTRY[i], i = 0 to 135
      - 7:0
      - HOME_ID
      - RO

@@ -211,7 +211,7 @@
 #define MHN_SNAP_STATUS_DIR_HIT_SHIFT     1u
 #define MHN_SNAP_STATUS_DIR_HIT_MASK      0x00000002u
 #define MHN_SNAP_STATUS_ENTRIES_SHIFT     8u
-#define MHN_SNAP_STATUS_ENTRIES_MASK      0x00000F00u
+#define MHN_SNAP_STATUS_ENTRIES_MASK      0x0000FF00u
 #define MHN_SNAP_STATUS_MATCHES_SHIFT     16u
 #define MHN_SNAP_STATUS_MATCHES_MASK      0x00FF0000u
 #define MHN_SNAP_ADDR_LO                  0x1104u
@@ -229,7 +229,7 @@
 #define MHN_SNAP_MATCH(k)                 (MHN_SNAP_MATCH_BASE + MHN_SNAP_MATCH_STRIDE * (uint32_t)(k))
 #define MHN_SNAP_ENTRY_BASE               0x1140u
 #define MHN_SNAP_ENTRY_STRIDE             4u
-#define MHN_SNAP_ENTRY_COUNT              8u
+#define MHN_SNAP_ENTRY_COUNT              136u
 #define MHN_SNAP_ENTRY(i)                 (MHN_SNAP_ENTRY_BASE + MHN_SNAP_ENTRY_STRIDE * (uint32_t)(i))
 #define MHN_SNAP_ENTRY_HOME_ID_SHIFT      0u
 #define MHN_SNAP_ENTRY_HOME_ID_MASK       0x000000FFu
