@@ -30,6 +30,7 @@ module mhn_snoop
     output ack_status_t [TRACKERS-1:0] snp_trk_status,
     output ack_status_t [BI_SLOTS-1:0] snp_bi_status,
     output hid_event_t [1:0] snp_trk_compack,
+    output logic [1:0][CLUSTER_W-1:0] snp_trk_compack_src,
     input hid_event_t trk_snp_expect_data,
     input hid_event_t db_snp_dat_in,
 
@@ -231,6 +232,7 @@ module mhn_snoop
       .snp_trk_status        (snp_trk_status),
       .snp_bi_status         (snp_bi_status),
       .snp_trk_compack       (snp_trk_compack),
+      .snp_trk_compack_src   (snp_trk_compack_src),
       .trk_snp_expect_data   (trk_snp_expect_data),
       .db_snp_dat_in         (db_snp_dat_in),
       .ing_snp_inv_query_i2  (ing_snp_inv_query_i2),

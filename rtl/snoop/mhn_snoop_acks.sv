@@ -17,6 +17,7 @@ module mhn_snoop_acks
     output ack_status_t [TRACKERS-1:0] snp_trk_status,
     output ack_status_t [BI_SLOTS-1:0] snp_bi_status,
     output hid_event_t [1:0] snp_trk_compack,
+    output logic [1:0][CLUSTER_W-1:0] snp_trk_compack_src,
     input hid_event_t trk_snp_expect_data,
     input hid_event_t db_snp_dat_in,
 
@@ -248,6 +249,7 @@ module mhn_snoop_acks
     for (int lane = 0; lane < 2; lane++) begin
       snp_trk_compack[lane].valid = lane_compack[lane];
       snp_trk_compack[lane].hid   = lane_hid_q[lane];
+      snp_trk_compack_src[lane]   = lane_src_q[lane];
     end
   end
 
@@ -309,6 +311,7 @@ module mhn_snoop_acks
       lane_ras[lane].info[5:4] = PROTO_CHANNEL_RSP_IN;
       lane_ras[lane].info[11:8] = lane_src_q[lane];
       lane_ras[lane].info[15:12] = 4'(lane_opcode_q[lane]);
+      lane_ras[lane].info[23:16] = lane_hid_q[lane];
     end
   end
 

@@ -194,6 +194,7 @@ module mhn_slice
   logic [CLUSTERS-1:0] trk_snp_pulled;
   ack_status_t [TRACKERS-1:0] snp_trk_status;
   hid_event_t [1:0] snp_trk_compack;
+  logic [1:0][CLUSTER_W-1:0] snp_trk_compack_src;
   hid_event_t trk_snp_expect_data;
   db_alloc_req_t trk_db_alloc;
   logic db_trk_alloc_ready;
@@ -420,6 +421,7 @@ module mhn_slice
       .trk_snp_pulled(trk_snp_pulled),
       .snp_trk_status(snp_trk_status),
       .snp_trk_compack(snp_trk_compack),
+      .snp_trk_compack_src(snp_trk_compack_src),
       .trk_snp_expect_data(trk_snp_expect_data),
       .trk_db_alloc(trk_db_alloc),
       .db_trk_alloc_ready(db_trk_alloc_ready),
@@ -516,6 +518,7 @@ module mhn_slice
       .snp_trk_status(snp_trk_status),
       .snp_bi_status(snp_bi_status),
       .snp_trk_compack(snp_trk_compack),
+      .snp_trk_compack_src(snp_trk_compack_src),
       .trk_snp_expect_data(trk_snp_expect_data),
       .db_snp_dat_in(db_snp_dat_in),
       .ing_snp_inv_query_i2(ing_snp_inv_query_i2),

@@ -30,6 +30,7 @@ module mhn_tracker_table
     output logic [CLUSTERS-1:0] trk_snp_pulled,
     input ack_status_t [TRACKERS-1:0] snp_trk_status,
     input hid_event_t [1:0] snp_trk_compack,
+    input logic [1:0][CLUSTER_W-1:0] snp_trk_compack_src,
     output hid_event_t trk_snp_expect_data,
 
     // data buffer
@@ -527,6 +528,7 @@ module mhn_tracker_table
   logic [1:0] compack_unexpected;
   logic [1:0] ras_push;
   logic [RAS_DEPTH-1:0][TXN_W-1:0] ras_hid_q;
+  logic [RAS_DEPTH-1:0][CLUSTER_W-1:0] ras_src_q;
   logic [RAS_PTR_W-1:0] ras_head_q;
   logic [RAS_PTR_W-1:0] ras_tail_q;
   logic [RAS_COUNT_W-1:0] ras_count_q;
@@ -543,11 +545,11 @@ module mhn_tracker_table
         ((ras_count_q + RAS_COUNT_W'(ras_push[0])) < RAS_COUNT_W'(RAS_DEPTH));
   end
 
-  // protocol error detail: kind, channel, source (not known here), opcode, txn_id
+  // protocol error detail: kind, channel, source, opcode, txn_id
   assign ras_info = {
     ras_hid_q[ras_head_q],
     4'(RSPI_COMP_ACK),
-    4'd0,
+    ras_src_q[ras_head_q],
     2'd0,
     PROTO_CHANNEL_RSP_IN,
     1'b0,
@@ -579,9 +581,11 @@ module mhn_tracker_table
   always_ff @(posedge clk) begin
     if (ras_push[0]) begin
       ras_hid_q[ras_tail_q] <= snp_trk_compack[0].hid;
+      ras_src_q[ras_tail_q] <= snp_trk_compack_src[0];
     end
     if (ras_push[1]) begin
       ras_hid_q[ras_tail_q+RAS_PTR_W'(ras_push[0])] <= snp_trk_compack[1].hid;
+      ras_src_q[ras_tail_q+RAS_PTR_W'(ras_push[0])] <= snp_trk_compack_src[1];
     end
   end
 

@@ -390,7 +390,8 @@ class Bench:
     def drive_idle(self):
         dut = self.dut
         for name in ("ing_trk_search_i1", "ing_trk_alloc_i2", "sf_trk_result", "bi_trk_slot_create",
-                     "bi_trk_slot_done", "snp_trk_pull", "snp_trk_compack", "db_trk_sent", "db_trk_fill",
+                     "bi_trk_slot_done", "snp_trk_pull", "snp_trk_compack", "snp_trk_compack_src",
+                     "db_trk_sent", "db_trk_fill",
                      "mem_wr_handed", "alu_trk_done", "trc_trk_snap_req", "db_trk_alloc_line",
                      "ing_trk_rsp_left"):
             getattr(dut, name).value = 0
@@ -877,19 +878,26 @@ class Bench:
         self.pull_now = pull
 
         lanes = []
+        sources = []
         while self.bogus_compacks and len(lanes) < 2:
-            lanes.append(pack(HID_EVENT, {"valid": 1, "hid": self.bogus_compacks.pop(0)}))
+            hid, source = self.bogus_compacks.pop(0)
+            lanes.append(pack(HID_EVENT, {"valid": 1, "hid": hid}))
+            sources.append(source)
         while self.compacks and len(lanes) < 2 and self.compacks[0][0] <= self.cycle:
             _, hid = self.compacks.popleft()
             lanes.append(pack(HID_EVENT, {"valid": 1, "hid": hid}))
             txn = self.txns[hid]
+            sources.append(txn.cluster)
             self.check(txn.compack_needed and not txn.compack_done and not txn.freed,
                        f"CompAck for {txn.name} that needs none")
             txn.compack_done = True
         word = 0
+        source_word = 0
         for lane in reversed(range(2)):
             word = (word << 9) | (lanes[lane] if lane < len(lanes) else 0)
+            source_word = (source_word << 4) | (sources[lane] if lane < len(sources) else 0)
         inputs["snp_trk_compack"] = word
+        inputs["snp_trk_compack_src"] = source_word
 
         if outputs["snoop_valid"] and ready["snoop"]:
             request = outputs["snoop"]
@@ -1716,15 +1724,15 @@ async def unexpected_compack(dut):
     await bench.run(30)
     txn = bench.history[0]
     assert txn.granted and not txn.compack_done
-    bench.bogus_compacks = [7, SLOT_BASE + 1]
+    bench.bogus_compacks = [(7, 6), (SLOT_BASE + 1, 11)]
     await bench.run(2)
-    bench.bogus_compacks = [9]
+    bench.bogus_compacks = [(9, 15)]
     await bench.run(6)
     assert len(bench.ras_log) == 3, bench.ras_log
     info_mask = (1 << bench.ras_fields[-1][1]) - 1
-    for ras, hid in zip(bench.ras_log, [7, SLOT_BASE + 1, 9]):
-        # kind 0 (unexpected response), channel 1 (RSP in), opcode 4 (CompAck), then the txn_id
-        expected = ((hid << 16) | (4 << 12) | (1 << 4)) & info_mask
+    for ras, (hid, source) in zip(bench.ras_log, [(7, 6), (SLOT_BASE + 1, 11), (9, 15)]):
+        # kind 0 (unexpected response), channel 1 (RSP in), source, opcode 4 (CompAck), then the txn_id
+        expected = ((hid << 16) | (4 << 12) | (source << 8) | (1 << 4)) & info_mask
         assert ras["kind"] == 5 and ras["line"] == 0 and ras["info"] == expected, ras
     bench.hold_compack.clear()
     bench.release_compack(txn.hid, delay=1)
