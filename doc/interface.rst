@@ -1319,8 +1319,10 @@ order between reads and writes.
 * R data is returned in order per ARID, with the beats of one burst together.
   Bursts with different IDs may complete in any order.
 * B is returned in order per AWID, once every line of the burst has its
-  memory B response. BRESP is SLVERR when any line of the burst had a memory
-  error, else OKAY.
+  memory B response. A line with no strobed byte writes nothing and needs no
+  response. BRESP is SLVERR when the memory answered any line of the burst
+  with SLVERR or DECERR, else OKAY. A burst whose memory responses arrive
+  before those of an earlier burst with the same AWID still waits for it.
 * A beat of R data has RRESP SLVERR when its line was read with an error or
   from a poisoned line, else OKAY.
 

@@ -437,9 +437,13 @@ I/O slave
 The I/O slave turns AXI4 bursts into line requests with a fixed set of 16
 entries, one for each data buffer line the port may hold, so the 16-line limit
 is kept by construction. An entry is taken together with its line, in the
-cycle the buffer grants the reservation, and is freed when the line is
-released: when a ReadOnce line has been read out for R, when a WriteUnique
-line commits, or when a write line with no strobed byte comes up for commit.
+cycle the buffer grants the reservation. A ReadOnce entry is freed when its
+line has been read out for R, and a write line with no strobed byte when it
+comes up for commit. A WriteUnique entry is freed once its line has both
+committed and had its memory B, which arrive in either order, because the
+memory master names the entry (``mem_io_b``) when the B of that write
+arrives. The data buffer line itself is released earlier, by the memory
+master, once the data has been read for W.
 
 AR and AW each pass through a two-entry queue into a splitter, which yields one
 line segment per cycle: the line, the first beat's offset in it, the beat
@@ -474,8 +478,11 @@ the read and the write splitter.
        ``ing_io_credit``. While any refused line waits, no new line is
        offered.
    * - B
-     - A burst enters the B queue when its last line commits, which is
-       completion order and so AWID order.
+     - Each burst slot counts its lines still to commit and its lines still
+       without a memory B. A burst whose counts are both zero enters the B
+       queue once the previous burst of its AWID has entered it, because
+       memory B responses of different lines return in any order. The lowest
+       such slot enters per cycle.
 
 The port's three trace taps carry five kinds of record. The request tap
 carries every line request offered. The response tap carries an R line record

@@ -466,13 +466,23 @@ package mhn_pkg;
     dat_out_cmd_t           direct_cmd;
   } mem_read_req_t;
 
+  // the i/o fields lead, so the older fields keep their bit positions
   typedef struct packed {
+    logic                   io_write;
+    logic [IO_TAG_W-1:0]    io_tag;
     logic [TXN_W-1:0]       hid;
     logic [LINE_ADDR_W-1:0] line_addr;
     logic [DB_LINE_W-1:0]   line;
     logic                   partial;
     logic                   release_line;
   } mem_write_req_t;
+
+  // memory B of a WriteUnique line, back to the i/o slave
+  typedef struct packed {
+    logic                valid;
+    logic [IO_TAG_W-1:0] io_tag;
+    logic                error;
+  } mem_io_b_t;
 
   typedef struct packed {
     logic [TXN_W-1:0]     hid;

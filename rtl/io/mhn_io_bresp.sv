@@ -17,6 +17,9 @@ module mhn_io_bresp
     input logic line_commit,
     input logic [IO_BURST_W-1:0] line_commit_slot,
     input logic line_commit_error,
+    input logic line_written,
+    input logic [IO_BURST_W-1:0] line_written_slot,
+    input logic line_written_error,
     output logic [IO_BURSTS-1:0] burst_waiting,
 
     // b channel
@@ -37,6 +40,9 @@ module mhn_io_bresp
   logic [IO_BURSTS-1:0] slot_complete_q;
   logic [IO_BURSTS-1:0] slot_split_done_q;
   logic [IO_BURSTS-1:0] slot_error_q;
+  logic [IO_BURSTS-1:0] slot_b_wait_q;
+  logic [IO_BURSTS-1:0] slot_queued_q;
+  logic [IO_LINE_COUNT_W-1:0] slot_unwritten_q[IO_BURSTS];
   logic [IO_BURSTS-1:0] slot_successor_valid_q;
   logic [IO_BURST_W-1:0] slot_successor_q[IO_BURSTS];
   logic [IO_LINE_COUNT_W-1:0] slot_lines_q[IO_BURSTS];
@@ -82,7 +88,32 @@ module mhn_io_bresp
   assign predecessor_open = predecessor_found && !slot_complete_q[predecessor] &&
       !(burst_done && done_slot == predecessor);
 
-  // b queue in completion order, which is per-id order
+  // A burst is queued for B once every line has its memory B and the
+  // previous burst of its id is queued, because memory B returns out of order.
+  logic [IO_BURSTS-1:0] b_eligible;
+  logic queue_push;
+  logic [IO_BURST_W-1:0] queue_push_slot;
+  logic predecessor_unqueued;
+
+  always_comb begin
+    for (int slot = 0; slot < IO_BURSTS; slot++) begin
+      b_eligible[slot] = slot_valid_q[slot] && slot_complete_q[slot] && !slot_queued_q[slot] &&
+          !slot_b_wait_q[slot] && (slot_unwritten_q[slot] == '0);
+    end
+    queue_push = 1'b0;
+    queue_push_slot = '0;
+    for (int slot = IO_BURSTS - 1; slot >= 0; slot--) begin
+      if (b_eligible[slot]) begin
+        queue_push = 1'b1;
+        queue_push_slot = IO_BURST_W'(slot);
+      end
+    end
+  end
+
+  assign predecessor_unqueued = predecessor_found && !slot_queued_q[predecessor] &&
+      !(queue_push && queue_push_slot == predecessor);
+
+  // b queue in per-id order
   logic queue_out_valid;
   logic [IO_BURST_W-1:0] queue_out_slot;
   logic b_load;
@@ -98,9 +129,9 @@ module mhn_io_bresp
   ) u_b_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(burst_done),
+      .in_valid(queue_push),
       .in_ready(queue_in_ready),
-      .in_data(done_slot),
+      .in_data(queue_push_slot),
       .out_valid(queue_out_valid),
       .out_ready(b_load),
       .out_data(queue_out_slot),
@@ -129,11 +160,13 @@ module mhn_io_bresp
   // slot table
   logic [IO_BURSTS-1:0] slot_created;
   logic [IO_BURSTS-1:0] slot_committed;
+  logic [IO_BURSTS-1:0] slot_written;
 
   always_comb begin
     for (int slot = 0; slot < IO_BURSTS; slot++) begin
       slot_created[slot]   = line_created && line_created_slot == IO_BURST_W'(slot);
       slot_committed[slot] = line_commit && line_commit_slot == IO_BURST_W'(slot);
+      slot_written[slot]   = line_written && line_written_slot == IO_BURST_W'(slot);
     end
   end
 
@@ -145,9 +178,12 @@ module mhn_io_bresp
       slot_complete_q <= '0;
       slot_split_done_q <= '0;
       slot_error_q <= '0;
+      slot_b_wait_q <= '0;
+      slot_queued_q <= '0;
       slot_successor_valid_q <= '0;
       for (int slot = 0; slot < IO_BURSTS; slot++) begin
         slot_lines_q[slot] <= '0;
+        slot_unwritten_q[slot] <= '0;
         slot_successor_q[slot] <= '0;
       end
     end else begin
@@ -158,14 +194,25 @@ module mhn_io_bresp
         if (slot_created[slot]) begin
           slot_split_done_q[slot] <= line_created_last;
         end
-        if (slot_committed[slot]) begin
-          slot_error_q[slot] <= slot_error_q[slot] | line_commit_error;
+        if (slot_created[slot] != slot_written[slot]) begin
+          slot_unwritten_q[slot] <= slot_created[slot] ?
+              slot_unwritten_q[slot] + 1'b1 : slot_unwritten_q[slot] - 1'b1;
+        end
+        if (slot_committed[slot] || slot_written[slot]) begin
+          slot_error_q[slot] <= slot_error_q[slot] | (slot_committed[slot] && line_commit_error) |
+              (slot_written[slot] && line_written_error);
         end
       end
       if (burst_done) begin
         slot_complete_q[done_slot] <= 1'b1;
         if (slot_successor_valid_q[done_slot]) begin
           slot_wait_q[slot_successor_q[done_slot]] <= 1'b0;
+        end
+      end
+      if (queue_push) begin
+        slot_queued_q[queue_push_slot] <= 1'b1;
+        if (slot_successor_valid_q[queue_push_slot]) begin
+          slot_b_wait_q[slot_successor_q[queue_push_slot]] <= 1'b0;
         end
       end
       if (b_load) begin
@@ -177,8 +224,11 @@ module mhn_io_bresp
         slot_tail_q[burst_start_slot] <= 1'b1;
         slot_complete_q[burst_start_slot] <= 1'b0;
         slot_error_q[burst_start_slot] <= 1'b0;
+        slot_b_wait_q[burst_start_slot] <= predecessor_unqueued;
+        slot_queued_q[burst_start_slot] <= 1'b0;
         slot_successor_valid_q[burst_start_slot] <= 1'b0;
         slot_lines_q[burst_start_slot] <= IO_LINE_COUNT_W'(1);
+        slot_unwritten_q[burst_start_slot] <= IO_LINE_COUNT_W'(1);
         if (predecessor_found) begin
           slot_tail_q[predecessor] <= 1'b0;
           slot_successor_valid_q[predecessor] <= 1'b1;

@@ -61,6 +61,7 @@ module mhn_io_slave
     input io_admit_t ing_io_admit,
     input logic ing_io_credit,
     input io_done_t trk_io_done,
+    input mem_io_b_t mem_io_b,
 
     // data buffer
     output db_alloc_req_t io_db_alloc,
@@ -191,6 +192,7 @@ module mhn_io_slave
   logic [IO_ENTRIES-1:0] entry_write_q;
   logic [IO_ENTRIES-1:0] entry_empty_q;
   logic [IO_ENTRIES-1:0] entry_error_q;
+  logic [IO_ENTRIES-1:0] entry_written_q;
   logic [IO_ID_W-1:0] entry_id_q[IO_ENTRIES];
   logic [LINE_ADDR_W-1:0] entry_line_q[IO_ENTRIES];
   logic [DB_LINE_W-1:0] entry_db_line_q[IO_ENTRIES];
@@ -541,16 +543,21 @@ module mhn_io_slave
   end
 
   // commits: a done for a write line, or an empty line whose turn came.
-  // An empty line waits for a cycle free of other commits and releases.
+  // An empty line waits for a cycle free of other commits, releases and
+  // memory B, and counts as both committed and written.
   logic done_write;
   logic [IO_ENTRY_W-1:0] done_entry;
   logic empty_commit;
   logic [IO_ENTRY_W-1:0] empty_entry;
   logic line_commit;
   logic [IO_BURST_W-1:0] line_commit_slot;
+  logic [IO_ENTRY_W-1:0] written_entry;
+  logic line_written;
+  logic [IO_BURST_W-1:0] line_written_slot;
 
   assign done_entry = trk_io_done.io_tag[IO_ENTRY_W-1:0];
   assign done_write = trk_io_done.valid && entry_write_q[done_entry];
+  assign written_entry = mem_io_b.io_tag[IO_ENTRY_W-1:0];
 
   always_comb begin
     empty_entry = '0;
@@ -561,9 +568,12 @@ module mhn_io_slave
     end
   end
 
-  assign empty_commit = (empty_eligible != '0) && !trk_io_done.valid && !read_returned;
+  assign empty_commit = (empty_eligible != '0) && !trk_io_done.valid && !read_returned &&
+      !mem_io_b.valid;
   assign line_commit = done_write || empty_commit;
   assign line_commit_slot = done_write ? entry_slot_q[done_entry] : entry_slot_q[empty_entry];
+  assign line_written = mem_io_b.valid || empty_commit;
+  assign line_written_slot = mem_io_b.valid ? entry_slot_q[written_entry] : entry_slot_q[empty_entry];
 
   mhn_io_bresp u_bresp (
       .clk(clk),
@@ -579,6 +589,9 @@ module mhn_io_slave
       .line_commit(line_commit),
       .line_commit_slot(line_commit_slot),
       .line_commit_error(done_write && trk_io_done.error),
+      .line_written(line_written),
+      .line_written_slot(line_written_slot),
+      .line_written_error(mem_io_b.valid && mem_io_b.error),
       .burst_waiting(burst_waiting),
       .s_axi_bid(s_axi_bid),
       .s_axi_bresp(s_axi_bresp),
@@ -593,24 +606,27 @@ module mhn_io_slave
   assign io_db_release.valid = read_returned || empty_commit;
   assign io_db_release.line  = read_returned ? read_returned_db_line : entry_db_line_q[empty_entry];
 
-  // entry control state
+  // entry control state. A write line keeps its entry until it has both
+  // committed and had its memory B, which come in either order.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      entry_valid_q <= '0;
-      entry_write_q <= '0;
-      entry_empty_q <= '0;
-      entry_error_q <= '0;
+      entry_valid_q   <= '0;
+      entry_write_q   <= '0;
+      entry_empty_q   <= '0;
+      entry_error_q   <= '0;
+      entry_written_q <= '0;
       for (int entry = 0; entry < IO_ENTRIES; entry++) begin
         entry_state_q[entry] <= ENTRY_GATHER;
       end
     end else begin
       for (int entry = 0; entry < IO_ENTRIES; entry++) begin
         if (alloc_fire && free_entry == IO_ENTRY_W'(entry)) begin
-          entry_valid_q[entry] <= 1'b1;
-          entry_write_q[entry] <= alloc_write;
-          entry_empty_q[entry] <= 1'b0;
-          entry_error_q[entry] <= 1'b0;
-          entry_state_q[entry] <= alloc_write ? ENTRY_GATHER : ENTRY_READY;
+          entry_valid_q[entry]   <= 1'b1;
+          entry_write_q[entry]   <= alloc_write;
+          entry_empty_q[entry]   <= 1'b0;
+          entry_error_q[entry]   <= 1'b0;
+          entry_written_q[entry] <= 1'b0;
+          entry_state_q[entry]   <= alloc_write ? ENTRY_GATHER : ENTRY_READY;
         end
         if (line_pop && line_entry == IO_ENTRY_W'(entry)) begin
           entry_state_q[entry] <= ENTRY_READY;
@@ -625,7 +641,14 @@ module mhn_io_slave
         if (trk_io_done.valid && done_entry == IO_ENTRY_W'(entry)) begin
           entry_state_q[entry] <= ENTRY_DONE;
           entry_error_q[entry] <= trk_io_done.error;
-          if (entry_write_q[entry]) begin
+          if (entry_write_q[entry] && entry_written_q[entry]) begin
+            entry_valid_q[entry] <= 1'b0;
+          end
+        end
+        if (mem_io_b.valid && written_entry == IO_ENTRY_W'(entry)) begin
+          entry_written_q[entry] <= 1'b1;
+          if ((entry_state_q[entry] == ENTRY_DONE) ||
+              (trk_io_done.valid && done_entry == IO_ENTRY_W'(entry))) begin
             entry_valid_q[entry] <= 1'b0;
           end
         end

@@ -16,6 +16,7 @@ module mhn_mem_master
     input mem_write_req_t bi_mem_wr,
     output logic mem_bi_wr_ready,
     output hid_event_t mem_wr_handed,
+    output mem_io_b_t mem_io_b,
 
     // data buffer
     output db_read_req_t mem_db_rd,
@@ -222,6 +223,8 @@ module mhn_mem_master
     write_context.db_line = write_req.line;
     write_context.partial = write_req.partial;
     write_context.release_line = write_req.release_line;
+    write_context.io_write = write_req.io_write;
+    write_context.io_tag = write_req.io_tag;
   end
 
   // reads wait in the hold table for the youngest write to their line
@@ -383,6 +386,17 @@ module mhn_mem_master
   assign b_hid = write_context_q[m_axi_bid].hid;
   assign b_partial = write_context_q[m_axi_bid].partial;
   assign b_error = m_axi_bresp[1];
+
+  // b of an i/o write, registered
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_io_b <= '0;
+    end else begin
+      mem_io_b.valid  <= b_fire && write_busy_q[m_axi_bid] && write_context_q[m_axi_bid].io_write;
+      mem_io_b.io_tag <= write_context_q[m_axi_bid].io_tag;
+      mem_io_b.error  <= b_error;
+    end
+  end
 
   // r waits in reset and while the fill queue or the error log is full
   assign m_axi_rready = rst_n && fill_in_ready && ras_room;

@@ -53,6 +53,8 @@ package mhn_mem_pkg;
     logic [DB_LINE_W-1:0]   db_line;
     logic                   partial;
     logic                   release_line;
+    logic                   io_write;
+    logic [IO_TAG_W-1:0]    io_tag;
   } write_context_t;
 
   typedef struct packed {

@@ -210,6 +210,7 @@ module mhn_slice
   mem_write_req_t trk_mem_wr;
   logic mem_trk_wr_ready;
   hid_event_t mem_wr_handed;
+  mem_io_b_t mem_io_b;
   logic trk_alu_req_valid;
   alu_req_t trk_alu_req;
   logic alu_trk_req_ready;
@@ -586,6 +587,7 @@ module mhn_slice
       .bi_mem_wr(bi_mem_wr),
       .mem_bi_wr_ready(mem_bi_wr_ready),
       .mem_wr_handed(mem_wr_handed),
+      .mem_io_b(mem_io_b),
       .mem_db_rd(mem_db_rd),
       .db_mem_rd_ready(db_mem_rd_ready),
       .db_mem_rd_data(db_mem_rd_data),
@@ -677,6 +679,7 @@ module mhn_slice
       .ing_io_admit(ing_io_admit),
       .ing_io_credit(ing_io_credit),
       .trk_io_done(trk_io_done),
+      .mem_io_b(mem_io_b),
       .io_db_alloc(io_db_alloc),
       .db_io_alloc_ready(db_io_alloc_ready),
       .db_io_alloc_line(db_io_alloc_line),

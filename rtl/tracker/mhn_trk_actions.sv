@@ -167,6 +167,8 @@ module mhn_trk_actions
       rsp_payload[t].txn_id = view[t].txn_id;
       rsp_payload[t].hid = view[t].rsp_hid;
 
+      write_payload[t].io_write = (view[t].opcode == REQ_WRITE_UNIQUE);
+      write_payload[t].io_tag = view[t].io_tag;
       write_payload[t].hid = TXN_W'(t);
       write_payload[t].line_addr = lines[t];
       write_payload[t].line = view[t].line;

@@ -43,6 +43,7 @@ def unpack(fields, word):
 IO_REQ = [("opcode", 4), ("line_addr", 42), ("io_tag", 5), ("db_line", 6), ("credited", 1)]
 ADMIT = [("valid", 1), ("accepted", 1), ("io_tag", 5)]
 DONE = [("valid", 1), ("io_tag", 5), ("error", 1)]
+MEM_B = [("valid", 1), ("io_tag", 5), ("error", 1)]
 ALLOC = [("valid", 1), ("hid", 8), ("bind_line", 1), ("line", 6)]
 DB_WRITE = [("valid", 1), ("line", 6), ("data", 512), ("mask", 64), ("error", 1)]
 DB_READ = [("valid", 1), ("line", 6)]
@@ -142,6 +143,9 @@ class Bench:
         self.credited_seen = 0
         self.home_work = []
         self.requests_seen = 0
+        self.memory_b = []
+        self.line_written_at = {}
+        self.b_early = 0
 
         # data buffer
         self.db_data = [0] * DB_LINES
@@ -186,7 +190,7 @@ class Bench:
         self.aw_queue.append((awid, addr, length, size, burst))
         for index, (data, strobe) in enumerate(beats):
             self.w_queue.append((data, strobe, index == length))
-        self.b_pending.setdefault(awid, deque()).append(SLVERR if error else OKAY)
+        self.b_pending.setdefault(awid, deque()).append((SLVERR if error else OKAY, touched, self.cycle))
 
     def read_burst(self, arid, addr, length, size, burst):
         beats = []
@@ -208,7 +212,7 @@ class Bench:
     async def reset(self, start_clock=True):
         dut = self.dut
         for name in ["s_axi_awvalid", "s_axi_wvalid", "s_axi_arvalid", "s_axi_bready", "s_axi_rready",
-                     "ing_io_req_ready", "ing_io_admit", "ing_io_credit", "trk_io_done", "db_io_alloc_ready",
+                     "ing_io_req_ready", "ing_io_admit", "ing_io_credit", "trk_io_done", "mem_io_b", "db_io_alloc_ready",
                      "db_io_alloc_line", "db_io_wr_ready", "db_io_rd_ready", "db_io_rd_data", "sf_init_done",
                      "s_axi_awid", "s_axi_awaddr", "s_axi_awlen", "s_axi_awsize", "s_axi_awburst",
                      "s_axi_awlock", "s_axi_awcache", "s_axi_awprot", "s_axi_arid", "s_axi_araddr",
@@ -298,9 +302,20 @@ class Bench:
                 self.memory.write_line(request["line_addr"], self.db_data[line], self.db_mask[line])
                 self.io_lines.discard(line)
                 self.db_free.append(line)
-                done_error = error
+                done_error = False
             done = pack(DONE, {"valid": 1, "io_tag": request["io_tag"], "error": int(done_error)})
         dut.trk_io_done.value = done
+
+        # memory B of write lines, one per cycle, before or after their done
+        memory_b = 0
+        ready = [event for event in self.memory_b if event[0] <= self.cycle]
+        if ready:
+            event = min(ready)
+            self.memory_b.remove(event)
+            _, tag, line_addr, error = event
+            self.line_written_at[line_addr] = self.cycle
+            memory_b = pack(MEM_B, {"valid": 1, "io_tag": tag, "error": int(error)})
+        dut.mem_io_b.value = memory_b
 
         # data buffer
         if self.buffer_rules:
@@ -336,9 +351,12 @@ class Bench:
         if int(dut.s_axi_bvalid.value) and int(dut.s_axi_bready.value):
             bid = int(dut.s_axi_bid.value)
             self.check(self.b_pending.get(bid), f"B for id {bid} with no write outstanding")
-            expected = self.b_pending[bid].popleft()
+            expected, touched, issued = self.b_pending[bid].popleft()
             self.check(int(dut.s_axi_bresp.value) == expected,
                        f"BRESP {int(dut.s_axi_bresp.value)} for id {bid}, expected {expected}")
+            for line in touched:
+                self.check(self.line_written_at.get(line, -1) >= issued,
+                           f"B for id {bid} before the memory B of line {line:#x}")
             self.completed_writes += 1
 
         if int(dut.s_axi_rvalid.value) and int(dut.s_axi_rready.value):
@@ -374,7 +392,13 @@ class Bench:
                 accepted = rng.random() >= self.refuse_chance
             self.admit_pipe.append((self.cycle + 2, request["io_tag"], accepted))
             if accepted:
-                self.home_work.append({"due": self.cycle + 2 + rng.randrange(3, 40), "request": request})
+                due = self.cycle + 2 + rng.randrange(3, 40)
+                self.home_work.append({"due": due, "request": request})
+                if request["opcode"] == WRITE_UNIQUE:
+                    b_due = max(self.cycle + 3, due + rng.randrange(-20, 60))
+                    self.b_early += b_due < due
+                    self.memory_b.append((b_due, request["io_tag"], request["line_addr"],
+                                          request["line_addr"] in self.error_lines))
             else:
                 self.refusals += 1
                 self.pending_credits.append(self.cycle + 3 + rng.randrange(0, 20))
@@ -475,7 +499,7 @@ class Bench:
             self.sample()
             await RisingEdge(dut.clk)
             self.cycle += 1
-            if not self.outstanding() and not self.home_work and not self.w_queue:
+            if not self.outstanding() and not self.home_work and not self.w_queue and not self.memory_b:
                 return
         if not finish:
             return
@@ -577,6 +601,7 @@ async def random_bursts(dut):
     """INCR, WRAP and FIXED bursts, narrow and unaligned, with refusals and back-pressure."""
     bench = await traffic(dut, cocotb.RANDOM_SEED, rounds=int(os.environ.get("IO_ROUNDS", "6")), bursts_per_round=40)
     assert bench.max_io_lines > 8, f"at most {bench.max_io_lines} lines in flight"
+    assert bench.b_early > 0, "no memory B came before its line's commit"
 
 
 @cocotb.test()
