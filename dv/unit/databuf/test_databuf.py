@@ -1,0 +1,339 @@
+"""Data buffer against a Python model of its lines: reservations, fills, client writes and reads."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+TOPLEVEL = "mhn_data_buffer"
+
+DB_LINES = 64
+FILL_RESERVE = 4
+LINE_BYTES = 64
+FULL_MASK = (1 << LINE_BYTES) - 1
+DISCARD = 0xFF
+
+
+def pack(fields, values):
+    """Pack (name, width) fields, first field most significant."""
+    word = 0
+    for name, width in fields:
+        value = values.get(name, 0)
+        assert 0 <= value < (1 << width), (name, value)
+        word = (word << width) | value
+    return word
+
+
+def unpack(fields, word):
+    values = {}
+    for name, width in reversed(fields):
+        values[name] = word & ((1 << width) - 1)
+        word >>= width
+    return values
+
+
+ALLOC = [("valid", 1), ("hid", 8), ("bind_line", 1), ("line", 6)]
+RELEASE = [("valid", 1), ("line", 6)]
+DAT_OUT_CMD = [("opcode", 2), ("dst", 4), ("txn_id", 8), ("hid", 8), ("source", 2), ("line", 6),
+               ("immediate", 64), ("error", 1), ("release_line", 1)]
+FILL = [("hid", 8), ("line_valid", 1), ("line", 6), ("data", 512), ("error", 1), ("direct", 1),
+        ("direct_cmd", 96)]
+FILL_EVENT = [("valid", 1), ("hid", 8), ("line", 6), ("error", 1)]
+READ_REQ = [("valid", 1), ("line", 6)]
+READ_DATA = [("valid", 1), ("data", 512), ("mask", 64), ("error", 1)]
+WRITE = [("valid", 1), ("line", 6), ("data", 512), ("mask", 64), ("error", 1)]
+
+INPUTS = ["trk_db_alloc", "bi_db_alloc", "io_db_alloc", "trk_db_release", "bi_db_release", "io_db_release",
+          "mem_db_release", "dat_in_valid", "dat_in_msg", "mem_db_fill_valid", "mem_db_fill",
+          "trk_db_datout_valid", "trk_db_datout", "dat_out_ready", "mem_db_rd", "alu_db_rd", "io_db_rd",
+          "alu_db_wr", "io_db_wr"]
+
+
+def byte_merge(old, new, mask):
+    for index in range(LINE_BYTES):
+        if mask >> index & 1:
+            field = 0xFF << (8 * index)
+            old = (old & ~field) | (new & field)
+    return old
+
+
+def masked(data, mask):
+    return byte_merge(0, data, mask)
+
+
+class Line:
+    def __init__(self):
+        self.data = 0
+        self.mask = 0
+        self.error = False
+
+
+class Bench:
+    """Drives one operation per port and cycle and checks every result against the model."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.free = set(range(DB_LINES))
+        self.lines = {}
+        self.fills = []
+        self.reads = []
+        self.settled = False
+
+    def check(self, condition, message):
+        if not condition:
+            raise AssertionError(f"cycle {self.cycle}: {message}")
+
+    async def reset(self):
+        dut = self.dut
+        for name in INPUTS:
+            getattr(dut, name).value = 0
+        dut.rst_n.value = 0
+        cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+
+    async def settle(self):
+        if not self.settled:
+            await ReadOnly()
+            self.settled = True
+
+    async def edge(self):
+        """Samples the registered events of the cycle, then moves to the next one."""
+        dut = self.dut
+        await self.settle()
+        event = unpack(FILL_EVENT, int(dut.db_trk_fill.value))
+        if event["valid"]:
+            self.fill_landed(event)
+        data = unpack(READ_DATA, int(dut.db_io_rd_data.value))
+        if data["valid"]:
+            self.check(self.reads, "read data with no read outstanding")
+            self.read_returned(self.reads.pop(0), data)
+        await RisingEdge(dut.clk)
+        self.settled = False
+        self.cycle += 1
+        for name in INPUTS:
+            getattr(dut, name).value = 0
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await self.edge()
+
+    # reservations and releases
+    async def reserve(self, hid):
+        dut = self.dut
+        dut.trk_db_alloc.value = pack(ALLOC, {"valid": 1, "hid": hid})
+        await self.settle()
+        if not int(dut.db_trk_alloc_ready.value):
+            await self.edge()
+            return None
+        line = int(dut.db_trk_alloc_line.value)
+        self.check(line in self.free, f"line {line} reserved while held")
+        self.free.discard(line)
+        self.lines[line] = Line()
+        await self.edge()
+        return line
+
+    async def release(self, line):
+        self.dut.trk_db_release.value = pack(RELEASE, {"valid": 1, "line": line})
+        self.free.add(line)
+        self.lines.pop(line, None)
+        await self.edge()
+
+    # memory fills
+    async def fill(self, hid, data, error=False, line=None):
+        dut = self.dut
+        request = {"hid": hid, "line_valid": int(line is not None), "line": line or 0, "data": data,
+                   "error": int(error)}
+        dut.mem_db_fill.value = pack(FILL, request)
+        dut.mem_db_fill_valid.value = 1
+        for _ in range(50):
+            await self.settle()
+            if int(dut.db_mem_fill_ready.value):
+                self.fills.append(request)
+                await self.edge()
+                return
+            await self.edge()
+            dut.mem_db_fill.value = pack(FILL, request)
+            dut.mem_db_fill_valid.value = 1
+        raise AssertionError(f"fill for hid {hid} not taken")
+
+    def fill_landed(self, event):
+        self.check(self.fills, f"fill event {event} with no fill outstanding")
+        request = self.fills.pop(0)
+        self.check(event["hid"] == request["hid"], f"fill event for hid {event['hid']}, expected {request['hid']}")
+        line = event["line"]
+        if request["line_valid"]:
+            self.check(line == request["line"], f"fill landed in line {line}, not its own {request['line']}")
+        else:
+            self.check(line in self.free, f"fill took line {line}, which was held")
+            self.free.discard(line)
+            self.lines[line] = Line()
+        state = self.lines[line]
+        state.data = byte_merge(state.data, request["data"], FULL_MASK & ~state.mask)
+        state.mask = FULL_MASK
+        state.error = state.error or bool(request["error"])
+        self.check(event["error"] == int(state.error), f"fill event error {event['error']} on line {line}")
+
+    # client writes and reads on the i/o ports
+    def drive_write(self, line, data, mask):
+        self.dut.io_db_wr.value = pack(WRITE, {"valid": 1, "line": line, "data": data, "mask": mask})
+
+    def write_taken(self, line, data, mask):
+        state = self.lines[line]
+        state.data = byte_merge(state.data, data, mask)
+        state.mask |= mask
+
+    def drive_read(self, line):
+        self.dut.io_db_rd.value = pack(READ_REQ, {"valid": 1, "line": line})
+
+    def read_taken(self, line):
+        state = self.lines[line]
+        self.reads.append((line, state.data, state.mask, state.error))
+
+    def read_returned(self, expected, data):
+        line, value, mask, error = expected
+        self.check(data["mask"] == mask, f"line {line} mask {data['mask']:#x}, expected {mask:#x}")
+        self.check(data["error"] == int(error), f"line {line} error {data['error']}, expected {int(error)}")
+        self.check(masked(data["data"], mask) == masked(value, mask),
+                   f"line {line} data {data['data']:#x}, expected {value:#x} under {mask:#x}")
+
+    async def write(self, line, data, mask):
+        for _ in range(50):
+            self.drive_write(line, data, mask)
+            await self.settle()
+            if int(self.dut.db_io_wr_ready.value):
+                self.write_taken(line, data, mask)
+                await self.edge()
+                return
+            await self.edge()
+        raise AssertionError(f"write to line {line} not taken")
+
+    async def read(self, line):
+        for _ in range(50):
+            self.drive_read(line)
+            await self.settle()
+            if int(self.dut.db_io_rd_ready.value):
+                self.read_taken(line)
+                await self.edge()
+                await self.idle(2)
+                self.check(not self.reads, f"read of line {line} not answered")
+                return
+            await self.edge()
+        raise AssertionError(f"read of line {line} not taken")
+
+    def random_mask(self):
+        mask = 0
+        while mask in (0, FULL_MASK):
+            mask = self.rng.getrandbits(LINE_BYTES) & self.rng.getrandbits(LINE_BYTES)
+        return mask
+
+
+async def start(dut, seed):
+    bench = Bench(dut, seed)
+    await bench.reset()
+    return bench
+
+
+@cocotb.test()
+async def fill_takes_a_free_line(dut):
+    """With every line but the fill reserve held, fills take exactly the free lines and leave held data alone."""
+    bench = await start(dut, cocotb.RANDOM_SEED)
+    rng = bench.rng
+    held = []
+    for hid in range(DB_LINES):
+        line = await bench.reserve(hid)
+        if line is not None:
+            held.append(line)
+    assert len(held) == DB_LINES - FILL_RESERVE, f"{len(held)} lines reserved"
+    for line in held:
+        await bench.write(line, rng.getrandbits(512), FULL_MASK)
+    for hid in range(FILL_RESERVE):
+        await bench.fill(0x70 + hid, rng.getrandbits(512))
+    await bench.idle(4)
+    assert not bench.fills and not bench.free, "fills did not take the free lines"
+    for line in held:
+        await bench.read(line)
+
+    # a release makes its line the next fill's
+    line = rng.choice(held)
+    await bench.release(line)
+    await bench.fill(0x7F, rng.getrandbits(512))
+    await bench.idle(4)
+    assert not bench.free
+    await bench.read(line)
+
+
+@cocotb.test()
+async def fill_error_is_kept(dut):
+    """A failed fill flags its line in the fill event and on every later read, also after a partial write."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 1)
+    rng = bench.rng
+    own = await bench.reserve(1)
+    await bench.fill(1, rng.getrandbits(512), error=True, line=own)
+    await bench.fill(2, rng.getrandbits(512), error=True)
+    await bench.fill(3, rng.getrandbits(512))
+    await bench.idle(4)
+    assert not bench.fills
+    for line in list(bench.lines):
+        await bench.read(line)
+        await bench.write(line, rng.getrandbits(512), bench.random_mask())
+        await bench.read(line)
+
+
+@cocotb.test()
+async def back_to_back_merges(dut):
+    """Partial writes in consecutive cycles, to one line and to different lines, merge over the right word."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 2)
+    rng = bench.rng
+    lines = [await bench.reserve(hid) for hid in range(4)]
+    for line in lines:
+        await bench.write(line, rng.getrandbits(512), FULL_MASK)
+    for round_index in range(200):
+        sequence = [rng.choice(lines) for _ in range(rng.randrange(2, 5))]
+        if round_index % 3 == 0:
+            sequence = [sequence[0]] * len(sequence)
+        for line in sequence:
+            await bench.write(line, rng.getrandbits(512), bench.random_mask())
+        await bench.read(rng.choice(sequence))
+    for line in lines:
+        await bench.read(line)
+
+
+@cocotb.test()
+async def reads_follow_writes(dut):
+    """Random writes and reads on separate ports in the same cycles: each read returns every earlier write."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 3)
+    rng = bench.rng
+    lines = [await bench.reserve(hid) for hid in range(6)]
+    for line in lines[:3]:
+        await bench.fill(0x40 + line, rng.getrandbits(512), error=rng.random() < 0.3, line=line)
+    await bench.idle(4)
+    dut = bench.dut
+    write = None
+    read = None
+    for _ in range(3000):
+        # each request is held until it is taken
+        if write is None and rng.random() < 0.7:
+            write = (rng.choice(lines), rng.getrandbits(512), bench.random_mask())
+        if read is None and rng.random() < 0.5:
+            read = rng.choice(lines)
+        if write:
+            bench.drive_write(*write)
+        if read is not None:
+            bench.drive_read(read)
+        await bench.settle()
+        # the read samples the line before a write taken in the same cycle
+        if read is not None and int(dut.db_io_rd_ready.value):
+            bench.read_taken(read)
+            read = None
+        if write and int(dut.db_io_wr_ready.value):
+            bench.write_taken(*write)
+            write = None
+        await bench.edge()
+    await bench.idle(4)
+    assert not bench.reads
