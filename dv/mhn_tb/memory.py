@@ -154,6 +154,10 @@ class MemoryModel(uvm_component):
 
     def _on_reset(self, asserted):
         if asserted:
+            # the channel sources keep their queues through a reset, which
+            # would send R and B of transfers issued before it
+            self.r.clear()
+            self.b.clear()
             self.reads.clear()
             self.writes.clear()
             self.aw_pending.clear()
