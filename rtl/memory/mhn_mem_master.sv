@@ -80,6 +80,7 @@ module mhn_mem_master
   logic [MEM_IDS-1:0][MEM_ID_W-1:0] write_wait_id_q;
   logic [MEM_IDS-1:0] write_successor_q;
   logic [MEM_IDS-1:0] write_picked_q;
+  logic [MEM_IDS-1:0] write_full_q;
   write_context_t [MEM_IDS-1:0] write_context_q;
   logic write_free_found;
   logic [MEM_ID_W-1:0] write_free_id;
@@ -135,9 +136,9 @@ module mhn_mem_master
   logic b_error;
   logic [LINE_ADDR_W-1:0] b_line;
   logic [TXN_W-1:0] b_hid;
-  logic b_partial;
   logic poison_lost;
   logic r_fire;
+  logic r_expected;
   read_context_t r_context;
   logic r_error;
   logic [LINE_ADDR_W-1:0] r_line;
@@ -268,7 +269,7 @@ module mhn_mem_master
       .result_valid    (b_fire),
       .result_line     (b_line),
       .result_error    (b_error),
-      .result_full_line(!b_partial),
+      .result_full_line(write_full_q[m_axi_bid]),
       .result_lost     (poison_lost)
   );
 
@@ -291,6 +292,7 @@ module mhn_mem_master
       .alloc_context   (issue_context),
       .response        (r_fire),
       .response_id     (m_axi_rid),
+      .response_known  (r_expected),
       .response_context(r_context)
   );
 
@@ -381,10 +383,11 @@ module mhn_mem_master
 
   // b is taken in every cycle out of reset
   assign m_axi_bready = rst_n;
-  assign b_fire = m_axi_bvalid && m_axi_bready;
+  // A response whose id has nothing outstanding, left over from before a
+  // reset, is taken and dropped.
+  assign b_fire = m_axi_bvalid && m_axi_bready && write_busy_q[m_axi_bid];
   assign b_line = write_context_q[m_axi_bid].line_addr;
   assign b_hid = write_context_q[m_axi_bid].hid;
-  assign b_partial = write_context_q[m_axi_bid].partial;
   assign b_error = m_axi_bresp[1];
 
   // b of an i/o write, registered
@@ -392,7 +395,7 @@ module mhn_mem_master
     if (!rst_n) begin
       mem_io_b <= '0;
     end else begin
-      mem_io_b.valid  <= b_fire && write_busy_q[m_axi_bid] && write_context_q[m_axi_bid].io_write;
+      mem_io_b.valid  <= b_fire && write_context_q[m_axi_bid].io_write;
       mem_io_b.io_tag <= write_context_q[m_axi_bid].io_tag;
       mem_io_b.error  <= b_error;
     end
@@ -400,7 +403,7 @@ module mhn_mem_master
 
   // r waits in reset and while the fill queue or the error log is full
   assign m_axi_rready = rst_n && fill_in_ready && ras_room;
-  assign r_fire = m_axi_rvalid && m_axi_rready;
+  assign r_fire = m_axi_rvalid && m_axi_rready && r_expected;
   assign r_line = r_context.line_addr;
   assign r_hid = r_context.hid;
   assign r_error = m_axi_rresp[1];
@@ -463,10 +466,15 @@ module mhn_mem_master
     end
   end
 
+  // A partial write whose strobes cover the line counts as a full one, so it
+  // can take the line out of the poison table.
   always_ff @(posedge clk) begin
     if (write_accept) begin
       write_context_q[write_id] <= write_context;
       write_wait_id_q[write_id] <= write_tail;
+    end
+    if (db_mem_rd_data.valid) begin
+      write_full_q[return_id] <= !write_context_q[return_id].partial || (db_mem_rd_data.mask == '1);
     end
   end
 

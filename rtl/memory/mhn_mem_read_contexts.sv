@@ -14,6 +14,7 @@ module mhn_mem_read_contexts
     // r
     input  logic                         response,
     input  logic          [MEM_ID_W-1:0] response_id,
+    output logic                         response_known,
     output read_context_t                response_context
 );
 
@@ -56,6 +57,7 @@ module mhn_mem_read_contexts
   );
 
   // r returns in issue order per id, so the head names its context
+  assign response_known   = (count_q[response_id] != '0);
   assign response_context = context_q[response_id][head_q[response_id]];
 
   always_ff @(posedge clk or negedge rst_n) begin

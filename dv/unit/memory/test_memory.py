@@ -279,15 +279,17 @@ class Bench:
                 break
         valid.value = 0
 
-    async def write(self, line, data, mask=FULL_MASK, fails=False, release=True, slot=False):
-        """One write to a memory line; returns once it has been handed."""
+    async def write(self, line, data, mask=FULL_MASK, fails=False, release=True, slot=False, partial=None):
+        """One write to a memory line; returns once it has been handed. A partial write takes its strobes
+        from the buffer line's mask, which may cover the whole line."""
         db_line = self.free_db_lines.pop(0)
         hid = self.free_hids.pop(0)
         self.buffer_lines[db_line] = (data, mask)
         self.fail_write.setdefault(line, []).append(fails)
         self.model.write(line, data, mask, fails)
         value = pack(WRITE_REQ, {"hid": hid, "line_addr": line, "line": db_line,
-                                 "partial": int(mask != FULL_MASK), "release_line": int(release)})
+                                 "partial": int(mask != FULL_MASK if partial is None else partial),
+                                 "release_line": int(release)})
         if slot:
             await self.offer(self.dut.bi_mem_wr_valid, self.dut.bi_mem_wr, self.dut.mem_bi_wr_ready, value)
         else:
@@ -399,6 +401,14 @@ async def write_error_poison(dut):
     assert fill["error"] == 0, "a full-line write left the poison"
     await bench.settle()
     assert bench.ras[0]["info"] == 0x12, "B error info is the response on channel 1"
+
+    # a partial write whose strobes cover the line is a full-line write
+    await bench.write(line, bench.rng.getrandbits(LINE_BITS), fails=True)
+    fill = await bench.read(line)
+    assert fill["error"] == 1, "read of a poisoned line not marked"
+    await bench.write(line, bench.rng.getrandbits(LINE_BITS), partial=True)
+    fill = await bench.read(line)
+    assert fill["error"] == 0, "a partial write with every strobe left the poison"
 
 
 @cocotb.test()
