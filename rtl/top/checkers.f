@@ -1,0 +1,1 @@
+rtl/top/mhn_slice_reset_chk.sv
