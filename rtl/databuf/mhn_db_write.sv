@@ -363,6 +363,7 @@ module mhn_db_write
       ras_q.info[2:0] <= PROTO_UNEXPECTED_DATA;
       ras_q.info[5:4] <= PROTO_CHANNEL_DAT_IN;
       ras_q.info[11:8] <= d1_msg_q.src;
+      ras_q.info[23:16] <= d1_msg_q.hid;
     end
   end
 
