@@ -306,6 +306,49 @@ async def header_matches_document(dut):
                 assert mask == f.mask, f"{register.name}.{f.name} mask {mask:#x} against {f.mask:#x}"
 
 
+def parse_package():
+    """Register offsets and interrupt bits as the RTL package names them."""
+    text = (ROOT / "rtl" / "regs" / "mhn_regs_pkg.sv").read_text()
+    offsets = {name: int(value, 16) for name, value in
+               re.findall(r"localparam reg_offset_t REG_(\w+) = 16'h([0-9A-Fa-f]+);", text)}
+    bits = {name: int(value) for name, value in
+            re.findall(r"localparam int unsigned IRQ_(\w+) = (\d+);", text) if name != "BITS"}
+    return offsets, bits
+
+
+# interrupt bits whose header name is longer than the package's
+IRQ_HEADER_NAMES = {"MEM_READ": "MEM_READ_ERROR", "MEM_WRITE": "MEM_WRITE_ERROR"}
+
+
+@cocotb.test()
+async def header_matches_rtl(dut):
+    """The header's offsets and interrupt bits are the RTL's, and every offset it names is mapped."""
+    header = parse_header()
+    header.update({name: 1 << int(bit) for name, bit in
+                   re.findall(r"#define\s+(MHN_IRQ_\w+)\s+\(1u << (\d+)\)", HEADER.read_text())})
+    offsets, bits = parse_package()
+    assert len(offsets) > 20 and len(bits) == 10, "package constants not found"
+    for name, offset in offsets.items():
+        key = f"MHN_{name}" if f"MHN_{name}" in header else f"MHN_{name}_BASE"
+        assert header.get(key) == offset, f"{name}: header {header.get(key)}, RTL {offset:#06x}"
+    for name, bit in bits.items():
+        key = f"MHN_IRQ_{IRQ_HEADER_NAMES.get(name, name)}"
+        assert header.get(key) == 1 << bit, f"IRQ_{name}: header {header.get(key)}, RTL bit {bit}"
+
+    bench = Bench(dut, cocotb.RANDOM_SEED)
+    await bench.start()
+    # the trace block is answered by the trace unit, which this bench only plays
+    for key, value in sorted(header.items()):
+        if value in TRACE_BLOCK:
+            continue
+        if key.endswith("_BASE"):
+            name = key[:-len("_BASE")]
+            for index in range(header[f"{name}_COUNT"]):
+                await bench.read(value + header[f"{name}_STRIDE"] * index)
+        elif value in offsets.values() and f"MHN_{key[4:]}" == key and key[4:] in offsets:
+            await bench.read(value)
+
+
 @cocotb.test()
 async def reset_values(dut):
     """Every register outside the trace block reads its documented reset value."""
