@@ -1296,9 +1296,11 @@ I/O port
 --------
 
 The I/O slave splits each burst into line requests, in the order the burst
-visits its lines. An INCR burst gives one request per line it touches, a WRAP
-burst gives its lines in beat order from the start address, and a FIXED burst
-gives one request. A read gives ReadOnce requests. A write gives WriteUnique
+visits its lines. An INCR burst gives one request per line it touches, and a
+FIXED burst gives one request. A WRAP burst gives one request for each run of
+consecutive beats in one line, in beat order from the start address, so a
+burst that starts inside a line and wraps back into it gives two requests
+for that line. A read gives ReadOnce requests. A write gives WriteUnique
 requests, each with the union of its strobed bytes in that line. For a FIXED
 write, later beats overwrite earlier ones. A line with no strobed byte makes
 no request. The line requests are presented to admission as requester 16.
@@ -1307,9 +1309,12 @@ order, and the two streams are merged in no fixed order, as AXI4 sets no
 order between reads and writes.
 
 * Each line request holds a data buffer line from before it is presented
-  until its data has left for the R channel or the memory master. A ReadOnce
-  reserves its line in AXI order before it is presented. At most 16 of the 64
-  lines are held by the I/O port at once.
+  until its data has left the buffer for the R channel or the memory master.
+  A ReadOnce reserves its line in AXI order before it is presented. At most
+  16 of the 64 lines are held by the I/O port at once. The data of up to
+  three further ReadOnce lines can wait outside the buffer for R, so while
+  RREADY is low at most 19 ReadOnce lines are requested and not yet
+  returned.
 * A WriteUnique line is presented only after its W beats have arrived and
   after every earlier write burst with the same AWID has committed. A line
   commits when its transaction has collected every acknowledgment and handed
@@ -1344,8 +1349,9 @@ marked writes nothing to memory and returns AtomicData with the error flag.
 A write error (BRESP SLVERR or DECERR) puts the line in the poison table of 8
 entries. A line in the table is checked on every read, so the data of a later
 read of that line is marked even when RRESP is OKAY. A full-line write to the
-line that ends with OKAY takes it out of the table. A partial write leaves it
-in. A write error that finds the table full, for a line not already in it,
+line that ends with OKAY takes it out of the table. A write counts as full
+when its WSTRB has all 64 bits set, whatever request it came from. A partial
+write leaves the line in the table. A write error that finds the table full, for a line not already in it,
 is lost and logged as uncorrectable (POISON_FULL).
 
 Where requests meet
@@ -2998,7 +3004,9 @@ cycle that starts at edge 2.
 
 A reset in mid-traffic abandons every transaction in the slice. The clusters,
 the memory and the I/O master must be reset with it, and the testbench resets
-its models at the same time. The trace buffer contents are lost, because its
+its models at the same time. The memory must not return an R or B after the
+reset for a transfer issued before it. An R or B that arrives with an ID on
+which no transfer is outstanding is taken and dropped without a log entry. The trace buffer contents are lost, because its
 status is cleared. The RAM contents of the data buffer and the trace are not
 cleared, and nothing can read them until they are written again.
 
