@@ -1,0 +1,82 @@
+from cocotb.triggers import RisingEdge
+
+from .benchtest import BenchTest
+from .cases import MessageLog
+from .cluster import Op
+
+WORD = (1 << 64) - 1
+
+
+class FlowTest(BenchTest):
+    """Directed flows of the cluster requests, checked against the decision
+    that the reference model makes for every lookup."""
+
+    base = 0x41000
+
+    def prepare(self):
+        self.events = []
+        self.bench.listeners.append(lambda kind, cycle, payload: self.events.append((kind, cycle, payload)))
+        self.ports = MessageLog(self.bench)
+        self.next_line = self.base
+
+    def fresh(self, count=1, data=None):
+        """New lines with known memory values, kept apart so that each has a set of its own."""
+        lines = [self.next_line + 3 * k for k in range(count)]
+        self.next_line += 3 * count
+        self.bench.init_lines(lines, {line: data for line in lines} if data is not None else None)
+        return lines if count > 1 else lines[0]
+
+    def state(self, cluster, line):
+        return self.bench.cluster(cluster).state(line)
+
+    def data(self, cluster, line):
+        return self.bench.cluster(cluster).line(line).data
+
+    def memory(self, line):
+        return self.env.memory.read_line(line << 6)
+
+    def entry(self, line):
+        return str(self.bench.model.entry(line))
+
+    def seen(self, kind, predicate=lambda payload: True, since=0):
+        return [payload for k, cycle, payload in self.events if k == kind and cycle >= since and predicate(payload)]
+
+    def lookups(self, line, kind=None, requester=None):
+        return [t for t in self.seen("active", lambda t: t.line == line and not t.is_slot)
+                if (kind is None or t.kind == kind) and (requester is None or t.requester == requester)]
+
+    def last_lookup(self, line, kind=None, requester=None):
+        found = self.lookups(line, kind, requester)
+        assert found, f"no lookup of line {line:#x} by {kind.name if kind else 'any request'}"
+        return found[-1]
+
+    def messages(self, port, **fields):
+        return [e for e in self.ports.entries if e["port"] == port and all(e.get(k) == v for k, v in fields.items())]
+
+    def expect(self, txn, before, after, snoop=None, targets=0, grant=None):
+        d = txn.decision
+        assert str(d.before) == before, f"{txn.describe()} looked up {d.before}, the row needs {before}"
+        assert str(d.after) == after, f"{d.describe()}, expected entry after {after}"
+        assert d.snoop == snoop, f"{d.describe()}, expected snoop {snoop}"
+        assert d.targets == targets, f"{d.describe()}, expected targets {targets:#06x}"
+        if grant is not None:
+            assert grant in (d.grant, d.grant_on_miss), f"{d.describe()}, expected grant {grant.name}"
+
+    async def until(self, condition, limit=3000, what="condition"):
+        for _ in range(limit):
+            if condition():
+                return
+            await RisingEdge(self.env.dut.clk)
+        raise AssertionError(f"{what} not reached in {limit} cycles")
+
+    async def share(self, line, clusters):
+        for cluster in clusters:
+            await self.bench.load(cluster, line)
+        await self.bench.quiesce()
+
+    async def modify(self, cluster, line, value, offset=0):
+        await self.bench.store(cluster, line, value, offset=offset, readexclusive=True)
+        await self.bench.quiesce()
+
+    def start(self, cluster, kind, line, **fields):
+        return self.bench.start(cluster, Op(kind, line, **fields))
