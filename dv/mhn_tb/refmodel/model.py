@@ -600,7 +600,11 @@ class SliceModel:
         """The transaction an event of this line belongs to, or None to hold it."""
         self._advance(record, self.cycle)
         txn = record.active
-        if txn is not None and txn.is_slot and txn.outputs == 0 and getattr(txn, "swappable", False):
+        # a slot made behind a transaction that had looked the line up is
+        # settled there, so no waiter can have looked the line up before it
+        settled = txn is not None and txn.is_slot and txn.follows is not None and txn.ambiguous_with is None
+        if txn is not None and txn.is_slot and txn.outputs == 0 and getattr(txn, "swappable", False) \
+                and not settled:
             head = next((t for t in record.chain if not t.is_slot), None)
             evicting = txn.slot_for
             limit = evicting.first_output if evicting.first_output is not None else self.cycle

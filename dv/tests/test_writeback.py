@@ -1,0 +1,392 @@
+import pyuvm
+from cocotb.triggers import ClockCycles
+
+from mhn_tb.cluster import I, M, Op, S
+from mhn_tb.flows import WORD, FlowTest
+from mhn_tb.refmodel import Grant, Kind, Snoop
+
+SEEDS = [3301]
+
+SHARED_CAP = 0x0220
+REQUESTER_CFG = 0x0100
+
+
+def first_id(cluster, txn_id):
+    """Makes txn_id the next one the cluster model hands out."""
+    cluster.free_ids.remove(txn_id)
+    cluster.free_ids.appendleft(txn_id)
+
+
+class WritebackTest(FlowTest):
+    def wbpulls(self, cluster):
+        return self.messages("RSP_OUT", cluster=cluster, message="WbPull")
+
+    async def exhaust(self, victim, holder=8):
+        """Takes every tracker the victim can get: its partition gets no
+        shared tracker, and its reserved trackers wait on forwards to a
+        holder whose snoops are held. Returns the forwards' completions."""
+        bench = self.bench
+        await bench.write_register(REQUESTER_CFG + 4 * victim, 1)
+        await bench.write_register(SHARED_CAP + 4 * 1, 0)
+        held = self.fresh(self.env.build_config.reserved_per_requester)
+        held = held if isinstance(held, list) else [held]
+        for line in held:
+            await bench.load(holder, line)
+        self.env.interconnect.hold("snp", holder)
+        reads = [self.start(victim, "load", line) for line in held]
+        await self.until(lambda: sum(1 for t in bench.model.by_key_all(victim) if t.kind == Kind.READ_SHARED)
+                         == len(held), what="the victim's reads at the home")
+        await ClockCycles(self.env.dut.clk, 10)
+        return reads
+
+
+@pyuvm.test()
+class WritebackVoluntary(WritebackTest):
+    """E{r} with r in M: WbPull naming the transaction, the line written to
+    memory, entry I."""
+
+    async def body(self):
+        line = self.fresh()
+        await self.modify(2, line, 0x2020_2020_2020_2020, offset=40)
+        await self.bench.evict(2, line)
+        await self.bench.quiesce()
+        txn = self.last_lookup(line, Kind.WRITE_BACK)
+        self.expect(txn, "E{2}", "I", grant=Grant.WB_PULL_OWN)
+        pull = self.wbpulls(2)[-1]
+        assert pull["inv_valid"] == 0 and pull["home_txn_id"] == txn.hid, pull
+        assert self.memory(line) >> 320 & WORD == 0x2020_2020_2020_2020
+        assert self.entry(line) == "I"
+        await self.finish()
+
+
+@pyuvm.test()
+class WritebackStale(WritebackTest):
+    """o's WriteBack is held in the interconnect while r's ReadShared is
+    forwarded to o, which answers from the held data. The WriteBack is then
+    looked up on S{o, r}: WbPull naming discard, o removed."""
+
+    async def body(self):
+        bench = self.bench
+        line = self.fresh()
+        await self.modify(3, line, 0x3030_3030)
+        self.env.interconnect.hold("req", 3)
+        writeback = self.start(3, "evict", line)
+        await ClockCycles(self.env.dut.clk, 4)
+        await bench.load(4, line)
+        forward = self.last_lookup(line, Kind.READ_SHARED)
+        await self.until(lambda: forward.answers.get(3) is not None, what="the owner's FwdAck")
+        self.expect(forward, "E{3}", "S{3,4}", Snoop.FWD_SHARED, 1 << 3, Grant.DATA_S)
+        assert forward.answers == {3: "FwdAck dirty"}, forward.answers
+        self.env.interconnect.release("req", 3)
+        await writeback.wait()
+        await bench.quiesce()
+        stale = self.last_lookup(line, Kind.WRITE_BACK)
+        self.expect(stale, "S{3,4}", "S{4}", grant=Grant.WB_PULL_DISCARD)
+        pull = self.wbpulls(3)[-1]
+        assert pull["inv_valid"] == 0 and pull["home_txn_id"] == 0xFF, pull
+        assert self.memory(line) & 0xFFFF_FFFF == 0x3030_3030, "the home copy of the forward was not written"
+        assert self.state(4, line) == S
+        await self.finish()
+
+
+@pyuvm.test()
+class WritebackForcedByState(WritebackTest):
+    """A WriteBack is forced only when an Invalidate to its source is
+    outstanding. The same cluster txn_id is used first for a voluntary and
+    then for a forced WriteBack, and once more with the value of the
+    Invalidate's home txn_id; only the outstanding Invalidate decides."""
+
+    async def body(self):
+        bench = self.bench
+        owner, atomic = 5, 6
+        cluster = bench.cluster(owner)
+        line = self.fresh()
+
+        await self.modify(owner, line, 0x5555)
+        first_id(cluster, 0x5A)
+        await bench.evict(owner, line)
+        voluntary = self.wbpulls(owner)[-1]
+        assert voluntary["txn_id"] == 0x5A and voluntary["inv_valid"] == 0, voluntary
+
+        await self.modify(owner, line, 0x5656)
+        first_id(cluster, 0x5A)
+        old, error = await bench.atomic(atomic, line, 0, 1, 0x10)
+        assert not error and old == 0x5656, f"AtomicData {old:#x}"
+        txn = self.last_lookup(line, Kind.ATOMIC)
+        self.expect(txn, f"E{{{owner}}}", "I", Snoop.INVALIDATE, 1 << owner, Grant.ATOMIC_DATA)
+        assert txn.answers == {owner: "forced WriteBack"}, txn.answers
+        forced = self.wbpulls(owner)[-1]
+        assert forced["txn_id"] == 0x5A and forced["inv_valid"] == 1, forced
+        assert forced["inv_txn_id"] == txn.hid and forced["home_txn_id"] == txn.hid, forced
+
+        await self.modify(owner, line, 0x5757)
+        self.env.interconnect.hold("snp", owner)
+        done = self.start(atomic, "atomic", line, offset=0, size=1, amo_op=1, operand=0x20)
+        await self.until(lambda: self.messages("SNP", cluster=owner, message="Invalidate", line=line)[1:],
+                         what="the second Invalidate")
+        invalidate = self.messages("SNP", cluster=owner, message="Invalidate", line=line)[-1]
+        first_id(cluster, invalidate["txn_id"])
+        self.env.interconnect.release("snp", owner)
+        await done.wait()
+        await bench.quiesce()
+        forced = self.wbpulls(owner)[-1]
+        assert forced["txn_id"] == invalidate["txn_id"] and forced["inv_valid"] == 1, forced
+        assert self.memory(line) & WORD == 0x5777
+        await self.finish()
+
+
+@pyuvm.test()
+class WritebackRefusedResent(WritebackTest):
+    """A WriteBack refused with Retry is re-sent credited after the
+    CreditGrant and then accepted like any voluntary one."""
+
+    async def body(self):
+        bench = self.bench
+        victim = 9
+        line = self.fresh()
+        await self.modify(victim, line, 0x9090)
+        reads = await self.exhaust(victim)
+        writeback = self.start(victim, "evict", line)
+        await self.until(lambda: bench.cluster(victim).retries > 0, what="Retry for the WriteBack")
+        assert bench.cluster(victim).line(line).writeback.refused
+        self.env.interconnect.release("snp", 8)
+        await writeback.wait()
+        for read in reads:
+            await read.wait()
+        await bench.quiesce()
+        sent = self.messages("REQ", cluster=victim, message="WriteBack", line=line)
+        assert [e["credited"] for e in sent] == [0, 1], sent
+        txn = self.last_lookup(line, Kind.WRITE_BACK)
+        self.expect(txn, f"E{{{victim}}}", "I", grant=Grant.WB_PULL_OWN)
+        assert txn.credited
+        pull = self.wbpulls(victim)[-1]
+        assert pull["txn_id"] == sent[0]["txn_id"] and pull["inv_valid"] == 0
+        assert self.memory(line) & 0xFFFF == 0x9090
+        assert bench.cluster(victim).grants == bench.cluster(victim).retries == 1
+        await self.finish()
+
+
+@pyuvm.test()
+class WritebackForcedCredited(WritebackTest):
+    """DR-3: the credited re-send of a refused WriteBack arrives while an
+    Invalidate to its source is outstanding. It is forced, and the credit's
+    tracker goes back: afterwards the victim gets every reserved tracker
+    again without a Retry."""
+
+    async def body(self):
+        bench = self.bench
+        env = self.env
+        victim, other = 9, 10
+        cluster = bench.cluster(victim)
+        line = self.fresh()
+        await self.modify(victim, line, 0x9191)
+        reads = await self.exhaust(victim)
+        writeback = self.start(victim, "evict", line)
+        await self.until(lambda: cluster.retries > 0, what="Retry for the WriteBack")
+
+        # the credited re-send is kept back until the Invalidate has left
+        env.interconnect.hold("req", victim)
+        env.interconnect.release("snp", 8)
+        await self.until(lambda: cluster.grants > 0, what="CreditGrant")
+        atomic = self.start(other, "atomic", line, offset=8, size=1, amo_op=3, operand=0x0F00)
+        await self.until(lambda: self.messages("SNP", cluster=victim, message="Invalidate", line=line),
+                         what="the Atomic's Invalidate")
+        env.interconnect.release("req", victim)
+        await writeback.wait()
+        await atomic.wait()
+        for read in reads:
+            await read.wait()
+        await bench.quiesce()
+
+        sent = self.messages("REQ", cluster=victim, message="WriteBack", line=line)
+        assert [e["credited"] for e in sent] == [0, 1], sent
+        txn = self.last_lookup(line, Kind.ATOMIC)
+        assert txn.answers == {victim: "forced WriteBack"}, txn.answers
+        pull = self.wbpulls(victim)[-1]
+        assert pull["inv_valid"] == 1 and pull["inv_txn_id"] == txn.hid and pull["home_txn_id"] == txn.hid, pull
+        assert not self.lookups(line, Kind.WRITE_BACK), "the forced WriteBack took a tracker"
+
+        await ClockCycles(env.dut.clk, 100)
+        retries = cluster.retries
+        again = self.fresh(env.build_config.reserved_per_requester)
+        again = again if isinstance(again, list) else [again]
+        loads = [self.start(victim, "load", other_line) for other_line in again]
+        await self.until(lambda: all(done.is_set() for done in loads), limit=1500,
+                         what="loads on every reserved tracker of the victim")
+        assert cluster.retries == retries, "a reserved tracker of the victim was not returned"
+        await self.finish()
+
+
+@pyuvm.test()
+class WritebackRefusedBeforeInvalidate(WritebackTest):
+    """SP-2: the Retry of a WriteBack is held behind the Invalidate of its
+    line, so the cluster first takes its WriteBack to be at the home. When
+    the Retry arrives it re-sends the WriteBack uncredited as the forced
+    answer, and the CreditGrant is still spent."""
+
+    async def body(self):
+        bench = self.bench
+        env = self.env
+        victim, other = 9, 11
+        cluster = bench.cluster(victim)
+        line = self.fresh()
+        await self.modify(victim, line, 0x9292)
+        reads = await self.exhaust(victim)
+        env.interconnect.hold_behind("rsp_out", "snp", victim)
+        writeback = self.start(victim, "evict", line)
+        await self.until(lambda: self.messages("RSP_OUT", cluster=victim, message="Retry"), what="Retry")
+        atomic = self.start(other, "atomic", line, offset=0, size=0, amo_op=0, operand=0x1234_5678)
+        await writeback.wait()
+        await atomic.wait()
+        env.interconnect.release("snp", 8)
+        for read in reads:
+            await read.wait()
+        await bench.quiesce()
+        sent = self.messages("REQ", cluster=victim, message="WriteBack", line=line)
+        assert [e["credited"] for e in sent] == [0, 0], sent
+        txn = self.last_lookup(line, Kind.ATOMIC)
+        assert txn.answers == {victim: "forced WriteBack"}, txn.answers
+        assert cluster.grants == cluster.retries == 1
+        assert self.memory(line) & 0xFFFF_FFFF == 0x1234_5678
+        await self.finish()
+
+
+class StandIn(WritebackTest):
+    """o's voluntary WriteBack waits in the chain behind r's request, which
+    would snoop o. No snoop goes to o, the WbPull (inv_valid 0) names r's
+    transaction, and the WriteBack retires later without a lookup."""
+
+    request = None
+
+    async def body(self):
+        bench = self.bench
+        env = self.env
+        owner, requester = 12, 13
+        line = self.fresh()
+
+        # o's ReadExclusive keeps the line while its CompAck is held
+        env.interconnect.hold("rsp_in", owner)
+        await bench.store(owner, line, 0x0C0C_0C0C_0C0C_0C0C, offset=56, readexclusive=True)
+        if self.request == "atomic":
+            done = self.start(requester, "atomic", line, offset=56, size=1, amo_op=1, operand=1)
+        elif self.request == "readexclusive":
+            done = self.start(requester, "store", line, offset=0, value=0x0D0D, mode="readexclusive")
+        else:
+            done = self.start(requester, "load", line)
+        await self.until(lambda: self.messages("REQ", cluster=requester, line=line), what="r's request")
+        writeback = self.start(owner, "evict", line)
+        await self.until(lambda: self.messages("REQ", cluster=owner, message="WriteBack"), what="o's WriteBack")
+        await ClockCycles(env.dut.clk, 8)
+        env.interconnect.release("rsp_in", owner)
+        await writeback.wait()
+        await done.wait()
+        await bench.quiesce()
+
+        kind = {"atomic": Kind.ATOMIC, "readexclusive": Kind.READ_EXCLUSIVE, "readshared": Kind.READ_SHARED}
+        txn = self.last_lookup(line, kind[self.request], requester)
+        assert txn.answers == {owner: "WriteBack in the chain"}, txn.answers
+        assert not [e for e in self.messages("SNP", cluster=owner, line=line) if e["cycle"] >= txn.cycle]
+        pull = self.wbpulls(owner)[-1]
+        assert pull["inv_valid"] == 0 and pull["home_txn_id"] == txn.hid, pull
+        assert not self.lookups(line, Kind.WRITE_BACK), "the stand-in WriteBack was looked up"
+        assert [e["message"] for e in self.wbpulls(owner)] == ["WbPull"]
+        self.check(line, txn)
+        await self.finish()
+
+
+@pyuvm.test()
+class StandInForInvalidate(StandIn):
+    request = "atomic"
+
+    def check(self, line, txn):
+        self.expect(txn, "E{12}", "I", Snoop.INVALIDATE, 1 << 12, Grant.ATOMIC_DATA)
+        assert self.messages("DAT_OUT", cluster=13, message="AtomicData")[-1]["value"] == 0x0C0C_0C0C_0C0C_0C0C
+        assert self.memory(line) >> 448 == 0x0C0C_0C0C_0C0C_0C0D
+
+
+@pyuvm.test()
+class StandInForFwdShared(StandIn):
+    """SP-6: in place of a FwdShared the stand-in counts as FwdAck dirty, so
+    the home sends DataS and writes memory."""
+
+    request = "readshared"
+
+    def check(self, line, txn):
+        self.expect(txn, "E{12}", "S{12,13}", Snoop.FWD_SHARED, 1 << 12, Grant.DATA_S)
+        grant = self.messages("DAT_OUT", cluster=13, line=line)
+        assert [e["message"] for e in grant] == ["DataS"], grant
+        assert self.memory(line) >> 448 == 0x0C0C_0C0C_0C0C_0C0C
+        assert self.state(13, line) == S and self.state(12, line) == I
+
+
+@pyuvm.test()
+class StandInForFwdExclusive(StandIn):
+    """SP-6: in place of a FwdExclusive the home sends DataE, which r
+    installs in M, and writes nothing."""
+
+    request = "readexclusive"
+
+    def check(self, line, txn):
+        self.expect(txn, "E{12}", "E{13}", Snoop.FWD_EXCLUSIVE, 1 << 12, Grant.DATA_E)
+        grant = self.messages("DAT_OUT", cluster=13, line=line)
+        assert [e["message"] for e in grant] == ["DataE"], grant
+        assert not self.seen("write", lambda p: p[0] is txn)
+        assert self.state(13, line) == M
+        assert self.data(13, line) >> 448 == 0x0C0C_0C0C_0C0C_0C0C
+
+
+@pyuvm.test()
+class CleanEvict(WritebackTest):
+    """Comp in every entry state: r removed from S{P} and from E{r}, and an
+    entry that does not record r is left as it is."""
+
+    async def body(self):
+        bench = self.bench
+        shared, exclusive, other = self.fresh(3)
+        await self.share(shared, [1, 2])
+        await bench.evict(1, shared)
+        self.expect(self.last_lookup(shared, Kind.CLEAN_EVICT), "S{1,2}", "S{2}", grant=Grant.COMP)
+        await bench.evict(2, shared)
+        self.expect(self.last_lookup(shared, Kind.CLEAN_EVICT), "S{2}", "I", grant=Grant.COMP)
+
+        await self.share(exclusive, [3])
+        await bench.evict(3, exclusive)
+        self.expect(self.last_lookup(exclusive, Kind.CLEAN_EVICT), "E{3}", "I", grant=Grant.COMP)
+
+        await self.share(other, [4])
+        await bench.run_op(5, Op("raw", other, value=int(Kind.CLEAN_EVICT)))
+        self.expect(self.last_lookup(other, Kind.CLEAN_EVICT), "E{4}", "E{4}", grant=Grant.COMP)
+        assert len(self.messages("RSP_OUT", message="Comp")) == 4
+        assert not self.seen("write")
+        await self.finish()
+
+
+@pyuvm.test()
+class SilentEvictions(WritebackTest):
+    """Silent drops leave the filter over-approximating: an Invalidate still
+    goes to every recorded sharer, which answers InvAck from I, and an
+    Atomic on E{o} after o dropped its copy reads memory after the InvAck."""
+
+    async def body(self):
+        bench = self.bench
+        shared, exclusive = self.fresh(2)
+        await self.share(shared, [1, 2, 3])
+        for cluster in (1, 2, 3):
+            await bench.evict(cluster, shared, silent=True)
+        assert self.entry(shared) == "S{1,2,3}"
+        await self.modify(4, shared, 0x4444)
+        txn = self.last_lookup(shared, Kind.READ_EXCLUSIVE)
+        self.expect(txn, "S{1,2,3}", "E{4}", Snoop.INVALIDATE, 0b1110, Grant.DATA_E)
+        assert txn.answers == {1: "InvAck", 2: "InvAck", 3: "InvAck"}
+
+        await self.share(exclusive, [5])
+        await bench.evict(5, exclusive, silent=True)
+        memory = self.memory(exclusive)
+        old, error = await bench.atomic(6, exclusive, 8, 2, 0xFF)
+        assert not error and old == memory >> 64 & WORD
+        txn = self.last_lookup(exclusive, Kind.ATOMIC)
+        self.expect(txn, "E{5}", "I", Snoop.INVALIDATE, 1 << 5, Grant.ATOMIC_DATA)
+        assert txn.answers == {5: "InvAck"}
+        await bench.quiesce()
+        assert self.memory(exclusive) >> 64 & WORD == old & 0xFF
+        await self.finish()
