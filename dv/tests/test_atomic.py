@@ -1,0 +1,153 @@
+import pyuvm
+
+from mhn_tb.cluster import I
+from mhn_tb.flows import FlowTest
+from mhn_tb.refmodel import Grant, Kind, Snoop
+
+SEEDS = [4409]
+
+REQUESTER = 7
+SHARERS = (1, 2)
+OWNER = 3
+
+# old value negative, operand positive, so that every signed and unsigned
+# comparison picks a different side
+OLD = {32: 0x8000_0005, 64: 0x8000_0000_0000_0005}
+OPERAND = 7
+# operand bits the size does not use, which must be ignored
+NOISE = {32: 0x5A5A_5A5A_0000_0000, 64: 0}
+OFFSET = {32: 12, 64: 40}
+
+OPERATIONS = [("swap", 0), ("add", 1), ("and", 2), ("or", 3), ("xor", 4), ("smin", 5), ("smax", 6),
+              ("umin", 7), ("umax", 8), ("cas hit", 9), ("cas miss", 9)]
+
+
+def to_signed(value, width):
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def new_value(name, width, old, operand, swap):
+    mask = (1 << width) - 1
+    results = {
+        "swap": operand,
+        "add": (old + operand) & mask,
+        "and": old & operand,
+        "or": old | operand,
+        "xor": old ^ operand,
+        "smin": min(old, operand, key=lambda v: to_signed(v, width)),
+        "smax": max(old, operand, key=lambda v: to_signed(v, width)),
+        "umin": min(old, operand),
+        "umax": max(old, operand),
+        "cas hit": swap if operand == old else old,
+        "cas miss": swap if operand == old else old,
+    }
+    return results[name]
+
+
+def operand_field(name, width, old):
+    """The 128-bit req_operand for one case, and the value it compares or
+    combines, and the swap value."""
+    swap = 0x1234_5678_9ABC_DEF0 & ((1 << width) - 1)
+    if name.startswith("cas"):
+        compare = old if name == "cas hit" else old ^ 1
+        return compare | NOISE[width] | (swap | NOISE[width]) << 64, compare, swap
+    return OPERAND | NOISE[width], OPERAND, swap
+
+
+class AtomicTable(FlowTest):
+    """Every operation at 32 and 64 bits on lines in one directory state.
+    The old value returned with AtomicData and the new line in memory are
+    computed here, and the model checks them as well."""
+
+    holder = None
+
+    async def body(self):
+        bench = self.bench
+        for width in (32, 64):
+            for name, code in OPERATIONS:
+                line = self.fresh()
+                offset = OFFSET[width]
+                base = bench.rng.getrandbits(512)
+                base &= ~(((1 << width) - 1) << (8 * offset))
+                base |= OLD[width] << (8 * offset)
+                bench.init_lines([line], {line: base})
+                line_before = await self.setup(line, base)
+
+                operand, value, swap = operand_field(name, width, OLD[width])
+                old, error = await bench.atomic(REQUESTER, line, offset, code, operand, size=int(width == 64))
+                await bench.quiesce()
+                case = f"{name} {width}-bit on {self.holder or 'a miss'}"
+                assert not error, f"{case}: error flag"
+                assert old == OLD[width], f"{case}: AtomicData {old:#x}, expected {OLD[width]:#x}"
+                new = new_value(name, width, OLD[width], value, swap)
+                mask = ((1 << width) - 1) << (8 * offset)
+                expected = (line_before & ~mask) | (new << (8 * offset))
+                assert self.memory(line) == expected, \
+                    f"{case}: memory {self.memory(line):#x}, expected {expected:#x}"
+                self.check_decision(self.last_lookup(line, Kind.ATOMIC), case)
+                assert self.entry(line) == "I"
+                for cluster in set(SHARERS) | {OWNER, REQUESTER}:
+                    assert self.state(cluster, line) == I, f"{case}: cluster {cluster} keeps a copy"
+        await self.finish()
+
+    async def setup(self, line, base):
+        return base
+
+    def check_decision(self, txn, case):
+        d = txn.decision
+        assert d.grant == Grant.ATOMIC_DATA and str(d.after) == "I", f"{case}: {d.describe()}"
+
+
+@pyuvm.test()
+class AtomicMiss(AtomicTable):
+    """I: memory read, ALU, write, AtomicData, no snoop."""
+
+    def check_decision(self, txn, case):
+        super().check_decision(txn, case)
+        assert str(txn.decision.before) == "I" and txn.decision.snoop is None, f"{case}: {txn.decision.describe()}"
+
+
+@pyuvm.test()
+class AtomicShared(AtomicTable):
+    """S{P}: Invalidate P, memory read at once, ALU after the last InvAck."""
+
+    holder = "a line shared by two clusters"
+
+    async def setup(self, line, base):
+        await self.share(line, SHARERS)
+        return base
+
+    def check_decision(self, txn, case):
+        super().check_decision(txn, case)
+        self.expect(txn, "S{1,2}", "I", Snoop.INVALIDATE, 0b110, Grant.ATOMIC_DATA)
+        assert txn.answers == {1: "InvAck", 2: "InvAck"}, f"{case}: {txn.answers}"
+
+
+@pyuvm.test()
+class AtomicOtherModified(AtomicTable):
+    """E{o} with o in M: Invalidate o, which answers with a forced
+    WriteBack, and the ALU works on o's data."""
+
+    holder = "a line another cluster holds in M"
+    writer = OWNER
+
+    async def setup(self, line, base):
+        value = 0x0123_4567_89AB_CDEF
+        await self.modify(self.writer, line, value, offset=0)
+        return base & ~((1 << 64) - 1) | value
+
+    def check_decision(self, txn, case):
+        super().check_decision(txn, case)
+        self.expect(txn, f"E{{{self.writer}}}", "I", Snoop.INVALIDATE, 1 << self.writer, Grant.ATOMIC_DATA)
+        assert txn.answers == {self.writer: "forced WriteBack"}, f"{case}: {txn.answers}"
+        pull = self.messages("RSP_OUT", cluster=self.writer, message="WbPull")[-1]
+        assert pull["inv_valid"] == 1 and pull["home_txn_id"] == txn.hid, f"{case}: {pull}"
+
+
+@pyuvm.test()
+class AtomicOwnModified(AtomicOtherModified):
+    """E{r} with r in M: the Atomic invalidates its own requester, which
+    answers with a forced WriteBack, and the ALU works on that data."""
+
+    holder = "a line the requester holds in M"
+    writer = REQUESTER
