@@ -70,8 +70,9 @@ The Covered by column names the test or run and says whether it exists. Tests li
        is never returned.
      - Serious
      - A forced WriteBack gives its credit back.
-     - Planned: directed test ``dr3_forced_credited_writeback``, which
-       checks that tracker and credit counts return to idle.
+     - ``test_writeback`` WritebackForcedCredited, which then takes every
+       reserved tracker of the cluster again without a Retry, and
+       ``test_cases`` Sr1RefusedWritebackInvalidate.
    * - DR-4
      - Request B hits tail A in the CAM at I1, A retires in the same cycle
        with no successor, and B is appended to a retired entry at I2, so the
@@ -91,9 +92,12 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Serious
      - The WbPull names the Invalidate it answered, and the cluster drops
        that Invalidate when it arrives.
-     - ``make model`` replay. ``test_cases`` Dr5WbpullOvertakesInvalidate is
-       listed as a known issue, because its WriteBack reaches the home before
-       the Invalidate is sent.
+     - ``make model`` replay, ``test_cases`` Dr5WbpullOvertakesInvalidateTimed
+       (the WriteBack is held until the Invalidate has left SNP), and
+       ``test_corner`` CrossingWritebackWbPullFirst.
+       ``test_cases`` Dr5WbpullOvertakesInvalidate is listed as a known
+       issue, because its WriteBack reaches the home before the Invalidate
+       is sent.
    * - DR-6
      - Reserved trackers gave every cluster a throughput floor and the
        weights acted only on credits, while the REQ port is the bottleneck,
@@ -228,8 +232,10 @@ The Covered by column names the test or run and says whether it exists. Tests li
        has looked the line up, else at the head of the chain, and a lookup
        already in the pipeline is made again behind it. The slot's accept
        record carries the home txn_id of the transaction it follows, or 0xFF.
-     - ``make model`` (both models, with replays), and ``test_second_review``
-       BackInvalidationInAcceptOrder. ``test_cases`` Sr5EvictWithWaiters and
+     - ``make model`` (both models, with replays), ``test_second_review``
+       BackInvalidationInAcceptOrder, ``test_cases`` Sr5EvictWithWaitersServed
+       and Sr5EvictLookupInPipelineSweep, and ``test_corner``
+       EvictionStandsInWriteback. ``test_cases`` Sr5EvictWithWaiters and
        Sr5EvictLookupInPipeline are listed as known issues, since their
        expected order does not match the directory states the cases create.
    * - SR-6
@@ -265,9 +271,9 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - The cluster re-sends the refused WriteBack uncredited as soon as it
        both holds a refused WriteBack and has an Invalidate of the line to
        answer, whichever arrived first.
-     - Planned: directed test ``sp2_retry_after_invalidate``, in which the
-       interconnect model delays RSP out behind SNP, and the rumur message-level
-       model.
+     - ``test_writeback`` WritebackRefusedBeforeInvalidate, in which the
+       interconnect model delays RSP out behind SNP, and the rumur
+       message-level model.
    * - SP-3
      - A cluster gets a CreditGrant when it has nothing to send. Kept
        unspent, the credit holds a tracker aside for as long as the cluster
@@ -283,7 +289,7 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Minor
      - The duplicate check compares only with trackers of the same cluster
        whose response has not been sent.
-     - Planned: directed test ``sp4_request_overtakes_compack``.
+     - ``test_exclusive`` UpgradeOvertakesCompAck.
    * - SP-5
      - In a cycle after REQ was idle, the credit arbiter grants a waiter that
        is ahead while I2 admits a first-time request. Both see the last
@@ -303,7 +309,7 @@ The Covered by column names the test or run and says whether it exists. Tests li
        home sends DataS and writes memory. In place of a FwdExclusive it
        sends DataE (installed in M), and in place of a FwdShared to the
        home it sends the data to the I/O port and to memory.
-     - Planned: directed test ``sp6_writeback_stands_in_for_forward``.
+     - ``test_writeback`` StandInForFwdShared and StandInForFwdExclusive.
    * - SP-7
      - The I/O port shares ingress with REQ. With REQ ready in every cycle,
        as first planned, I/O line requests starve under full cluster load.

@@ -93,6 +93,7 @@ class CaseRunner:
         self.log = MessageLog(self.bench)
         self.failures = []
         self.reader = None
+        self.alternatives_seen = set()
 
     # symbols
 
@@ -305,6 +306,11 @@ class CaseRunner:
         for index, (label, steps, variables) in enumerate(passes):
             self.variables = variables
             await self.one_pass(label, steps, index)
+        if case["expect"].get("every_alternative"):
+            names = [name for alternative in case["expect"]["one_of"] for name in alternative]
+            missing = [name for name in names if name not in self.alternatives_seen]
+            if missing:
+                self.failures.append(f"{case['name']}: no pass of the sweep took {missing}")
         status = await self.env.apb.read(PROTO_STATUS)
         if case["expect"].get("protocol_errors") == 0 and status & 1:
             info = await self.env.apb.read(PROTO_STATUS + 4)
@@ -339,9 +345,11 @@ class CaseRunner:
             if item.get("port") == "TRACE" and not self.trace_has(records, item):
                 self.failures.append(f"{self.name}: no trace record {item}")
         if "one_of" in expect:
-            if not any(self.find_sequence(entries, sequence) is None
-                       for alternative in expect["one_of"] for sequence in alternative.values()):
+            found = [name for alternative in expect["one_of"] for name, sequence in alternative.items()
+                     if self.find_sequence(entries, sequence) is None]
+            if not found:
                 self.failures.append(f"{self.name}: none of {list(a for o in expect['one_of'] for a in o)} seen")
+            self.alternatives_seen.update(found)
         for item in expect.get("absent", []):
             limit = len(entries)
             if "before" in item:

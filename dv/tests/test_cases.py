@@ -48,6 +48,11 @@ class Dr5WbpullOvertakesInvalidate(CaseTest):
 
 
 @pyuvm.test()
+class Dr5WbpullOvertakesInvalidateTimed(CaseTest):
+    case = "dr5_wbpull_overtakes_invalidate_timed"
+
+
+@pyuvm.test()
 class Mc1SlotBehindRetiringHead(CaseTest):
     case = "mc1_slot_behind_retiring_head"
 
@@ -83,5 +88,15 @@ class Sr5EvictLookupInPipeline(CaseTest):
 
 
 @pyuvm.test()
+class Sr5EvictLookupInPipelineSweep(CaseTest):
+    case = "sr5_evict_lookup_in_pipeline_sweep"
+
+
+@pyuvm.test()
 class Sr5EvictWithWaiters(CaseTest):
     case = "sr5_evict_with_waiters"
+
+
+@pyuvm.test()
+class Sr5EvictWithWaitersServed(CaseTest):
+    case = "sr5_evict_with_waiters_served"
