@@ -142,7 +142,8 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - A flagged source writes nothing, and a poison table flags reads of
        lines whose write failed.
      - ``dv/unit/memory`` (SLVERR on R and on B, poison table set, cleared
-       and full). Planned: top-level tests through an Atomic and a partial
+       and full), ``test_atomic`` AtomicReadError and ``test_writeback``
+       WritebackWriteError. Planned: a top-level test through a partial
        write.
    * - DR-11
      - ReadShared on E{r}, after a silent drop of E, had no row.

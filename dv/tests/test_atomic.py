@@ -7,6 +7,10 @@ from mhn_tb.refmodel import Grant, Kind, Snoop
 SEEDS = [4409]
 
 REQUESTER = 7
+SLVERR = 2
+MEM_STATUS = 0x0420
+MEM_INFO = 0x042C
+IRQ_STATUS = 0x0008
 SHARERS = (1, 2)
 OWNER = 3
 
@@ -151,3 +155,32 @@ class AtomicOwnModified(AtomicOtherModified):
 
     holder = "a line the requester holds in M"
     writer = REQUESTER
+
+
+@pyuvm.test()
+class AtomicReadError(FlowTest):
+    """DR-10: the Atomic's memory read returns SLVERR. AtomicData carries
+    the error flag, nothing is written, and the error is logged. The next
+    Atomic on the line works on the unchanged value."""
+
+    async def body(self):
+        bench = self.bench
+        line = self.fresh()
+        word = self.memory(line) >> 64 & ((1 << 64) - 1)
+        self.env.memory.inject_error("r", line << 6, SLVERR, 1)
+        _, error = await bench.atomic(REQUESTER, line, 8, 1, 0x100)
+        await bench.quiesce()
+        assert error, "AtomicData after a failed read has no error flag"
+        txn = self.last_lookup(line, Kind.ATOMIC)
+        assert not self.seen("write", lambda p: p[0] is txn), "a flagged Atomic wrote memory"
+        assert self.memory(line) >> 64 & ((1 << 64) - 1) == word
+        status = await self.env.apb.read(MEM_STATUS)
+        info = await self.env.apb.read(MEM_INFO)
+        assert status & 1 and info & 0x13 == SLVERR, f"MEM_STATUS {status:#x}, MEM_INFO {info:#x}"
+        assert await self.env.apb.read(IRQ_STATUS) >> 2 & 1
+
+        old, error = await bench.atomic(REQUESTER, line, 8, 1, 0x100)
+        await bench.quiesce()
+        assert not error and old == word
+        assert self.memory(line) >> 64 & ((1 << 64) - 1) == (word + 0x100) & ((1 << 64) - 1)
+        await self.finish()

@@ -9,6 +9,10 @@ SEEDS = [3301]
 
 SHARED_CAP = 0x0220
 REQUESTER_CFG = 0x0100
+MEM_STATUS = 0x0420
+MEM_INFO = 0x042C
+IRQ_STATUS = 0x0008
+SLVERR = 2
 
 
 def first_id(cluster, txn_id):
@@ -389,4 +393,30 @@ class SilentEvictions(WritebackTest):
         assert txn.answers == {5: "InvAck"}
         await bench.quiesce()
         assert self.memory(exclusive) >> 64 & WORD == old & 0xFF
+        await self.finish()
+
+
+@pyuvm.test()
+class WritebackWriteError(WritebackTest):
+    """DR-10: the memory write of a voluntary WriteBack ends with SLVERR.
+    The line enters the poison table, so a later read of it returns DataE
+    with the error flag although RRESP is OKAY, and the flow is unchanged."""
+
+    async def body(self):
+        bench = self.bench
+        line = self.fresh()
+        await self.modify(2, line, 0x2222)
+        self.env.memory.inject_error("b", line << 6, SLVERR, 1)
+        await bench.evict(2, line)
+        await bench.quiesce()
+        status = await self.env.apb.read(MEM_STATUS)
+        info = await self.env.apb.read(MEM_INFO)
+        assert status & 1 and info & 0x13 == 0x10 | SLVERR, f"MEM_STATUS {status:#x}, MEM_INFO {info:#x}"
+        assert await self.env.apb.read(IRQ_STATUS) >> 3 & 1
+
+        await bench.load(3, line)
+        await bench.quiesce()
+        assert bench.cluster(3).line(line).poisoned, "the read of a poisoned line has no error flag"
+        self.expect(self.last_lookup(line, Kind.READ_SHARED), "I", "E{3}", grant=Grant.DATA_E)
+        assert self.messages("RSP_IN", cluster=3, message="CompAck"), "CompAck is still owed after an error"
         await self.finish()
