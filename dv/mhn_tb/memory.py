@@ -154,10 +154,10 @@ class MemoryModel(uvm_component):
 
     def _on_reset(self, asserted):
         if asserted:
-            # the channel sources keep their queues through a reset, which
-            # would send R and B of transfers issued before it
-            self.r.clear()
-            self.b.clear()
+            # memory is reset with the slice, so beats queued in the AXI
+            # channels before the reset are dropped, not sent after it
+            for channel in (self.ar, self.r, self.aw, self.w, self.b):
+                channel.clear()
             self.reads.clear()
             self.writes.clear()
             self.aw_pending.clear()
