@@ -1300,7 +1300,8 @@ visits its lines. An INCR burst gives one request per line it touches, and a
 FIXED burst gives one request. A WRAP burst gives one request for each run of
 consecutive beats in one line, in beat order from the start address, so a
 burst that starts inside a line and wraps back into it gives two requests
-for that line. A read gives ReadOnce requests. A write gives WriteUnique
+for that line. Each request is served on its own, so the beats of the second
+visit may observe a write that was served between the two. A read gives ReadOnce requests. A write gives WriteUnique
 requests, each with the union of its strobed bytes in that line. For a FIXED
 write, later beats overwrite earlier ones. A line with no strobed byte makes
 no request. The line requests are presented to admission as requester 16.

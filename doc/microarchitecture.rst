@@ -438,6 +438,99 @@ S0 stops issuing only when the write queue is full. The init walk writes one
 row in each of the four banks per cycle. The debug read for the trace
 snapshot enters at S0 like a lookup and is dropped after S1.
 
+Data buffer
+-----------
+
+The buffer holds the 64 lines in one 1R1W RAM and keeps per line, in flops, a
+free flag, the home id it is bound to, a landed flag for DAT in, an I/O flag,
+the 64-bit byte mask of valid bytes and the error flag.
+
+Free lines are found in four groups of 16 in parallel, the lowest free line of
+each group. A fill without a line of its own is served first, then the
+back-invalidation slots, the trackers and the I/O port, each from a different
+group, so four lines can be taken in one cycle. A reservation is granted only
+while more than four lines would stay free, which keeps a line for every fill
+in flight, and the I/O port only while it holds fewer than 16. An I/O line
+request binds the line it reserved to its tracker instead of taking a new
+one.
+
+DAT in is taken in every cycle. In D1 the message's home id is compared with
+the bound id of every held line. A match that has not landed yet is written, a
+message with 0xFF is dropped, and any other message is unexpected data and is
+logged.
+
+Writes run in three stages, with DAT in ahead of a round-robin over fills,
+ALU results and I/O lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - W0
+     - Source choice. A fill takes its line here when it has none.
+   * - W1
+     - The bytes to write and to keep, from the line's mask or, when W2
+       holds the same line, from W2's result. A merge read of the RAM is
+       issued when both are non-zero.
+   * - W2
+     - Byte merge over the RAM word, or over the word W2 wrote in the
+       previous cycle when that was the same line, because the RAM returns
+       the old word then. RAM write, mask and error update.
+
+Data from a cluster and from memory is written under the mask, so it fills
+only the bytes that are not yet valid. A partial WriteUnique therefore keeps
+its own bytes whichever arrives first. The error flag of a line is the OR of
+every write since its reservation. The fill and DAT in events reach the
+tracker table and the snoop unit one cycle after W2.
+
+The RAM read port serves the merge read first, then DAT out, the memory
+master, the ALU and the I/O slave in turn. A client read of a line that W1 or
+W2 holds waits, so it never returns the word before that write.
+
+DAT out takes commands from the tracker table and direct fills from W2 in
+turn, reads the line in O1 and queues the message in O2 (three entries). A
+direct fill that arrives while the port and its queue are empty goes straight
+to the queue without a line. A command may release its line after the send.
+
+Memory master
+-------------
+
+Every write holds one of the 32 AXI IDs from its hand-off until its B. A
+write whose line already has a write outstanding waits for that write's B
+before it reads its data, so writes to one line reach memory in hand-off
+order. Writes ready to go are picked round-robin, their data is read from
+the buffer into a two-entry queue, and AW and W leave the queue head
+independently. The write counts as handed when its data is read, and the
+buffer line is released then.
+
+A read to a line with a write outstanding waits in an eight-entry hold table
+for that write's B, without holding back other reads. A read leaves the
+table when its ID has room (four reads per ID, two with ``MHN_SMALL``), and
+the IDs are taken round-robin. The poison table is checked as the read
+leaves, which is after the B it waited for has updated the table. R data goes
+through a two-entry queue to the buffer, and ``m_axi_rready`` is low while
+that queue or the error queue is full.
+
+The poison table is a CAM of eight lines. A failed write enters it unless
+its line is already there, and a successful write whose strobes cover the
+line removes it. A failed write that finds the table full is logged as
+POISON_FULL. The memory B of a WriteUnique is passed to the I/O slave with
+its entry (``mem_io_b``). R and B errors enter a four-entry queue that sends
+one event per cycle to the register block.
+
+Registers
+---------
+
+The register block answers every access outside the trace block in the cycle
+after its setup phase. Trace accesses are forwarded to the trace unit and
+wait for its answer. The RAS inputs are one event per unit and cycle, and each
+unit with several events in one cycle queues them. Each log part sorts the
+events of a cycle into its slot order, keeps the details of the first one
+while VALID is clear, and adds them all to COUNT. ``irq`` is registered from
+IRQ_STATUS AND IRQ_ENABLE.
+
 I/O slave
 ---------
 
