@@ -224,7 +224,7 @@ module mhn_tracker_table
     for (int unsigned t = 0; t < TRACKERS; t++) begin
       wake_request[t] = view[t].valid && (view[t].lk_state == LK_WAKE);
       lookup_ready[t] = view[t].valid && (view[t].lk_state == LK_READY);
-      lookup_payload[t].hid = TXN_W'(t);
+      lookup_payload[t].hid = '0;
       lookup_payload[t].line_addr = lines[t];
       lookup_payload[t].requester = view[t].requester;
       lookup_payload[t].partition = view[t].partition;

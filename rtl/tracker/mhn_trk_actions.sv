@@ -93,10 +93,43 @@ module mhn_trk_actions
     logic                error;
   } io_payload_t;
 
+  // Only what differs between trackers goes through the payload muxes. The
+  // home id is the winner's index, and the data command of a direct read is
+  // rebuilt from the read payload.
+  typedef struct packed {
+    snp_op_e                opcode;
+    logic [CLUSTERS-1:0]    targets;
+    logic [LINE_ADDR_W-1:0] line_addr;
+    logic                   fwd_home;
+    logic [CLUSTER_W-1:0]   fwd_cluster;
+    logic [TXN_W-1:0]       fwd_txn_id;
+    logic                   owner_valid;
+    logic [CLUSTER_W-1:0]   owner;
+  } snoop_payload_t;
+
+  typedef struct packed {
+    dat_out_op_e          opcode;
+    logic [CLUSTER_W-1:0] dst;
+    logic [TXN_W-1:0]     txn_id;
+    logic [DB_LINE_W-1:0] line;
+    logic                 error;
+    logic                 release_line;
+  } data_payload_t;
+
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] line_addr;
+    logic                   line_valid;
+    logic [DB_LINE_W-1:0]   line;
+    logic                   direct;
+    dat_out_op_e            data_op;
+    logic [CLUSTER_W-1:0]   dst;
+    logic [TXN_W-1:0]       txn_id;
+  } read_payload_t;
+
   line_payload_t [TRACKERS-1:0] line_payload;
-  snoop_req_t [TRACKERS-1:0] snoop_payload;
-  mem_read_req_t [TRACKERS-1:0] read_payload;
-  dat_out_cmd_t [TRACKERS-1:0] data_payload;
+  snoop_payload_t [TRACKERS-1:0] snoop_payload;
+  read_payload_t [TRACKERS-1:0] read_payload;
+  data_payload_t [TRACKERS-1:0] data_payload;
   rsp_out_msg_t [TRACKERS-1:0] rsp_payload;
   mem_write_req_t [TRACKERS-1:0] write_payload;
   alu_payload_t [TRACKERS-1:0] alu_payload;
@@ -129,7 +162,6 @@ module mhn_trk_actions
       line_payload[t].line = view[t].bind_target;
 
       snoop_payload[t] = '0;
-      snoop_payload[t].hid = TXN_W'(t);
       snoop_payload[t].opcode = view[t].snoop_op;
       snoop_payload[t].targets = view[t].snoop_targets;
       snoop_payload[t].line_addr = lines[t];
@@ -143,27 +175,20 @@ module mhn_trk_actions
         end
       end
 
-      data_payload[t] = '0;
       data_payload[t].opcode = view[t].data_op;
       data_payload[t].dst = view[t].requester[CLUSTER_W-1:0];
       data_payload[t].txn_id = view[t].txn_id;
-      data_payload[t].hid = TXN_W'(t);
-      data_payload[t].source = DATSRC_LINE;
       data_payload[t].line = view[t].line;
       data_payload[t].error = view[t].data_error;
       data_payload[t].release_line = view[t].data_release;
 
-      read_payload[t] = '0;
-      read_payload[t].hid = TXN_W'(t);
       read_payload[t].line_addr = lines[t];
       read_payload[t].line_valid = view[t].line_valid;
       read_payload[t].line = view[t].line;
       read_payload[t].direct = view[t].read_direct;
-      if (view[t].read_direct) begin
-        read_payload[t].direct_cmd = data_payload[t];
-        read_payload[t].direct_cmd.error = 1'b0;
-        read_payload[t].direct_cmd.release_line = 1'b1;
-      end
+      read_payload[t].data_op = view[t].data_op;
+      read_payload[t].dst = view[t].requester[CLUSTER_W-1:0];
+      read_payload[t].txn_id = view[t].txn_id;
 
       rsp_payload[t] = '0;
       rsp_payload[t].opcode = view[t].rsp_op;
@@ -199,6 +224,9 @@ module mhn_trk_actions
   logic io_out_valid;
   logic release_out_valid;
   line_payload_t line_out;
+  snoop_payload_t snoop_out;
+  read_payload_t read_out;
+  data_payload_t data_payload_out;
   alu_payload_t alu_payload_out;
   io_payload_t io_out;
   logic [DB_LINE_W-1:0] release_out;
@@ -233,7 +261,7 @@ module mhn_trk_actions
 
   mhn_trk_action_arb #(
       .N(TRACKERS),
-      .WIDTH($bits(snoop_req_t))
+      .WIDTH($bits(snoop_payload_t))
   ) u_snoop_arb (
       .clk(clk),
       .rst_n(rst_n),
@@ -243,14 +271,14 @@ module mhn_trk_actions
       .load_valid(),
       .load_index(),
       .out_valid(snoop_out_valid),
-      .out_payload(trk_snp_req),
+      .out_payload(snoop_out),
       .out_index(snoop_out_index),
       .out_ready(snp_trk_req_ready)
   );
 
   mhn_trk_action_arb #(
       .N(TRACKERS),
-      .WIDTH($bits(mem_read_req_t))
+      .WIDTH($bits(read_payload_t))
   ) u_read_arb (
       .clk(clk),
       .rst_n(rst_n),
@@ -260,14 +288,14 @@ module mhn_trk_actions
       .load_valid(),
       .load_index(),
       .out_valid(read_out_valid),
-      .out_payload(trk_mem_rd),
+      .out_payload(read_out),
       .out_index(read_out_index),
       .out_ready(mem_trk_rd_ready)
   );
 
   mhn_trk_action_arb #(
       .N(TRACKERS),
-      .WIDTH($bits(dat_out_cmd_t))
+      .WIDTH($bits(data_payload_t))
   ) u_data_arb (
       .clk(clk),
       .rst_n(rst_n),
@@ -277,7 +305,7 @@ module mhn_trk_actions
       .load_valid(),
       .load_index(),
       .out_valid(data_out_valid),
-      .out_payload(data_out),
+      .out_payload(data_payload_out),
       .out_index(data_out_index),
       .out_ready(data_out_ready)
   );
@@ -370,6 +398,43 @@ module mhn_trk_actions
 
   // unit outputs
   always_comb begin
+    trk_snp_req = '0;
+    trk_snp_req.hid = TXN_W'(snoop_out_index);
+    trk_snp_req.opcode = snoop_out.opcode;
+    trk_snp_req.targets = snoop_out.targets;
+    trk_snp_req.line_addr = snoop_out.line_addr;
+    trk_snp_req.fwd_home = snoop_out.fwd_home;
+    trk_snp_req.fwd_cluster = snoop_out.fwd_cluster;
+    trk_snp_req.fwd_txn_id = snoop_out.fwd_txn_id;
+    trk_snp_req.owner_valid = snoop_out.owner_valid;
+    trk_snp_req.owner = snoop_out.owner;
+
+    data_out = '0;
+    data_out.opcode = data_payload_out.opcode;
+    data_out.dst = data_payload_out.dst;
+    data_out.txn_id = data_payload_out.txn_id;
+    data_out.hid = TXN_W'(data_out_index);
+    data_out.source = DATSRC_LINE;
+    data_out.line = data_payload_out.line;
+    data_out.error = data_payload_out.error;
+    data_out.release_line = data_payload_out.release_line;
+
+    trk_mem_rd = '0;
+    trk_mem_rd.hid = TXN_W'(read_out_index);
+    trk_mem_rd.line_addr = read_out.line_addr;
+    trk_mem_rd.line_valid = read_out.line_valid;
+    trk_mem_rd.line = read_out.line;
+    trk_mem_rd.direct = read_out.direct;
+    if (read_out.direct) begin
+      trk_mem_rd.direct_cmd.opcode = read_out.data_op;
+      trk_mem_rd.direct_cmd.dst = read_out.dst;
+      trk_mem_rd.direct_cmd.txn_id = read_out.txn_id;
+      trk_mem_rd.direct_cmd.hid = TXN_W'(read_out_index);
+      trk_mem_rd.direct_cmd.source = DATSRC_LINE;
+      trk_mem_rd.direct_cmd.line = read_out.line;
+      trk_mem_rd.direct_cmd.release_line = 1'b1;
+    end
+
     trk_db_alloc = '0;
     trk_db_alloc.valid = line_out_valid;
     trk_db_alloc.hid = TXN_W'(line_out_index);

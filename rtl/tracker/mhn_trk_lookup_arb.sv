@@ -149,6 +149,7 @@ module mhn_trk_lookup_arb
   always_ff @(posedge clk) begin
     if (pop_ready) begin
       lookup <= payload[pop_index];
+      lookup.hid <= TXN_W'(pop_index);
     end
   end
 
