@@ -328,6 +328,14 @@ stage, and its request is cleared in the same edge, and the payload is read
 from the tracker into the output register in the next cycle. An action moves
 two cycles after its request rises at the earliest.
 
+Only the fields that differ between trackers pass through a payload mux. The
+home id of a command is the winner's index, and the DataS or DataE command
+that rides with a direct memory read is rebuilt from the read payload after
+the output register. The line address, the widest field, is not muxed at all.
+The lookup, snoop, memory read and memory write arbiters each read it from
+their own copy of the tracker lines, a 1R1W RAM that is written at allocation
+and read in the load stage, so the address arrives with the output register.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 22 56
@@ -681,6 +689,11 @@ RAM mapping
      - Two ``fakeregfile_128x64`` at full size. Three ``fakeregfile_32x46``
        for ``MHN_SMALL``, which keeps the reduced layout free of a large flop
        array.
+   * - Tracker line copies
+     - Four copies of ``TRACKERS`` by 42 bits, 1R1W
+     - ``fakeregfile_32x46``, one per copy for ``MHN_SMALL`` and four per copy
+       at full size. The copies are placed in macros although they are small,
+       because each replaces a 42-bit mux over every tracker.
    * - Tracker entries, CAM, slots, queues
      - small
      - Flops.

@@ -1,7 +1,8 @@
 // Arrays of 4,096 bits or more are tiled onto one macro type, the one that
 // spends the fewest macro bits on the array (fewer instances break a tie):
 // fakeregfile_64x64, fakeregfile_128x64 or fakeregfile_32x46. Smaller arrays
-// are kept in flops. The write mask of the macros is tied on.
+// are kept in flops unless MACROS is set. The write mask of the macros is
+// tied on.
 //
 // A read and a write of the same address in one cycle return the old word on
 // read_data; the new word is read from the next cycle on. Both the macros and
@@ -9,6 +10,7 @@
 module mhn_ram_1r1w #(
     parameter  int unsigned WIDTH  = 64,
     parameter  int unsigned DEPTH  = 64,
+    parameter  bit          MACROS = 1'b0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -57,7 +59,7 @@ module mhn_ram_1r1w #(
 
   function automatic int unsigned pick_macro();
     int unsigned best;
-    if (WIDTH * DEPTH < FLOP_LIMIT_BITS) begin
+    if (!MACROS && (WIDTH * DEPTH < FLOP_LIMIT_BITS)) begin
       return MACRO_FLOPS;
     end
     best = MACRO_64X64;

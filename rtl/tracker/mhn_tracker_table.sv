@@ -225,7 +225,7 @@ module mhn_tracker_table
       wake_request[t] = view[t].valid && (view[t].lk_state == LK_WAKE);
       lookup_ready[t] = view[t].valid && (view[t].lk_state == LK_READY);
       lookup_payload[t].hid = '0;
-      lookup_payload[t].line_addr = lines[t];
+      lookup_payload[t].line_addr = '0;
       lookup_payload[t].requester = view[t].requester;
       lookup_payload[t].partition = view[t].partition;
       lookup_payload[t].opcode = view[t].opcode;
@@ -246,6 +246,8 @@ module mhn_tracker_table
       .wake_grant(wake_grant),
       .ready(lookup_ready),
       .payload(lookup_payload),
+      .alloc_valid(ing_trk_alloc_i2.valid),
+      .alloc_line(ing_trk_alloc_i2.addr[ADDR_W-1:LINE_OFFSET_W]),
       .issue(issue),
       .lookup_valid(trk_sf_lookup_valid),
       .lookup(trk_sf_lookup),
@@ -309,7 +311,9 @@ module mhn_tracker_table
       .clk(clk),
       .rst_n(rst_n),
       .view(view),
-      .lines(lines),
+      .alloc_valid(ing_trk_alloc_i2.valid),
+      .alloc_index(alloc_index),
+      .alloc_line(ing_trk_alloc_i2.addr[ADDR_W-1:LINE_OFFSET_W]),
       .alu_allowed(alu_allowed),
       .line_pick(line_pick),
       .snoop_pick(snoop_pick),

@@ -7,7 +7,9 @@ module mhn_trk_actions
 
     // trackers
     input entry_view_t [TRACKERS-1:0] view,
-    input logic [ENTRIES-1:0][LINE_ADDR_W-1:0] lines,
+    input logic alloc_valid,
+    input logic [TRACKER_W-1:0] alloc_index,
+    input logic [LINE_ADDR_W-1:0] alloc_line,
     input logic alu_allowed,
     output logic [TRACKERS-1:0] line_pick,
     output logic [TRACKERS-1:0] snoop_pick,
@@ -75,6 +77,35 @@ module mhn_trk_actions
     return hits;
   endfunction
 
+  // Each arbiter that sends a line address reads it from its own copy of the
+  // tracker lines, written at allocation. The copies are macros, because a
+  // 42-bit mux over every tracker per arbiter costs far more than a RAM read
+  // in the load stage.
+  localparam int unsigned LINE_PORTS = 3;
+  localparam int unsigned LINE_SNOOP = 0;
+  localparam int unsigned LINE_READ = 1;
+  localparam int unsigned LINE_WRITE = 2;
+
+  logic [LINE_PORTS-1:0] line_load_valid;
+  logic [LINE_PORTS-1:0][TRACKER_W-1:0] line_load_index;
+  logic [LINE_PORTS-1:0][LINE_ADDR_W-1:0] line_read;
+
+  for (genvar port = 0; port < LINE_PORTS; port++) begin : g_lines
+    mhn_ram_1r1w #(
+        .WIDTH (LINE_ADDR_W),
+        .DEPTH (TRACKERS),
+        .MACROS(1'b1)
+    ) u_lines (
+        .clk(clk),
+        .read_enable(line_load_valid[port]),
+        .read_addr(line_load_index[port]),
+        .read_data(line_read[port]),
+        .write_enable(alloc_valid),
+        .write_addr(alloc_index),
+        .write_data(alloc_line)
+    );
+  end
+
   // action arbiters
   typedef struct packed {
     logic                 bind_line;
@@ -97,14 +128,13 @@ module mhn_trk_actions
   // home id is the winner's index, and the data command of a direct read is
   // rebuilt from the read payload.
   typedef struct packed {
-    snp_op_e                opcode;
-    logic [CLUSTERS-1:0]    targets;
-    logic [LINE_ADDR_W-1:0] line_addr;
-    logic                   fwd_home;
-    logic [CLUSTER_W-1:0]   fwd_cluster;
-    logic [TXN_W-1:0]       fwd_txn_id;
-    logic                   owner_valid;
-    logic [CLUSTER_W-1:0]   owner;
+    snp_op_e              opcode;
+    logic [CLUSTERS-1:0]  targets;
+    logic                 fwd_home;
+    logic [CLUSTER_W-1:0] fwd_cluster;
+    logic [TXN_W-1:0]     fwd_txn_id;
+    logic                 owner_valid;
+    logic [CLUSTER_W-1:0] owner;
   } snoop_payload_t;
 
   typedef struct packed {
@@ -117,13 +147,12 @@ module mhn_trk_actions
   } data_payload_t;
 
   typedef struct packed {
-    logic [LINE_ADDR_W-1:0] line_addr;
-    logic                   line_valid;
-    logic [DB_LINE_W-1:0]   line;
-    logic                   direct;
-    dat_out_op_e            data_op;
-    logic [CLUSTER_W-1:0]   dst;
-    logic [TXN_W-1:0]       txn_id;
+    logic                 line_valid;
+    logic [DB_LINE_W-1:0] line;
+    logic                 direct;
+    dat_out_op_e          data_op;
+    logic [CLUSTER_W-1:0] dst;
+    logic [TXN_W-1:0]     txn_id;
   } read_payload_t;
 
   line_payload_t [TRACKERS-1:0] line_payload;
@@ -164,7 +193,6 @@ module mhn_trk_actions
       snoop_payload[t] = '0;
       snoop_payload[t].opcode = view[t].snoop_op;
       snoop_payload[t].targets = view[t].snoop_targets;
-      snoop_payload[t].line_addr = lines[t];
       snoop_payload[t].owner_valid = view[t].owner_valid;
       snoop_payload[t].owner = view[t].owner;
       if (view[t].snoop_op != SNP_INVALIDATE) begin
@@ -182,7 +210,6 @@ module mhn_trk_actions
       data_payload[t].error = view[t].data_error;
       data_payload[t].release_line = view[t].data_release;
 
-      read_payload[t].line_addr = lines[t];
       read_payload[t].line_valid = view[t].line_valid;
       read_payload[t].line = view[t].line;
       read_payload[t].direct = view[t].read_direct;
@@ -199,7 +226,7 @@ module mhn_trk_actions
       write_payload[t].io_write = (view[t].opcode == REQ_WRITE_UNIQUE);
       write_payload[t].io_tag = view[t].io_tag;
       write_payload[t].hid = TXN_W'(t);
-      write_payload[t].line_addr = lines[t];
+      write_payload[t].line_addr = '0;
       write_payload[t].line = view[t].line;
       write_payload[t].partial = view[t].write_partial;
       write_payload[t].release_line = view[t].write_release;
@@ -227,6 +254,7 @@ module mhn_trk_actions
   snoop_payload_t snoop_out;
   read_payload_t read_out;
   data_payload_t data_payload_out;
+  mem_write_req_t write_out;
   alu_payload_t alu_payload_out;
   io_payload_t io_out;
   logic [DB_LINE_W-1:0] release_out;
@@ -268,8 +296,8 @@ module mhn_trk_actions
       .request(snoop_request),
       .payload(snoop_payload),
       .pick(snoop_pick),
-      .load_valid(),
-      .load_index(),
+      .load_valid(line_load_valid[LINE_SNOOP]),
+      .load_index(line_load_index[LINE_SNOOP]),
       .out_valid(snoop_out_valid),
       .out_payload(snoop_out),
       .out_index(snoop_out_index),
@@ -285,8 +313,8 @@ module mhn_trk_actions
       .request(read_request),
       .payload(read_payload),
       .pick(read_pick),
-      .load_valid(),
-      .load_index(),
+      .load_valid(line_load_valid[LINE_READ]),
+      .load_index(line_load_index[LINE_READ]),
       .out_valid(read_out_valid),
       .out_payload(read_out),
       .out_index(read_out_index),
@@ -336,10 +364,10 @@ module mhn_trk_actions
       .request(write_request),
       .payload(write_payload),
       .pick(write_pick),
-      .load_valid(),
-      .load_index(),
+      .load_valid(line_load_valid[LINE_WRITE]),
+      .load_index(line_load_index[LINE_WRITE]),
       .out_valid(write_out_valid),
-      .out_payload(trk_mem_wr),
+      .out_payload(write_out),
       .out_index(write_out_index),
       .out_ready(mem_trk_wr_ready)
   );
@@ -402,7 +430,7 @@ module mhn_trk_actions
     trk_snp_req.hid = TXN_W'(snoop_out_index);
     trk_snp_req.opcode = snoop_out.opcode;
     trk_snp_req.targets = snoop_out.targets;
-    trk_snp_req.line_addr = snoop_out.line_addr;
+    trk_snp_req.line_addr = line_read[LINE_SNOOP];
     trk_snp_req.fwd_home = snoop_out.fwd_home;
     trk_snp_req.fwd_cluster = snoop_out.fwd_cluster;
     trk_snp_req.fwd_txn_id = snoop_out.fwd_txn_id;
@@ -419,9 +447,12 @@ module mhn_trk_actions
     data_out.error = data_payload_out.error;
     data_out.release_line = data_payload_out.release_line;
 
+    trk_mem_wr = write_out;
+    trk_mem_wr.line_addr = line_read[LINE_WRITE];
+
     trk_mem_rd = '0;
     trk_mem_rd.hid = TXN_W'(read_out_index);
-    trk_mem_rd.line_addr = read_out.line_addr;
+    trk_mem_rd.line_addr = line_read[LINE_READ];
     trk_mem_rd.line_valid = read_out.line_valid;
     trk_mem_rd.line = read_out.line;
     trk_mem_rd.direct = read_out.direct;

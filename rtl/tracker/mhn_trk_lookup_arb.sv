@@ -16,6 +16,8 @@ module mhn_trk_lookup_arb
     // issue to the filter pipeline
     input logic [TRACKERS-1:0] ready,
     input lookup_req_t [TRACKERS-1:0] payload,
+    input logic alloc_valid,
+    input logic [LINE_ADDR_W-1:0] alloc_line,
     output logic [TRACKERS-1:0] issue,
     output logic lookup_valid,
     output lookup_req_t lookup,
@@ -146,11 +148,34 @@ module mhn_trk_lookup_arb
     end
   end
 
+  // the line comes from a copy of the tracker lines, as in the action arbiters
+  lookup_req_t lookup_q;
+  logic [LINE_ADDR_W-1:0] lookup_line;
+
+  mhn_ram_1r1w #(
+      .WIDTH (LINE_ADDR_W),
+      .DEPTH (TRACKERS),
+      .MACROS(1'b1)
+  ) u_lines (
+      .clk(clk),
+      .read_enable(pop_ready),
+      .read_addr(pop_index),
+      .read_data(lookup_line),
+      .write_enable(alloc_valid),
+      .write_addr(alloc_index),
+      .write_data(alloc_line)
+  );
+
   always_ff @(posedge clk) begin
     if (pop_ready) begin
-      lookup <= payload[pop_index];
-      lookup.hid <= TXN_W'(pop_index);
+      lookup_q <= payload[pop_index];
+      lookup_q.hid <= TXN_W'(pop_index);
     end
+  end
+
+  always_comb begin
+    lookup = lookup_q;
+    lookup.line_addr = lookup_line;
   end
 
 endmodule
