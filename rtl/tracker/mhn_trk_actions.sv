@@ -155,12 +155,20 @@ module mhn_trk_actions
     logic [TXN_W-1:0]     txn_id;
   } read_payload_t;
 
+  typedef struct packed {
+    logic                 io_write;
+    logic [IO_TAG_W-1:0]  io_tag;
+    logic [DB_LINE_W-1:0] line;
+    logic                 partial;
+    logic                 release_line;
+  } write_payload_t;
+
   line_payload_t [TRACKERS-1:0] line_payload;
   snoop_payload_t [TRACKERS-1:0] snoop_payload;
   read_payload_t [TRACKERS-1:0] read_payload;
   data_payload_t [TRACKERS-1:0] data_payload;
   rsp_out_msg_t [TRACKERS-1:0] rsp_payload;
-  mem_write_req_t [TRACKERS-1:0] write_payload;
+  write_payload_t [TRACKERS-1:0] write_payload;
   alu_payload_t [TRACKERS-1:0] alu_payload;
   io_payload_t [TRACKERS-1:0] io_payload;
   logic [TRACKERS-1:0][DB_LINE_W-1:0] release_payload;
@@ -225,8 +233,6 @@ module mhn_trk_actions
 
       write_payload[t].io_write = (view[t].opcode == REQ_WRITE_UNIQUE);
       write_payload[t].io_tag = view[t].io_tag;
-      write_payload[t].hid = TXN_W'(t);
-      write_payload[t].line_addr = '0;
       write_payload[t].line = view[t].line;
       write_payload[t].partial = view[t].write_partial;
       write_payload[t].release_line = view[t].write_release;
@@ -254,7 +260,7 @@ module mhn_trk_actions
   snoop_payload_t snoop_out;
   read_payload_t read_out;
   data_payload_t data_payload_out;
-  mem_write_req_t write_out;
+  write_payload_t write_out;
   alu_payload_t alu_payload_out;
   io_payload_t io_out;
   logic [DB_LINE_W-1:0] release_out;
@@ -357,7 +363,7 @@ module mhn_trk_actions
 
   mhn_trk_action_arb #(
       .N(TRACKERS),
-      .WIDTH($bits(mem_write_req_t))
+      .WIDTH($bits(write_payload_t))
   ) u_write_arb (
       .clk(clk),
       .rst_n(rst_n),
@@ -447,8 +453,14 @@ module mhn_trk_actions
     data_out.error = data_payload_out.error;
     data_out.release_line = data_payload_out.release_line;
 
-    trk_mem_wr = write_out;
+    trk_mem_wr = '0;
+    trk_mem_wr.io_write = write_out.io_write;
+    trk_mem_wr.io_tag = write_out.io_tag;
+    trk_mem_wr.hid = TXN_W'(write_out_index);
     trk_mem_wr.line_addr = line_read[LINE_WRITE];
+    trk_mem_wr.line = write_out.line;
+    trk_mem_wr.partial = write_out.partial;
+    trk_mem_wr.release_line = write_out.release_line;
 
     trk_mem_rd = '0;
     trk_mem_rd.hid = TXN_W'(read_out_index);
