@@ -315,11 +315,26 @@ module mhn_snoop_acks
     end
   end
 
-  // A burst of errors past the queue depth loses the newest events.
+  // Errors that find the queue full are kept as a count with the newest
+  // details and reported one per cycle once the queue has drained, because
+  // the log counts every error and takes one event per cycle.
+  localparam int unsigned RAS_EXCESS_W = 16;
+
+  logic [1:0] ras_excess;
+  logic [RAS_EXCESS_W-1:0] ras_excess_q;
+  logic [RAS_EXCESS_W+1:0] ras_excess_sum;
+  logic ras_excess_pop;
+  ras_event_t ras_excess_event_q;
+
   always_comb begin
     ras_push[0] = lane_error[0] && (ras_count_q < RAS_COUNT_W'(SNP_RAS_DEPTH));
     ras_push[1] = lane_error[1] &&
         ((ras_count_q + RAS_COUNT_W'(ras_push[0])) < RAS_COUNT_W'(SNP_RAS_DEPTH));
+    ras_excess[0] = lane_error[0] && !ras_push[0];
+    ras_excess[1] = lane_error[1] && !ras_push[1];
+    ras_excess_pop = (ras_count_q == '0) && (ras_excess_q != '0);
+    ras_excess_sum = (RAS_EXCESS_W + 2)'(ras_excess_q) + (RAS_EXCESS_W + 2)'(ras_excess[0]) +
+        (RAS_EXCESS_W + 2)'(ras_excess[1]) - (RAS_EXCESS_W + 2)'(ras_excess_pop);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -328,6 +343,7 @@ module mhn_snoop_acks
       ras_tail_q <= '0;
       ras_count_q <= '0;
       ras_q <= '0;
+      ras_excess_q <= '0;
     end else begin
       ras_tail_q <= ras_tail_q + RAS_PTR_W'(ras_push[0]) + RAS_PTR_W'(ras_push[1]);
       if (ras_count_q != '0) begin
@@ -335,7 +351,10 @@ module mhn_snoop_acks
       end
       ras_count_q <= ras_count_q + RAS_COUNT_W'(ras_push[0]) + RAS_COUNT_W'(ras_push[1]) -
           RAS_COUNT_W'(ras_count_q != '0);
-      ras_q <= (ras_count_q != '0) ? ras_slot_q[ras_head_q] : '0;
+      ras_q <= (ras_count_q != '0) ? ras_slot_q[ras_head_q] :
+          ras_excess_pop ? ras_excess_event_q : '0;
+      ras_excess_q <= (ras_excess_sum > (RAS_EXCESS_W + 2)'({RAS_EXCESS_W{1'b1}})) ?
+          '1 : RAS_EXCESS_W'(ras_excess_sum);
     end
   end
 
@@ -345,6 +364,11 @@ module mhn_snoop_acks
     end
     if (ras_push[1]) begin
       ras_slot_q[ras_tail_q+RAS_PTR_W'(ras_push[0])] <= lane_ras[1];
+    end
+    if (ras_excess[1]) begin
+      ras_excess_event_q <= lane_ras[1];
+    end else if (ras_excess[0]) begin
+      ras_excess_event_q <= lane_ras[0];
     end
   end
 

@@ -523,11 +523,14 @@ module mhn_tracker_table
 
   // a CompAck for a tracker that waits for none is a protocol error
   // Both lanes can report in one cycle, so the reports pass through a short
-  // queue, and a report that finds it full is lost.
+  // queue. Reports that find it full are kept as a count with the newest
+  // details and sent one per cycle once the queue has drained, because the
+  // log counts every error.
   localparam int unsigned RAS_DEPTH = 4;
   localparam int unsigned RAS_PTR_W = $clog2(RAS_DEPTH);
   localparam int unsigned RAS_COUNT_W = $clog2(RAS_DEPTH + 1);
   localparam int unsigned PROTO_INFO_BITS = 24;
+  localparam int unsigned RAS_EXCESS_W = 16;
 
   logic [1:0] compack_unexpected;
   logic [1:0] ras_push;
@@ -537,6 +540,14 @@ module mhn_tracker_table
   logic [RAS_PTR_W-1:0] ras_tail_q;
   logic [RAS_COUNT_W-1:0] ras_count_q;
   logic [PROTO_INFO_BITS-1:0] ras_info;
+  logic [1:0] ras_excess;
+  logic [RAS_EXCESS_W-1:0] ras_excess_q;
+  logic [RAS_EXCESS_W+1:0] ras_excess_sum;
+  logic ras_excess_pop;
+  logic [TXN_W-1:0] ras_excess_hid_q;
+  logic [CLUSTER_W-1:0] ras_excess_src_q;
+  logic [TXN_W-1:0] ras_report_hid;
+  logic [CLUSTER_W-1:0] ras_report_src;
 
   always_comb begin
     for (int unsigned lane = 0; lane < 2; lane++) begin
@@ -547,13 +558,21 @@ module mhn_tracker_table
     ras_push[0] = compack_unexpected[0] && (ras_count_q < RAS_COUNT_W'(RAS_DEPTH));
     ras_push[1] = compack_unexpected[1] &&
         ((ras_count_q + RAS_COUNT_W'(ras_push[0])) < RAS_COUNT_W'(RAS_DEPTH));
+    ras_excess[0] = compack_unexpected[0] && !ras_push[0];
+    ras_excess[1] = compack_unexpected[1] && !ras_push[1];
+    ras_excess_pop = (ras_count_q == '0) && (ras_excess_q != '0);
+    ras_excess_sum = (RAS_EXCESS_W + 2)'(ras_excess_q) + (RAS_EXCESS_W + 2)'(ras_excess[0]) +
+        (RAS_EXCESS_W + 2)'(ras_excess[1]) - (RAS_EXCESS_W + 2)'(ras_excess_pop);
   end
+
+  assign ras_report_hid = (ras_count_q != '0) ? ras_hid_q[ras_head_q] : ras_excess_hid_q;
+  assign ras_report_src = (ras_count_q != '0) ? ras_src_q[ras_head_q] : ras_excess_src_q;
 
   // protocol error detail: kind, channel, source, opcode, txn_id
   assign ras_info = {
-    ras_hid_q[ras_head_q],
+    ras_report_hid,
     4'(RSPI_COMP_ACK),
-    ras_src_q[ras_head_q],
+    ras_report_src,
     2'd0,
     PROTO_CHANNEL_RSP_IN,
     1'b0,
@@ -562,10 +581,11 @@ module mhn_tracker_table
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ras_head_q  <= '0;
-      ras_tail_q  <= '0;
-      ras_count_q <= '0;
-      trk_reg_ras <= '0;
+      ras_head_q   <= '0;
+      ras_tail_q   <= '0;
+      ras_count_q  <= '0;
+      ras_excess_q <= '0;
+      trk_reg_ras  <= '0;
     end else begin
       ras_tail_q <= ras_tail_q + RAS_PTR_W'(ras_push[0]) + RAS_PTR_W'(ras_push[1]);
       if (ras_count_q != '0) begin
@@ -573,8 +593,10 @@ module mhn_tracker_table
       end
       ras_count_q <= ras_count_q + RAS_COUNT_W'(ras_push[0]) + RAS_COUNT_W'(ras_push[1]) -
           RAS_COUNT_W'(ras_count_q != '0);
+      ras_excess_q <= (ras_excess_sum > (RAS_EXCESS_W + 2)'({RAS_EXCESS_W{1'b1}})) ?
+          '1 : RAS_EXCESS_W'(ras_excess_sum);
       trk_reg_ras <= '0;
-      if (ras_count_q != '0) begin
+      if ((ras_count_q != '0) || ras_excess_pop) begin
         trk_reg_ras.valid <= 1'b1;
         trk_reg_ras.kind  <= RAS_PROTOCOL;
         trk_reg_ras.info  <= $bits(trk_reg_ras.info)'(ras_info);
@@ -590,6 +612,13 @@ module mhn_tracker_table
     if (ras_push[1]) begin
       ras_hid_q[ras_tail_q+RAS_PTR_W'(ras_push[0])] <= snp_trk_compack[1].hid;
       ras_src_q[ras_tail_q+RAS_PTR_W'(ras_push[0])] <= snp_trk_compack_src[1];
+    end
+    if (ras_excess[1]) begin
+      ras_excess_hid_q <= snp_trk_compack[1].hid;
+      ras_excess_src_q <= snp_trk_compack_src[1];
+    end else if (ras_excess[0]) begin
+      ras_excess_hid_q <= snp_trk_compack[0].hid;
+      ras_excess_src_q <= snp_trk_compack_src[0];
     end
   end
 

@@ -1741,6 +1741,19 @@ async def unexpected_compack(dut):
 
 
 @cocotb.test()
+async def unexpected_compack_burst(dut):
+    """Two unexpected CompAcks per cycle for longer than the report queue holds are all reported."""
+    bench = await start(dut)
+    bench.expect_ras = True
+    errors = [(5 + n % 3, n % 16) for n in range(12)]
+    bench.bogus_compacks = list(errors)
+    await bench.run(30)
+    assert len(bench.ras_log) == len(errors), bench.ras_log
+    for ras, (hid, source) in zip(bench.ras_log[:4], errors[:4]):
+        assert ras["info"] & 0xFF0F00 == (hid << 16) | (source << 8), ras
+
+
+@cocotb.test()
 async def duplicate_requests(dut):
     """A second request from a cluster counts as a duplicate only while its first is still unanswered."""
     bench = await start(dut)
