@@ -409,6 +409,16 @@ Comp reached the cluster.
 The retirement arbiter picks one tracker per cycle, the tracker leaves its
 chain in the next cycle, and ``trk_ing_free`` is pulsed in that cycle.
 
+Protocol errors
+~~~~~~~~~~~~~~~
+
+RSP in can bring two protocol errors per cycle, while the register block
+takes one event per unit and cycle. The snoop unit (bad RSP in messages) and
+the tracker table (unexpected CompAcks) therefore queue their errors in four
+entries. Errors that find the queue full are kept as a 16-bit count with the
+details of the newest one, and are sent one per cycle once the queue has
+drained, so COUNT includes every error.
+
 Snapshot
 ~~~~~~~~
 
