@@ -261,8 +261,8 @@ The Covered by column names the test or run and says whether it exists. Tests li
        CreditGrant per Retry. While a requester has unanswered Retries or an
        unspent credit, its uncredited requests are refused. The cluster's
        hold-off lasts until it has received one CreditGrant per Retry.
-     - Planned: directed test ``sp1_retry_crossing_requests``, and the rumur
-       message-level model.
+     - ``test_corner`` RequestsCrossingRetry, and the rumur message-level
+       model.
    * - SP-2
      - A cluster's WriteBack is refused, and the Invalidate of its line
        reaches the cluster before the Retry does. The cluster takes its
@@ -281,7 +281,8 @@ The Covered by column names the test or run and says whether it exists. Tests li
        stays idle.
      - Minor
      - The cluster sends CreditReturn as its next REQ message.
-     - Planned: directed test ``sp3_credit_return_when_idle``.
+     - ``test_writeback`` WritebackRefusedBeforeInvalidate, whose CreditGrant
+       finds nothing left to re-send.
    * - SP-4
      - A cluster sends CompAck and then a new request for the same line. The
        request, on REQ, overtakes the CompAck, on RSP in, and finds the

@@ -350,6 +350,7 @@ class CaseRunner:
             if not found:
                 self.failures.append(f"{self.name}: none of {list(a for o in expect['one_of'] for a in o)} seen")
             self.alternatives_seen.update(found)
+            self.test.logger.info("%s took %s", self.name, ", ".join(found) or "no alternative")
         for item in expect.get("absent", []):
             limit = len(entries)
             if "before" in item:

@@ -1,10 +1,13 @@
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge
 
 from .benchtest import BenchTest
 from .cases import MessageLog
 from .cluster import Op
+from .refmodel import Kind
 
 WORD = (1 << 64) - 1
+REQUESTER_CFG = 0x0100
+SHARED_CAP = 0x0220
 
 
 class FlowTest(BenchTest):
@@ -80,3 +83,21 @@ class FlowTest(BenchTest):
 
     def start(self, cluster, kind, line, **fields):
         return self.bench.start(cluster, Op(kind, line, **fields))
+
+    async def exhaust(self, victim, holder=8):
+        """Takes every tracker the victim can get: its partition gets no
+        shared tracker, and its reserved trackers wait on forwards to a
+        holder whose snoops are held. Returns the forwards' completions."""
+        bench = self.bench
+        await bench.write_register(REQUESTER_CFG + 4 * victim, 1)
+        await bench.write_register(SHARED_CAP + 4 * 1, 0)
+        held = self.fresh(self.env.build_config.reserved_per_requester)
+        held = held if isinstance(held, list) else [held]
+        for line in held:
+            await bench.load(holder, line)
+        self.env.interconnect.hold("snp", holder)
+        reads = [self.start(victim, "load", line) for line in held]
+        await self.until(lambda: sum(1 for t in bench.model.by_key_all(victim) if t.kind == Kind.READ_SHARED)
+                         == len(held), what="the victim's reads at the home")
+        await ClockCycles(self.env.dut.clk, 10)
+        return reads

@@ -129,3 +129,31 @@ class AtomicOnModifiedLines(FlowTest):
         assert answers == [{8: "forced WriteBack"}, {9: "forced WriteBack"}, {}], answers
         assert self.state(8, line) == I and self.state(9, line) == I
         await self.finish()
+
+
+@pyuvm.test()
+class RequestsCrossingRetry(FlowTest):
+    """SP-1: two requests of one cluster reach the home before the Retry of
+    the first reaches the cluster. Both are refused, each Retry gets its own
+    CreditGrant after the Retries, and both credited re-sends are served."""
+
+    async def body(self):
+        bench = self.bench
+        victim = 9
+        cluster = bench.cluster(victim)
+        first, second = self.fresh(2)
+        reads = await self.exhaust(victim)
+        loads = [self.start(victim, "load", line) for line in (first, second)]
+        await self.until(lambda: cluster.retries == 2, what="two Retries")
+        self.env.interconnect.release("snp", 8)
+        for done in reads + loads:
+            await done.wait()
+        await bench.quiesce()
+        answers = [e["message"] for e in self.messages("RSP_OUT", cluster=victim)
+                   if e["message"] in ("Retry", "CreditGrant")]
+        assert answers == ["Retry", "Retry", "CreditGrant", "CreditGrant"], answers
+        sent = [(e["line"], e["credited"]) for e in self.messages("REQ", cluster=victim, message="ReadShared")
+                if e["line"] in (first, second)]
+        assert sorted(sent) == sorted([(first, 0), (second, 0), (first, 1), (second, 1)]), sent
+        assert cluster.grants == cluster.retries == 2
+        await self.finish()

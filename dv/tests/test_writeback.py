@@ -7,8 +7,6 @@ from mhn_tb.refmodel import Grant, Kind, Snoop
 
 SEEDS = [3301]
 
-SHARED_CAP = 0x0220
-REQUESTER_CFG = 0x0100
 MEM_STATUS = 0x0420
 MEM_INFO = 0x042C
 IRQ_STATUS = 0x0008
@@ -24,24 +22,6 @@ def first_id(cluster, txn_id):
 class WritebackTest(FlowTest):
     def wbpulls(self, cluster):
         return self.messages("RSP_OUT", cluster=cluster, message="WbPull")
-
-    async def exhaust(self, victim, holder=8):
-        """Takes every tracker the victim can get: its partition gets no
-        shared tracker, and its reserved trackers wait on forwards to a
-        holder whose snoops are held. Returns the forwards' completions."""
-        bench = self.bench
-        await bench.write_register(REQUESTER_CFG + 4 * victim, 1)
-        await bench.write_register(SHARED_CAP + 4 * 1, 0)
-        held = self.fresh(self.env.build_config.reserved_per_requester)
-        held = held if isinstance(held, list) else [held]
-        for line in held:
-            await bench.load(holder, line)
-        self.env.interconnect.hold("snp", holder)
-        reads = [self.start(victim, "load", line) for line in held]
-        await self.until(lambda: sum(1 for t in bench.model.by_key_all(victim) if t.kind == Kind.READ_SHARED)
-                         == len(held), what="the victim's reads at the home")
-        await ClockCycles(self.env.dut.clk, 10)
-        return reads
 
 
 @pyuvm.test()
@@ -248,6 +228,8 @@ class WritebackRefusedBeforeInvalidate(WritebackTest):
         await bench.quiesce()
         sent = self.messages("REQ", cluster=victim, message="WriteBack", line=line)
         assert [e["credited"] for e in sent] == [0, 0], sent
+        assert [e["credited"] for e in self.messages("REQ", cluster=victim, message="CreditReturn")] == [1], \
+            "the unused CreditGrant was not given back with CreditReturn"
         txn = self.last_lookup(line, Kind.ATOMIC)
         assert txn.answers == {victim: "forced WriteBack"}, txn.answers
         assert cluster.grants == cluster.retries == 1
