@@ -184,3 +184,22 @@ class AtomicReadError(FlowTest):
         assert not error and old == word
         assert self.memory(line) >> 64 & ((1 << 64) - 1) == (word + 0x100) & ((1 << 64) - 1)
         await self.finish()
+
+
+@pyuvm.test()
+class AtomicOwnShared(AtomicTable):
+    """S{P} with r in P: the Invalidate includes r, which answers InvAck
+    from S at once."""
+
+    holder = "a line the requester shares"
+
+    async def setup(self, line, base):
+        await self.share(line, (REQUESTER, SHARERS[0]))
+        return base
+
+    def check_decision(self, txn, case):
+        super().check_decision(txn, case)
+        presence = 1 << REQUESTER | 1 << SHARERS[0]
+        self.expect(txn, str(txn.decision.before), "I", Snoop.INVALIDATE, presence, Grant.ATOMIC_DATA)
+        assert txn.decision.before.presence == presence, f"{case}: {txn.decision.describe()}"
+        assert txn.answers == {REQUESTER: "InvAck", SHARERS[0]: "InvAck"}, f"{case}: {txn.answers}"

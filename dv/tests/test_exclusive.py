@@ -1,6 +1,7 @@
 import pyuvm
 from cocotb.triggers import ClockCycles
 
+from mhn_tb.benchtest import busy_config
 from mhn_tb.cluster import I, M, S
 from mhn_tb.flows import WORD, FlowTest
 from mhn_tb.refmodel import Grant, Kind, Snoop
@@ -247,4 +248,51 @@ class UpgradeOvertakesCompAck(FlowTest):
                     Grant.GRANT_M)
         status = await self.env.apb.read(PROTO_STATUS)
         assert status & 1 == 0, f"PROTO_STATUS {status:#x}: a protocol error was logged"
+        await self.finish()
+
+
+@pyuvm.test()
+class ExclusiveRowsUnderBackpressure(FlowTest):
+    """The ReadExclusive and Upgrade rows again, with random stalls on every
+    port, random transit through the interconnect and memory latency from
+    20 to 60 cycles."""
+
+    def configure(self):
+        return busy_config()
+
+    async def body(self):
+        bench = self.bench
+        miss, shared, with_requester, clean, dirty, gone, upgrade = self.fresh(7)
+        await self.modify(3, miss, 0x0303)
+        await self.share(shared, [1, 2, 5])
+        await self.modify(9, shared, 0x0909)
+        await self.share(with_requester, [6, 7])
+        await self.modify(6, with_requester, 0x0606)
+        await self.share(clean, [10])
+        await self.modify(11, clean, 0x0B0B)
+        await self.modify(10, dirty, 0x0A0A)
+        await self.modify(11, dirty, 0x0B0B, offset=8)
+        await self.share(gone, [10])
+        await bench.evict(10, gone, silent=True)
+        await self.modify(11, gone, 0x0B0B)
+        await self.share(upgrade, [12, 13, 14])
+        await bench.store(13, upgrade, 0x0D0D)
+        await bench.quiesce()
+
+        rows = [
+            (miss, Kind.READ_EXCLUSIVE, "I", "E{3}", None, 0, {}),
+            (shared, Kind.READ_EXCLUSIVE, "S{1,2,5}", "E{9}", Snoop.INVALIDATE, 0b100110,
+             {1: "InvAck", 2: "InvAck", 5: "InvAck"}),
+            (with_requester, Kind.READ_EXCLUSIVE, "S{6,7}", "E{6}", Snoop.INVALIDATE, 1 << 7, {7: "InvAck"}),
+            (clean, Kind.READ_EXCLUSIVE, "E{10}", "E{11}", Snoop.FWD_EXCLUSIVE, 1 << 10, {10: "FwdAck clean"}),
+            (dirty, Kind.READ_EXCLUSIVE, "E{10}", "E{11}", Snoop.FWD_EXCLUSIVE, 1 << 10, {10: "FwdAck dirty"}),
+            (gone, Kind.READ_EXCLUSIVE, "E{10}", "E{11}", Snoop.FWD_EXCLUSIVE, 1 << 10, {10: "FwdAck miss"}),
+            (upgrade, Kind.UPGRADE, "S{12,13,14}", "E{13}", Snoop.INVALIDATE, 1 << 12 | 1 << 14,
+             {12: "InvAck", 14: "InvAck"}),
+        ]
+        for line, kind, before, after, snoop, targets, answers in rows:
+            txn = self.last_lookup(line, kind)
+            self.expect(txn, before, after, snoop, targets)
+            assert txn.answers == answers, f"{txn.describe()}: {txn.answers}"
+        assert self.data(11, dirty) & 0xFFFF == 0x0A0A and self.data(11, dirty) >> 64 & 0xFFFF == 0x0B0B
         await self.finish()
