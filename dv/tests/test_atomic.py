@@ -1,5 +1,6 @@
 import pyuvm
 
+from mhn_tb.benchtest import busy_config
 from mhn_tb.cluster import I
 from mhn_tb.flows import FlowTest
 from mhn_tb.refmodel import Grant, Kind, Snoop
@@ -203,3 +204,39 @@ class AtomicOwnShared(AtomicTable):
         self.expect(txn, str(txn.decision.before), "I", Snoop.INVALIDATE, presence, Grant.ATOMIC_DATA)
         assert txn.decision.before.presence == presence, f"{case}: {txn.decision.describe()}"
         assert txn.answers == {REQUESTER: "InvAck", SHARERS[0]: "InvAck"}, f"{case}: {txn.answers}"
+
+
+@pyuvm.test()
+class AtomicUnderBackpressure(FlowTest):
+    """A few operations in each directory state, with random stalls on every
+    port, random transit and memory latency from 20 to 60 cycles."""
+
+    def configure(self):
+        return busy_config()
+
+    async def body(self):
+        bench = self.bench
+        cases = [("swap", 0, 64), ("smin", 5, 32), ("cas hit", 9, 64), ("umax", 8, 32)]
+        for holder in ("miss", "shared", "other", "own"):
+            for name, code, width in cases:
+                line = self.fresh()
+                offset = OFFSET[width]
+                base = self.memory(line)
+                base &= ~(((1 << width) - 1) << (8 * offset))
+                base |= OLD[width] << (8 * offset)
+                bench.init_lines([line], {line: base})
+                if holder == "shared":
+                    await self.share(line, SHARERS)
+                elif holder in ("other", "own"):
+                    writer = OWNER if holder == "other" else REQUESTER
+                    await self.modify(writer, line, 0x0F0F_0F0F, offset=0)
+                    base = base & ~((1 << 64) - 1) | 0x0F0F_0F0F
+                operand, value, swap = operand_field(name, width, OLD[width])
+                old, error = await bench.atomic(REQUESTER, line, offset, code, operand, size=int(width == 64))
+                await bench.quiesce()
+                mask = ((1 << width) - 1) << (8 * offset)
+                new = new_value(name, width, OLD[width], value, swap)
+                case = f"{name} {width}-bit on {holder}"
+                assert not error and old == OLD[width], f"{case}: AtomicData {old:#x}"
+                assert self.memory(line) == (base & ~mask) | (new << (8 * offset)), f"{case}: memory"
+        await self.finish()

@@ -1,6 +1,7 @@
 import pyuvm
 from cocotb.triggers import ClockCycles
 
+from mhn_tb.benchtest import busy_config
 from mhn_tb.cluster import I, M, Op, S
 from mhn_tb.flows import WORD, FlowTest
 from mhn_tb.refmodel import Grant, Kind, Snoop
@@ -401,4 +402,40 @@ class WritebackWriteError(WritebackTest):
         assert bench.cluster(3).line(line).poisoned, "the read of a poisoned line has no error flag"
         self.expect(self.last_lookup(line, Kind.READ_SHARED), "I", "E{3}", grant=Grant.DATA_E)
         assert self.messages("RSP_IN", cluster=3, message="CompAck"), "CompAck is still owed after an error"
+        await self.finish()
+
+
+@pyuvm.test()
+class WritebackFlowsUnderBackpressure(WritebackTest):
+    """Voluntary, forced and stale WriteBacks and CleanEvicts with random
+    stalls on every port, random transit and memory latency from 20 to 60
+    cycles."""
+
+    def configure(self):
+        return busy_config()
+
+    async def body(self):
+        bench = self.bench
+        voluntary, forced, stale, clean = self.fresh(4)
+        await self.modify(2, voluntary, 0x0202)
+        await bench.evict(2, voluntary)
+        await self.modify(5, forced, 0x0505)
+        await bench.atomic(6, forced, 0, 1, 0x10)
+        await self.modify(3, stale, 0x0303)
+        self.env.interconnect.hold("req", 3)
+        writeback = self.start(3, "evict", stale)
+        await bench.load(4, stale)
+        self.env.interconnect.release("req", 3)
+        await writeback.wait()
+        await self.share(clean, [7, 8])
+        await bench.evict(7, clean)
+        await bench.quiesce()
+
+        self.expect(self.last_lookup(voluntary, Kind.WRITE_BACK), "E{2}", "I", grant=Grant.WB_PULL_OWN)
+        assert self.last_lookup(forced, Kind.ATOMIC).answers == {5: "forced WriteBack"}
+        self.expect(self.last_lookup(stale, Kind.WRITE_BACK), "S{3,4}", "S{4}", grant=Grant.WB_PULL_DISCARD)
+        self.expect(self.last_lookup(clean, Kind.CLEAN_EVICT), "S{7,8}", "S{8}", grant=Grant.COMP)
+        assert self.memory(voluntary) & 0xFFFF == 0x0202
+        assert self.memory(forced) & 0xFFFF == 0x0515
+        assert self.memory(stale) & 0xFFFF == 0x0303
         await self.finish()
