@@ -66,6 +66,7 @@ class Bench:
         self.listeners = []
         self.cycle_hooks = []
         self.port_log = None
+        self.memory_ids = collections.defaultdict(collections.deque)
         self.message_hooks = []
         self.io_beats = 0
         self._bind_ports()
@@ -205,17 +206,7 @@ class Bench:
 
     def _log_ports(self, cycle, pending):
         """Port events as the trace taps must record them."""
-        log = self.port_log
-        log.extend(port_events(cycle, self.model, pending, "out"))
-        log.extend(port_events(cycle, self.model, pending, "in"))
-        for beat in pending.get("m_ar", ()):
-            log.append((cycle, 0x2C, 3, 17, 18, None, beat["addr"] >> 6, 0))
-        for beat in pending.get("m_aw", ()):
-            log.append((cycle, 0x2E, 3, 17, 18, None, beat["addr"] >> 6, None))
-        for beat in pending.get("m_r", ()):
-            log.append((cycle, 0x2D, 3, 18, 17, None, None, payload_hash(beat["data"])))
-        for beat in pending.get("m_b", ()):
-            log.append((cycle, 0x2F, 3, 18, 17, None, None, 0))
+        self.port_log.extend(port_events(cycle, self.model, pending, self.memory_ids))
 
     def _model_event(self, kind, cycle, payload):
         if kind == "retire" and payload.io is not None and payload.kind == 9 and self.golden.known(payload.line):

@@ -7,7 +7,8 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from .cluster import Op
 from .messages import ReqOp
-from .refmodel.trace import TraceReader
+from .refmodel.trace import TraceFilter
+from .tracereader import TraceReader
 
 CASES = Path(__file__).resolve().parents[1] / "tests" / "cases"
 WORD = (1 << 64) - 1
@@ -261,7 +262,7 @@ class CaseRunner:
             self.reader = TraceReader(self.env.apb)
             self.env.watchdog.add_progress(lambda: self.reader.accesses)
             traced = next(item["line"] for item in self._order_items() if item.get("port") == "TRACE")
-            await self.reader.set_filter(self.line(traced))
+            await self.reader.set_filter(TraceFilter.line(self.line(traced)))
             await self.reader.start()
         self.start_cycle = self.env.clock_reset.cycle
         self.actors = {a["cluster"] for a in case.get("setup", []) + steps if "cluster" in a}

@@ -66,14 +66,16 @@ class Fabric:
 def trace_records(port_log, accepts):
     """The records an unfiltered trace of the run would hold, without memory
     records, one per port event and one per acceptance."""
-    from .refmodel.trace import Record
-    events = [(cycle, kind, point, src, dst, txn_id, line, hash_value)
-              for cycle, kind, point, src, dst, txn_id, line, hash_value in port_log if point != 3]
-    events += [(cycle, 0x30, 2, requester, 17, hid, line, 0) for cycle, requester, hid, line in accepts]
-    order = {0: 0, 2: 1, 1: 2}
-    events.sort(key=lambda e: (e[0], order[e[2]]))
-    return [Record(index, line or 0, kind, point, src, dst, txn_id or 0, 0, 0, cycle, None, None, hash_value or 0)
-            for index, (cycle, kind, point, src, dst, txn_id, line, hash_value) in enumerate(events)]
+    from .refmodel.trace import Record, tap_rank
+    records = [Record(0, e.line or 0, e.type, e.point, e.src, e.dst, e.txn_id or 0, 0, 0, e.cycle,
+                      None, None, e.hash or 0, e.targets or 0)
+               for e in port_log if e.point != 3]
+    records += [Record(0, line, 0x30, 2, requester, 17, hid, 0, 0, cycle, None, None, 0, 0)
+                for cycle, requester, hid, line in accepts]
+    records.sort(key=lambda r: (r.time, tap_rank(r)))
+    for index, record in enumerate(records):
+        record.index = index
+    return records
 
 
 def run(seed=1, cycles=4000, build="default", lines=24, workload="random", log_level=logging.WARNING,
@@ -127,7 +129,7 @@ def run(seed=1, cycles=4000, build="default", lines=24, workload="random", log_l
         outputs.clear()
         slice_.tick(cycle, out)
         if trace:
-            port_log.extend(port_events(cycle, model, outputs, "out"))
+            port_log.extend(port_events(cycle, model, outputs))
         for msg in outputs["snp"]:
             model.snp_presented(cycle, msg)
             model.snp(cycle, msg)
@@ -159,7 +161,7 @@ def run(seed=1, cycles=4000, build="default", lines=24, workload="random", log_l
             grouped = collections.defaultdict(list)
             for kind, msg in inbound:
                 grouped[kind].append(msg)
-            port_log.extend(port_events(cycle, model, grouped, "in"))
+            port_log.extend(port_events(cycle, model, grouped))
         for kind, msg in inbound:
             getattr(model, kind)(cycle, msg)
             getattr(slice_, kind)(msg)
@@ -184,8 +186,8 @@ def run(seed=1, cycles=4000, build="default", lines=24, workload="random", log_l
     checker.sweep()
     problems = model.drain_report()
     if trace:
-        from .refmodel.trace import TraceRebuild
-        rebuild = TraceRebuild(trace_records(port_log, slice_.accepts)).rebuild()
+        from .tracecheck import TraceCheck
+        rebuild = TraceCheck(trace_records(port_log, slice_.accepts), complete=False, accept_delay=None).run()
         problems += [f"trace: {text}" for text in rebuild.problems[:5]]
         for line, txns in model.serial.items():
             modelled = [(t.requester, int(t.kind), t.txn_id) for t in txns if not t.is_slot]

@@ -11,7 +11,9 @@ from mhn_tb.env import TbConfig
 from mhn_tb.memory import MemoryConfig
 from mhn_tb.pacing import Pacing
 from mhn_tb.refmodel import Kind
-from mhn_tb.refmodel.trace import TraceReader, TraceRebuild
+from mhn_tb.refmodel.trace import TraceFilter
+from mhn_tb.tracecheck import TraceCheck
+from mhn_tb.tracereader import TraceReader
 
 SEEDS = [9901]
 
@@ -138,7 +140,7 @@ class BackInvalidationInAcceptOrder(ReviewTest):
         await bench.write_register(0x0200, 0x0001)
         reader = TraceReader(env.apb)
         env.watchdog.add_progress(lambda: reader.accesses)
-        await reader.set_filter(victim)
+        await reader.set_filter(TraceFilter.line(victim))
         await reader.start()
         await bench.store(1, victim, 0x55)
         env.interconnect.hold("snp", 1)
@@ -155,7 +157,7 @@ class BackInvalidationInAcceptOrder(ReviewTest):
         assert status["drops"] == 0
         slots = [r for r in records if r.type == 0x31]
         assert slots, "no back-invalidation accept record for the victim line"
-        rebuild = TraceRebuild(records).rebuild()
+        rebuild = TraceCheck(records, status, line_zero=False).run()
         assert not rebuild.problems, "; ".join(rebuild.problems[:5])
         traced = [(e.requester, e.opcode) for e in rebuild.order[victim]]
         modelled = [(t.requester, 10 if t.is_slot else int(t.kind)) for t in bench.model.serial[victim]]

@@ -56,6 +56,10 @@ T_ACCEPT, T_BI_ACCEPT, T_MARKER = 0x30, 0x31, 0x32
 T_IO_REFUSAL, T_IO_CREDIT = 0x33, 0x34
 T_PAD = 0x3F
 
+
+# memory responses carry no address, and the I/O taps sit behind the AXI slave
+UNSEEN_AT_PORTS = (T_MEM_R, T_MEM_B, T_IO_READ, T_IO_WRITE, T_IO_DATA, T_IO_BRESP, T_IO_REFUSAL, T_IO_CREDIT)
+
 RSP_OUT_NAMES = ["Retry", "CreditGrant", "GrantM", "Nack", "WbPull", "Comp"]
 DAT_OUT_NAMES = ["DataS", "DataE", "AtomicData"]
 RSP_IN_NAMES = ["InvAck", "FwdAck clean", "FwdAck dirty", "FwdAck miss", "CompAck"]
@@ -77,6 +81,7 @@ class Record:
     before: int = None
     after: int = None
     hash: int = None
+    targets: int = None
 
     def name(self):
         t = self.type
@@ -105,335 +110,202 @@ class Record:
 def decode(index, value, with_state=True, with_hash=True):
     record = Record(index, value & ((1 << 42) - 1), value >> 42 & 0x3F, value >> 48 & 3, value >> 50 & 0x1F,
                     value >> 55 & 0x1F, value >> 60 & 0xFF, value >> 68 & 7, value >> 71 & 1,
-                    value >> 72 & 0xFFFFFFFF)
-    position = 104
+                    value >> 72 & 0xFFFFFFFF, targets=value >> 104 & 0xFFFF)
+    position = 120
     if with_state:
-        record.before = value >> 104 & 3
-        record.after = value >> 106 & 3
-        position = 108
+        record.before = value >> 120 & 3
+        record.after = value >> 122 & 3
+        position = 124
     if with_hash:
         record.hash = value >> position & 0xFFFFFFFF
     return record
 
 
 def record_words(with_state, with_hash):
-    bits = 104 + (4 if with_state else 0) + (32 if with_hash else 0)
+    bits = 120 + (4 if with_state else 0) + (32 if with_hash else 0)
     return (bits + 31) // 32
 
 
-class TraceReader:
-    """Trace control and readout through the APB window. `accesses` counts
-    APB accesses, for the watchdog's progress."""
+def snoop_targets(record):
+    """The target vector of a snoop record, None on other records."""
+    return record.targets if record.type in T_SNP else None
 
-    def __init__(self, apb):
-        self.apb = apb
-        self.accesses = 0
 
-    async def _read(self, offset):
-        self.accesses += 1
-        return await self.apb.read(offset)
+TAP_ORDER = [
+    (T_MARKER,), tuple(T_REQ), tuple(range(0x14, 0x1C)), (T_DAT_IN,), (T_IO_READ, T_IO_WRITE), (T_ACCEPT,),
+    (T_BI_ACCEPT,), tuple(T_SNP), tuple(range(0x20, 0x26)), tuple(range(0x28, 0x2B)), (T_IO_DATA,),
+    (T_IO_BRESP,), (T_IO_REFUSAL,), (T_IO_CREDIT,), (T_MEM_AR,), (T_MEM_AW,), (T_MEM_R,), (T_MEM_B,),
+]
+TAP_RANKS = {code: rank for rank, codes in enumerate(TAP_ORDER) for code in codes}
 
-    async def _write(self, offset, value):
-        self.accesses += 1
-        await self.apb.write(offset, value)
 
-    async def build_options(self):
-        build = await self._read(0x0004)
-        return bool(build >> 16 & 1), bool(build >> 17 & 1)
-
-    async def set_filter(self, line=None, agents=0x7FFFF, types=(0xFFFFFFFF, 0xFFFFFFFF), partitions=0xFF,
-                         ignore_low_lines=0):
-        addr = (line or 0) << 6
-        mask = ((1 << 48) - 1) & ~63 & ~(ignore_low_lines << 6) if line is not None else 0
-        await self._write(FILTER_ADDR_LO, addr & 0xFFFFFFC0)
-        await self._write(FILTER_ADDR_HI, addr >> 32 & 0xFFFF)
-        await self._write(FILTER_MASK_LO, mask & 0xFFFFFFC0)
-        await self._write(FILTER_MASK_HI, mask >> 32 & 0xFFFF)
-        await self._write(FILTER_AGENT, agents)
-        await self._write(FILTER_TYPE_LO, types[0])
-        await self._write(FILTER_TYPE_HI, types[1])
-        await self._write(FILTER_PARTITION, partitions)
-
-    async def start(self, pre=2048, post=2048):
-        await self._write(TRACE_CTRL, 0)
-        await self._write(TRACE_PRE, pre)
-        await self._write(TRACE_POST, post)
-        await self._write(TRACE_CTRL, 1)
-
-    async def stop(self, limit=200):
-        await self._write(TRACE_CTRL, 0)
-        for _ in range(limit):
-            status = await self._read(TRACE_STATUS)
-            if not status & STATUS_RUNNING:
-                return status
-        raise AssertionError("trace still running after ENABLE was written 0")
-
-    async def trigger(self):
-        await self._write(TRACE_CTRL, 1 | 2)
-
-    async def status(self):
-        status = await self._read(TRACE_STATUS)
-        position = await self._read(TRACE_POSITION)
-        drops = await self._read(TRACE_DROPS)
-        return {
-            "running": bool(status & STATUS_RUNNING),
-            "triggered": bool(status & STATUS_TRIGGERED),
-            "frozen": bool(status & STATUS_FROZEN),
-            "overflow": bool(status & STATUS_OVERFLOW),
-            "snap_valid": bool(status & STATUS_SNAP_VALID),
-            "count": status >> 16 & 0x1FFF,
-            "write_index": position & 0xFFF,
-            "trigger_index": position >> 16 & 0xFFF,
-            "drops": drops,
-        }
-
-    async def read_all(self):
-        """The valid records, oldest first, as the RECORD_COUNT records that end
-        just before WRITE_INDEX."""
-        with_state, with_hash = await self.build_options()
-        words = record_words(with_state, with_hash)
-        status = await self.status()
-        if status["running"]:
-            raise AssertionError("trace read while capture runs")
-        count = status["count"]
-        start = (status["write_index"] - count) % 4096
-        records = []
-        for offset in range(count):
-            index = (start + offset) % 4096
-            await self._write(READ_INDEX, index)
-            value = 0
-            for word in range(words):
-                value |= await self._read(READ_DATA + 4 * word) << (32 * word)
-            for word in range(words, 5):
-                extra = await self._read(READ_DATA + 4 * word)
-                if extra:
-                    raise AssertionError(f"READ_DATA[{word}] reads {extra:#x} past the record width")
-            records.append(decode(index, value, with_state, with_hash))
-        return status, records
+def tap_rank(record):
+    """Position of a record among the records of one timestamp."""
+    return TAP_RANKS.get(record.type, len(TAP_ORDER))
 
 
 @dataclass
-class Serial:
-    """One entry of a line's serialization as the trace shows it."""
+class TraceFilter:
+    """The four capture filters, with the register values."""
 
-    line: int
-    time: int
-    requester: int
-    opcode: int
-    txn_id: int
-    home_id: int
-    kind: str
+    addr: int = 0
+    mask: int = 0
+    agents: int = 0x7FFFF
+    types: int = (1 << 64) - 1
+    partitions: int = 0xFF
 
+    @classmethod
+    def line(cls, line, ignore_low_lines=0):
+        return cls(addr=line, mask=((1 << 42) - 1) & ~ignore_low_lines)
 
-class TraceRebuild:
-    """The three passes of the trace-first method over the records of a capture.
-
-    Pass one sorts the accept records by time into each line's serialization
-    order. Pass two chains every record to its transaction: home-side records
-    by home txn_id within the interval the tracker held it, requester-side
-    records by requester and txn_id. Pass three applies the protocol rules to
-    each chain.
-    """
-
-    def __init__(self, records):
-        self.records = [r for r in records if r.type not in (T_PAD, T_MARKER)]
-        self.markers = [r for r in records if r.type == T_MARKER]
-        self.problems = []
-        self.order = collections.defaultdict(list)
-        self.chains = {}
-
-    def problem(self, text):
-        self.problems.append(text)
-
-    def rebuild(self):
-        self._pass_order()
-        self._pass_chains()
-        self._pass_rules()
-        return self
-
-    def _pass_order(self):
-        accepts = sorted((r for r in self.records if r.type in (T_ACCEPT, T_BI_ACCEPT)), key=lambda r: (r.time, r.index))
-        requests = [r for r in self.records if r.type in T_REQ or r.type in (T_IO_READ, T_IO_WRITE)]
-        used = set()
-        for accept in accepts:
-            if accept.type == T_BI_ACCEPT:
-                entry = Serial(accept.line, accept.time, AGENT_HOME, 10, accept.txn_id, None, "back-invalidation")
-                self.order[accept.line].append(entry)
-                entry.record = accept
-                continue
-            request = None
-            for candidate in reversed(requests):
-                if candidate.index in used or candidate.time > accept.time:
-                    continue
-                if candidate.src == accept.src and candidate.line == accept.line:
-                    request = candidate
-                    break
-            if request is None:
-                self.problem(f"accept record {accept} has no request record before it")
-                continue
-            used.add(request.index)
-            opcode = request.type if request.type < 0x10 else (8 if request.type == T_IO_READ else 9)
-            entry = Serial(accept.line, accept.time, accept.src, opcode, request.txn_id, accept.txn_id,
-                           "io" if accept.src == AGENT_IO else "cluster")
-            entry.record = accept
-            entry.request = request
-            self.order[accept.line].append(entry)
-        self._place_slots()
-
-    def _place_slots(self):
-        """A slot follows the transaction whose home txn_id its accept record
-        carries, or heads the waiters when it carries 0xFF."""
-        for line, entries in self.order.items():
-            slots = [e for e in entries if e.kind == "back-invalidation"]
-            for slot in slots:
-                entries.remove(slot)
-                if slot.txn_id == 0xFF:
-                    position = len([e for e in entries if e.time < slot.time and self._done_before(e, slot)])
-                else:
-                    followed = [i for i, e in enumerate(entries) if e.home_id == slot.txn_id and e.time <= slot.time]
-                    if not followed:
-                        self.problem(f"slot accept {slot.record} follows home txn_id {slot.txn_id:#x}, "
-                                     f"which holds no request of line {line:#x}")
-                        position = len(entries)
-                    else:
-                        position = followed[-1] + 1
-                entries.insert(position, slot)
-
-    def _done_before(self, entry, slot):
-        chain = self.chains.get(id(entry))
-        if chain is None:
+    def passes(self, line, type_code, src, dst, partition, targets=None):
+        if type_code in (T_MARKER, T_PAD):
             return True
-        return chain and max(r.time for r in chain) <= slot.time
-
-    def _pass_chains(self):
-        by_hid = collections.defaultdict(list)
-        for line, entries in self.order.items():
-            for entry in entries:
-                if entry.kind != "back-invalidation":
-                    by_hid[entry.home_id].append(entry)
-                else:
-                    entry.home_id = None
-        for entries in by_hid.values():
-            entries.sort(key=lambda e: e.time)
-        for line, entries in self.order.items():
-            for entry in entries:
-                self.chains[id(entry)] = [entry.record] + ([entry.request] if hasattr(entry, "request") else [])
-        for record in self.records:
-            if record.type in (T_ACCEPT, T_BI_ACCEPT) or record.type in T_REQ:
-                continue
-            owner = None
-            if record.type in T_SNP or record.type == T_DAT_IN or 0x14 <= record.type <= 0x1B or \
-                    record.type in (T_MEM_AR, T_MEM_R, T_MEM_AW, T_MEM_B):
-                owner = self._holder(by_hid, record.txn_id, record.time, record.line)
-            elif 0x20 <= record.type <= 0x2A or record.type in (T_IO_DATA, T_IO_BRESP):
-                owner = self._requester_owner(record)
-            if owner is not None:
-                self.chains[id(owner)].append(record)
-
-    def _holder(self, by_hid, hid, time, line):
-        candidates = [e for e in by_hid.get(hid, []) if e.time <= time and e.line == line]
-        return candidates[-1] if candidates else None
-
-    def _requester_owner(self, record):
-        for entry in reversed(self.order.get(record.line, [])):
-            request = getattr(entry, "request", None)
-            if request is not None and request.src == record.dst and request.txn_id == record.txn_id \
-                    and entry.time <= record.time:
-                return entry
-        return None
-
-    def _pass_rules(self):
-        for line, entries in self.order.items():
-            previous_after = None
-            for entry in entries:
-                if entry.kind == "back-invalidation":
-                    previous_after = 0
-                    continue
-                chain = sorted(self.chains.get(id(entry), []), key=lambda r: (r.time, r.index))
-                acks = [r for r in chain if 0x14 <= r.type <= 0x17]
-                snoops = [r for r in chain if r.type in T_SNP]
-                grants = [r for r in chain if r.type in (0x22, 0x28, 0x29, 0x2A)]
-                for grant in grants:
-                    late = [a for a in acks if a.time >= grant.time]
-                    if late:
-                        self.problem(f"line {line:#x}: grant {grant} before acknowledgment {late[0]}")
-                for ack in acks:
-                    if not any(s.time <= ack.time and s.dst == ack.src for s in snoops):
-                        self.problem(f"line {line:#x}: acknowledgment {ack} with no snoop to its source")
-                states = [(r.before, r.after) for r in chain if r.before is not None and r.type not in T_REQ
-                          and r.type not in (T_ACCEPT, T_BI_ACCEPT) and (r.before or r.after)]
-                if states:
-                    before, after = states[0]
-                    entry.before, entry.after = before, after
-                    if previous_after is not None and before != previous_after:
-                        self.problem(f"line {line:#x}: {entry.kind} {entry.txn_id:#x} found "
-                                     f"{STATE_NAMES[before]}, the one before left {STATE_NAMES[previous_after]}")
-                    previous_after = after
-
-    def serialization(self, line):
-        return [(e.requester, e.opcode, e.txn_id) for e in self.order.get(line, [])]
-
-
-def passes(line, filter_line, ignore_low_lines):
-    if filter_line is None:
+        if line is not None and (line ^ self.addr) & self.mask:
+            return False
+        agents = 1 << src | (1 << dst if type_code not in T_SNP or targets is None else targets)
+        if not agents & self.agents:
+            return False
+        if not self.types >> type_code & 1:
+            return False
+        if partition is not None and not self.partitions >> partition & 1:
+            return False
         return True
-    return (line ^ filter_line) & ~ignore_low_lines == 0
+
+    def registers(self):
+        addr = self.addr << 6
+        mask = self.mask << 6
+        return {
+            FILTER_ADDR_LO: addr & 0xFFFFFFC0,
+            FILTER_ADDR_HI: addr >> 32 & 0xFFFF,
+            FILTER_MASK_LO: mask & 0xFFFFFFC0,
+            FILTER_MASK_HI: mask >> 32 & 0xFFFF,
+            FILTER_AGENT: self.agents,
+            FILTER_TYPE_LO: self.types & 0xFFFFFFFF,
+            FILTER_TYPE_HI: self.types >> 32,
+            FILTER_PARTITION: self.partitions,
+        }
+
+    @classmethod
+    def from_registers(cls, values):
+        return cls(addr=(values[FILTER_ADDR_HI] << 32 | values[FILTER_ADDR_LO]) >> 6,
+                   mask=(values[FILTER_MASK_HI] << 32 | values[FILTER_MASK_LO]) >> 6,
+                   agents=values[FILTER_AGENT], types=values[FILTER_TYPE_HI] << 32 | values[FILTER_TYPE_LO],
+                   partitions=values[FILTER_PARTITION])
+
+    def passes_record(self, record):
+        return self.passes(record.line, record.type, record.src, record.dst, record.partition,
+                           snoop_targets(record))
 
 
-def compare_with_ports(records, port_log, window, filter_line=None, ignore_low_lines=0):
-    """Every port event inside the window whose line passes the filter has its
-    record, at its cycle plus one fixed offset, and every in, out and memory
-    record of the window is such an event. Returns (offset, problems)."""
+def find_offset(records, port_log):
+    """Record time minus port cycle, from the first REQ handshake that has its
+    record."""
+    for event in port_log:
+        if event.type >= 0x10:
+            continue
+        for record in records:
+            if record.type == event.type and record.src == event.src and record.txn_id == event.txn_id \
+                    and record.line == event.line and abs(record.time - event.cycle) < 1 << 20:
+                return record.time - event.cycle
+    return None
+
+
+def records_of(event, trace_filter):
+    """Whether a port event makes a record under a filter, as 0 or 1."""
+    return int(trace_filter.passes(event.line, event.type, event.src, event.dst, event.partition, event.targets))
+
+
+@dataclass
+class PortEvent:
+    """A handshake at the ports as the in, out and memory taps must record it.
+    None stands for a field that the ports do not tell."""
+
+    cycle: int
+    type: int
+    point: int
+    src: int
+    dst: int
+    txn_id: int = None
+    line: int = None
+    hash: int = None
+    partition: int = None
+    targets: int = None
+
+
+def compare_with_ports(records, port_log, window, trace_filter=None):
+    """Every port event inside the window that passes the filter has its
+    record, at its cycle plus one fixed offset, no record stands for an event
+    that the filter refuses, and every in, out and memory record of the window
+    is such an event. Returns (offset, problems)."""
+    trace_filter = trace_filter or TraceFilter()
     problems = []
     first, last = window
-    expected = [e for e in port_log if first <= e[0] <= last]
-    requests = [e for e in expected if e[1] < 0x10 and e[6] is not None and passes(e[6], filter_line, ignore_low_lines)]
+    expected = [e for e in port_log if first <= e.cycle <= last]
+
+    def verdict(event):
+        if event.line is None:
+            return None
+        if event.partition is None and trace_filter.partitions != 0xFF:
+            return None
+        return trace_filter.passes(event.line, event.type, event.src, event.dst, event.partition, event.targets)
+
     offset = None
-    for event in requests:
+    for event in expected:
+        if event.type >= 0x10 or not verdict(event):
+            continue
         for record in records:
-            if record.type == event[1] and record.src == event[3] and record.txn_id == event[5] \
-                    and record.line == event[6]:
-                offset = record.time - event[0]
+            if record.type == event.type and record.src == event.src and record.txn_id == event.txn_id \
+                    and record.line == event.line:
+                offset = record.time - event.cycle
                 break
         if offset is not None:
             break
     if offset is None:
-        return None, ["no REQ record matches a REQ handshake of the window"]
+        if any(verdict(e) for e in expected):
+            return None, ["no REQ record matches a REQ handshake of the window"]
+        offset = 0
+
+    for record in records:
+        if record.type not in (T_MARKER, T_PAD) and not trace_filter.passes_record(record):
+            problems.append(f"record {record} does not pass the filter")
     pool = collections.defaultdict(list)
     for record in records:
-        if record.point in (IN, OUT, MEMORY) and record.type not in (T_PAD,):
+        if record.point in (IN, OUT, MEMORY) and record.type != T_PAD:
             pool[(record.time - offset, record.type, record.src, record.dst)].append(record)
     matched = set()
-    for cycle, type_code, point, src, dst, txn_id, line, hash_value in expected:
-        if line is not None and not passes(line, filter_line, ignore_low_lines):
-            continue
-        candidates = pool.get((cycle, type_code, src, dst), [])
+    for event in expected:
+        wanted = verdict(event)
+        key = (event.cycle, event.type, event.src, event.dst)
         found = None
-        for record in candidates:
+        for record in pool.get(key, []):
             if id(record) in matched:
                 continue
-            if txn_id is not None and record.txn_id != txn_id:
+            if event.txn_id is not None and record.txn_id != event.txn_id:
                 continue
-            if line is not None and record.line != line:
+            if event.line is not None and record.line != event.line:
                 continue
-            if hash_value is not None and record.hash is not None and record.hash != hash_value:
+            if event.targets is not None and snoop_targets(record) != event.targets:
+                continue
+            if event.hash is not None and record.hash is not None and record.hash != event.hash:
                 continue
             found = record
             break
-        if found is None:
-            if line is None:
-                continue
-            near = [str(r) for r in records if r.type == type_code and abs(r.time - offset - cycle) <= 4]
-            problems.append(f"no record of {type_code:#04x} {src}->{dst} txn {txn_id} line "
-                            f"{line:#x} at cycle {cycle} (time {cycle + offset}); near it: {near[:3]}")
+        if found is not None:
+            matched.add(id(found))
+            if wanted is False:
+                problems.append(f"record {found} stands for a handshake that the filter refuses")
             continue
-        matched.add(id(found))
+        if wanted:
+            near = [str(r) for r in records if r.type == event.type and abs(r.time - offset - event.cycle) <= 4]
+            problems.append(f"no record of {event.type:#04x} {event.src}->{event.dst} txn {event.txn_id} line "
+                            f"{event.line:#x} at cycle {event.cycle} (time {event.cycle + offset}); "
+                            f"near it: {near[:3]}")
     for key, candidates in pool.items():
-        cycle = key[0]
-        if not first + 2 <= cycle <= last - 2:
+        if not first + 2 <= key[0] <= last - 2:
             continue
         for record in candidates:
-            if id(record) not in matched and record.type not in (T_MEM_R, T_MEM_B):
+            if id(record) not in matched and record.type not in UNSEEN_AT_PORTS:
                 problems.append(f"record {record} matches no port event")
     if problems:
         present = collections.Counter(f"{r.type:#04x}" for r in records)
@@ -447,13 +319,13 @@ def timing_summary(records, expected):
     by_type = collections.defaultdict(collections.Counter)
     index = collections.defaultdict(list)
     for record in records:
-        index[(record.type, record.src, record.dst, record.txn_id)].append(record)
-    for cycle, type_code, point, src, dst, txn_id, line, hash_value in expected:
-        if txn_id is None or line is None:
+        index[(record.type, record.src, record.txn_id)].append(record)
+    for event in expected:
+        if event.txn_id is None or event.line is None:
             continue
-        for record in index.get((type_code, src, dst, txn_id), []):
-            if record.line == line and abs(record.time - cycle) < 64:
-                by_type[type_code][record.time - cycle] += 1
+        for record in index.get((event.type, event.src, event.txn_id), []):
+            if record.line == event.line and abs(record.time - event.cycle) < 64:
+                by_type[event.type][record.time - event.cycle] += 1
     parts = []
     for type_code, counter in sorted(by_type.items()):
         common = ", ".join(f"{delta} ({count})" for delta, count in counter.most_common(2))
@@ -461,34 +333,141 @@ def timing_summary(records, expected):
     return "; ".join(parts)
 
 
-def port_events(cycle, model, messages, direction):
-    """The in and out records that the cluster channels' handshakes of one
-    cycle must leave: (cycle, type, point, source, destination, txn_id, line,
-    hash), with None where the port does not tell."""
+def port_events(cycle, model, messages, memory_ids=None):
+    """The in, out and memory records that the handshakes of one cycle must
+    leave."""
     events = []
     sightings = model.sightings
-    if direction == "in":
-        for msg in messages.get("req", ()):
-            operand = msg.operand if msg.opcode == 5 else 0
-            events.append((cycle, msg.opcode, IN, msg.src, AGENT_HOME, msg.txn_id, msg.addr >> 6,
-                           payload_hash(operand)))
-        for msg in messages.get("rsp_in", ()):
-            events.append((cycle, 0x14 + msg.opcode, IN, msg.src, AGENT_HOME, msg.txn_id,
-                           sightings.get(msg.txn_id, 0), 0))
-        for msg in messages.get("dat_in", ()):
-            line = 0 if msg.txn_id == 0xFF else sightings.get(msg.txn_id, 0)
-            events.append((cycle, T_DAT_IN, IN, msg.src, AGENT_HOME, msg.txn_id, line, payload_hash(msg.data)))
-        return events
+    partition = model.admission.partition
+    for msg in messages.get("req", ()):
+        operand = msg.operand if msg.opcode == 5 else 0
+        events.append(PortEvent(cycle, msg.opcode, IN, msg.src, AGENT_HOME, msg.txn_id, msg.addr >> 6,
+                                payload_hash(operand), partition[msg.src]))
+    for msg in messages.get("rsp_in", ()):
+        events.append(PortEvent(cycle, 0x14 + msg.opcode, IN, msg.src, AGENT_HOME, msg.txn_id,
+                                sightings.get(msg.txn_id, 0), 0))
+    for msg in messages.get("dat_in", ()):
+        line = 0 if msg.txn_id == 0xFF else sightings.get(msg.txn_id, 0)
+        events.append(PortEvent(cycle, T_DAT_IN, IN, msg.src, AGENT_HOME, msg.txn_id, line, payload_hash(msg.data)))
     for msg in messages.get("snp", ()):
         msg = msg[0] if isinstance(msg, tuple) else msg
+        targets = 0
         for target in msg.target_list():
-            events.append((cycle, 0x10 + msg.opcode, OUT, AGENT_HOME, target, msg.txn_id, msg.addr >> 6, 0))
+            targets |= 1 << target
+        events.append(PortEvent(cycle, 0x10 + msg.opcode, OUT, AGENT_HOME, min(msg.target_list(), default=0),
+                                msg.txn_id, msg.addr >> 6, 0, targets=targets))
     for msg in messages.get("rsp_out", ()):
         txn = model._by_key(msg.dst, msg.txn_id, lambda t: True)
         line = 0 if msg.opcode == 1 else (txn.line if txn is not None else None)
-        events.append((cycle, T_RSP_OUT + msg.opcode, OUT, AGENT_HOME, msg.dst, msg.txn_id, line, 0))
+        part = partition[msg.dst] if msg.opcode in (0, 1) else (txn.partition if txn is not None else None)
+        events.append(PortEvent(cycle, T_RSP_OUT + msg.opcode, OUT, AGENT_HOME, msg.dst, msg.txn_id, line, 0, part))
     for msg in messages.get("dat_out", ()):
         txn = model._by_key(msg.dst, msg.txn_id, lambda t: True)
-        events.append((cycle, T_DAT_OUT + msg.opcode, OUT, AGENT_HOME, msg.dst, msg.txn_id,
-                       txn.line if txn is not None else None, payload_hash(msg.data)))
+        events.append(PortEvent(cycle, T_DAT_OUT + msg.opcode, OUT, AGENT_HOME, msg.dst, msg.txn_id,
+                                txn.line if txn is not None else None, payload_hash(msg.data),
+                                txn.partition if txn is not None else None))
+    # memory responses take the line of the oldest access of their ID
+    if memory_ids is None:
+        memory_ids = collections.defaultdict(collections.deque)
+    for beat in messages.get("m_ar", ()):
+        memory_ids[("r", beat["id"])].append(beat["addr"] >> 6)
+        events.append(PortEvent(cycle, T_MEM_AR, MEMORY, AGENT_HOME, AGENT_MEMORY, None, beat["addr"] >> 6, 0))
+    for beat in messages.get("m_aw", ()):
+        memory_ids[("b", beat["id"])].append(beat["addr"] >> 6)
+        events.append(PortEvent(cycle, T_MEM_AW, MEMORY, AGENT_HOME, AGENT_MEMORY, None, beat["addr"] >> 6))
+    for beat in messages.get("m_r", ()):
+        pending = memory_ids[("r", beat["id"])]
+        events.append(PortEvent(cycle, T_MEM_R, MEMORY, AGENT_MEMORY, AGENT_HOME, None,
+                                pending.popleft() if pending else None, payload_hash(beat["data"])))
+    for beat in messages.get("m_b", ()):
+        pending = memory_ids[("b", beat["id"])]
+        events.append(PortEvent(cycle, T_MEM_B, MEMORY, AGENT_MEMORY, AGENT_HOME, None,
+                                pending.popleft() if pending else None, 0))
     return events
+
+
+def reference_records(port_log, model, first_cycle=None, writes=()):
+    """The records that the reference model expects of the taps at the
+    cluster and memory ports, with accept records three cycles after their
+    REQ, unfiltered and in tap order, time equal to the port cycle. `writes`
+    lists the transactions of the model's memory writes in order. Home
+    txn_ids that never appeared at a port are numbered from 0x100, which no
+    record can carry, so they chain but cannot be confused with real ones."""
+    txns = []
+    for line, serial in model.serial.items():
+        txns += [t for t in serial if not t.is_slot and (first_cycle is None or t.cycle >= first_cycle)]
+    fake = iter(range(0x100, 1 << 20))
+    home_ids = {id(t): (t.hid if t.hid is not None else next(fake)) for t in txns}
+    accepts = {}
+    for txn in txns:
+        time = txn.cycle + 3
+        if txn.first_output is not None:
+            time = min(time, txn.first_output)
+        accepts[id(txn)] = time
+
+    def holder(line, time):
+        """The line's transaction that is active at time: accepted by then
+        and not retired before."""
+        for txn in model.serial.get(line, []):
+            if txn.is_slot or id(txn) not in accepts or accepts[id(txn)] > time:
+                continue
+            if not txn.retired or txn.retire_cycle >= time:
+                return txn
+        return None
+
+    def answered(event):
+        found = None
+        for txn in model.serial.get(event.line, []):
+            if not txn.is_slot and id(txn) in accepts and accepts[id(txn)] <= event.cycle \
+                    and txn.requester == event.dst and txn.txn_id == event.txn_id:
+                found = txn
+        return found
+
+    memory = collections.defaultdict(collections.deque)
+    writers = collections.defaultdict(collections.deque)
+    for txn in writes:
+        writers[txn.line].append(txn)
+
+    def states(txn):
+        if txn is None or txn.before is None or txn.decision is None:
+            return 0, 0
+        return int(txn.before.state), int(txn.decision.after.state)
+
+    records = []
+    for event in port_log:
+        record = Record(0, event.line or 0, event.type, event.point, event.src, event.dst,
+                        event.txn_id if event.txn_id is not None else 0, event.partition or 0, 0, event.cycle,
+                        0, 0, event.hash or 0, event.targets if event.type in T_SNP else 0)
+        if event.type >= 0x10:
+            if event.type in (T_MEM_R, T_MEM_B):
+                queue = memory[(event.type, record.line)]
+                txn = queue.popleft() if queue else None
+            elif event.type == T_MEM_AW:
+                # a write can leave after its transaction retired
+                queue = writers[record.line]
+                txn = queue.popleft() if queue else None
+                if txn is not None and id(txn) in accepts:
+                    accepts[id(txn)] = min(accepts[id(txn)], event.cycle)
+            elif T_RSP_OUT <= event.type <= 0x2A:
+                txn = answered(event) or holder(record.line, record.time)
+            else:
+                txn = holder(record.line, record.time)
+            if event.type in (T_MEM_AR, T_MEM_AW):
+                memory[(event.type + 1, record.line)].append(txn)
+            if txn is not None and record.type != T_RSP_OUT and record.type != T_RSP_OUT + 1:
+                record.before, record.after = states(txn)
+                record.partition = txn.partition
+                if event.txn_id is None:
+                    record.txn_id = home_ids[id(txn)]
+        records.append(record)
+    for txn in txns:
+        line = txn.line
+        if txn.is_io:
+            records.append(Record(0, line, T_IO_READ if txn.kind == 8 else T_IO_WRITE, IN, AGENT_IO, AGENT_HOME,
+                                  txn.txn_id, txn.partition, 0, accepts[id(txn)] - 3, 0, 0, 0, 0))
+        records.append(Record(0, line, T_ACCEPT, ACCEPT, txn.requester, AGENT_HOME, home_ids[id(txn)],
+                              txn.partition, 0, accepts[id(txn)], 0, 0, 0, 0))
+    records.sort(key=lambda r: (r.time, tap_rank(r)))
+    for index, record in enumerate(records):
+        record.index = index
+    return records

@@ -1,0 +1,267 @@
+import pyuvm
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from mhn_tb.benchtest import BenchTest, busy_config
+from mhn_tb.cluster import Op, RandomWorkload
+from mhn_tb.refmodel.trace import (FILTER_AGENT, FILTER_PARTITION, T_ACCEPT, T_MARKER, TraceFilter,
+                                   compare_with_ports)
+from mhn_tb.tracereader import TraceReader
+
+SEEDS = [5503]
+
+IRQ_STATUS = 0x0008
+IRQ_TRACE_TRIGGERED = 1 << 8
+IRQ_TRACE_FROZEN = 1 << 9
+IRQ_TRACE_OVERFLOW = 1 << 10
+REQUESTER_CFG = 0x0100
+REQ_TYPES = 0x3F
+LOAD_MIX = {"load": 60, "store": 10, "evict": 15, "silent": 15}
+
+
+class ControlTest(BenchTest):
+    def configure(self):
+        return busy_config(stall=0.05)
+
+    def prepare(self):
+        self.reader = TraceReader(self.env.apb)
+        self.env.watchdog.add_progress(lambda: self.reader.accesses)
+
+    async def capture(self, trace_filter, traffic, pre=2048, post=2048, during=None):
+        """One capture from an idle slice: filter, start, traffic, drain,
+        stop, readout. Returns (status, records, port log, window)."""
+        await self.reader.set_filter(trace_filter)
+        await self.reader.start(pre, post)
+        await RisingEdge(self.env.dut.clk)
+        self.bench.port_log = []
+        start = self.env.clock_reset.cycle
+        await traffic()
+        if during is not None:
+            await during()
+        await self.bench.quiesce()
+        end = self.env.clock_reset.cycle
+        log = self.bench.port_log
+        self.bench.port_log = None
+        await self.reader.stop()
+        status, records = await self.reader.read_all()
+        return status, records, log, (start, end)
+
+    def random_traffic(self, groups, cycles=250, rate=0.15):
+        """groups: (clusters, lines) pairs, each cluster working on its lines."""
+
+        async def run():
+            running = [True]
+            for clusters, lines in groups:
+                for c in clusters:
+                    cluster = self.bench.clusters[c]
+                    cluster.workload = RandomWorkload(cluster.rng, lines, mix=LOAD_MIX, depth=2, rate=rate,
+                                                      stop=lambda: not running[0])
+            await ClockCycles(self.env.dut.clk, cycles)
+            running[0] = False
+
+        return run
+
+    async def loads(self, plan):
+        """Loads one after another, each awaited: (cluster, line) pairs."""
+        for cluster, line in plan:
+            await self.bench.load(cluster, line)
+            await ClockCycles(self.env.dut.clk, 4)
+
+
+@pyuvm.test()
+class TraceFilters(ControlTest):
+    """Each filter alone (address with mask, agent, type, partition) on random
+    traffic: every record passes the filter, every handshake that passes it
+    has its record, and none that fails it does. A filter write while
+    capture runs leaves one marker with no drops."""
+
+    async def body(self):
+        bench = self.bench
+        lines = self.lines(16, base=0x40800)
+        others = self.lines(16, base=0x40900, stride=3)
+        bench.init_lines(lines + others)
+        everyone = [(range(16), lines + others)]
+        cases = [
+            ("address", TraceFilter.line(lines[4], ignore_low_lines=3)),
+            ("agent", TraceFilter(agents=1 << 3 | 1 << 7)),
+            ("type", TraceFilter(types=REQ_TYPES | 1 << 0x18 | 1 << 0x29 | 1 << 0x2C | 1 << T_ACCEPT)),
+        ]
+        for name, trace_filter in cases:
+            status, records, log, window = await self.capture(trace_filter, self.random_traffic(everyone))
+            self.compare(name, trace_filter, status, records, log, window)
+            if name == "address":
+                assert {r.line for r in records if r.line} <= set(lines[4:8]), "records of lines outside the mask"
+
+        # partition: clusters 0 to 7 in partition 2 work on their own lines
+        for c in range(8):
+            await bench.write_register(REQUESTER_CFG + 4 * c, 2)
+        trace_filter = TraceFilter(partitions=1 << 2)
+        own, rest = lines[:8], lines[8:]
+        status, records, log, window = await self.capture(
+            trace_filter, self.random_traffic([(range(8), own), (range(8, 16), rest)]))
+        for event in log:
+            if event.partition is None and event.line is not None:
+                event.partition = 2 if event.line in own else 0
+        self.compare("partition", trace_filter, status, records, log, window)
+        assert {r.line for r in records if r.line} <= set(own), "records of another partition's lines"
+
+        # marker on a filter write that changes nothing
+        async def rewrite():
+            await self.reader.set_filter(trace_filter, only=(FILTER_AGENT,))
+            await self.reader.set_filter(trace_filter, only=(FILTER_PARTITION,))
+
+        status, records, log, window = await self.capture(
+            trace_filter, self.random_traffic([(range(8), own)], cycles=100), during=rewrite)
+        markers = [r for r in records if r.type == T_MARKER]
+        assert len(markers) == 2, f"{len(markers)} markers for two filter writes"
+        for marker in markers:
+            assert (marker.line, marker.error, marker.txn_id, marker.src, marker.dst, marker.point) == \
+                (0, 0, 0, 17, 17, 2), f"marker fields {marker}"
+        for c in range(8):
+            await bench.write_register(REQUESTER_CFG + 4 * c, 0)
+        await self.finish()
+
+    def compare(self, name, trace_filter, status, records, log, window):
+        self.logger.info("%s filter: %d records of %d handshakes", name, len(records), len(log))
+        assert status["drops"] == 0, f"{name} filter: {status['drops']} records dropped"
+        assert records, f"{name} filter: nothing captured"
+        offset, problems = compare_with_ports(records, log, window, trace_filter)
+        assert not problems, f"{name} filter (offset {offset}): " + "; ".join(problems[:5])
+        markers = [r for r in records if r.type == T_MARKER]
+        assert not markers, f"{name} filter: marker {markers[0]} with the filter written before the start"
+
+
+@pyuvm.test()
+class TraceTriggerCounts(ControlTest):
+    """A match trigger waits for TRACE_PRE records, then TRACE_POST records
+    are written from the trigger record on and capture freezes, with the
+    records, indices, status and interrupt bits that this gives. A register
+    trigger with TRACE_POST 0 freezes at once."""
+
+    async def body(self):
+        bench = self.bench
+        lines = self.lines(24, base=0x40A00)
+        hot = 0x40B00
+        bench.init_lines(lines + [hot])
+        pre, post = 6, 5
+        await self.reader.set_trigger(hot, type_code=0)
+        plan = [(c % 16, line) for c, line in enumerate(lines)]
+        plan.insert(2, (9, hot))
+        plan.insert(12, (10, hot))
+        trace_filter = TraceFilter(types=REQ_TYPES)
+        status, records, log, window = await self.capture(trace_filter, lambda: self.loads(plan), pre, post)
+
+        requests = [e for e in log if e.type < 0x10]
+        matches = [i for i, e in enumerate(requests) if e.line == hot and e.type == 0 and i >= pre]
+        assert matches, "no ReadShared of the trigger line after TRACE_PRE records"
+        trigger = matches[0]
+        count = trigger + post
+        self.logger.info("trigger record %d, %d requests in all, status %s", trigger, len(requests), status)
+        assert status["triggered"] and status["frozen"] and not status["running"], f"status {status}"
+        assert status["count"] == count, f"RECORD_COUNT {status['count']}, expected {count}"
+        assert status["trigger_index"] == trigger, f"TRIGGER_INDEX {status['trigger_index']}, expected {trigger}"
+        assert status["write_index"] == count, f"WRITE_INDEX {status['write_index']}, expected {count}"
+        seen = [(r.type, r.src, r.txn_id, r.line) for r in records]
+        wanted = [(e.type, e.src, e.txn_id, e.line) for e in requests[:count]]
+        assert seen == wanted, f"records {seen[:4]}..., expected {wanted[:4]}..."
+        irq = await self.reader.read(IRQ_STATUS)
+        assert irq & IRQ_TRACE_TRIGGERED and irq & IRQ_TRACE_FROZEN, f"IRQ_STATUS {irq:#x}"
+        snapshot = await self.reader.snapshot()
+        assert snapshot["valid"] and snapshot["line"] == hot, f"snapshot {snapshot}"
+        await self.reader.write(IRQ_STATUS, IRQ_TRACE_TRIGGERED | IRQ_TRACE_FROZEN)
+
+        # register trigger, nothing after it
+        await self.reader.set_trigger(match=False)
+        more = [(c, line) for c, line in zip(range(4, 12), self.lines(8, base=0x40C00))]
+        bench.init_lines([line for _, line in more])
+
+        async def trigger_now():
+            await self.loads(more[:4])
+            await self.reader.trigger()
+            await ClockCycles(self.env.dut.clk, 4)
+            await self.loads(more[4:])
+
+        status, records, log, window = await self.capture(trace_filter, trigger_now, pre=0, post=0)
+        requests = [e for e in log if e.type < 0x10]
+        assert status["triggered"] and status["frozen"], f"status {status}"
+        assert status["count"] == 4 and status["trigger_index"] == 4, f"status {status}"
+        assert [(r.src, r.line) for r in records] == [(e.src, e.line) for e in requests[:4]], \
+            "records after a register trigger with TRACE_POST 0"
+        await self.finish()
+
+
+@pyuvm.test()
+class TraceSnapshot(ControlTest):
+    """A register trigger while one ReadExclusive waits for an InvAck and
+    nine ReadShared requests wait behind it: the snapshot holds the
+    directory entry as the ReadExclusive's lookup left it and every tracker
+    of the line in home txn_id order."""
+
+    async def body(self):
+        bench = self.bench
+        line = 0x40D00
+        bench.init_lines([line])
+        for c in (1, 2, 3):
+            await bench.load(c, line)
+        await bench.quiesce()
+        await self.reader.set_filter(TraceFilter.line(line))
+        await self.reader.set_trigger(line, match=False)
+        await self.reader.start()
+        await RisingEdge(self.env.dut.clk)
+
+        released = [False]
+        self.env.interconnect.hold("snp", 1, lambda: released[0])
+        store = bench.start(4, Op("store", line, 0, value=0x5A5A))
+        await ClockCycles(self.env.dut.clk, 40)
+        waiters = list(range(5, 14))
+        loads = [bench.start(c, Op("load", line, 8)) for c in waiters]
+        # every waiter's REQ has moved and none was refused
+        for _ in range(400):
+            sent = [c for c in waiters if any(r.line == line for r in bench.clusters[c].requests.values())
+                    and bench.clusters[c].sent]
+            if len(sent) == len(waiters) and not any(pipe.entries for pipe in bench.env.interconnect.pipes["req"]):
+                break
+            await RisingEdge(self.env.dut.clk)
+        await ClockCycles(self.env.dut.clk, 16)
+        refused = [c for c in waiters if bench.clusters[c].retries]
+        assert len(sent) == len(waiters) and not refused, f"waiters sent {sent}, refused {refused}"
+        await ClockCycles(self.env.dut.clk, 8)
+        entry = bench.model.entry(line)
+        record = bench.model.lines[line]
+        self.logger.info("model: active %s, %d waiting", record.active.describe() if record.active else None,
+                         len(record.chain))
+        await self.reader.trigger()
+        for _ in range(50):
+            if (await self.reader.status())["snap_valid"]:
+                break
+        snapshot = await self.reader.snapshot()
+
+        released[0] = True
+        await store.wait()
+        for done in loads:
+            await done.wait()
+        await bench.quiesce()
+        await self.reader.stop()
+        _, records = await self.reader.read_all()
+        home_ids = {}
+        for record in records:
+            if record.type == T_ACCEPT:
+                request = [r for r in records if r.type < 0x10 and r.src == record.src and r.time <= record.time][-1]
+                home_ids[record.src] = (record.txn_id, request.type, request.txn_id)
+
+        self.logger.info("snapshot %s", snapshot)
+        assert snapshot["valid"] and snapshot["line"] == line, "snapshot not valid or of another line"
+        assert snapshot["dir_hit"] and snapshot["state"] == int(entry.state) and \
+            snapshot["presence"] == entry.presence, f"SNAP_DIR state {snapshot['state']} presence " \
+            f"{snapshot['presence']:#x}, the model has {entry}"
+        holders = [4] + waiters
+        assert snapshot["matches"] == len(holders), f"MATCHES {snapshot['matches']}, expected {len(holders)}"
+        expected_match = sum(1 << home_ids[c][0] for c in holders)
+        assert snapshot["match"] == expected_match, f"SNAP_MATCH {snapshot['match']:#x}, expected {expected_match:#x}"
+        ordered = sorted(holders, key=lambda c: home_ids[c][0])
+        assert snapshot["entries"] == len(ordered), f"ENTRIES {snapshot['entries']}"
+        for got, c in zip(snapshot["entry_list"], ordered):
+            home_id, opcode, txn_id = home_ids[c]
+            wanted = {"home_id": home_id, "requester": c, "opcode": opcode, "txn_id": txn_id,
+                      "active": int(c == 4), "looked_up": int(c == 4), "granted": 0}
+            assert all(got[k] == v for k, v in wanted.items()), f"SNAP_ENTRY {got}, expected {wanted}"
+        await self.finish()
