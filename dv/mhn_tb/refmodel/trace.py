@@ -343,12 +343,16 @@ def port_events(cycle, model, messages, memory_ids=None):
         operand = msg.operand if msg.opcode == 5 else 0
         events.append(PortEvent(cycle, msg.opcode, IN, msg.src, AGENT_HOME, msg.txn_id, msg.addr >> 6,
                                 payload_hash(operand), partition[msg.src]))
+    # a response that names no transaction takes its cluster's partition
     for msg in messages.get("rsp_in", ()):
+        known = msg.txn_id != 0xFF and msg.txn_id in sightings
         events.append(PortEvent(cycle, 0x14 + msg.opcode, IN, msg.src, AGENT_HOME, msg.txn_id,
-                                sightings.get(msg.txn_id, 0), 0))
+                                sightings[msg.txn_id] if known else 0, 0, None if known else partition[msg.src]))
     for msg in messages.get("dat_in", ()):
-        line = 0 if msg.txn_id == 0xFF else sightings.get(msg.txn_id, 0)
-        events.append(PortEvent(cycle, T_DAT_IN, IN, msg.src, AGENT_HOME, msg.txn_id, line, payload_hash(msg.data)))
+        known = msg.txn_id != 0xFF and msg.txn_id in sightings
+        events.append(PortEvent(cycle, T_DAT_IN, IN, msg.src, AGENT_HOME, msg.txn_id,
+                                sightings[msg.txn_id] if known else 0, payload_hash(msg.data),
+                                None if known else partition[msg.src]))
     for msg in messages.get("snp", ()):
         msg = msg[0] if isinstance(msg, tuple) else msg
         targets = 0
