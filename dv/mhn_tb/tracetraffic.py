@@ -1,4 +1,4 @@
-from .cluster import ReadSharedWorkload, Op, I, S
+from .cluster import I, S, MixWorkload, Op
 
 
 class HotLineWorkload:
@@ -43,5 +43,9 @@ class HotLineWorkload:
         cluster.submit(op)
 
 
-def background(rng, lines, stop, depth=4):
-    return ReadSharedWorkload(rng, lines, depth=depth, keep=16, stop=stop)
+THROUGHPUT_MIX = {"readshared": 50, "readexclusive": 20, "upgrade": 10, "writeback": 10, "cleanevict": 10}
+
+
+def background(rng, lines, stop, depth=6):
+    """The request mix of the throughput target on other lines."""
+    return MixWorkload(rng, lines, THROUGHPUT_MIX, depth=depth, stop=stop)

@@ -226,6 +226,7 @@ class TraceSnapshot(ControlTest):
         assert len(sent) == len(waiters) and not refused, f"waiters sent {sent}, refused {refused}"
         await ClockCycles(self.env.dut.clk, 8)
         entry = bench.model.entry(line)
+        way = bench.model.filter.way_of(line)
         record = bench.model.lines[line]
         self.logger.info("model: active %s, %d waiting", record.active.describe() if record.active else None,
                          len(record.chain))
@@ -253,6 +254,7 @@ class TraceSnapshot(ControlTest):
         assert snapshot["dir_hit"] and snapshot["state"] == int(entry.state) and \
             snapshot["presence"] == entry.presence, f"SNAP_DIR state {snapshot['state']} presence " \
             f"{snapshot['presence']:#x}, the model has {entry}"
+        assert snapshot["way"] == way, f"SNAP_DIR way {snapshot['way']}, the model has way {way}"
         holders = [4] + waiters
         assert snapshot["matches"] == len(holders), f"MATCHES {snapshot['matches']}, expected {len(holders)}"
         expected_match = sum(1 << home_ids[c][0] for c in holders)

@@ -35,7 +35,7 @@ class HotLineTest(BenchTest):
         self.working_set = [line for line in self.working_set if line != self.hot]
         self.bench.init_lines([self.hot] + self.working_set)
 
-    def start_traffic(self, running, depth=4):
+    def start_traffic(self, running, depth=6):
         self.workloads = []
         for cluster in self.bench.clusters:
             stop = lambda: not running[0]
@@ -56,8 +56,9 @@ class HotLineTest(BenchTest):
 @pyuvm.test()
 class TraceZeroDropHotLine(HotLineTest):
     """The zero-drop target: one hot line that every cluster requests as
-    often as its serialization allows, with ReadShared traffic on other lines
-    at full load, traced by a single-line filter for 20,000 cycles."""
+    often as its serialization allows, with the throughput target's request
+    mix on other lines at full load, traced by a single-line filter for
+    20,000 cycles."""
 
     async def body(self):
         bench = self.bench
