@@ -1,7 +1,7 @@
 import pyuvm
 from cocotb.triggers import ClockCycles
 
-from mhn_tb.cluster import I, M
+from mhn_tb.cluster import I, Op
 from mhn_tb.flows import WORD, FlowTest
 from mhn_tb.refmodel import Grant, Kind, Snoop
 
@@ -156,4 +156,55 @@ class RequestsCrossingRetry(FlowTest):
                 if e["line"] in (first, second)]
         assert sorted(sent) == sorted([(first, 0), (second, 0), (first, 1), (second, 1)]), sent
         assert cluster.grants == cluster.retries == 2
+        await self.finish()
+
+
+@pyuvm.test()
+class ChainInAcceptOrder(FlowTest):
+    """Five requests of different kinds wait on one line while a
+    ReadExclusive keeps it (CompAck held): a ReadShared, the owner's
+    WriteBack, an Atomic, a ReadExclusive and an Upgrade from a cluster that
+    holds nothing. They are served one at a time in accept order, the
+    WriteBack stands in for the ReadShared's forward and then retires without
+    a lookup, and each value follows from the one before."""
+
+    async def body(self):
+        bench = self.bench
+        env = self.env
+        line = self.fresh()
+        env.interconnect.hold("rsp_in", 1)
+        await bench.store(1, line, 0x1111_0000_0000_0001, offset=0, readexclusive=True)
+
+        steps = [
+            (2, Op("load", line)),
+            (1, Op("evict", line)),
+            (3, Op("atomic", line, 0, size=1, amo_op=1, operand=0x10)),
+            (4, Op("store", line, 8, value=0x4444, mode="readexclusive")),
+            (5, Op("raw", line, value=int(Kind.UPGRADE))),
+        ]
+        done = []
+        for cluster, op in steps:
+            seen = len(self.messages("REQ", line=line))
+            done.append(bench.start(cluster, op))
+            await self.until(lambda: len(self.messages("REQ", line=line)) > seen, what=f"cluster {cluster}'s request")
+        await ClockCycles(env.dut.clk, 10)
+        env.interconnect.release("rsp_in", 1)
+        for event in done:
+            await event.wait()
+        await bench.quiesce()
+
+        order = [(t.requester, t.kind) for t in self.lookups(line)]
+        assert order == [(1, Kind.READ_EXCLUSIVE), (2, Kind.READ_SHARED), (3, Kind.ATOMIC),
+                         (4, Kind.READ_EXCLUSIVE), (5, Kind.UPGRADE)], order
+        shared, atomic, exclusive, upgrade = [self.last_lookup(line, kind, requester) for requester, kind in order[1:]]
+        self.expect(shared, "E{1}", "S{1,2}", Snoop.FWD_SHARED, 1 << 1, Grant.DATA_S)
+        assert shared.answers == {1: "WriteBack in the chain"}, shared.answers
+        assert not self.lookups(line, Kind.WRITE_BACK)
+        self.expect(atomic, "S{1,2}", "I", Snoop.INVALIDATE, 0b110, Grant.ATOMIC_DATA)
+        assert atomic.answers == {1: "InvAck", 2: "InvAck"}, atomic.answers
+        self.expect(exclusive, "I", "E{4}", grant=Grant.DATA_E)
+        self.expect(upgrade, "E{4}", "E{4}", grant=Grant.NACK)
+        assert self.messages("DAT_OUT", cluster=2, message="DataS")[-1]["value"] == 0x1111_0000_0000_0001
+        assert self.messages("DAT_OUT", cluster=3, message="AtomicData")[-1]["value"] == 0x1111_0000_0000_0001
+        assert self.data(4, line) & WORD == 0x1111_0000_0000_0011 and self.data(4, line) >> 64 & WORD == 0x4444
         await self.finish()
