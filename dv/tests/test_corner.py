@@ -208,3 +208,32 @@ class ChainInAcceptOrder(FlowTest):
         assert self.messages("DAT_OUT", cluster=3, message="AtomicData")[-1]["value"] == 0x1111_0000_0000_0001
         assert self.data(4, line) & WORD == 0x1111_0000_0000_0011 and self.data(4, line) >> 64 & WORD == 0x4444
         await self.finish()
+
+
+@pyuvm.test()
+class EvictionVictimStates(FlowTest):
+    """Partition 0 has one way. A shared victim gets one Invalidate to every
+    recorded sharer, one of which dropped the line silently, and a clean
+    exclusive victim gets one to its owner. Both answer InvAck and nothing
+    is written to memory."""
+
+    async def body(self):
+        bench = self.bench
+        await bench.write_register(WAY_MASK, 0x0001)
+        first, second = self.same_set(2, set_index=11)
+        bench.init_lines([first, second])
+        await self.share(first, [1, 2, 3])
+        await bench.evict(3, first, silent=True)
+        await self.share(second, [4])
+        await self.share(first, [5])
+
+        slots = self.seen("evict")
+        assert [slot.line for slot in slots] == [first, second], [slot.describe() for slot in slots]
+        shared, exclusive = slots
+        assert str(shared.before) == "S{1,2,3}" and shared.answers == {1: "InvAck", 2: "InvAck", 3: "InvAck"}, \
+            shared.answers
+        assert str(exclusive.before) == "E{4}" and exclusive.answers == {4: "InvAck"}, exclusive.answers
+        assert not self.seen("write"), "a clean victim was written to memory"
+        assert [self.state(c, first) for c in (1, 2, 3)] == [I, I, I] and self.state(4, second) == I
+        self.expect(self.last_lookup(first, Kind.READ_SHARED, 5), "I", "E{5}", grant=Grant.DATA_E)
+        await self.finish()
