@@ -1,6 +1,7 @@
 import pyuvm
 from cocotb.triggers import ClockCycles
 
+from mhn_tb.benchtest import busy_config
 from mhn_tb.cluster import I, Op
 from mhn_tb.flows import WORD, FlowTest
 from mhn_tb.refmodel import Grant, Kind, Snoop
@@ -237,3 +238,12 @@ class EvictionVictimStates(FlowTest):
         assert [self.state(c, first) for c in (1, 2, 3)] == [I, I, I] and self.state(4, second) == I
         self.expect(self.last_lookup(first, Kind.READ_SHARED, 5), "I", "E{5}", grant=Grant.DATA_E)
         await self.finish()
+
+
+@pyuvm.test()
+class CrossingWritebackUnderBackpressure(CrossingWritebackWbPullFirst):
+    """As CrossingWritebackWbPullFirst, with random stalls and transit on
+    every port."""
+
+    def configure(self):
+        return busy_config()

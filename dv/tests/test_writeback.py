@@ -439,3 +439,11 @@ class WritebackFlowsUnderBackpressure(WritebackTest):
         assert self.memory(forced) & 0xFFFF == 0x0515
         assert self.memory(stale) & 0xFFFF == 0x0303
         await self.finish()
+
+
+@pyuvm.test()
+class StandInForFwdSharedUnderBackpressure(StandInForFwdShared):
+    """As StandInForFwdShared, with random stalls and transit on every port."""
+
+    def configure(self):
+        return busy_config()
