@@ -32,6 +32,16 @@ class IoMaster(uvm_component):
             else:
                 channel.set_pause_generator(pacing.pause_generator())
 
+    def pace(self, aw=None, w=None, ar=None):
+        """Random gaps in AW, W and AR valid; None leaves a channel free."""
+        write_if, read_if = self.master.write_if, self.master.read_if
+        for channel, pacing in ((write_if.aw_channel, aw), (write_if.w_channel, w), (read_if.ar_channel, ar)):
+            if pacing is None:
+                channel.clear_pause_generator()
+                channel.pause = False
+            else:
+                channel.set_pause_generator(pacing.pause_generator())
+
     def busy(self):
         return self.master is not None and not (self.master.write_if.idle() and self.master.read_if.idle())
 

@@ -64,6 +64,9 @@ class SliceModel:
         self.memory_reader = memory_reader or (lambda line: 0)
         self.log = log or logging.getLogger("refmodel")
         self.raise_errors = raise_errors
+        # the I/O B waits for the memory B of every line of its burst; off
+        # until the slice returns B after the memory write completes
+        self.io_b_after_memory = False
         self.errors = []
         self.filter = SnoopFilter(build.sf_sets)
         self.admission = Admission(build, self.fail)
@@ -94,6 +97,7 @@ class SliceModel:
         self.serial = collections.defaultdict(list)
         self.retired = []
         self.protocol_errors = []
+        self.injected = []
         self.io_reads = collections.defaultdict(collections.deque)
         self.io_writes = collections.defaultdict(collections.deque)
         self.io_aw_pending = collections.deque()
@@ -285,6 +289,9 @@ class SliceModel:
         if msg.opcode > 4:
             self._protocol("unknown RSP in opcode", msg)
             return
+        if self._injected("rsp_in", msg):
+            self._protocol("unexpected response", msg)
+            return
         line = self._line_of_hid(msg.txn_id)
         if line is None:
             self.fail(f"RSP in {msg} names home txn_id {msg.txn_id:#x}, which no transaction holds")
@@ -293,6 +300,9 @@ class SliceModel:
     def dat_in(self, cycle, msg):
         self.cycle = cycle
         self.counts["dat_in"] += 1
+        if self._injected("dat_in", msg):
+            self._protocol("unexpected data", msg)
+            return
         if msg.txn_id == NO_HID:
             if self.discards[msg.src] <= 0:
                 self.fail(f"DAT in from {msg.src} with 0xFF while no WbPull named discard")
@@ -352,8 +362,7 @@ class SliceModel:
     def io_wbeat(self, cycle, data, strobe, last):
         self.cycle = cycle
         self.io_w.append((data, strobe))
-        if last:
-            self._io_writes_ready(cycle)
+        self._io_writes_ready(cycle)
 
     def io_rbeat(self, cycle, axi_id, data, resp, last):
         self.cycle = cycle
@@ -396,7 +405,11 @@ class SliceModel:
         for request in requests:
             if request.txn is None or not request.txn.retired:
                 self.fail(f"I/O B for id {axi_id} before line {request.line:#x} committed")
+            if self.io_b_after_memory and not getattr(request.txn, "memory_b", False):
+                self.fail(f"I/O B for id {axi_id} before the memory B of line {request.line:#x}")
             error |= getattr(request.txn, "io_error", False)
+        if self.io_b_after_memory and bool(resp) != error:
+            self.fail(f"I/O B for id {axi_id} has BRESP {resp}, expected {'SLVERR' if error else 'OKAY'}")
         self._emit("io_b", cycle, (axi_id, resp, requests))
 
     def end_cycle(self, cycle):
@@ -413,6 +426,17 @@ class SliceModel:
         if "data" in fields:
             fields["data"] = f"...{fields['data'] & 0xFFFFFFFF:08x}"
         return f"{type(msg).__name__}({fields})"
+
+    def inject(self, channel, src, txn_id):
+        """A test is about to send a message that no transaction waits for."""
+        self.injected.append((channel, src, txn_id))
+
+    def _injected(self, channel, msg):
+        key = (channel, msg.src, msg.txn_id)
+        if key in self.injected:
+            self.injected.remove(key)
+            return True
+        return False
 
     def _protocol(self, kind, msg):
         self.protocol_errors.append((self.cycle, kind, msg))
@@ -498,17 +522,26 @@ class SliceModel:
         self._run(record)
 
     def _io_writes_ready(self, cycle):
-        while self.io_aw_pending:
-            axi_id, requests, beat_list = self.io_aw_pending[0]
-            if len(self.io_w) < len(beat_list):
-                return
-            data = self.io_w[:len(beat_list)]
-            del self.io_w[:len(beat_list)]
+        """Fold W beats into the oldest write bursts. A line request may be
+        presented once its own beats are in and every line before it in AW
+        order has been released."""
+        while self.io_aw_pending and self.io_w:
+            burst = self.io_aw_pending[0]
+            axi_id, requests, beat_list = burst[:3]
+            taken = burst[3] if len(burst) > 3 else 0
+            released = burst[4] if len(burst) > 4 else 0
+            beat = beat_list[taken]
+            apply_write(requests, [beat], [self.io_w.pop(0)])
+            taken += 1
+            while released < len(requests) and all(b.index < taken for b in requests[released].beats):
+                if requests[released].mask:
+                    self._io_request(cycle, requests[released])
+                released += 1
+            if taken < len(beat_list):
+                self.io_aw_pending[0] = (axi_id, requests, beat_list, taken, released)
+                continue
             self.io_aw_pending.popleft()
-            lines = apply_write(requests, beat_list, data)
-            self.io_writes[axi_id].append(lines)
-            for request in lines:
-                self._io_request(cycle, request)
+            self.io_writes[axi_id].append([request for request in requests if request.mask])
 
     # line processing
 
@@ -1246,6 +1279,7 @@ class SliceModel:
             self.fail(f"memory B for line {record.line:#x} with no write outstanding")
         previous, full, txn = record.write_outstanding
         record.write_outstanding = None
+        txn.memory_b = True
         if resp != OKAY:
             self.memory[record.line] = previous
             if record.line not in self.poison:
