@@ -1,6 +1,6 @@
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
 from mhn_tb.bench import Bench
 from mhn_tb.benchtest import BenchTest, busy_config
@@ -144,6 +144,7 @@ HANDSHAKES = [("req_valid", "req_ready"), ("snp_valid", "snp_ready"), ("rsp_in0_
 HANDSHAKES += [(f"{prefix}_{channel}valid", f"{prefix}_{channel}ready")
                for prefix in ("m_axi", "s_axi") for channel in ("aw", "w", "ar", "r", "b")]
 IO_READY = ["s_axi_awready", "s_axi_wready", "s_axi_arready"]
+ALWAYS_READY = ["rsp_in_ready", "dat_in_ready", "m_axi_bready"]
 
 
 def high(signal):
@@ -255,13 +256,23 @@ class ReleaseTest(FirstCycleTest):
         self.read_data = self.env.memory.read_line(self.read_line << 6).to_bytes(64, "little")[8:24]
         self.cycle = None
         self.seen = {}
+        self.ready_log = []
 
     async def count_cycles(self):
         dut = self.env.dut
+        edges_high = 0
         while True:
             await RisingEdge(dut.clk)
-            if self.cycle is not None:
-                self.cycle += 1
+            if not high(dut.rst_n):
+                edges_high = 0
+                self.cycle = None
+                continue
+            edges_high += 1
+            if edges_high < 2:
+                continue
+            self.cycle = edges_high - 2
+            if self.cycle >= 1:
+                self.ready_log.append(all(high(getattr(dut, name)) for name in ALWAYS_READY))
             for name, valid, ready in self.pairs:
                 if high(valid) and high(ready) and name not in self.seen:
                     self.seen[name] = self.cycle - 1
@@ -279,7 +290,8 @@ class ReleaseTest(FirstCycleTest):
         cocotb.start_soon(self.count_cycles())
         await env.start()
         await RisingEdge(env.dut.clk)
-        self.cycle = 0
+        await Timer(1, "ns")
+        assert self.cycle == 0
 
     async def io_accesses(self):
         env = self.env
@@ -303,8 +315,6 @@ class AccessesAtResetRelease(ReleaseTest):
         await self.start_slice()
         walk = env.build_config.init_walk_cycles
 
-        assert high(dut.rsp_in_ready) and high(dut.dat_in_ready) and high(dut.m_axi_bready), \
-            "RSP in, DAT in or memory B not ready in cycle 0"
         write, read = await self.io_accesses()
         status = cocotb.start_soon(env.apb.read_raw(0x0000))
         self.bench.model.inject("rsp_in", 3, 0x05)
@@ -319,6 +329,7 @@ class AccessesAtResetRelease(ReleaseTest):
         await write
         response = await read
         assert response.resp == 0 and bytes(response.data) == self.read_data, "I/O read after reset"
+        assert self.ready_log[0] and all(self.ready_log), "RSP in, DAT in or memory B not ready from cycle 0 on"
         self.logger.info("first transfers after release: %s", self.seen)
         for name in ("rsp_in0", "dat_in"):
             assert self.seen.get(name, walk) <= 2, f"{name} taken in cycle {self.seen.get(name)}, ready from 0"
