@@ -147,7 +147,7 @@ def register_map(build):
         Register("READ_INDEX", 0x1060, [Field("INDEX", 11, 0, "RW")]),
         Register("READ_DATA", 0x1070, [Field("DATA", 31, 0, "RO")], count=5),
         Register("SNAP_STATUS", 0x1100, [
-            Field("VALID", 0, 0, "RO"), Field("DIR_HIT", 1, 1, "RO"), Field("ENTRIES", 11, 8, "RO"),
+            Field("VALID", 0, 0, "RO"), Field("DIR_HIT", 1, 1, "RO"), Field("ENTRIES", 15, 8, "RO"),
             Field("MATCHES", 23, 16, "RO"),
         ]),
         Register("SNAP_ADDR_LO", 0x1104, addr_lo(), layout="ADDR_LO"),
@@ -159,7 +159,7 @@ def register_map(build):
             Field("HOME_ID", 7, 0, "RO"), Field("REQUESTER", 12, 8, "RO"), Field("OPCODE", 19, 16, "RO"),
             Field("TXN_ID", 27, 20, "RO"), Field("ACTIVE", 28, 28, "RO"), Field("LOOKED_UP", 29, 29, "RO"),
             Field("GRANTED", 30, 30, "RO"), Field("COMPACK_PENDING", 31, 31, "RO"),
-        ], count=8),
+        ], count=136),
     ]
 
 
@@ -174,7 +174,7 @@ def instances(registers):
 
 
 UNMAPPED = [0x0010, 0x00FC, 0x0144, 0x017C, 0x0188, 0x01FC, 0x0240, 0x03FC, 0x0408, 0x040C, 0x0418, 0x0448,
-            0x0500, 0x0FFC, 0x101C, 0x1054, 0x105C, 0x1064, 0x106C, 0x1084, 0x10FC, 0x1124, 0x113C, 0x1160,
+            0x0500, 0x0FFC, 0x101C, 0x1054, 0x105C, 0x1064, 0x106C, 0x1084, 0x10FC, 0x1124, 0x113C, 0x1360,
             0x2000, 0x8000, 0xFFFC]
 LOG_STATUS = [0x0400, 0x0410, 0x0420, 0x0430, 0x0440]
 VOLATILE = {"TRACE_TIME"}
