@@ -124,8 +124,7 @@ class IoWriteUniqueMerge(IoPortTest):
 
 def random_burst(rng, base_line, lines):
     """A legal burst inside lines [base_line, base_line + lines), as
-    (address, length in bytes, burst type, size). A WRAP burst over more than
-    one line starts on a line boundary, so that it visits no line twice."""
+    (address, length in bytes, burst type, size)."""
     kind = rng.choice([AxiBurstType.INCR] * 3 + [AxiBurstType.WRAP, AxiBurstType.FIXED])
     size = rng.choice([4, 4, 3, 2, 1, 0])
     step = 1 << size
@@ -134,10 +133,7 @@ def random_burst(rng, base_line, lines):
         beats = rng.choice([2, 4, 8, 16])
         total = beats * step
         region = rng.randrange(span // total) * total
-        if total > 64:
-            start = region + rng.randrange(total // 64) * 64
-        else:
-            start = region + rng.randrange(beats) * step
+        start = region + rng.randrange(beats) * step
         return (base_line << 6) + start, total, kind, size
     if kind == AxiBurstType.FIXED:
         beats = rng.randint(1, 16)
@@ -319,9 +315,10 @@ class IoErrors(IoPortTest):
 
 @pyuvm.test()
 class IoWrapRevisit(IoPortTest):
-    """A WRAP read of 256 bytes that starts in the middle of a line visits
-    that line at its first beat and again at its last beats. It gives one
-    ReadOnce per line, four in all, and the beats come back in wrap order."""
+    """A WRAP read and a WRAP write of 256 bytes that start in the middle of a
+    line visit that line at their first beat and again at their last beats.
+    Each visit is a line request of its own, so the read makes five memory
+    reads, and the beats come back in wrap order."""
 
     async def body(self):
         bench = self.bench
@@ -333,5 +330,60 @@ class IoWrapRevisit(IoPortTest):
         resp, _ = await self.read(start, 256, arid=9, burst=AxiBurstType.WRAP, size=4)
         assert resp == AxiResp.OKAY
         await bench.quiesce(2000)
-        assert sorted(reads) == sorted(lines), f"memory reads of lines {[hex(line) for line in reads]}"
+        assert sorted(reads) == sorted(lines + [lines[1]]), f"memory reads of lines {[hex(line) for line in reads]}"
+        await bench.store(5, lines[1], 0x55, offset=8)
+        await bench.load(6, lines[2])
+        resp = await self.write(start, self.payload(256), awid=9, burst=AxiBurstType.WRAP, size=4)
+        assert resp == AxiResp.OKAY
+        await bench.quiesce(2000)
+        await self.finish()
+
+
+@pyuvm.test()
+class IoSameIdObserver(IoPortTest):
+    """Two writes with one AWID, each over two lines, the first held up by an
+    owner whose Invalidate is not answered yet, and a write with another AWID
+    beside them. The second burst's B follows the first's, and a cluster
+    that reads the second burst's data then reads the first burst's data
+    too."""
+
+    async def body(self):
+        bench = self.bench
+        env = self.env
+        held, later = self.lines(2, base=0x67000, stride=8)
+        other = self.lines(1, base=0x67100)[0]
+        bench.init_lines([held, held + 1, later, later + 1, other])
+        await bench.store(1, held, 0x11)
+        env.interconnect.hold("snp", 1)
+        first_data = bytes([0xA1] * 128)
+        second_data = bytes([0xB2] * 128)
+        done = []
+
+        async def write(name, addr, data, awid):
+            assert await self.write(addr, data, awid=awid) == AxiResp.OKAY
+            done.append(name)
+
+        tasks = [cocotb.start_soon(write("first", held << 6, first_data, 5))]
+        await ClockCycles(env.dut.clk, 10)
+        tasks.append(cocotb.start_soon(write("second", later << 6, second_data, 5)))
+        tasks.append(cocotb.start_soon(write("other", other << 6, bytes([0xC3] * 64), 6)))
+        for _ in range(4):
+            data = await bench.load(2, later + 1)
+            assert data & 0xFF != 0xB2, "the later same-ID write is visible while the earlier one waits"
+            await bench.evict(2, later + 1, silent=True)
+            await ClockCycles(env.dut.clk, 30)
+        assert "first" not in done and "second" not in done
+        env.interconnect.release("snp", 1)
+        for _ in range(60):
+            data = await bench.load(2, later + 1)
+            await bench.evict(2, later + 1, silent=True)
+            if data & 0xFF == 0xB2:
+                break
+        else:
+            raise AssertionError("the later write never became visible")
+        for line in (held, held + 1):
+            assert await bench.load(2, line) & 0xFF == 0xA1, f"line {line:#x} of the earlier write is not visible"
+        for task in tasks:
+            await task
+        assert done.index("first") < done.index("second"), f"B order {done}"
         await self.finish()

@@ -51,30 +51,27 @@ def beats(addr, length, size, burst):
 
 
 def split(addr, length, size, burst, kind, axi_id, order):
-    """Line requests in the order the burst visits its lines."""
-    lines = {}
+    """Line requests in the order the burst visits its lines, one per visit:
+    a WRAP burst that starts inside a line visits that line again at its end
+    and gives it a second request."""
     ordered = []
     for beat in beats(addr, length, size, burst):
-        for byte in beat.lanes:
-            line = byte // LINE_BYTES
-            if line not in lines:
-                lines[line] = IoLine(line, kind, axi_id, order, len(ordered))
-                ordered.append(lines[line])
-            request = lines[line]
-            if not request.beats or request.beats[-1] is not beat:
-                request.beats.append(beat)
+        line = beat.lanes[0] // LINE_BYTES
+        if not ordered or ordered[-1].line != line:
+            ordered.append(IoLine(line, kind, axi_id, order, len(ordered)))
+        ordered[-1].beats.append(beat)
     return ordered
 
 
 def apply_write(requests, beat_list, data_beats):
     """Fold W beats into the line requests (a later FIXED beat overwrites an earlier one)."""
-    by_line = {request.line: request for request in requests}
+    by_index = {beat.index: request for request in requests for beat in request.beats}
     for beat, (wdata, wstrb) in zip(beat_list, data_beats):
+        request = by_index[beat.index]
         for byte in beat.lanes:
             lane = byte % BUS_BYTES
             if not wstrb >> lane & 1:
                 continue
-            request = by_line[byte // LINE_BYTES]
             offset = byte % LINE_BYTES
             value = wdata >> (8 * lane) & 0xFF
             request.mask |= 1 << offset
