@@ -16,6 +16,7 @@ from mhn_tb.refmodel.transaction import FORCED, INV_ACK
 SEEDS = [8123]
 BUS_BYTES = 16
 IO_LINE_LIMIT = 16
+R_STAGED_LINES = 3
 
 
 def merge(base, offset, data):
@@ -224,9 +225,10 @@ class IoBackpressure(IoPortTest):
 
 @pyuvm.test()
 class IoReadLineLimit(IoPortTest):
-    """With R held off, no more than 16 I/O line reads hold data buffer lines,
-    so memory sees at most 16 reads of I/O lines; when R runs again every
-    read returns in order per ID."""
+    """With R held off, no more than 16 I/O line reads hold data buffer lines
+    and three more wait for R outside the buffer, so memory sees at most 19
+    reads of I/O lines; when R runs again every read returns in order per
+    ID."""
 
     async def body(self):
         bench = self.bench
@@ -242,7 +244,7 @@ class IoReadLineLimit(IoPortTest):
         tasks = [cocotb.start_soon(self.read(line << 6, 64, arid=index % 5)) for index, line in enumerate(lines)]
         await ClockCycles(env.dut.clk, 600)
         self.logger.info("%d I/O lines read from memory with R held off", len(reads_seen))
-        assert 0 < len(reads_seen) <= IO_LINE_LIMIT, \
+        assert 0 < len(reads_seen) <= IO_LINE_LIMIT + R_STAGED_LINES, \
             f"{len(reads_seen)} I/O line reads reached memory while R was held off"
         others = self.lines(8, base=0x63800)
         bench.init_lines(others)
@@ -267,7 +269,6 @@ class IoWriteResponse(IoPortTest):
     async def body(self):
         bench = self.bench
         env = self.env
-        bench.model.io_b_after_memory = True
         starts = self.lines(6, base=0x64000, stride=4)
         bench.init_lines(starts + [line + 1 for line in starts])
         env.memory.inject_error("b", (starts[1] + 1) << 6, AxiResp.SLVERR)

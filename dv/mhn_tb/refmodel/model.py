@@ -64,9 +64,7 @@ class SliceModel:
         self.memory_reader = memory_reader or (lambda line: 0)
         self.log = log or logging.getLogger("refmodel")
         self.raise_errors = raise_errors
-        # the I/O B waits for the memory B of every line of its burst; off
-        # until the slice returns B after the memory write completes
-        self.io_b_after_memory = False
+        self.io_b_after_memory = True
         self.errors = []
         self.filter = SnoopFilter(build.sf_sets)
         self.admission = Admission(build, self.fail)
