@@ -1,6 +1,6 @@
 import random
 import re
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 
 import cocotb
 import pyuvm
@@ -38,7 +38,6 @@ class Register:
     stride: int = 4
     layout: str = ""
     index: int = None
-    extra: dict = field(default_factory=dict)
 
     def mask(self, *access):
         return sum(f.mask for f in self.fields if not access or f.access in access)
@@ -182,7 +181,7 @@ ERROR_CLASSES = 0x7F
 
 
 def pattern(register, value):
-    """A write value for the RW fields that keeps every weight and way mask non-zero."""
+    """What a write of value leaves in the register's RW fields."""
     return value & register.mask("RW")
 
 
