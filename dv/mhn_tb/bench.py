@@ -5,7 +5,7 @@ import random
 
 from cocotb.triggers import Event, RisingEdge
 
-from .checkers import CoherenceChecker
+from .checkers import CoherenceChecker, PortChecker
 from .cluster import ClusterModel, Op
 from .golden import Golden
 from .messages import CLUSTERS
@@ -59,6 +59,7 @@ class Bench:
                                       random.Random(self.rng.getrandbits(32)), self.checker, log=self.log)
                          for c in range(CLUSTERS)]
         self.checker.clusters = self.clusters
+        self.port_checker = None
         self.lines = set()
         self.pending = collections.defaultdict(list)
         self.snp_waiting = None
@@ -228,6 +229,8 @@ class Bench:
         if asserted:
             self.model.reset()
             self.checker.reset()
+            if self.port_checker is not None:
+                self.port_checker.reset()
             for cluster in self.clusters:
                 cluster.reset()
             self.pending.clear()
@@ -248,6 +251,12 @@ class Bench:
 
     def cluster(self, index):
         return self.clusters[index]
+
+    def check_every_cycle(self):
+        """Sweep every held copy each cycle, and check grants and completions at the ports."""
+        self.checker.every_cycle = True
+        self.port_checker = PortChecker(log=self.log)
+        self.message_hooks.append(self.port_checker.observe)
 
     def busy(self):
         return any(cluster.busy() for cluster in self.clusters)
@@ -324,6 +333,9 @@ class Bench:
         assert not self.model.errors, self.model.errors[0]
         assert not self.golden.errors, self.golden.errors[0]
         assert not self.checker.errors, self.checker.errors[0]
+        if self.port_checker is not None:
+            self.port_checker.final()
+            assert not self.port_checker.errors, self.port_checker.errors[0]
         for cluster in self.clusters:
             assert not cluster.errors, cluster.errors[0]
             assert not cluster.requests, f"cluster {cluster.index} has requests without an answer"

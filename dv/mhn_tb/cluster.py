@@ -548,7 +548,7 @@ class RandomWorkload:
             return
         kind = self.rng.choices(list(self.mix), weights=list(self.mix.values()))[0]
         op = self.make(kind, line)
-        if self.gate is not None and not self.gate.take(op):
+        if self.gate is not None and not self.gate.take(op, cluster):
             return
         self.issued += 1
         cluster.submit(op)
@@ -623,7 +623,7 @@ class SetGate:
         self.sets = sets
         self.busy = set()
 
-    def take(self, op):
+    def take(self, op, cluster=None):
         index = op.line % self.sets
         if index in self.busy:
             return False

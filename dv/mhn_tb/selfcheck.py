@@ -2,7 +2,7 @@ import collections
 import logging
 import random
 
-from .checkers import CoherenceChecker
+from .checkers import CoherenceChecker, PortChecker
 from .cluster import ClusterModel, MixWorkload, RandomWorkload, SetGate
 from .config import BUILDS
 from .golden import Golden
@@ -89,6 +89,8 @@ def run(seed=1, cycles=4000, build="default", lines=24, workload="random", log_l
     slice_ = PySlice(config, memory, random.Random(seed + 1), stall=0.2)
     fabric = Fabric(rng)
     checker = CoherenceChecker(model)
+    checker.every_cycle = True
+    port_checker = PortChecker()
     clock = lambda: fabric.cycle
     clusters = [ClusterModel(c, Port(fabric, c), golden, clock, random.Random(seed * 100 + c), checker)
                 for c in range(CLUSTERS)]
@@ -128,6 +130,8 @@ def run(seed=1, cycles=4000, build="default", lines=24, workload="random", log_l
         slice_.tick(cycle, out)
         if trace:
             port_log.extend(port_events(cycle, model, outputs, "out"))
+        port_checker.observe(cycle, {"snp": [(msg, cycle) for msg in outputs["snp"]],
+                                     "rsp_out": outputs["rsp_out"], "dat_out": outputs["dat_out"]})
         for msg in outputs["snp"]:
             model.snp_presented(cycle, msg)
             model.snp(cycle, msg)
@@ -160,6 +164,7 @@ def run(seed=1, cycles=4000, build="default", lines=24, workload="random", log_l
             for kind, msg in inbound:
                 grouped[kind].append(msg)
             port_log.extend(port_events(cycle, model, grouped, "in"))
+        port_checker.observe(cycle, {kind: [msg for k, msg in inbound if k == kind] for kind in ("req", "rsp_in")})
         for kind, msg in inbound:
             getattr(model, kind)(cycle, msg)
             getattr(slice_, kind)(msg)
@@ -182,7 +187,9 @@ def run(seed=1, cycles=4000, build="default", lines=24, workload="random", log_l
             break
 
     checker.sweep()
-    problems = model.drain_report()
+    port_checker.raise_errors = False
+    port_checker.final()
+    problems = model.drain_report() + port_checker.errors[:5]
     if trace:
         from .refmodel.trace import TraceRebuild
         rebuild = TraceRebuild(trace_records(port_log, slice_.accepts)).rebuild()
@@ -203,7 +210,7 @@ def run(seed=1, cycles=4000, build="default", lines=24, workload="random", log_l
         "acceptances": len(model.admission.acceptances),
         "refusals": len(model.admission.refusals),
         "reads_checked": golden.checked,
-        "checks": dict(checker.checks),
+        "checks": dict(checker.checks) | dict(port_checker.checks),
         "sent": sum((c.sent for c in clusters), collections.Counter()),
     }
 

@@ -2,12 +2,13 @@ import pyuvm
 from cocotb.triggers import ClockCycles
 
 from mhn_tb.benchtest import BenchTest, busy_config
-from mhn_tb.cluster import RandomWorkload
+from mhn_tb.cluster import RandomWorkload, SetGate
 
-SEEDS = [2203]
+SEEDS = [2203, 3917, 5641, 7723]
 
 READ_SHARED_MIX = {"load": 60, "evict": 15, "silent": 25}
 FULL_MIX = {"load": 45, "store": 25, "atomic": 5, "evict": 15, "silent": 10}
+WAY_MASK = 0x0200
 
 
 class RandomTraffic(BenchTest):
@@ -16,27 +17,53 @@ class RandomTraffic(BenchTest):
     line_count = 40
     depth = 4
     rate = 0.4
+    way_mask = None
+    sets = 0
+    least_rate = 10
 
     def configure(self):
         return busy_config()
 
     def prepare(self):
-        self.working_set = self.lines(self.line_count, stride=5)
+        self.working_set = self.working_lines()
         self.bench.init_lines(self.working_set)
+        self.bench.check_every_cycle()
+        self.evictions = 0
+        self.bench.listeners.append(self.count_evictions)
+
+    def count_evictions(self, kind, cycle, payload):
+        if kind == "evict":
+            self.evictions += 1
+
+    def working_lines(self):
+        if not self.sets:
+            return self.lines(self.line_count, stride=5)
+        per_set = self.line_count // self.sets
+        return [line for index in range(self.sets)
+                for line in self.same_set(per_set, set_index=3 + 17 * index, first_tag=1 + 7 * index)]
 
     async def body(self):
         bench = self.bench
+        gate = None
+        if self.way_mask is not None:
+            await bench.write_register(WAY_MASK, self.way_mask)
+            # the model predicts victims from its own lookup order, so one op at a time per set
+            gate = SetGate(self.env.build_config.sf_sets)
         running = [True]
         for cluster in bench.clusters:
             cluster.workload = RandomWorkload(cluster.rng, self.working_set, mix=self.mix, depth=self.depth,
-                                              rate=self.rate, stop=lambda: not running[0])
+                                              rate=self.rate, stop=lambda: not running[0], gate=gate)
         await ClockCycles(self.env.dut.clk, self.cycles)
         running[0] = False
         await self.finish()
         accepted = len(bench.model.admission.acceptances)
-        self.logger.info("%d acceptances, %d refusals, %d reads checked", accepted,
-                         len(bench.model.admission.refusals), bench.golden.checked)
-        assert accepted > self.cycles // 10, f"only {accepted} acceptances in {self.cycles} cycles"
+        self.logger.info("%d acceptances, %d refusals, %d evictions, %d reads checked, checks %s", accepted,
+                         len(bench.model.admission.refusals), self.evictions, bench.golden.checked,
+                         dict(bench.checker.checks) | dict(bench.port_checker.checks))
+        assert accepted > self.cycles // self.least_rate, f"only {accepted} acceptances in {self.cycles} cycles"
+        assert bench.golden.checked > accepted // 8, f"only {bench.golden.checked} reads checked"
+        if self.way_mask is not None:
+            assert self.evictions > accepted // 10, f"only {self.evictions} evictions"
 
 
 @pyuvm.test()
@@ -52,3 +79,29 @@ class RandomMixed(RandomTraffic):
 
     mix = FULL_MIX
     line_count = 24
+
+
+@pyuvm.test()
+class RandomHotLines(RandomTraffic):
+    """The full mix on four lines, so that nearly every request waits in a
+    chain, races a snoop or crosses a WriteBack."""
+
+    mix = FULL_MIX
+    line_count = 4
+    depth = 2
+    rate = 0.3
+    least_rate = 15
+
+
+@pyuvm.test()
+class RandomEvicting(RandomTraffic):
+    """The full mix on six sets of five lines with two ways allowed, so that
+    most misses evict a line that other clusters still hold."""
+
+    mix = FULL_MIX
+    line_count = 30
+    sets = 6
+    way_mask = 0x0003
+    depth = 2
+    rate = 0.3
+    least_rate = 30

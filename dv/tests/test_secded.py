@@ -7,7 +7,7 @@ from mhn_tb.messages import ReqOp
 from mhn_tb.refmodel import DirState, Entry, hsiao_encode, pack_entry
 from mhn_tb.refmodel.directory import HSIAO_COLUMNS
 
-BUILDS = ("default",)
+BUILDS = ("default", "small")
 SEEDS = [1213]
 SOURCES = ["secded_macros.vlt"]
 

@@ -1,0 +1,287 @@
+import pyuvm
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from mhn_tb.benchtest import BenchTest, busy_config
+from mhn_tb.cluster import I, S, Op, RandomWorkload, SetGate
+
+SEEDS = [3301]
+
+IRQ_STATUS = 0x0008
+REQUESTER_CFG = 0x0100
+WAY_MASK = 0x0200
+CFG_STATUS = 0x0440
+CFG_INFO = 0x0444
+CONFIG_IRQ = 1 << 6
+SLOT_BASE = 0x80
+SLOTS = 8
+
+
+class PartitionTest(BenchTest):
+    def prepare(self):
+        self.snoops = []
+        self.responses = []
+        self.bench.message_hooks.append(self.observe)
+        self.bench.check_every_cycle()
+
+    def observe(self, cycle, pending):
+        for msg, _ in pending.get("snp", ()):
+            self.snoops.append((cycle, msg))
+        for msg in pending.get("rsp_in", ()):
+            self.responses.append((cycle, msg))
+
+    def slot_victims(self, since=0):
+        return [msg.addr >> 6 for cycle, msg in self.snoops if cycle >= since and msg.txn_id >= SLOT_BASE]
+
+    @property
+    def cycle(self):
+        return self.env.clock_reset.cycle
+
+    async def assign(self, clusters, partition):
+        for cluster in clusters:
+            await self.bench.write_register(REQUESTER_CFG + 4 * cluster, partition)
+
+    async def until(self, condition, limit=3000, what="condition"):
+        for _ in range(limit):
+            if condition():
+                return
+            await RisingEdge(self.env.dut.clk)
+        raise AssertionError(f"{what} not reached in {limit} cycles")
+
+
+@pyuvm.test()
+class PartitionWaysIsolated(PartitionTest):
+    """Partitions 0 and 1 split the ways of one set. Misses of either
+    partition evict only its own lines, and a lookup from partition 0 still
+    hits a line held in partition 1's ways."""
+
+    def prepare(self):
+        super().prepare()
+        lines = self.same_set(25, set_index=9)
+        self.own, self.other, self.late = lines[:8], lines[8:24], lines[24]
+        self.bench.init_lines(lines)
+
+    async def body(self):
+        bench = self.bench
+        await self.assign(range(8, 16), 1)
+        await bench.write_register(WAY_MASK, 0x00FF)
+        await bench.write_register(WAY_MASK + 4, 0xFF00)
+
+        for line in self.own:
+            await bench.load(9, line)
+            await bench.load(10, line)
+        start = self.cycle
+        for line in self.other[:8]:
+            await bench.load(1, line)
+        await bench.quiesce()
+        assert not self.slot_victims(), f"evictions before any way was full: {self.slot_victims()}"
+
+        # a hit in the other partition's ways allocates nothing
+        mark = self.cycle
+        await bench.load(2, self.own[0])
+        await bench.quiesce()
+        assert not self.slot_victims(mark), "a lookup that hits in partition 1's ways evicted a line"
+
+        for line in self.other[8:]:
+            await bench.load(1, line)
+        await bench.quiesce()
+        victims = self.slot_victims(mark)
+        assert len(victims) == 8, f"16 misses into 8 ways gave {len(victims)} evictions"
+        assert set(victims) <= set(self.other), \
+            f"partition 0 evicted lines outside its own: {[hex(v) for v in set(victims) - set(self.other)]}"
+        hit = [(cycle, msg) for cycle, msg in self.snoops if cycle >= start and msg.targets & 0xFF00]
+        assert not hit, f"a partition 1 cluster was snooped: {hit[0]}"
+        for line in self.own:
+            assert bench.cluster(9).state(line) == S and bench.cluster(10).state(line) == S
+
+        mark = self.cycle
+        await bench.load(11, self.late)
+        await bench.quiesce()
+        victims = self.slot_victims(mark)
+        assert len(victims) == 1 and victims[0] in self.own, \
+            f"partition 1's miss evicted {[hex(v) for v in victims]}, not one of its own lines"
+        await self.finish()
+
+
+class AllocationGate:
+    """One op per filter set at a time, and while closed, no op that can
+    send ReadShared or ReadExclusive (a Nacked Upgrade comes back as one)."""
+
+    def __init__(self, sets):
+        self.sets = SetGate(sets)
+        self.closed = False
+        self.allocating = 0
+
+    def take(self, op, cluster):
+        state = cluster.state(op.line)
+        may_allocate = op.kind in ("load", "store") and (state == I or (op.kind == "store" and state == S))
+        if may_allocate and self.closed:
+            return False
+        if not self.sets.take(op):
+            return False
+        if may_allocate:
+            self.allocating += 1
+            release = op.done
+
+            def done(finished, release=release):
+                self.allocating -= 1
+                release(finished)
+
+            op.done = done
+        return True
+
+
+@pyuvm.test()
+class WayMaskChangeUnderTraffic(PartitionTest):
+    """Random traffic on four sets of ten lines while partition 0's mask
+    moves from ways 0-3 to ways 4-7. Lines already placed stay where they
+    are and are never chosen as victims, and later misses evict only lines
+    placed under the new mask."""
+
+    def configure(self):
+        return busy_config()
+
+    def prepare(self):
+        super().prepare()
+        self.working_set = [line for index in range(4)
+                            for line in self.same_set(10, set_index=21 + 40 * index, first_tag=3 + 11 * index)]
+        self.bench.init_lines(self.working_set)
+        self.pinned = None
+        self.bench.listeners.append(self.allocation_seen)
+        self.bench.message_hooks.append(self.victim_check)
+
+    def allocation_seen(self, kind, cycle, txn):
+        if kind == "active" and self.pinned is not None and txn.decision is not None and txn.decision.allocate:
+            self.pinned.discard(txn.line)
+
+    def victim_check(self, cycle, pending):
+        if self.pinned is None:
+            return
+        for msg, _ in pending.get("snp", ()):
+            if msg.txn_id >= SLOT_BASE and msg.addr >> 6 in self.pinned:
+                raise AssertionError(f"@{cycle}: line {msg.addr >> 6:#x}, placed before the mask change, "
+                                     f"was evicted by slot {msg.txn_id:#04x}")
+
+    async def body(self):
+        bench = self.bench
+        await bench.write_register(WAY_MASK, 0x000F)
+        gate = AllocationGate(self.env.build_config.sf_sets)
+        running = [True]
+        for cluster in bench.clusters:
+            cluster.workload = RandomWorkload(cluster.rng, self.working_set, depth=2, rate=0.3,
+                                              stop=lambda: not running[0], gate=gate)
+        await ClockCycles(self.env.dut.clk, 1200)
+        before = len(self.slot_victims())
+
+        # the victim of a lookup that meets the change is not known, so no miss spans it
+        gate.closed = True
+        await self.until(lambda: gate.allocating == 0, what="in-flight misses done")
+        placed = {line: bench.model.filter.way_of(line) for line in self.working_set}
+        self.pinned = {line for line, way in placed.items() if way is not None}
+        assert all(placed[line] < 4 for line in self.pinned), placed
+        await bench.write_register(WAY_MASK, 0x00F0)
+        await ClockCycles(self.env.dut.clk, 50)
+        gate.closed = False
+        mark = self.cycle
+
+        await ClockCycles(self.env.dut.clk, 1500)
+        running[0] = False
+        await self.finish()
+        after = len(self.slot_victims(mark))
+        self.logger.info("%d evictions before the change, %d after; %d lines still pinned", before, after,
+                         len(self.pinned))
+        assert before and after, f"{before} evictions before the change and {after} after"
+        for line in self.working_set:
+            way = bench.model.filter.way_of(line)
+            if way is not None and line not in self.pinned:
+                assert 4 <= way < 8, f"line {line:#x} placed after the change in way {way}"
+
+
+@pyuvm.test()
+class EmptyWayMask(PartitionTest):
+    """A write that leaves a way mask at 0 is logged as a configuration
+    error, and the partition then allocates in all 16 ways."""
+
+    def prepare(self):
+        super().prepare()
+        self.set_lines = self.same_set(17, set_index=30)
+        self.bench.init_lines(self.set_lines)
+
+    async def body(self):
+        bench, apb = self.bench, self.env.apb
+        await self.assign([5], 3)
+        assert not await apb.read(CFG_STATUS) & 1
+
+        await bench.write_register(WAY_MASK + 4 * 3, 0)
+        status = await apb.read(CFG_STATUS)
+        info = await apb.read(CFG_INFO)
+        assert status & 1 and status >> 16 == 1, f"CFG_STATUS {status:#x} after an empty mask"
+        assert info & 3 == 0 and info >> 4 & 7 == 3, f"CFG_INFO {info:#x}: expected kind 0, index 3"
+        assert await apb.read(IRQ_STATUS) & CONFIG_IRQ
+        assert await apb.read(WAY_MASK + 4 * 3) == 0
+
+        # a mask that is not empty logs nothing
+        await bench.write_register(WAY_MASK + 4 * 2, 0x0100)
+        assert (await apb.read(CFG_STATUS)) >> 16 == 1
+
+        for line in self.set_lines[:16]:
+            await bench.load(5, line)
+        await bench.quiesce()
+        assert not self.slot_victims(), "an empty mask did not give the partition all 16 ways"
+        await bench.load(5, self.set_lines[16])
+        await bench.quiesce()
+        assert len(self.slot_victims()) == 1, f"the 17th line gave {len(self.slot_victims())} evictions"
+
+        # a second error keeps the first one's details
+        await bench.write_register(WAY_MASK + 4 * 6, 0)
+        status = await apb.read(CFG_STATUS)
+        info = await apb.read(CFG_INFO)
+        assert status & 3 == 3 and status >> 16 == 2, f"CFG_STATUS {status:#x} after a second empty mask"
+        assert info >> 4 & 7 == 3, f"CFG_INFO {info:#x} lost the first error"
+        await apb.write(CFG_STATUS, 3)
+        await apb.write(IRQ_STATUS, CONFIG_IRQ)
+        status = await apb.read(CFG_STATUS)
+        assert status == 0, f"CFG_STATUS {status:#x} after clearing VALID"
+        assert not await apb.read(IRQ_STATUS) & CONFIG_IRQ
+        await self.finish()
+
+
+@pyuvm.test()
+class EightBackInvalidations(PartitionTest):
+    """Nine misses, each evicting a line held by cluster 1, whose snoops are
+    held in the interconnect. Eight slots fill, the ninth miss waits without
+    a grant, and it completes once the Invalidates are answered."""
+
+    def prepare(self):
+        super().prepare()
+        self.victims = [self.same_set(2, set_index=40 + 3 * k, first_tag=5)[0] for k in range(SLOTS + 1)]
+        self.misses = [self.same_set(2, set_index=40 + 3 * k, first_tag=5)[1] for k in range(SLOTS + 1)]
+        self.bench.init_lines(self.victims + self.misses)
+
+    async def body(self):
+        bench, env = self.bench, self.env
+        await bench.write_register(WAY_MASK, 0x0001)
+        for line in self.victims:
+            await bench.store(1, line, 0xC0DE_0000 + (line & 0xFFFF))
+        await bench.quiesce()
+
+        env.interconnect.hold("snp", 1)
+        mark = self.cycle
+        done = [bench.start(2, Op("load", line)) for line in self.misses]
+        await self.until(lambda: sum(event.is_set() for event in done) == SLOTS, what="eight misses granted")
+        await ClockCycles(env.dut.clk, 200)
+        outstanding = {msg.txn_id for cycle, msg in self.snoops if cycle >= mark and msg.txn_id >= SLOT_BASE}
+        answered = {msg.txn_id for cycle, msg in self.responses if msg.txn_id >= SLOT_BASE}
+        assert outstanding == set(range(SLOT_BASE, SLOT_BASE + SLOTS)) and not answered, \
+            f"slot Invalidates sent {sorted(outstanding)}, answered {sorted(answered)}"
+        assert sum(event.is_set() for event in done) == SLOTS, "the ninth miss was granted with no slot free"
+
+        env.interconnect.release("snp", 1)
+        for event in done:
+            await event.wait()
+        await bench.quiesce()
+        assert sorted(self.slot_victims(mark)) == sorted(self.victims)
+        for line in self.victims:
+            assert bench.cluster(1).state(line) == I
+            data = await bench.load(3, line)
+            assert data & 0xFFFF_FFFF == 0xC0DE_0000 + (line & 0xFFFF), f"line {line:#x} lost its dirty data"
+        await self.finish()
