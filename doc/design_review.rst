@@ -138,8 +138,11 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - A flagged source writes nothing, and a poison table flags reads of
        lines whose write failed.
      - ``dv/unit/memory`` (SLVERR on R and on B, poison table set, cleared
-       and full). Planned: top-level tests through an Atomic and a partial
-       write.
+       and full), and ``test_memory`` ReadErrorSlverr and ReadErrorDecerr (an
+       Atomic whose read fails), WriteErrorSlverr and WriteErrorDecerr (an
+       Atomic on a poisoned line), PoisonTableOverflow and
+       PoisonedLinePartialWrite (a partial write leaves the line poisoned).
+       PoisonedLinePartialWrite is listed as a known issue.
    * - DR-11
      - ReadShared on E{r}, after a silent drop of E, had no row.
      - Minor
@@ -318,7 +321,7 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Minor
      - B is returned once every line of the burst has its memory B, with
        SLVERR when any failed.
-     - Planned: directed test ``sp8_io_write_memory_error``.
+     - ``test_memory`` PoisonedLinePartialWrite, listed as a known issue.
    * - SP-9
      - A multicast Invalidate recorded as one message has no single
        destination, so a missing Invalidate to one cluster cannot be told

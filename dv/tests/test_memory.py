@@ -301,3 +301,43 @@ class PoisonTableOverflow(MemoryTest):
         assert irq & MEM_WRITE_ERROR and not irq & POISON_FULL, f"IRQ_STATUS {irq:#x}"
         await self.expect_log(self.set_lines[0], SLVERR, CHANNEL_B)
         await self.finish()
+
+
+@pyuvm.test()
+class PoisonedLinePartialWrite(MemoryTest):
+    """I/O writes to a poisoned line. A partial write leaves it in the table,
+    a partial write whose memory write fails ends with BRESP SLVERR, and a
+    full-line write takes it out."""
+
+    def prepare(self):
+        super().prepare()
+        self.bench.io_enabled = True
+        self.line = self.lines(1, base=0x40A80)[0]
+        self.bench.init_lines([self.line])
+
+    async def io_write(self, offset, data):
+        response = await self.env.io.write((self.line << 6) + offset, data, awid=2)
+        await self.bench.quiesce()
+        return response.resp
+
+    async def body(self):
+        bench, memory = self.bench, self.env.memory
+        await bench.store(1, self.line, 0xAB, offset=8)
+        memory.inject_error("b", self.line << 6, SLVERR)
+        await bench.evict(1, self.line)
+        await bench.quiesce()
+
+        assert await self.io_write(0, bytes(range(16))) == AxiResp.OKAY
+        await bench.load(2, self.line)
+        assert bench.cluster(2).line(self.line).poisoned, "a partial write took the line out of the poison table"
+        await bench.evict(2, self.line)
+
+        memory.inject_error("b", self.line << 6, SLVERR)
+        resp = await self.io_write(32, bytes(range(100, 108)))
+        await self.expect_log(self.line, SLVERR, CHANNEL_B, count=2, overflow=True)
+        assert resp == AxiResp.SLVERR, f"an I/O write whose memory write failed ended with BRESP {resp}"
+
+        assert await self.io_write(0, bytes(range(200, 255)) + bytes(9)) == AxiResp.OKAY
+        await bench.load(3, self.line)
+        assert not bench.cluster(3).line(self.line).poisoned, "a full-line write did not clear the poison"
+        await self.finish()

@@ -396,7 +396,11 @@ class SliceModel:
         for request in requests:
             if request.txn is None or not request.txn.retired:
                 self.fail(f"I/O B for id {axi_id} before line {request.line:#x} committed")
+            if not getattr(request.txn, "write_done", False):
+                self.fail(f"I/O B for id {axi_id} before the memory B of line {request.line:#x}")
             error |= getattr(request.txn, "io_error", False)
+        if bool(resp) != error:
+            self.fail(f"I/O B for id {axi_id} has BRESP {resp}, expected {'SLVERR' if error else 'OKAY'}")
         self._emit("io_b", cycle, (axi_id, resp, requests))
 
     def end_cycle(self, cycle):
@@ -1246,6 +1250,7 @@ class SliceModel:
             self.fail(f"memory B for line {record.line:#x} with no write outstanding")
         previous, full, txn = record.write_outstanding
         record.write_outstanding = None
+        txn.write_done = True
         if resp != OKAY:
             self.memory[record.line] = previous
             if record.line not in self.poison:
