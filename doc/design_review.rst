@@ -147,7 +147,7 @@ The Covered by column names the test or run and says whether it exists. Tests li
        ReadErrorDecerr (an Atomic whose read fails), WriteErrorSlverr and
        WriteErrorDecerr (an Atomic on a poisoned line), PoisonTableOverflow
        and PoisonedLinePartialWrite (a partial write leaves the line
-       poisoned). PoisonedLinePartialWrite is listed as a known issue.
+       poisoned).
    * - DR-11
      - ReadShared on E{r}, after a silent drop of E, had no row.
      - Minor
@@ -328,7 +328,7 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Minor
      - B is returned once every line of the burst has its memory B, with
        SLVERR when any failed.
-     - ``test_memory`` PoisonedLinePartialWrite, listed as a known issue.
+     - ``test_memory`` PoisonedLinePartialWrite.
    * - SP-9
      - A multicast Invalidate recorded as one message has no single
        destination, so a missing Invalidate to one cluster cannot be told

@@ -8,6 +8,7 @@ SEEDS = [2203, 3917, 5641, 7723]
 
 READ_SHARED_MIX = {"load": 60, "evict": 15, "silent": 25}
 FULL_MIX = {"load": 45, "store": 25, "atomic": 5, "evict": 15, "silent": 10}
+REQUESTER_CFG = 0x0100
 WAY_MASK = 0x0200
 
 
@@ -18,6 +19,7 @@ class RandomTraffic(BenchTest):
     depth = 4
     rate = 0.4
     way_mask = None
+    second_partition_mask = None
     sets = 0
     least_rate = 10
 
@@ -29,11 +31,18 @@ class RandomTraffic(BenchTest):
         self.bench.init_lines(self.working_set)
         self.bench.check_every_cycle()
         self.evictions = 0
-        self.bench.listeners.append(self.count_evictions)
+        self.allocated_by = {}
+        self.bench.listeners.append(self.follow_allocations)
 
-    def count_evictions(self, kind, cycle, payload):
+    def follow_allocations(self, kind, cycle, payload):
+        if kind == "active" and payload.decision is not None and payload.decision.allocate:
+            self.allocated_by[payload.line] = payload.partition
         if kind == "evict":
             self.evictions += 1
+            owner = self.allocated_by.get(payload.line)
+            if owner is not None and owner != payload.slot_for.partition:
+                raise AssertionError(f"@{cycle}: a miss of partition {payload.slot_for.partition} evicts line "
+                                     f"{payload.line:#x} of partition {owner}")
 
     def working_lines(self):
         if not self.sets:
@@ -45,6 +54,10 @@ class RandomTraffic(BenchTest):
     async def body(self):
         bench = self.bench
         gate = None
+        if self.second_partition_mask is not None:
+            for cluster in range(8, 16):
+                await bench.write_register(REQUESTER_CFG + 4 * cluster, 1)
+            await bench.write_register(WAY_MASK + 4, self.second_partition_mask)
         if self.way_mask is not None:
             await bench.write_register(WAY_MASK, self.way_mask)
             # the model predicts victims from its own lookup order, so one op at a time per set
@@ -105,3 +118,12 @@ class RandomEvicting(RandomTraffic):
     depth = 2
     rate = 0.3
     least_rate = 30
+
+
+@pyuvm.test()
+class RandomPartitioned(RandomEvicting):
+    """As RandomEvicting, with clusters 8 to 15 in partition 1 on ways 2 and
+    3. Lines are shared across partitions, and every eviction must take a
+    line that the evicting partition placed."""
+
+    second_partition_mask = 0x000C
