@@ -851,8 +851,9 @@ class SliceModel:
             self.fail(f"SNP targets {msg.targets:#06x} for {txn.describe()}: expected a part of {d.targets:#06x}"
                       f" not yet snooped ({txn.snooped:#06x})")
         for c in bits(msg.targets):
-            if txn.answers.get(c) is not PENDING:
-                self.fail(f"SNP to {c} for {txn.describe()} after its answer {txn.answers.get(c)}")
+            if txn.answers.get(c) is PENDING or self._crossed_presented(txn, c, presented):
+                continue
+            self.fail(f"SNP to {c} for {txn.describe()} after its answer {txn.answers.get(c)}")
         if msg.opcode != Snoop.INVALIDATE:
             if bool(msg.fwd_home) != d.fwd_home:
                 self.fail(f"forward for {txn.describe()} with fwd_home {msg.fwd_home}")
@@ -871,6 +872,14 @@ class SliceModel:
                 self._forced_by_snoop(record, c, presented)
         self._emit("snp", cycle, (txn, msg))
         return True
+
+    def _crossed_presented(self, txn, cluster, presented):
+        """A WriteBack that arrived while this Invalidate waited on SNP is
+        already its forced answer, and the cluster drops the Invalidate."""
+        if txn.answers.get(cluster) != FORCED:
+            return False
+        return any(wb.kind == Kind.WRITE_BACK and wb.line == txn.line and wb.cycle >= presented
+                   and wb.fate != "refused" for wb in self.by_key_all(cluster))
 
     def _settle_slot_behind(self, record, txn):
         for other in record.chain:
