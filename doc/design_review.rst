@@ -142,9 +142,12 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - A flagged source writes nothing, and a poison table flags reads of
        lines whose write failed.
      - ``dv/unit/memory`` (SLVERR on R and on B, poison table set, cleared
-       and full), ``test_atomic`` AtomicReadError and ``test_writeback``
-       WritebackWriteError. Planned: a top-level test through a partial
-       write.
+       and full), ``test_atomic`` AtomicReadError, ``test_writeback``
+       WritebackWriteError, and ``test_memory`` ReadErrorSlverr and
+       ReadErrorDecerr (an Atomic whose read fails), WriteErrorSlverr and
+       WriteErrorDecerr (an Atomic on a poisoned line), PoisonTableOverflow
+       and PoisonedLinePartialWrite (a partial write leaves the line
+       poisoned).
    * - DR-11
      - ReadShared on E{r}, after a silent drop of E, had no row.
      - Minor
@@ -261,8 +264,8 @@ The Covered by column names the test or run and says whether it exists. Tests li
        CreditGrant per Retry. While a requester has unanswered Retries or an
        unspent credit, its uncredited requests are refused. The cluster's
        hold-off lasts until it has received one CreditGrant per Retry.
-     - Planned: directed test ``sp1_retry_crossing_requests``, and the rumur
-       message-level model.
+     - ``test_corner`` RequestsCrossingRetry, and the rumur message-level
+       model.
    * - SP-2
      - A cluster's WriteBack is refused, and the Invalidate of its line
        reaches the cluster before the Retry does. The cluster takes its
@@ -281,7 +284,8 @@ The Covered by column names the test or run and says whether it exists. Tests li
        stays idle.
      - Minor
      - The cluster sends CreditReturn as its next REQ message.
-     - Planned: directed test ``sp3_credit_return_when_idle``.
+     - ``test_writeback`` WritebackRefusedBeforeInvalidate, whose CreditGrant
+       finds nothing left to re-send.
    * - SP-4
      - A cluster sends CompAck and then a new request for the same line. The
        request, on REQ, overtakes the CompAck, on RSP in, and finds the
@@ -325,7 +329,7 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Minor
      - B is returned once every line of the burst has its memory B, with
        SLVERR when any failed.
-     - Planned: directed test ``sp8_io_write_memory_error``.
+     - ``test_memory`` PoisonedLinePartialWrite.
    * - SP-9
      - A multicast Invalidate recorded as one message has no single
        destination, so a missing Invalidate to one cluster cannot be told
