@@ -107,6 +107,21 @@ class RandomHotLines(RandomTraffic):
 
 
 @pyuvm.test()
+class RandomSlowWrites(RandomTraffic):
+    """The full mix on sixteen lines with memory writes that take 100 to 250
+    cycles to their B, so that reads and writes of one line often wait for
+    an earlier write."""
+
+    mix = FULL_MIX
+    line_count = 16
+
+    def configure(self):
+        config = busy_config()
+        config.memory.write_latency = (100, 250)
+        return config
+
+
+@pyuvm.test()
 class RandomEvicting(RandomTraffic):
     """The full mix on six sets of five lines with two ways allowed, so that
     most misses evict a line that other clusters still hold."""
