@@ -406,10 +406,12 @@ class RegisterHeader(RegisterTest):
 
 @pyuvm.test()
 class ConfigUnderTraffic(BenchTest):
-    """Partitions, classes, weights, caps, way masks and the allowance are
-    rewritten every 120 cycles under random traffic from every cluster and
-    the I/O port. The reference model applies each write in the cycle it
-    takes effect and checks every admission and allocation after it."""
+    """Classes, weights, caps, way masks and the allowance are rewritten every
+    120 cycles under random traffic from every cluster and the I/O port, with
+    the requesters spread over partitions 0 to 3 before the traffic starts.
+    The reference model applies each write in
+    the cycle it takes effect and checks every admission and allocation after
+    it. Partition moves are tested in ConfigPartitionMove."""
 
     def configure(self):
         return busy_config(stall=0.1)
@@ -423,6 +425,8 @@ class ConfigUnderTraffic(BenchTest):
         lines = [(tag << set_bits) | set_index for tag in range(1, 7) for set_index in (3, 4, 5)]
         io_lines = self.lines(6, base=0x4C000, stride=2)
         bench.init_lines(lines + io_lines)
+        for requester in range(17):
+            await bench.write_register(0x0100 + 4 * requester, requester % 4)
         running = [True]
         for cluster in bench.clusters:
             cluster.workload = RandomWorkload(cluster.rng, lines, depth=3, rate=0.5, stop=lambda: not running[0])
@@ -438,11 +442,11 @@ class ConfigUnderTraffic(BenchTest):
         io_task = cocotb.start_soon(io_traffic())
         shared = env.build_config.trackers - 17 * env.build_config.reserved_per_requester
         writes = [
-            lambda: (0x0100 + 4 * rng.randrange(17), rng.randrange(8) | rng.randrange(4) << 4),
+            lambda: (lambda r: (0x0100 + 4 * r, r % 4 | rng.randrange(4) << 4))(rng.randrange(17)),
             lambda: (0x0180, sum(rng.randint(1, 15) << (4 * k) for k in range(4))),
             lambda: (0x0184, rng.choice([0, 2048, 4096, 8192, 30000])),
-            lambda: (0x0200 + 4 * rng.randrange(8), rng.choice([0x0001, 0x00F0, 0x0F0F, 0xFFFF, 0x8000])),
-            lambda: (0x0220 + 4 * rng.randrange(8), rng.choice([0, 1, 4, shared])),
+            lambda: (0x0200 + 4 * rng.randrange(4), rng.choice([0x0001, 0x00F0, 0x0F0F, 0xFFFF, 0x8000])),
+            lambda: (0x0220 + 4 * rng.randrange(4), rng.choice([0, 1, 4, shared])),
         ]
         for step in range(15):
             await ClockCycles(env.dut.clk, 120)
