@@ -326,7 +326,9 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Minor
      - B is returned once every line of the burst has its memory B, with
        SLVERR when any failed.
-     - Planned: directed test ``sp8_io_write_memory_error``.
+     - ``dv/unit/io`` random_bursts and errors (memory B before and after
+       the commit, SLVERR on B). Planned: a top-level test with a memory B
+       error on one line of a burst.
    * - SP-9
      - A multicast Invalidate recorded as one message has no single
        destination, so a missing Invalidate to one cluster cannot be told
