@@ -142,9 +142,12 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - A flagged source writes nothing, and a poison table flags reads of
        lines whose write failed.
      - ``dv/unit/memory`` (SLVERR on R and on B, poison table set, cleared
-       and full), ``test_atomic`` AtomicReadError and ``test_writeback``
-       WritebackWriteError. Planned: a top-level test through a partial
-       write.
+       and full), ``test_atomic`` AtomicReadError, ``test_writeback``
+       WritebackWriteError, and ``test_memory`` ReadErrorSlverr and
+       ReadErrorDecerr (an Atomic whose read fails), WriteErrorSlverr and
+       WriteErrorDecerr (an Atomic on a poisoned line), PoisonTableOverflow
+       and PoisonedLinePartialWrite (a partial write leaves the line
+       poisoned).
    * - DR-11
      - ReadShared on E{r}, after a silent drop of E, had no row.
      - Minor
@@ -326,9 +329,9 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Minor
      - B is returned once every line of the burst has its memory B, with
        SLVERR when any failed.
-     - ``dv/unit/io`` random_bursts and errors (memory B before and after
-       the commit, SLVERR on B). Planned: a top-level test with a memory B
-       error on one line of a burst.
+     - ``test_memory`` PoisonedLinePartialWrite, and ``dv/unit/io``
+       random_bursts and errors (memory B before and after the commit,
+       SLVERR on B).
    * - SP-9
      - A multicast Invalidate recorded as one message has no single
        destination, so a missing Invalidate to one cluster cannot be told
