@@ -329,7 +329,9 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Minor
      - B is returned once every line of the burst has its memory B, with
        SLVERR when any failed.
-     - ``test_memory`` PoisonedLinePartialWrite.
+     - ``test_memory`` PoisonedLinePartialWrite, and ``dv/unit/io``
+       random_bursts and errors (memory B before and after the commit,
+       SLVERR on B).
    * - SP-9
      - A multicast Invalidate recorded as one message has no single
        destination, so a missing Invalidate to one cluster cannot be told
