@@ -449,8 +449,9 @@ Free lines are found in four groups of 16 in parallel, the lowest free line of
 each group. A fill without a line of its own is served first, then the
 back-invalidation slots, the trackers and the I/O port, each from a different
 group, so four lines can be taken in one cycle. A reservation is granted only
-while more than four lines would stay free, which keeps a line for every fill
-in flight, and the I/O port only while it holds fewer than 16. An I/O line
+while at least four lines stay free after it, counted at the start of the
+cycle, which keeps a line for the fills in flight. The I/O port is granted
+only while it holds fewer than 16. An I/O line
 request binds the line it reserved to its tracker instead of taking a new
 one.
 
