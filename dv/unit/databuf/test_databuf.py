@@ -43,6 +43,13 @@ FILL_EVENT = [("valid", 1), ("hid", 8), ("line", 6), ("error", 1)]
 READ_REQ = [("valid", 1), ("line", 6)]
 READ_DATA = [("valid", 1), ("data", 512), ("mask", 64), ("error", 1)]
 WRITE = [("valid", 1), ("line", 6), ("data", 512), ("mask", 64), ("error", 1)]
+DAT_IN = [("src", 4), ("hid", 8), ("data", 512)]
+DAT_OUT = [("opcode", 2), ("dst", 4), ("txn_id", 8), ("hid", 8), ("data", 512), ("error", 1)]
+HID_EVENT = [("valid", 1), ("hid", 8)]
+RAS = [("valid", 1), ("kind", 3), ("line_addr", 42), ("info", 24)]
+DATA_S, DATA_E, ATOMIC_DATA = 0, 1, 2
+SOURCE_LINE, SOURCE_IMMEDIATE = 0, 1
+RAS_PROTOCOL = 5
 
 INPUTS = ["trk_db_alloc", "bi_db_alloc", "io_db_alloc", "trk_db_release", "bi_db_release", "io_db_release",
           "mem_db_release", "dat_in_valid", "dat_in_msg", "mem_db_fill_valid", "mem_db_fill",
@@ -81,6 +88,10 @@ class Bench:
         self.fills = []
         self.reads = []
         self.settled = False
+        self.landed = []
+        self.sent = []
+        self.ras = []
+        self.dat_out = []
 
     def check(self, condition, message):
         if not condition:
@@ -113,6 +124,15 @@ class Bench:
         if data["valid"]:
             self.check(self.reads, "read data with no read outstanding")
             self.read_returned(self.reads.pop(0), data)
+        for name, events in (("db_snp_dat_in", self.landed), ("db_trk_sent", self.sent)):
+            event = unpack(HID_EVENT, int(getattr(dut, name).value))
+            if event["valid"]:
+                events.append(event["hid"])
+        ras = unpack(RAS, int(dut.db_reg_ras.value))
+        if ras["valid"]:
+            self.ras.append(ras)
+        if int(dut.dat_out_valid.value) and int(dut.dat_out_ready.value):
+            self.dat_out.append(unpack(DAT_OUT, int(dut.dat_out_msg.value)))
         await RisingEdge(dut.clk)
         self.settled = False
         self.cycle += 1
@@ -337,3 +357,71 @@ async def reads_follow_writes(dut):
         await bench.edge()
     await bench.idle(4)
     assert not bench.reads
+
+
+@cocotb.test()
+async def dat_in_and_dat_out(dut):
+    """DAT in lands under the bytes already written, once per reservation; other data is logged and dropped.
+    DAT out sends lines and immediates in command order and releases the lines it is told to."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 4)
+    rng = bench.rng
+    hids = [0x10, 0x11, 0x12]
+    lines = [await bench.reserve(hid) for hid in hids]
+    await bench.write(lines[1], rng.getrandbits(512), bench.random_mask())
+
+    # one message per reservation lands, a second one for a landed line is unexpected
+    messages = [(3, hids[0], rng.getrandbits(512)), (4, hids[1], rng.getrandbits(512)),
+                (5, DISCARD, rng.getrandbits(512)), (6, hids[0], rng.getrandbits(512)),
+                (7, 0x55, rng.getrandbits(512))]
+    for src, hid, data in messages:
+        dut.dat_in_valid.value = 1
+        dut.dat_in_msg.value = pack(DAT_IN, {"src": src, "hid": hid, "data": data})
+        await bench.settle()
+        assert int(dut.dat_in_ready.value), "DAT in not ready"
+        await bench.edge()
+    for _, hid, data in messages[:2]:
+        state = bench.lines[lines[hids.index(hid)]]
+        state.data = byte_merge(state.data, data, FULL_MASK & ~state.mask)
+        state.mask = FULL_MASK
+    await bench.idle(6)
+    assert bench.landed == hids[:2], f"landed events {bench.landed}"
+    logged = [(ras["info"] >> 8 & 0xF, ras["info"] >> 16 & 0xFF) for ras in bench.ras]
+    assert logged == [(6, hids[0]), (7, 0x55)], f"unexpected data logged as {logged}"
+    for ras in bench.ras:
+        assert ras["kind"] == RAS_PROTOCOL and ras["info"] & 0xFF == 0x21 and ras["line_addr"] == 0, ras
+    for line in lines[:2]:
+        await bench.read(line)
+
+    # dat out commands, with the port back-pressured
+    commands = [
+        {"opcode": DATA_S, "dst": 2, "txn_id": 0x21, "hid": hids[0], "source": SOURCE_LINE, "line": lines[0]},
+        {"opcode": ATOMIC_DATA, "dst": 3, "txn_id": 0x22, "hid": 0x40, "source": SOURCE_IMMEDIATE,
+         "immediate": rng.getrandbits(64)},
+        {"opcode": DATA_E, "dst": 4, "txn_id": 0x23, "hid": hids[1], "source": SOURCE_LINE, "line": lines[1],
+         "release_line": 1},
+    ]
+    expected = []
+    for command in commands:
+        line_source = command["source"] == SOURCE_LINE
+        expected.append({"opcode": command["opcode"], "dst": command["dst"], "txn_id": command["txn_id"],
+                         "hid": command["hid"] if line_source else DISCARD,
+                         "data": bench.lines[command["line"]].data if line_source else command["immediate"],
+                         "error": 0})
+    pending = list(commands)
+    for _ in range(200):
+        dut.dat_out_ready.value = int(rng.random() < 0.4)
+        if pending:
+            dut.trk_db_datout_valid.value = 1
+            dut.trk_db_datout.value = pack(DAT_OUT_CMD, pending[0])
+        await bench.settle()
+        if pending and int(dut.db_trk_datout_ready.value):
+            pending.pop(0)
+        await bench.edge()
+        if not pending and len(bench.dat_out) == len(commands):
+            break
+    await bench.idle(3)
+    assert bench.dat_out == expected, f"DAT out {bench.dat_out}"
+    assert bench.sent == [hids[0], 0x40, hids[1]], f"sent events {bench.sent}"
+    free = int(dut.u_lines.free_q.value)
+    assert free >> lines[1] & 1, "the DataE line was not released"
+    assert not free >> lines[0] & 1, "the DataS line was released without its flag"
