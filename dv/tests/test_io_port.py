@@ -388,3 +388,34 @@ class IoSameIdObserver(IoPortTest):
             await task
         assert done.index("first") < done.index("second"), f"B order {done}"
         await self.finish()
+
+
+@pyuvm.test()
+class IoWritesDifferentIds(IoPortTest):
+    """Writes of one line from two AWIDs at once, overlapping in some bytes,
+    on a line that misses and on one shared by two clusters. Their order is
+    free, so memory must end with the merge in one order or the other."""
+
+    async def body(self):
+        bench = self.bench
+        env = self.env
+        lines = self.lines(6, base=0x68000, stride=2)
+        bench.init_lines(lines)
+        for index, line in enumerate(lines):
+            if index % 2:
+                await bench.load(1, line)
+                await bench.load(2, line)
+            await bench.quiesce()
+            base = env.memory.read_line(line << 6)
+            first_offset, second_offset = self.rng.randrange(32), self.rng.randrange(32)
+            first, second = self.payload(32), self.payload(32)
+            writes = [cocotb.start_soon(self.write((line << 6) + first_offset, first, awid=1)),
+                      cocotb.start_soon(self.write((line << 6) + second_offset, second, awid=2))]
+            for write in writes:
+                assert await write == AxiResp.OKAY
+            await bench.quiesce()
+            got = env.memory.read_line(line << 6)
+            one_then_two = merge(merge(base, first_offset, first), second_offset, second)
+            two_then_one = merge(merge(base, second_offset, second), first_offset, first)
+            assert got in (one_then_two, two_then_one), f"line {line:#x}: {got:#x} is neither order of the writes"
+        await self.finish()

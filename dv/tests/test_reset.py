@@ -196,12 +196,9 @@ class ResetEveryPort(BenchTest):
         self.watch = PortWatch(self.env.dut)
 
     async def io_traffic(self, running, axi_id):
-        # each ID keeps to its own lines, because the model cannot tell apart
-        # two writes of one line from different IDs when their order is free
         rng = self.bench.rng
-        own = self.io_set[axi_id::4]
         while running[0]:
-            line = rng.choice(own)
+            line = rng.choice(self.io_set)
             offset = rng.randrange(64)
             length = rng.randint(1, 64 - offset)
             if rng.random() < 0.5:

@@ -583,9 +583,18 @@ class SliceModel:
         if head is not None and head.fate != "refused" and head.pulled_by is None and (head.fate or alone):
             candidates.append(head)
         for request in record.io_pending:
-            if not any(c.io is not None and c.io.kind == request.kind for c in candidates):
+            if not any(c.io is not None and c.io.kind == request.kind and c.io.axi_id == request.axi_id
+                       for c in candidates):
                 candidates.append(self._io_txn(request))
         matching = [c for c in candidates if self._explains(c, record, event)]
+        if len(matching) > 1 and all(c.io is not None and c.kind == matching[0].kind for c in matching):
+            # I/O line requests of different IDs may be served in either
+            # order; a memory write tells writes apart, else the oldest is taken
+            if event[0] == "write":
+                fitting = [c for c in matching if self._write_fits(c.io, event[2])]
+                matching = fitting[:1] or matching[:1]
+            else:
+                matching = matching[:1]
         if len(matching) == 1:
             choice = matching[0]
             if choice.fate is None:
@@ -595,6 +604,18 @@ class SliceModel:
         if len(candidates) == 1 and not matching and candidates[0].io is None and candidates[0].fate is not None:
             return candidates[0]
         return None
+
+    @staticmethod
+    def _write_fits(request, payload):
+        data, strobe, _ = payload
+        want = FULL_STROBE if request.mask == FULL_STROBE else request.mask
+        if strobe != want:
+            return False
+        mask = 0
+        for byte in range(64):
+            if strobe >> byte & 1:
+                mask |= 0xFF << (8 * byte)
+        return data & mask == request.data & mask
 
     def _io_txn(self, request):
         if request.txn is None:
