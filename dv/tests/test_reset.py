@@ -349,7 +349,8 @@ class AccessesAtResetRelease(ReleaseTest):
 class AccessesAtInitEnd(ReleaseTest):
     """Accesses that meet the end of the init walk: STATUS.INIT_DONE turns
     from 0 to 1 at cycle SF_SETS / 4, REQ takes a request from that cycle,
-    and the I/O port takes bursts presented then."""
+    the I/O port takes bursts presented then, and DAT in takes a message at
+    once, here an unexpected one that is logged."""
 
     async def run_phase(self):
         self.raise_objection()
@@ -372,6 +373,8 @@ class AccessesAtInitEnd(ReleaseTest):
             await RisingEdge(dut.clk)
         done = self.send_directly(6, Op("load", self.line))
         write, read = await self.io_accesses()
+        self.bench.model.inject("dat_in", 4, 0x07)
+        env.dat_in.put(DatInMsg(4, 0x07, 0x5678))
         await poller
         self.logger.info("INIT_DONE by completion cycle: %s", polls)
         values = [done_bit for _, done_bit in polls]
@@ -388,5 +391,9 @@ class AccessesAtInitEnd(ReleaseTest):
         assert done.is_set(), "the request at the end of the init walk was not served"
         self.logger.info("first transfers after release: %s", self.seen)
         assert self.seen.get("req", walk) >= walk and self.seen.get("s_axi_ar", walk) >= walk
+        assert walk - 4 <= self.seen.get("dat_in", 0) <= walk, f"DAT in taken in cycle {self.seen.get('dat_in')}"
+        assert await env.apb.read(0x0430) & 1, "the unexpected DAT in message was not logged"
+        await env.apb.write(0x0430, 3)
+        await env.apb.write(0x0008, 0x7FF)
         await self.finish()
         self.drop_objection()
