@@ -48,9 +48,10 @@ The Covered by column names the test or run and says whether it exists. Tests li
        held until it arrives. Clusters answer every snoop at once from their
        current state. RSP in carries two responses per beat for the added
        load.
-     - ``make model`` (coherence and replay of the held snoop), and
+     - ``make model`` (coherence and replay of the held snoop),
        ``test_cases`` Dr1UpgradeRace, Dr1ReadexBehindSelfInvalidate and
-       Dr1AtomicOnOwnM.
+       Dr1AtomicOnOwnM, ``test_exclusive`` UpgradeRaceNacked and
+       UpgradeLosesToReadExclusive, and ``test_atomic`` AtomicOwnModified.
    * - DR-2
      - E{o} with o in M and its voluntary WriteBack unpulled. A ReadShared
        from r forwards to o and the entry becomes S{o, r}. A ReadExclusive
