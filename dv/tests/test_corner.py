@@ -2,7 +2,7 @@ import pyuvm
 from cocotb.triggers import ClockCycles
 
 from mhn_tb.benchtest import busy_config
-from mhn_tb.cluster import I, Op
+from mhn_tb.cluster import I, M, Op
 from mhn_tb.flows import WORD, FlowTest
 from mhn_tb.refmodel import Grant, Kind, Snoop
 
@@ -247,3 +247,71 @@ class CrossingWritebackUnderBackpressure(CrossingWritebackWbPullFirst):
 
     def configure(self):
         return busy_config()
+
+
+@pyuvm.test()
+class CrossingWritebackEviction(FlowTest):
+    """o's voluntary WriteBack is held in the interconnect until the
+    back-invalidation of its line has sent the Invalidate to o. It is forced
+    for the slot, its WbPull names the slot's home txn_id, and the slot
+    writes o's data to memory."""
+
+    async def body(self):
+        bench = self.bench
+        env = self.env
+        await bench.write_register(WAY_MASK, 0x0001)
+        victim, newcomer = self.same_set(2, set_index=13)
+        bench.init_lines([victim, newcomer])
+        owner = 6
+        await self.modify(owner, victim, 0x0606_6060, offset=16)
+        env.interconnect.hold("req", owner)
+        writeback = self.start(owner, "evict", victim)
+        read = self.start(7, "load", newcomer)
+        await self.until(lambda: self.messages("SNP", cluster=owner, message="Invalidate", line=victim),
+                         what="the slot's Invalidate")
+        env.interconnect.release("req", owner)
+        await writeback.wait()
+        await read.wait()
+        await bench.quiesce()
+
+        slot, = self.seen("evict")
+        assert slot.answers == {owner: "forced WriteBack"}, slot.answers
+        pull = self.messages("RSP_OUT", cluster=owner, message="WbPull")
+        assert len(pull) == 1 and pull[0]["inv_valid"] == 1, pull
+        assert pull[0]["inv_txn_id"] == slot.hid and pull[0]["home_txn_id"] == slot.hid and slot.hid >= 0x80, pull
+        assert not self.lookups(victim, Kind.WRITE_BACK)
+        assert self.memory(victim) >> 128 & WORD == 0x0606_6060
+        await self.finish()
+
+
+@pyuvm.test()
+class UpgradeLosesToEviction(FlowTest):
+    """r's Upgrade is held in the interconnect while a back-invalidation of
+    its line invalidates every sharer. r answers InvAck at once, and its
+    Upgrade then finds the line absent, is Nacked and retried as
+    ReadExclusive."""
+
+    async def body(self):
+        bench = self.bench
+        env = self.env
+        await bench.write_register(WAY_MASK, 0x0001)
+        victim, newcomer = self.same_set(2, set_index=15)
+        bench.init_lines([victim, newcomer])
+        await self.share(victim, [1, 2])
+        env.interconnect.hold("req", 1)
+        upgrade = self.start(1, "store", victim, offset=0, value=0x0101)
+        await bench.load(3, newcomer)
+        await self.until(lambda: len(self.messages("RSP_IN", message="InvAck", line=victim)) == 2,
+                         what="the InvAcks of both sharers")
+        env.interconnect.release("req", 1)
+        await upgrade.wait()
+        await bench.quiesce()
+
+        slot = self.seen("evict")[0]
+        assert slot.line == victim and slot.answers == {1: "InvAck", 2: "InvAck"}, slot.answers
+        nacked = self.last_lookup(victim, Kind.UPGRADE, 1)
+        self.expect(nacked, "I", "I", grant=Grant.NACK)
+        retry = self.last_lookup(victim, Kind.READ_EXCLUSIVE, 1)
+        assert retry.decision.grant == Grant.DATA_E and str(retry.decision.after) == "E{1}"
+        assert self.state(1, victim) == M and self.data(1, victim) & 0xFFFF == 0x0101
+        await self.finish()
