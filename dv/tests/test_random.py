@@ -95,6 +95,21 @@ class RandomMixed(RandomTraffic):
 
 
 @pyuvm.test()
+class RandomBusy(RandomTraffic):
+    """The full mix with eight requests in flight per cluster and heavy
+    backpressure, so that admission refuses and credits often while lines
+    move between clusters."""
+
+    mix = FULL_MIX
+    line_count = 32
+    depth = 8
+    rate = 0.9
+
+    def configure(self):
+        return busy_config(stall=0.4)
+
+
+@pyuvm.test()
 class RandomHotLines(RandomTraffic):
     """The full mix on four lines, so that nearly every request waits in a
     chain, races a snoop or crosses a WriteBack."""
