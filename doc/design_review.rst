@@ -48,9 +48,10 @@ The Covered by column names the test or run and says whether it exists. Tests li
        held until it arrives. Clusters answer every snoop at once from their
        current state. RSP in carries two responses per beat for the added
        load.
-     - ``make model`` (coherence and replay of the held snoop), and
+     - ``make model`` (coherence and replay of the held snoop),
        ``test_cases`` Dr1UpgradeRace, Dr1ReadexBehindSelfInvalidate and
-       Dr1AtomicOnOwnM.
+       Dr1AtomicOnOwnM, ``test_exclusive`` UpgradeRaceNacked and
+       UpgradeLosesToReadExclusive, and ``test_atomic`` AtomicOwnModified.
    * - DR-2
      - E{o} with o in M and its voluntary WriteBack unpulled. A ReadShared
        from r forwards to o and the entry becomes S{o, r}. A ReadExclusive
@@ -329,7 +330,9 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Minor
      - B is returned once every line of the burst has its memory B, with
        SLVERR when any failed.
-     - ``test_memory`` PoisonedLinePartialWrite.
+     - ``test_memory`` PoisonedLinePartialWrite, and ``dv/unit/io``
+       random_bursts and errors (memory B before and after the commit,
+       SLVERR on B).
    * - SP-9
      - A multicast Invalidate recorded as one message has no single
        destination, so a missing Invalidate to one cluster cannot be told

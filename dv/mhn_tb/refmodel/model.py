@@ -94,6 +94,7 @@ class SliceModel:
         self.serial = collections.defaultdict(list)
         self.retired = []
         self.protocol_errors = []
+        self.injected = []
         self.io_reads = collections.defaultdict(collections.deque)
         self.io_writes = collections.defaultdict(collections.deque)
         self.io_aw_pending = collections.deque()
@@ -285,6 +286,9 @@ class SliceModel:
         if msg.opcode > 4:
             self._protocol("unknown RSP in opcode", msg)
             return
+        if self._injected("rsp_in", msg):
+            self._protocol("unexpected response", msg)
+            return
         line = self._line_of_hid(msg.txn_id)
         if line is None:
             self.fail(f"RSP in {msg} names home txn_id {msg.txn_id:#x}, which no transaction holds")
@@ -293,6 +297,9 @@ class SliceModel:
     def dat_in(self, cycle, msg):
         self.cycle = cycle
         self.counts["dat_in"] += 1
+        if self._injected("dat_in", msg):
+            self._protocol("unexpected data", msg)
+            return
         if msg.txn_id == NO_HID:
             if self.discards[msg.src] <= 0:
                 self.fail(f"DAT in from {msg.src} with 0xFF while no WbPull named discard")
@@ -352,8 +359,7 @@ class SliceModel:
     def io_wbeat(self, cycle, data, strobe, last):
         self.cycle = cycle
         self.io_w.append((data, strobe))
-        if last:
-            self._io_writes_ready(cycle)
+        self._io_writes_ready(cycle)
 
     def io_rbeat(self, cycle, axi_id, data, resp, last):
         self.cycle = cycle
@@ -417,6 +423,17 @@ class SliceModel:
         if "data" in fields:
             fields["data"] = f"...{fields['data'] & 0xFFFFFFFF:08x}"
         return f"{type(msg).__name__}({fields})"
+
+    def inject(self, channel, src, txn_id):
+        """A test is about to send a message that no transaction waits for."""
+        self.injected.append((channel, src, txn_id))
+
+    def _injected(self, channel, msg):
+        key = (channel, msg.src, msg.txn_id)
+        if key in self.injected:
+            self.injected.remove(key)
+            return True
+        return False
 
     def _protocol(self, kind, msg):
         self.protocol_errors.append((self.cycle, kind, msg))
@@ -502,17 +519,26 @@ class SliceModel:
         self._run(record)
 
     def _io_writes_ready(self, cycle):
-        while self.io_aw_pending:
-            axi_id, requests, beat_list = self.io_aw_pending[0]
-            if len(self.io_w) < len(beat_list):
-                return
-            data = self.io_w[:len(beat_list)]
-            del self.io_w[:len(beat_list)]
+        """Fold W beats into the oldest write bursts. A line request may be
+        presented once its own beats are in and every line before it in AW
+        order has been released."""
+        while self.io_aw_pending and self.io_w:
+            burst = self.io_aw_pending[0]
+            axi_id, requests, beat_list = burst[:3]
+            taken = burst[3] if len(burst) > 3 else 0
+            released = burst[4] if len(burst) > 4 else 0
+            beat = beat_list[taken]
+            apply_write(requests, [beat], [self.io_w.pop(0)])
+            taken += 1
+            while released < len(requests) and all(b.index < taken for b in requests[released].beats):
+                if requests[released].mask:
+                    self._io_request(cycle, requests[released])
+                released += 1
+            if taken < len(beat_list):
+                self.io_aw_pending[0] = (axi_id, requests, beat_list, taken, released)
+                continue
             self.io_aw_pending.popleft()
-            lines = apply_write(requests, beat_list, data)
-            self.io_writes[axi_id].append(lines)
-            for request in lines:
-                self._io_request(cycle, request)
+            self.io_writes[axi_id].append([request for request in requests if request.mask])
 
     # line processing
 
@@ -557,9 +583,18 @@ class SliceModel:
         if head is not None and head.fate != "refused" and head.pulled_by is None and (head.fate or alone):
             candidates.append(head)
         for request in record.io_pending:
-            if not any(c.io is not None and c.io.kind == request.kind for c in candidates):
+            if not any(c.io is not None and c.io.kind == request.kind and c.io.axi_id == request.axi_id
+                       for c in candidates):
                 candidates.append(self._io_txn(request))
         matching = [c for c in candidates if self._explains(c, record, event)]
+        if len(matching) > 1 and all(c.io is not None and c.kind == matching[0].kind for c in matching):
+            # I/O line requests of different IDs may be served in either
+            # order; a memory write tells writes apart, else the oldest is taken
+            if event[0] == "write":
+                fitting = [c for c in matching if self._write_fits(c.io, event[2])]
+                matching = fitting[:1] or matching[:1]
+            else:
+                matching = matching[:1]
         if len(matching) == 1:
             choice = matching[0]
             if choice.fate is None:
@@ -569,6 +604,18 @@ class SliceModel:
         if len(candidates) == 1 and not matching and candidates[0].io is None and candidates[0].fate is not None:
             return candidates[0]
         return None
+
+    @staticmethod
+    def _write_fits(request, payload):
+        data, strobe, _ = payload
+        want = FULL_STROBE if request.mask == FULL_STROBE else request.mask
+        if strobe != want:
+            return False
+        mask = 0
+        for byte in range(64):
+            if strobe >> byte & 1:
+                mask |= 0xFF << (8 * byte)
+        return data & mask == request.data & mask
 
     def _io_txn(self, request):
         if request.txn is None:
