@@ -447,3 +447,57 @@ class StandInForFwdSharedUnderBackpressure(StandInForFwdShared):
 
     def configure(self):
         return busy_config()
+
+
+@pyuvm.test()
+class WritebackStaleAfterFwdExclusive(WritebackTest):
+    """o's WriteBack is held while r's ReadExclusive is forwarded to o,
+    which sends its held data to r with FwdAck dirty. The WriteBack then
+    finds E{r}: WbPull naming discard, entry unchanged, and r keeps the line
+    in M."""
+
+    async def body(self):
+        bench = self.bench
+        line = self.fresh()
+        await self.modify(3, line, 0x3131)
+        self.env.interconnect.hold("req", 3)
+        writeback = self.start(3, "evict", line)
+        await ClockCycles(self.env.dut.clk, 4)
+        await bench.store(4, line, 0x4141, offset=8, readexclusive=True)
+        forward = self.last_lookup(line, Kind.READ_EXCLUSIVE)
+        await self.until(lambda: forward.answers.get(3) is not None, what="the owner's FwdAck")
+        self.env.interconnect.release("req", 3)
+        await writeback.wait()
+        await bench.quiesce()
+        self.expect(forward, "E{3}", "E{4}", Snoop.FWD_EXCLUSIVE, 1 << 3, Grant.DATA_E)
+        assert forward.answers == {3: "FwdAck dirty"}, forward.answers
+        self.expect(self.last_lookup(line, Kind.WRITE_BACK), "E{4}", "E{4}", grant=Grant.WB_PULL_DISCARD)
+        assert self.wbpulls(3)[-1]["home_txn_id"] == 0xFF
+        assert not self.seen("write")
+        assert self.state(4, line) == M and self.data(4, line) & 0xFFFF == 0x3131
+        await self.finish()
+
+
+@pyuvm.test()
+class CleanEvictCrossingInvalidate(WritebackTest):
+    """A sharer's CleanEvict is held while another cluster's ReadExclusive
+    invalidates it. The sharer answers InvAck from I, and the CleanEvict is
+    then looked up on E{x}: Comp, entry unchanged."""
+
+    async def body(self):
+        bench = self.bench
+        line = self.fresh()
+        await self.share(line, [5, 6])
+        self.env.interconnect.hold("req", 5)
+        evict = self.start(5, "evict", line)
+        await bench.store(7, line, 0x7777, readexclusive=True)
+        txn = self.last_lookup(line, Kind.READ_EXCLUSIVE)
+        await self.until(lambda: txn.retired, what="the ReadExclusive retired")
+        self.env.interconnect.release("req", 5)
+        await evict.wait()
+        await bench.quiesce()
+        self.expect(txn, "S{5,6}", "E{7}", Snoop.INVALIDATE, 1 << 5 | 1 << 6, Grant.DATA_E)
+        assert txn.answers == {5: "InvAck", 6: "InvAck"}, txn.answers
+        self.expect(self.last_lookup(line, Kind.CLEAN_EVICT), "E{7}", "E{7}", grant=Grant.COMP)
+        assert self.entry(line) == "E{7}"
+        await self.finish()
