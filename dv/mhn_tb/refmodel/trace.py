@@ -379,6 +379,16 @@ def port_events(cycle, model, messages, memory_ids=None):
     for beat in messages.get("m_aw", ()):
         memory_ids[("b", beat["id"])].append(beat["addr"] >> 6)
         events.append(PortEvent(cycle, T_MEM_AW, MEMORY, AGENT_HOME, AGENT_MEMORY, None, beat["addr"] >> 6))
+        memory_ids["aw"].append(events[-1])
+    # the AW record hashes the W data, which may move before or after it
+    for beat in messages.get("m_w", ()):
+        mask = 0
+        for byte in range(64):
+            if beat["strb"] >> byte & 1:
+                mask |= 0xFF << (8 * byte)
+        memory_ids["w"].append(beat["data"] & mask)
+    while memory_ids["aw"] and memory_ids["w"]:
+        memory_ids["aw"].popleft().hash = payload_hash(memory_ids["w"].popleft())
     for beat in messages.get("m_r", ()):
         pending = memory_ids[("r", beat["id"])]
         events.append(PortEvent(cycle, T_MEM_R, MEMORY, AGENT_MEMORY, AGENT_HOME, None,
