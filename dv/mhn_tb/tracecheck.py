@@ -232,8 +232,6 @@ class TraceCheck:
             if record.type in (T_MEM_R, T_MEM_B):
                 queue = open_accesses[(record.type, record.txn_id)]
                 owner = queue.popleft() if queue else self._holder(holders, record)
-                if owner is not None and owner.line != record.line:
-                    record.reused = True
             elif record.type in T_SNP or is_rsp_in(record) or record.type in (T_MEM_AR, T_MEM_AW) \
                     or (record.type == T_DAT_IN and record.txn_id != NO_HID):
                 owner = self._holder(holders, record)
@@ -590,8 +588,6 @@ class TraceCheck:
         victim's states, and an AR may leave before the result."""
         partition = step.accept.partition
         for record in step.records:
-            if record.type in (T_MEM_R, T_MEM_B) and self._given_again(step, record):
-                continue
             if record.partition != partition and not is_request(record):
                 self.problem(f"line {line:#x}: {step} record {record} carries partition {record.partition}, "
                              f"the transaction has {partition}")
@@ -607,12 +603,6 @@ class TraceCheck:
             if states != (int(before.state), int(after.state)):
                 self.problem(f"line {line:#x}: {step} record {record} carries states {record.before}/{record.after}, "
                              f"the rebuilt entry goes {before} to {after}")
-
-    def _given_again(self, step, record):
-        """A memory response takes its fields from the newest holder of its
-        home txn_id, which may be a later transaction than its own."""
-        return any(r.type == T_ACCEPT and r.txn_id == record.txn_id and step.time < r.time <= record.time
-                   for r in self.records)
 
     @staticmethod
     def _last_time(step):
