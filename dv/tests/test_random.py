@@ -95,6 +95,21 @@ class RandomMixed(RandomTraffic):
 
 
 @pyuvm.test()
+class RandomBusy(RandomTraffic):
+    """The full mix with eight requests in flight per cluster and heavy
+    backpressure, so that admission refuses and credits often while lines
+    move between clusters."""
+
+    mix = FULL_MIX
+    line_count = 32
+    depth = 8
+    rate = 0.9
+
+    def configure(self):
+        return busy_config(stall=0.4)
+
+
+@pyuvm.test()
 class RandomHotLines(RandomTraffic):
     """The full mix on four lines, so that nearly every request waits in a
     chain, races a snoop or crosses a WriteBack."""
@@ -104,6 +119,21 @@ class RandomHotLines(RandomTraffic):
     depth = 2
     rate = 0.3
     least_rate = 15
+
+
+@pyuvm.test()
+class RandomSlowWrites(RandomTraffic):
+    """The full mix on sixteen lines with memory writes that take 100 to 250
+    cycles to their B, so that reads and writes of one line often wait for
+    an earlier write."""
+
+    mix = FULL_MIX
+    line_count = 16
+
+    def configure(self):
+        config = busy_config()
+        config.memory.write_latency = (100, 250)
+        return config
 
 
 @pyuvm.test()
