@@ -83,8 +83,10 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Retirement, acknowledgment clears and snoop-dispatch searches are
        forwarded into I2.
      - ``make model`` (pipeline, with each I2 forward switched off in a
-       replay), ``test_cases`` Dr4TailRetireSweep, and the tracker unit
-       testbench's same-line sweep (``dv/unit/tracker``).
+       replay), ``test_cases`` Dr4TailRetireSweep, the tracker unit
+       testbench's same-line sweep (``dv/unit/tracker``), and ``test_corner``
+       WritebackAgainstInvalidateSweep and WritebackAgainstForwardSweep (a
+       snoop dispatch against a WriteBack being linked).
    * - DR-5
      - A crossing WriteBack is taken as the implicit acknowledgment and its
        WbPull reaches the cluster before the Invalidate. The cluster answers

@@ -315,3 +315,93 @@ class UpgradeLosesToEviction(FlowTest):
         assert retry.decision.grant == Grant.DATA_E and str(retry.decision.after) == "E{1}"
         assert self.state(1, victim) == M and self.data(1, victim) & 0xFFFF == 0x0101
         await self.finish()
+
+
+class WritebackSweep(FlowTest):
+    """o's voluntary WriteBack reaches REQ from one cycle before to 14
+    cycles after r's request, which snoops o. Depending on where it lands it
+    is looked up first, stands in for the snoop from the chain, or meets the
+    snoop outstanding. Every pass must take one of these, with exactly one
+    WbPull, and the sweep must see the stand-in and the late WriteBack."""
+
+    request = None
+    late = None
+
+    async def body(self):
+        bench = self.bench
+        env = self.env
+        owner, requester = 10, 11
+        outcomes = {}
+        for offset in range(-1, 15):
+            line = self.fresh()
+            await self.modify(owner, line, 0x1010 + offset, offset=0)
+            env.interconnect.hold("req", owner)
+            env.interconnect.hold("req", requester)
+            if self.request == Kind.ATOMIC:
+                request = self.start(requester, "atomic", line, offset=0, size=1, amo_op=1, operand=1)
+            else:
+                request = self.start(requester, "load", line)
+            writeback = self.start(owner, "evict", line)
+            first, second = ("req", owner), ("req", requester)
+            if offset >= 0:
+                first, second = second, first
+            env.interconnect.release(*first)
+            await ClockCycles(env.dut.clk, abs(offset))
+            env.interconnect.release(*second)
+            await request.wait()
+            await writeback.wait()
+            await bench.quiesce()
+
+            txn = self.last_lookup(line, self.request)
+            pulls = self.messages("RSP_OUT", cluster=owner, message="WbPull", line=line)
+            assert len(pulls) == 1, f"offset {offset}: {pulls}"
+            looked_up = self.lookups(line, Kind.WRITE_BACK)
+            if looked_up and looked_up[0].seq < txn.seq:
+                outcome = "looked up first"
+                assert str(txn.decision.before) == "I"
+            elif txn.answers == {owner: "WriteBack in the chain"}:
+                outcome = "stood in"
+                assert pulls[0]["inv_valid"] == 0 and pulls[0]["home_txn_id"] == txn.hid
+            else:
+                outcome = self.late
+                self.check_late(txn, looked_up, pulls[0], offset)
+            outcomes[offset] = outcome
+            assert self.memory(line) & WORD == self.expected_memory(offset), \
+                f"offset {offset}: memory {self.memory(line):#x}"
+        self.logger.info("outcomes by offset: %s", outcomes)
+        assert {"stood in", self.late} <= set(outcomes.values()), outcomes
+        await self.finish()
+
+
+@pyuvm.test()
+class WritebackAgainstInvalidateSweep(WritebackSweep):
+    """The snoop is an Atomic's Invalidate, and a late WriteBack is its
+    forced answer."""
+
+    request = Kind.ATOMIC
+    late = "forced"
+
+    def check_late(self, txn, looked_up, pull, offset):
+        assert txn.answers == {10: "forced WriteBack"}, f"offset {offset}: {txn.answers}"
+        assert pull["inv_valid"] == 1 and pull["inv_txn_id"] == txn.hid and not looked_up
+
+    def expected_memory(self, offset):
+        return 0x1011 + offset
+
+
+@pyuvm.test()
+class WritebackAgainstForwardSweep(WritebackSweep):
+    """The snoop is a ReadShared's FwdShared. A late WriteBack leaves the
+    owner to answer from the held data, and it is looked up afterwards as a
+    stale one."""
+
+    request = Kind.READ_SHARED
+    late = "stale"
+
+    def check_late(self, txn, looked_up, pull, offset):
+        assert txn.answers == {10: "FwdAck dirty"}, f"offset {offset}: {txn.answers}"
+        assert looked_up and looked_up[0].decision.grant == Grant.WB_PULL_DISCARD
+        assert pull["inv_valid"] == 0 and pull["home_txn_id"] == 0xFF
+
+    def expected_memory(self, offset):
+        return 0x1010 + offset
