@@ -86,7 +86,8 @@ The Covered by column names the test or run and says whether it exists. Tests li
        replay), ``test_cases`` Dr4TailRetireSweep, the tracker unit
        testbench's same-line sweep (``dv/unit/tracker``), and ``test_corner``
        WritebackAgainstInvalidateSweep and WritebackAgainstForwardSweep (a
-       snoop dispatch against a WriteBack being linked).
+       snoop dispatch against a WriteBack being linked), AtomicAcrossTailRetire
+       and WritebackAcrossTailRetire.
    * - DR-5
      - A crossing WriteBack is taken as the implicit acknowledgment and its
        WbPull reaches the cluster before the Invalidate. The cluster answers

@@ -405,3 +405,66 @@ class WritebackAgainstForwardSweep(WritebackSweep):
 
     def expected_memory(self, offset):
         return 0x1010 + offset
+
+
+class TailRetireSweep(FlowTest):
+    """A ReadExclusive keeps the line until its CompAck, which is held and
+    then let through from four cycles before to eight cycles after a second
+    request of the line reaches REQ. Every second request must be served,
+    after the ReadExclusive and on the entry it left."""
+
+    async def body(self):
+        bench = self.bench
+        env = self.env
+        owner, other = 12, 13
+        for offset in range(-4, 9):
+            line = self.fresh()
+            env.interconnect.hold("rsp_in", owner)
+            await bench.store(owner, line, 0x1200 + offset, offset=0, readexclusive=True)
+            env.interconnect.hold("req", self.sender(owner, other))
+            second = self.second(owner, other, line)
+            await self.until(lambda: env.interconnect.pipes["req"][self.sender(owner, other)].entries,
+                             what="the second request held")
+            first, later = ("rsp_in", owner), ("req", self.sender(owner, other))
+            if offset < 0:
+                first, later = later, first
+            env.interconnect.release(*first)
+            await ClockCycles(env.dut.clk, abs(offset))
+            env.interconnect.release(*later)
+            await self.until(second.is_set, limit=1500, what=f"the second request at offset {offset}")
+            await bench.quiesce()
+            self.check(line, offset)
+        await self.finish()
+
+
+@pyuvm.test()
+class AtomicAcrossTailRetire(TailRetireSweep):
+    def sender(self, owner, other):
+        return other
+
+    def second(self, owner, other, line):
+        return self.start(other, "atomic", line, offset=0, size=1, amo_op=1, operand=0x100)
+
+    def check(self, line, offset):
+        txn = self.last_lookup(line, Kind.ATOMIC)
+        assert str(txn.decision.before) == "E{12}" and txn.answers == {12: "forced WriteBack"}, \
+            f"offset {offset}: {txn.decision.describe()} {txn.answers}"
+        assert self.memory(line) & WORD == 0x1300 + offset
+
+
+@pyuvm.test()
+class WritebackAcrossTailRetire(TailRetireSweep):
+    """The second request is the ReadExclusive's own requester writing the
+    line back, which must be looked up on E{r} and written to memory."""
+
+    def sender(self, owner, other):
+        return owner
+
+    def second(self, owner, other, line):
+        return self.start(owner, "evict", line)
+
+    def check(self, line, offset):
+        txn = self.last_lookup(line, Kind.WRITE_BACK)
+        assert str(txn.decision.before) == "E{12}" and txn.decision.grant == Grant.WB_PULL_OWN, \
+            f"offset {offset}: {txn.decision.describe()}"
+        assert self.memory(line) & WORD == 0x1200 + offset
