@@ -1,3 +1,5 @@
+import itertools
+
 import pyuvm
 from cocotb.triggers import ClockCycles
 
@@ -468,3 +470,38 @@ class WritebackAcrossTailRetire(TailRetireSweep):
         assert str(txn.decision.before) == "E{12}" and txn.decision.grant == Grant.WB_PULL_OWN, \
             f"offset {offset}: {txn.decision.describe()}"
         assert self.memory(line) & WORD == 0x1200 + offset
+
+
+@pyuvm.test()
+class ManyFlowsAtOnce(FlowTest):
+    """Every cluster holds four lines in M. With memory read data held back,
+    each line gets an Atomic from the next cluster, whose Invalidate needs a
+    data buffer line for the forced WriteBack, while 32 ReadShared misses
+    wait for their fills. More lines are asked for than the data buffer
+    holds, and every request must complete once the reads are let go."""
+
+    async def body(self):
+        bench = self.bench
+        env = self.env
+        owned = {cluster: self.fresh(4) for cluster in range(16)}
+        misses = self.fresh(32)
+        done = [self.start(cluster, "store", line, offset=8, value=cluster << 8 | index, mode="readexclusive")
+                for cluster, lines in owned.items() for index, line in enumerate(lines)]
+        await self.until(lambda: all(event.is_set() for event in done), limit=6000, what="the owners' stores")
+        await bench.quiesce()
+
+        env.memory.r.set_pause_generator(itertools.repeat(True))
+        done = [self.start((cluster + 1) % 16, "atomic", line, offset=8, size=1, amo_op=1, operand=0x10000)
+                for cluster, lines in owned.items() for line in lines]
+        done += [self.start(index % 16, "load", line) for index, line in enumerate(misses)]
+        await ClockCycles(env.dut.clk, 300)
+        env.memory.r.clear_pause_generator()
+        env.memory.r.pause = False
+        await self.until(lambda: all(event.is_set() for event in done), limit=8000, what="every request")
+        await bench.quiesce()
+
+        for cluster, lines in owned.items():
+            for index, line in enumerate(lines):
+                assert self.memory(line) >> 64 & WORD == 0x10000 | cluster << 8 | index, f"line {line:#x}"
+                assert self.lookups(line, Kind.ATOMIC)[-1].answers == {cluster: "forced WriteBack"}
+        await self.finish()
