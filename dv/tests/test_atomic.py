@@ -1,8 +1,10 @@
 import pyuvm
 
 from mhn_tb.benchtest import busy_config
-from mhn_tb.cluster import I
+from mhn_tb.cluster import I, Op
+from mhn_tb.env import TbConfig
 from mhn_tb.flows import FlowTest
+from mhn_tb.memory import MemoryConfig
 from mhn_tb.refmodel import Grant, Kind, Snoop
 
 SEEDS = [4409]
@@ -239,4 +241,30 @@ class AtomicUnderBackpressure(FlowTest):
                 case = f"{name} {width}-bit on {holder}"
                 assert not error and old == OLD[width], f"{case}: AtomicData {old:#x}"
                 assert self.memory(line) == (base & ~mask) | (new << (8 * offset)), f"{case}: memory"
+        await self.finish()
+
+
+@pyuvm.test()
+class AtomicsOnOneLine(FlowTest):
+    """All 16 clusters add 1 to one word at once, with memory writes taking
+    80 cycles to their B, so that every Atomic's read waits for the write of
+    the one before. The old values are 0 to 15, each once, and memory ends at
+    16."""
+
+    def configure(self):
+        config = TbConfig()
+        config.memory = MemoryConfig(read_latency=(20, 20), write_latency=(80, 80))
+        return config
+
+    async def body(self):
+        bench = self.bench
+        line = self.fresh(data=0)
+        ops = [Op("atomic", line, 16, size=1, amo_op=1, operand=1) for _ in range(16)]
+        done = [bench.start(cluster, op) for cluster, op in enumerate(ops)]
+        await self.until(lambda: all(event.is_set() for event in done), limit=6000, what="every Atomic")
+        await bench.quiesce()
+        olds = sorted(op.result[0] for op in ops)
+        assert olds == list(range(16)), olds
+        assert not any(op.result[1] for op in ops)
+        assert self.memory(line) >> 128 & ((1 << 64) - 1) == 16
         await self.finish()

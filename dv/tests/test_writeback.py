@@ -501,3 +501,28 @@ class CleanEvictCrossingInvalidate(WritebackTest):
         self.expect(self.last_lookup(line, Kind.CLEAN_EVICT), "E{7}", "E{7}", grant=Grant.COMP)
         assert self.entry(line) == "E{7}"
         await self.finish()
+
+
+@pyuvm.test()
+class CleanEvictCrossingForward(WritebackTest):
+    """The owner's CleanEvict is held while r's ReadShared is forwarded to
+    it. The owner answers FwdAck miss from I, r gets DataS from memory, and
+    the CleanEvict then removes the owner from S{o, r}."""
+
+    async def body(self):
+        bench = self.bench
+        line = self.fresh()
+        await self.share(line, [8])
+        self.env.interconnect.hold("req", 8)
+        evict = self.start(8, "evict", line)
+        await bench.load(9, line)
+        forward = self.last_lookup(line, Kind.READ_SHARED, 9)
+        await self.until(lambda: forward.retired, what="the ReadShared retired")
+        self.env.interconnect.release("req", 8)
+        await evict.wait()
+        await bench.quiesce()
+        self.expect(forward, "E{8}", "S{8,9}", Snoop.FWD_SHARED, 1 << 8, Grant.DATA_S)
+        assert forward.answers == {8: "FwdAck miss"}, forward.answers
+        assert [e["message"] for e in self.messages("DAT_OUT", cluster=9, line=line)] == ["DataS"]
+        self.expect(self.last_lookup(line, Kind.CLEAN_EVICT), "S{8,9}", "S{9}", grant=Grant.COMP)
+        await self.finish()
