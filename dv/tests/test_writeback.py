@@ -526,3 +526,40 @@ class CleanEvictCrossingForward(WritebackTest):
         assert [e["message"] for e in self.messages("DAT_OUT", cluster=9, line=line)] == ["DataS"]
         self.expect(self.last_lookup(line, Kind.CLEAN_EVICT), "S{8,9}", "S{9}", grant=Grant.COMP)
         await self.finish()
+
+
+@pyuvm.test()
+class WritebackCreditedStale(WritebackTest):
+    """The credited re-send of a refused WriteBack is held while another
+    cluster's ReadShared is forwarded to the writer, which answers from the
+    held data. An outstanding Forward does not make the WriteBack forced, so
+    it is accepted on its credit and looked up as a stale one."""
+
+    async def body(self):
+        bench = self.bench
+        env = self.env
+        victim = 9
+        cluster = bench.cluster(victim)
+        line = self.fresh()
+        await self.modify(victim, line, 0x9393)
+        reads = await self.exhaust(victim)
+        writeback = self.start(victim, "evict", line)
+        await self.until(lambda: cluster.retries > 0, what="Retry for the WriteBack")
+        env.interconnect.hold("req", victim)
+        env.interconnect.release("snp", 8)
+        await self.until(lambda: cluster.grants > 0, what="CreditGrant")
+        await bench.load(10, line)
+        forward = self.last_lookup(line, Kind.READ_SHARED, 10)
+        await self.until(lambda: forward.retired, what="the ReadShared retired")
+        env.interconnect.release("req", victim)
+        await writeback.wait()
+        for read in reads:
+            await read.wait()
+        await bench.quiesce()
+
+        assert forward.answers == {victim: "FwdAck dirty"}, forward.answers
+        stale = self.last_lookup(line, Kind.WRITE_BACK)
+        assert stale.credited
+        self.expect(stale, "S{9,10}", "S{10}", grant=Grant.WB_PULL_DISCARD)
+        assert self.memory(line) & 0xFFFF == 0x9393
+        await self.finish()
