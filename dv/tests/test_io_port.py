@@ -194,15 +194,26 @@ class IoBurstsManyIds(IoPortTest):
 @pyuvm.test()
 class IoBackpressure(IoPortTest):
     """Random gaps on AW, W and AR valid and on R and B ready, with reads and
-    writes on 8 IDs: every burst completes with the right data."""
+    writes on 8 IDs: every burst completes with the right data, and no W beat
+    is taken before the AW of its burst, although AW is held back more than W."""
 
     async def body(self):
         bench = self.bench
         env = self.env
         lines = self.lines(12, base=0x62000, stride=3)
         bench.init_lines(lines)
-        env.io.pace(aw=Pacing(stall=0.4, delay=(0, 3)), w=Pacing(stall=0.5, delay=(0, 2)),
+        env.io.pace(aw=Pacing(stall=0.6, delay=(0, 6)), w=Pacing(stall=0.2, delay=(0, 2)),
                     ar=Pacing(stall=0.4, delay=(0, 3)))
+        counts = {"aw": 0, "wlast": 0, "ahead": 0}
+
+        def w_behind_aw(cycle, pending):
+            counts["aw"] += len(pending.get("s_aw", ()))
+            for beat in pending.get("s_w", ()):
+                if counts["wlast"] >= counts["aw"]:
+                    counts["ahead"] += 1
+                counts["wlast"] += beat["last"]
+
+        bench.message_hooks.append(w_behind_aw)
         env.io.backpressure(r=Pacing(stall=0.6, delay=(0, 4)), b=Pacing(stall=0.6, delay=(0, 6)))
 
         async def one(index):
@@ -218,6 +229,7 @@ class IoBackpressure(IoPortTest):
         tasks = [cocotb.start_soon(one(k)) for k in range(40)]
         for task in tasks:
             await task
+        assert counts["ahead"] == 0, f"{counts['ahead']} W beats taken before the AW of their burst"
         env.io.pace()
         env.io.backpressure()
         await self.finish()
