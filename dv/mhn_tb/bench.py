@@ -5,7 +5,7 @@ import random
 
 from cocotb.triggers import Event, RisingEdge
 
-from .checkers import CoherenceChecker
+from .checkers import CoherenceChecker, PortChecker
 from .cluster import ClusterModel, Op
 from .golden import Golden
 from .messages import CLUSTERS
@@ -59,6 +59,7 @@ class Bench:
                                       random.Random(self.rng.getrandbits(32)), self.checker, log=self.log)
                          for c in range(CLUSTERS)]
         self.checker.clusters = self.clusters
+        self.port_checker = None
         self.lines = set()
         self.pending = collections.defaultdict(list)
         self.snp_waiting = None
@@ -66,6 +67,7 @@ class Bench:
         self.listeners = []
         self.cycle_hooks = []
         self.port_log = None
+        self.memory_ids = collections.defaultdict(collections.deque)
         self.message_hooks = []
         self.io_beats = 0
         self._bind_ports()
@@ -205,17 +207,7 @@ class Bench:
 
     def _log_ports(self, cycle, pending):
         """Port events as the trace taps must record them."""
-        log = self.port_log
-        log.extend(port_events(cycle, self.model, pending, "out"))
-        log.extend(port_events(cycle, self.model, pending, "in"))
-        for beat in pending.get("m_ar", ()):
-            log.append((cycle, 0x2C, 3, 17, 18, None, beat["addr"] >> 6, 0))
-        for beat in pending.get("m_aw", ()):
-            log.append((cycle, 0x2E, 3, 17, 18, None, beat["addr"] >> 6, None))
-        for beat in pending.get("m_r", ()):
-            log.append((cycle, 0x2D, 3, 18, 17, None, None, payload_hash(beat["data"])))
-        for beat in pending.get("m_b", ()):
-            log.append((cycle, 0x2F, 3, 18, 17, None, None, 0))
+        self.port_log.extend(port_events(cycle, self.model, pending, self.memory_ids))
 
     def _model_event(self, kind, cycle, payload):
         if kind == "retire" and payload.io is not None and payload.kind == 9 and self.golden.known(payload.line):
@@ -228,6 +220,8 @@ class Bench:
         if asserted:
             self.model.reset()
             self.checker.reset()
+            if self.port_checker is not None:
+                self.port_checker.reset()
             for cluster in self.clusters:
                 cluster.reset()
             self.pending.clear()
@@ -248,6 +242,12 @@ class Bench:
 
     def cluster(self, index):
         return self.clusters[index]
+
+    def check_every_cycle(self):
+        """Sweep every held copy each cycle, and check grants and completions at the ports."""
+        self.checker.every_cycle = True
+        self.port_checker = PortChecker(log=self.log)
+        self.message_hooks.append(self.port_checker.observe)
 
     def busy(self):
         return any(cluster.busy() for cluster in self.clusters)
@@ -324,6 +324,9 @@ class Bench:
         assert not self.model.errors, self.model.errors[0]
         assert not self.golden.errors, self.golden.errors[0]
         assert not self.checker.errors, self.checker.errors[0]
+        if self.port_checker is not None:
+            self.port_checker.final()
+            assert not self.port_checker.errors, self.port_checker.errors[0]
         for cluster in self.clusters:
             assert not cluster.errors, cluster.errors[0]
             assert not cluster.requests, f"cluster {cluster.index} has requests without an answer"

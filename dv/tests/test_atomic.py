@@ -1,7 +1,10 @@
 import pyuvm
 
-from mhn_tb.cluster import I
+from mhn_tb.benchtest import busy_config
+from mhn_tb.cluster import I, Op
+from mhn_tb.env import TbConfig
 from mhn_tb.flows import FlowTest
+from mhn_tb.memory import MemoryConfig
 from mhn_tb.refmodel import Grant, Kind, Snoop
 
 SEEDS = [4409]
@@ -183,4 +186,85 @@ class AtomicReadError(FlowTest):
         await bench.quiesce()
         assert not error and old == word
         assert self.memory(line) >> 64 & ((1 << 64) - 1) == (word + 0x100) & ((1 << 64) - 1)
+        await self.finish()
+
+
+@pyuvm.test()
+class AtomicOwnShared(AtomicTable):
+    """S{P} with r in P: the Invalidate includes r, which answers InvAck
+    from S at once."""
+
+    holder = "a line the requester shares"
+
+    async def setup(self, line, base):
+        await self.share(line, (REQUESTER, SHARERS[0]))
+        return base
+
+    def check_decision(self, txn, case):
+        super().check_decision(txn, case)
+        presence = 1 << REQUESTER | 1 << SHARERS[0]
+        self.expect(txn, str(txn.decision.before), "I", Snoop.INVALIDATE, presence, Grant.ATOMIC_DATA)
+        assert txn.decision.before.presence == presence, f"{case}: {txn.decision.describe()}"
+        assert txn.answers == {REQUESTER: "InvAck", SHARERS[0]: "InvAck"}, f"{case}: {txn.answers}"
+
+
+@pyuvm.test()
+class AtomicUnderBackpressure(FlowTest):
+    """A few operations in each directory state, with random stalls on every
+    port, random transit and memory latency from 20 to 60 cycles."""
+
+    def configure(self):
+        return busy_config()
+
+    async def body(self):
+        bench = self.bench
+        cases = [("swap", 0, 64), ("smin", 5, 32), ("cas hit", 9, 64), ("umax", 8, 32)]
+        for holder in ("miss", "shared", "other", "own"):
+            for name, code, width in cases:
+                line = self.fresh()
+                offset = OFFSET[width]
+                base = self.memory(line)
+                base &= ~(((1 << width) - 1) << (8 * offset))
+                base |= OLD[width] << (8 * offset)
+                bench.init_lines([line], {line: base})
+                if holder == "shared":
+                    await self.share(line, SHARERS)
+                elif holder in ("other", "own"):
+                    writer = OWNER if holder == "other" else REQUESTER
+                    await self.modify(writer, line, 0x0F0F_0F0F, offset=0)
+                    base = base & ~((1 << 64) - 1) | 0x0F0F_0F0F
+                operand, value, swap = operand_field(name, width, OLD[width])
+                old, error = await bench.atomic(REQUESTER, line, offset, code, operand, size=int(width == 64))
+                await bench.quiesce()
+                mask = ((1 << width) - 1) << (8 * offset)
+                new = new_value(name, width, OLD[width], value, swap)
+                case = f"{name} {width}-bit on {holder}"
+                assert not error and old == OLD[width], f"{case}: AtomicData {old:#x}"
+                assert self.memory(line) == (base & ~mask) | (new << (8 * offset)), f"{case}: memory"
+        await self.finish()
+
+
+@pyuvm.test()
+class AtomicsOnOneLine(FlowTest):
+    """All 16 clusters add 1 to one word at once, with memory writes taking
+    80 cycles to their B, so that every Atomic's read waits for the write of
+    the one before. The old values are 0 to 15, each once, and memory ends at
+    16."""
+
+    def configure(self):
+        config = TbConfig()
+        config.memory = MemoryConfig(read_latency=(20, 20), write_latency=(80, 80))
+        return config
+
+    async def body(self):
+        bench = self.bench
+        line = self.fresh(data=0)
+        ops = [Op("atomic", line, 16, size=1, amo_op=1, operand=1) for _ in range(16)]
+        done = [bench.start(cluster, op) for cluster, op in enumerate(ops)]
+        await self.until(lambda: all(event.is_set() for event in done), limit=6000, what="every Atomic")
+        await bench.quiesce()
+        olds = sorted(op.result[0] for op in ops)
+        assert olds == list(range(16)), olds
+        assert not any(op.result[1] for op in ops)
+        assert self.memory(line) >> 128 & ((1 << 64) - 1) == 16
         await self.finish()

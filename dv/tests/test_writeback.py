@@ -1,14 +1,13 @@
 import pyuvm
 from cocotb.triggers import ClockCycles
 
+from mhn_tb.benchtest import busy_config
 from mhn_tb.cluster import I, M, Op, S
 from mhn_tb.flows import WORD, FlowTest
 from mhn_tb.refmodel import Grant, Kind, Snoop
 
 SEEDS = [3301]
 
-SHARED_CAP = 0x0220
-REQUESTER_CFG = 0x0100
 MEM_STATUS = 0x0420
 MEM_INFO = 0x042C
 IRQ_STATUS = 0x0008
@@ -24,24 +23,6 @@ def first_id(cluster, txn_id):
 class WritebackTest(FlowTest):
     def wbpulls(self, cluster):
         return self.messages("RSP_OUT", cluster=cluster, message="WbPull")
-
-    async def exhaust(self, victim, holder=8):
-        """Takes every tracker the victim can get: its partition gets no
-        shared tracker, and its reserved trackers wait on forwards to a
-        holder whose snoops are held. Returns the forwards' completions."""
-        bench = self.bench
-        await bench.write_register(REQUESTER_CFG + 4 * victim, 1)
-        await bench.write_register(SHARED_CAP + 4 * 1, 0)
-        held = self.fresh(self.env.build_config.reserved_per_requester)
-        held = held if isinstance(held, list) else [held]
-        for line in held:
-            await bench.load(holder, line)
-        self.env.interconnect.hold("snp", holder)
-        reads = [self.start(victim, "load", line) for line in held]
-        await self.until(lambda: sum(1 for t in bench.model.by_key_all(victim) if t.kind == Kind.READ_SHARED)
-                         == len(held), what="the victim's reads at the home")
-        await ClockCycles(self.env.dut.clk, 10)
-        return reads
 
 
 @pyuvm.test()
@@ -248,6 +229,8 @@ class WritebackRefusedBeforeInvalidate(WritebackTest):
         await bench.quiesce()
         sent = self.messages("REQ", cluster=victim, message="WriteBack", line=line)
         assert [e["credited"] for e in sent] == [0, 0], sent
+        assert [e["credited"] for e in self.messages("REQ", cluster=victim, message="CreditReturn")] == [1], \
+            "the unused CreditGrant was not given back with CreditReturn"
         txn = self.last_lookup(line, Kind.ATOMIC)
         assert txn.answers == {victim: "forced WriteBack"}, txn.answers
         assert cluster.grants == cluster.retries == 1
@@ -419,4 +402,164 @@ class WritebackWriteError(WritebackTest):
         assert bench.cluster(3).line(line).poisoned, "the read of a poisoned line has no error flag"
         self.expect(self.last_lookup(line, Kind.READ_SHARED), "I", "E{3}", grant=Grant.DATA_E)
         assert self.messages("RSP_IN", cluster=3, message="CompAck"), "CompAck is still owed after an error"
+        await self.finish()
+
+
+@pyuvm.test()
+class WritebackFlowsUnderBackpressure(WritebackTest):
+    """Voluntary, forced and stale WriteBacks and CleanEvicts with random
+    stalls on every port, random transit and memory latency from 20 to 60
+    cycles."""
+
+    def configure(self):
+        return busy_config()
+
+    async def body(self):
+        bench = self.bench
+        voluntary, forced, stale, clean = self.fresh(4)
+        await self.modify(2, voluntary, 0x0202)
+        await bench.evict(2, voluntary)
+        await self.modify(5, forced, 0x0505)
+        await bench.atomic(6, forced, 0, 1, 0x10)
+        await self.modify(3, stale, 0x0303)
+        self.env.interconnect.hold("req", 3)
+        writeback = self.start(3, "evict", stale)
+        await bench.load(4, stale)
+        self.env.interconnect.release("req", 3)
+        await writeback.wait()
+        await self.share(clean, [7, 8])
+        await bench.evict(7, clean)
+        await bench.quiesce()
+
+        self.expect(self.last_lookup(voluntary, Kind.WRITE_BACK), "E{2}", "I", grant=Grant.WB_PULL_OWN)
+        assert self.last_lookup(forced, Kind.ATOMIC).answers == {5: "forced WriteBack"}
+        self.expect(self.last_lookup(stale, Kind.WRITE_BACK), "S{3,4}", "S{4}", grant=Grant.WB_PULL_DISCARD)
+        self.expect(self.last_lookup(clean, Kind.CLEAN_EVICT), "S{7,8}", "S{8}", grant=Grant.COMP)
+        assert self.memory(voluntary) & 0xFFFF == 0x0202
+        assert self.memory(forced) & 0xFFFF == 0x0515
+        assert self.memory(stale) & 0xFFFF == 0x0303
+        await self.finish()
+
+
+@pyuvm.test()
+class StandInForFwdSharedUnderBackpressure(StandInForFwdShared):
+    """As StandInForFwdShared, with random stalls and transit on every port."""
+
+    def configure(self):
+        return busy_config()
+
+
+@pyuvm.test()
+class WritebackStaleAfterFwdExclusive(WritebackTest):
+    """o's WriteBack is held while r's ReadExclusive is forwarded to o,
+    which sends its held data to r with FwdAck dirty. The WriteBack then
+    finds E{r}: WbPull naming discard, entry unchanged, and r keeps the line
+    in M."""
+
+    async def body(self):
+        bench = self.bench
+        line = self.fresh()
+        await self.modify(3, line, 0x3131)
+        self.env.interconnect.hold("req", 3)
+        writeback = self.start(3, "evict", line)
+        await ClockCycles(self.env.dut.clk, 4)
+        await bench.store(4, line, 0x4141, offset=8, readexclusive=True)
+        forward = self.last_lookup(line, Kind.READ_EXCLUSIVE)
+        await self.until(lambda: forward.answers.get(3) is not None, what="the owner's FwdAck")
+        self.env.interconnect.release("req", 3)
+        await writeback.wait()
+        await bench.quiesce()
+        self.expect(forward, "E{3}", "E{4}", Snoop.FWD_EXCLUSIVE, 1 << 3, Grant.DATA_E)
+        assert forward.answers == {3: "FwdAck dirty"}, forward.answers
+        self.expect(self.last_lookup(line, Kind.WRITE_BACK), "E{4}", "E{4}", grant=Grant.WB_PULL_DISCARD)
+        assert self.wbpulls(3)[-1]["home_txn_id"] == 0xFF
+        assert not self.seen("write")
+        assert self.state(4, line) == M and self.data(4, line) & 0xFFFF == 0x3131
+        await self.finish()
+
+
+@pyuvm.test()
+class CleanEvictCrossingInvalidate(WritebackTest):
+    """A sharer's CleanEvict is held while another cluster's ReadExclusive
+    invalidates it. The sharer answers InvAck from I, and the CleanEvict is
+    then looked up on E{x}: Comp, entry unchanged."""
+
+    async def body(self):
+        bench = self.bench
+        line = self.fresh()
+        await self.share(line, [5, 6])
+        self.env.interconnect.hold("req", 5)
+        evict = self.start(5, "evict", line)
+        await bench.store(7, line, 0x7777, readexclusive=True)
+        txn = self.last_lookup(line, Kind.READ_EXCLUSIVE)
+        await self.until(lambda: txn.retired, what="the ReadExclusive retired")
+        self.env.interconnect.release("req", 5)
+        await evict.wait()
+        await bench.quiesce()
+        self.expect(txn, "S{5,6}", "E{7}", Snoop.INVALIDATE, 1 << 5 | 1 << 6, Grant.DATA_E)
+        assert txn.answers == {5: "InvAck", 6: "InvAck"}, txn.answers
+        self.expect(self.last_lookup(line, Kind.CLEAN_EVICT), "E{7}", "E{7}", grant=Grant.COMP)
+        assert self.entry(line) == "E{7}"
+        await self.finish()
+
+
+@pyuvm.test()
+class CleanEvictCrossingForward(WritebackTest):
+    """The owner's CleanEvict is held while r's ReadShared is forwarded to
+    it. The owner answers FwdAck miss from I, r gets DataS from memory, and
+    the CleanEvict then removes the owner from S{o, r}."""
+
+    async def body(self):
+        bench = self.bench
+        line = self.fresh()
+        await self.share(line, [8])
+        self.env.interconnect.hold("req", 8)
+        evict = self.start(8, "evict", line)
+        await bench.load(9, line)
+        forward = self.last_lookup(line, Kind.READ_SHARED, 9)
+        await self.until(lambda: forward.retired, what="the ReadShared retired")
+        self.env.interconnect.release("req", 8)
+        await evict.wait()
+        await bench.quiesce()
+        self.expect(forward, "E{8}", "S{8,9}", Snoop.FWD_SHARED, 1 << 8, Grant.DATA_S)
+        assert forward.answers == {8: "FwdAck miss"}, forward.answers
+        assert [e["message"] for e in self.messages("DAT_OUT", cluster=9, line=line)] == ["DataS"]
+        self.expect(self.last_lookup(line, Kind.CLEAN_EVICT), "S{8,9}", "S{9}", grant=Grant.COMP)
+        await self.finish()
+
+
+@pyuvm.test()
+class WritebackCreditedStale(WritebackTest):
+    """The credited re-send of a refused WriteBack is held while another
+    cluster's ReadShared is forwarded to the writer, which answers from the
+    held data. An outstanding Forward does not make the WriteBack forced, so
+    it is accepted on its credit and looked up as a stale one."""
+
+    async def body(self):
+        bench = self.bench
+        env = self.env
+        victim = 9
+        cluster = bench.cluster(victim)
+        line = self.fresh()
+        await self.modify(victim, line, 0x9393)
+        reads = await self.exhaust(victim)
+        writeback = self.start(victim, "evict", line)
+        await self.until(lambda: cluster.retries > 0, what="Retry for the WriteBack")
+        env.interconnect.hold("req", victim)
+        env.interconnect.release("snp", 8)
+        await self.until(lambda: cluster.grants > 0, what="CreditGrant")
+        await bench.load(10, line)
+        forward = self.last_lookup(line, Kind.READ_SHARED, 10)
+        await self.until(lambda: forward.retired, what="the ReadShared retired")
+        env.interconnect.release("req", victim)
+        await writeback.wait()
+        for read in reads:
+            await read.wait()
+        await bench.quiesce()
+
+        assert forward.answers == {victim: "FwdAck dirty"}, forward.answers
+        stale = self.last_lookup(line, Kind.WRITE_BACK)
+        assert stale.credited
+        self.expect(stale, "S{9,10}", "S{10}", grant=Grant.WB_PULL_DISCARD)
+        assert self.memory(line) & 0xFFFF == 0x9393
         await self.finish()
