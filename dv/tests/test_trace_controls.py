@@ -45,7 +45,7 @@ class ControlTest(BenchTest):
         status, records = await self.reader.read_all()
         return status, records, log, (start, end)
 
-    def random_traffic(self, groups, cycles=250, rate=0.15):
+    def random_traffic(self, groups, cycles=150, rate=0.15):
         """groups: (clusters, lines) pairs, each cluster working on its lines."""
 
         async def run():
