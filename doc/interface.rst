@@ -1305,9 +1305,12 @@ visit may observe a write that was served between the two. A read gives ReadOnce
 requests, each with the union of its strobed bytes in that line. For a FIXED
 write, later beats overwrite earlier ones. A line with no strobed byte makes
 no request. The line requests are presented to admission as requester 16.
-ReadOnce requests are presented in AR order and WriteUnique requests in AW
-order, and the two streams are merged in no fixed order, as AXI4 sets no
-order between reads and writes.
+ReadOnce requests are presented in AR order. WriteUnique requests keep AW
+order only per AWID, by the commit rule below. The lines of one burst, and
+the bursts of different AWIDs, are presented in no fixed order, so a line
+whose W beats are in does not wait for another AWID. The read and write
+streams are merged in no fixed order, as AXI4 sets no order between reads
+and writes.
 
 * Each line request holds a data buffer line from before it is presented
   until its data has left the buffer for the R channel or the memory master.
