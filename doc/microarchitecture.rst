@@ -509,7 +509,10 @@ buffer line is released then.
 A read to a line with a write outstanding waits in an eight-entry hold table
 for that write's B, without holding back other reads. A read leaves the
 table when its ID has room (four reads per ID, two with ``MHN_SMALL``), and
-the IDs are taken round-robin. The poison table is checked as the read
+the IDs are taken round-robin. Each read keeps its line, home id and buffer
+line in a queue per ID until its R. A direct read keeps only the opcode,
+destination and txn_id of its DAT out command, because the rest of the
+command is its own home id and buffer line. The poison table is checked as the read
 leaves, which is after the B it waited for has updated the table. R data goes
 through a two-entry queue to the buffer, and ``m_axi_rready`` is low while
 that queue or the error queue is full.

@@ -7,7 +7,11 @@ module mhn_mem_master
 
     // requests
     input logic trk_mem_rd_valid,
+    // a direct read's command names the read's own hid and line, so only
+    // its opcode, destination and txn_id are kept
+    /* verilator lint_off UNUSEDSIGNAL */
     input mem_read_req_t trk_mem_rd,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic mem_trk_rd_ready,
     input logic trk_mem_wr_valid,
     input mem_write_req_t trk_mem_wr,
@@ -103,11 +107,11 @@ module mhn_mem_master
   logic [MEM_ID_W-1:0] read_tail;
   logic read_wait;
   logic [MEM_ID_W-1:0] read_wait_id;
-  mem_read_req_t read_req;
+  read_context_t read_req;
   logic issue_valid;
   logic issue_ready;
   logic issue;
-  mem_read_req_t issue_req;
+  read_context_t issue_req;
   logic [MEM_ID_W-1:0] issue_id;
   logic issue_poisoned;
   read_context_t issue_context;
@@ -230,8 +234,15 @@ module mhn_mem_master
 
   // reads wait in the hold table for the youngest write to their line
   always_comb begin
-    read_req = trk_mem_rd;
-    read_req.direct_cmd.immediate = '0;
+    read_req.line_addr = trk_mem_rd.line_addr;
+    read_req.hid = trk_mem_rd.hid;
+    read_req.line_valid = trk_mem_rd.line_valid;
+    read_req.db_line = trk_mem_rd.line;
+    read_req.direct = trk_mem_rd.direct;
+    read_req.direct_opcode = trk_mem_rd.direct_cmd.opcode;
+    read_req.direct_dst = trk_mem_rd.direct_cmd.dst;
+    read_req.direct_txn_id = trk_mem_rd.direct_cmd.txn_id;
+    read_req.poisoned = 1'b0;
     if (write_accept && (write_req.line_addr == trk_mem_rd.line_addr)) begin
       read_wait = 1'b1;
       read_wait_id = write_id;
@@ -274,12 +285,7 @@ module mhn_mem_master
   );
 
   always_comb begin
-    issue_context.line_addr = issue_req.line_addr;
-    issue_context.hid = issue_req.hid;
-    issue_context.line_valid = issue_req.line_valid;
-    issue_context.db_line = issue_req.line;
-    issue_context.direct = issue_req.direct;
-    issue_context.direct_cmd = issue_req.direct_cmd;
+    issue_context = issue_req;
     issue_context.poisoned = issue_poisoned;
   end
 
@@ -416,7 +422,15 @@ module mhn_mem_master
     fill.data = m_axi_rdata;
     fill.error = r_error || r_context.poisoned;
     fill.direct = r_context.direct;
-    fill.direct_cmd = r_context.direct_cmd;
+    if (r_context.direct) begin
+      fill.direct_cmd.opcode = r_context.direct_opcode;
+      fill.direct_cmd.dst = r_context.direct_dst;
+      fill.direct_cmd.txn_id = r_context.direct_txn_id;
+      fill.direct_cmd.hid = r_hid;
+      fill.direct_cmd.source = DATSRC_LINE;
+      fill.direct_cmd.line = r_context.db_line;
+      fill.direct_cmd.release_line = 1'b1;
+    end
   end
 
   mhn_fifo #(

@@ -35,14 +35,17 @@ package mhn_mem_pkg;
   // memory error info: response, and the channel in bit 4
   localparam int unsigned RAS_CHANNEL_BIT = 4;
 
-  // what a read remembers until its R
+  // what a read remembers until its R. A direct read keeps only the fields
+  // of its dat out command that the hid and the line do not give.
   typedef struct packed {
     logic [LINE_ADDR_W-1:0] line_addr;
     logic [TXN_W-1:0]       hid;
     logic                   line_valid;
     logic [DB_LINE_W-1:0]   db_line;
     logic                   direct;
-    dat_out_cmd_t           direct_cmd;
+    dat_out_op_e            direct_opcode;
+    logic [CLUSTER_W-1:0]   direct_dst;
+    logic [TXN_W-1:0]       direct_txn_id;
     logic                   poisoned;
   } read_context_t;
 

@@ -7,7 +7,7 @@ module mhn_mem_read_hold
 
     // new reads, with the write they must wait for
     input  logic                         accept_valid,
-    input  mem_read_req_t                accept_req,
+    input  read_context_t                accept_req,
     input  logic                         accept_wait,
     input  logic          [MEM_ID_W-1:0] accept_wait_id,
     output logic                         accept_ready,
@@ -19,13 +19,13 @@ module mhn_mem_read_hold
     // issue to ar
     input  logic          issue_ready,
     output logic          issue_valid,
-    output mem_read_req_t issue_req
+    output read_context_t issue_req
 );
 
   logic [READ_HOLD_ENTRIES-1:0] valid_q;
   logic [READ_HOLD_ENTRIES-1:0] wait_q;
   logic [READ_HOLD_ENTRIES-1:0][MEM_ID_W-1:0] wait_id_q;
-  mem_read_req_t [READ_HOLD_ENTRIES-1:0] req_q;
+  read_context_t [READ_HOLD_ENTRIES-1:0] req_q;
 
   logic free_found;
   logic [HOLD_INDEX_W-1:0] free_entry;
