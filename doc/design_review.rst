@@ -48,9 +48,10 @@ The Covered by column names the test or run and says whether it exists. Tests li
        held until it arrives. Clusters answer every snoop at once from their
        current state. RSP in carries two responses per beat for the added
        load.
-     - ``make model`` (coherence and replay of the held snoop), and
+     - ``make model`` (coherence and replay of the held snoop),
        ``test_cases`` Dr1UpgradeRace, Dr1ReadexBehindSelfInvalidate and
-       Dr1AtomicOnOwnM.
+       Dr1AtomicOnOwnM, ``test_exclusive`` UpgradeRaceNacked and
+       UpgradeLosesToReadExclusive, and ``test_atomic`` AtomicOwnModified.
    * - DR-2
      - E{o} with o in M and its voluntary WriteBack unpulled. A ReadShared
        from r forwards to o and the entry becomes S{o, r}. A ReadExclusive
@@ -82,8 +83,11 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Retirement, acknowledgment clears and snoop-dispatch searches are
        forwarded into I2.
      - ``make model`` (pipeline, with each I2 forward switched off in a
-       replay), ``test_cases`` Dr4TailRetireSweep, and the tracker unit
-       testbench's same-line sweep (``dv/unit/tracker``).
+       replay), ``test_cases`` Dr4TailRetireSweep, the tracker unit
+       testbench's same-line sweep (``dv/unit/tracker``), and ``test_corner``
+       WritebackAgainstInvalidateSweep and WritebackAgainstForwardSweep (a
+       snoop dispatch against a WriteBack being linked), AtomicAcrossTailRetire
+       and WritebackAcrossTailRetire.
    * - DR-5
      - A crossing WriteBack is taken as the implicit acknowledgment and its
        WbPull reaches the cluster before the Invalidate. The cluster answers
