@@ -1,3 +1,5 @@
+import itertools
+
 import pyuvm
 from cocotb.triggers import ClockCycles
 
@@ -314,4 +316,192 @@ class UpgradeLosesToEviction(FlowTest):
         retry = self.last_lookup(victim, Kind.READ_EXCLUSIVE, 1)
         assert retry.decision.grant == Grant.DATA_E and str(retry.decision.after) == "E{1}"
         assert self.state(1, victim) == M and self.data(1, victim) & 0xFFFF == 0x0101
+        await self.finish()
+
+
+class WritebackSweep(FlowTest):
+    """o's voluntary WriteBack reaches REQ from one cycle before to 14
+    cycles after r's request, which snoops o. Depending on where it lands it
+    is looked up first, stands in for the snoop from the chain, or meets the
+    snoop outstanding. Every pass must take one of these, with exactly one
+    WbPull, and the sweep must see the stand-in and the late WriteBack."""
+
+    request = None
+    late = None
+
+    async def body(self):
+        bench = self.bench
+        env = self.env
+        owner, requester = 10, 11
+        outcomes = {}
+        for offset in range(-1, 15):
+            line = self.fresh()
+            await self.modify(owner, line, 0x1010 + offset, offset=0)
+            env.interconnect.hold("req", owner)
+            env.interconnect.hold("req", requester)
+            if self.request == Kind.ATOMIC:
+                request = self.start(requester, "atomic", line, offset=0, size=1, amo_op=1, operand=1)
+            else:
+                request = self.start(requester, "load", line)
+            writeback = self.start(owner, "evict", line)
+            first, second = ("req", owner), ("req", requester)
+            if offset >= 0:
+                first, second = second, first
+            env.interconnect.release(*first)
+            await ClockCycles(env.dut.clk, abs(offset))
+            env.interconnect.release(*second)
+            await request.wait()
+            await writeback.wait()
+            await bench.quiesce()
+
+            txn = self.last_lookup(line, self.request)
+            pulls = self.messages("RSP_OUT", cluster=owner, message="WbPull", line=line)
+            assert len(pulls) == 1, f"offset {offset}: {pulls}"
+            looked_up = self.lookups(line, Kind.WRITE_BACK)
+            if looked_up and looked_up[0].seq < txn.seq:
+                outcome = "looked up first"
+                assert str(txn.decision.before) == "I"
+            elif txn.answers == {owner: "WriteBack in the chain"}:
+                outcome = "stood in"
+                assert pulls[0]["inv_valid"] == 0 and pulls[0]["home_txn_id"] == txn.hid
+            else:
+                outcome = self.late
+                self.check_late(txn, looked_up, pulls[0], offset)
+            outcomes[offset] = outcome
+            assert self.memory(line) & WORD == self.expected_memory(offset), \
+                f"offset {offset}: memory {self.memory(line):#x}"
+        self.logger.info("outcomes by offset: %s", outcomes)
+        assert {"stood in", self.late} <= set(outcomes.values()), outcomes
+        await self.finish()
+
+
+@pyuvm.test()
+class WritebackAgainstInvalidateSweep(WritebackSweep):
+    """The snoop is an Atomic's Invalidate, and a late WriteBack is its
+    forced answer."""
+
+    request = Kind.ATOMIC
+    late = "forced"
+
+    def check_late(self, txn, looked_up, pull, offset):
+        assert txn.answers == {10: "forced WriteBack"}, f"offset {offset}: {txn.answers}"
+        assert pull["inv_valid"] == 1 and pull["inv_txn_id"] == txn.hid and not looked_up
+
+    def expected_memory(self, offset):
+        return 0x1011 + offset
+
+
+@pyuvm.test()
+class WritebackAgainstForwardSweep(WritebackSweep):
+    """The snoop is a ReadShared's FwdShared. A late WriteBack leaves the
+    owner to answer from the held data, and it is looked up afterwards as a
+    stale one."""
+
+    request = Kind.READ_SHARED
+    late = "stale"
+
+    def check_late(self, txn, looked_up, pull, offset):
+        assert txn.answers == {10: "FwdAck dirty"}, f"offset {offset}: {txn.answers}"
+        assert looked_up and looked_up[0].decision.grant == Grant.WB_PULL_DISCARD
+        assert pull["inv_valid"] == 0 and pull["home_txn_id"] == 0xFF
+
+    def expected_memory(self, offset):
+        return 0x1010 + offset
+
+
+class TailRetireSweep(FlowTest):
+    """A ReadExclusive keeps the line until its CompAck, which is held and
+    then let through from four cycles before to eight cycles after a second
+    request of the line reaches REQ. Every second request must be served,
+    after the ReadExclusive and on the entry it left."""
+
+    async def body(self):
+        bench = self.bench
+        env = self.env
+        owner, other = 12, 13
+        for offset in range(-4, 9):
+            line = self.fresh()
+            env.interconnect.hold("rsp_in", owner)
+            await bench.store(owner, line, 0x1200 + offset, offset=0, readexclusive=True)
+            env.interconnect.hold("req", self.sender(owner, other))
+            second = self.second(owner, other, line)
+            await self.until(lambda: env.interconnect.pipes["req"][self.sender(owner, other)].entries,
+                             what="the second request held")
+            first, later = ("rsp_in", owner), ("req", self.sender(owner, other))
+            if offset < 0:
+                first, later = later, first
+            env.interconnect.release(*first)
+            await ClockCycles(env.dut.clk, abs(offset))
+            env.interconnect.release(*later)
+            await self.until(second.is_set, limit=1500, what=f"the second request at offset {offset}")
+            await bench.quiesce()
+            self.check(line, offset)
+        await self.finish()
+
+
+@pyuvm.test()
+class AtomicAcrossTailRetire(TailRetireSweep):
+    def sender(self, owner, other):
+        return other
+
+    def second(self, owner, other, line):
+        return self.start(other, "atomic", line, offset=0, size=1, amo_op=1, operand=0x100)
+
+    def check(self, line, offset):
+        txn = self.last_lookup(line, Kind.ATOMIC)
+        assert str(txn.decision.before) == "E{12}" and txn.answers == {12: "forced WriteBack"}, \
+            f"offset {offset}: {txn.decision.describe()} {txn.answers}"
+        assert self.memory(line) & WORD == 0x1300 + offset
+
+
+@pyuvm.test()
+class WritebackAcrossTailRetire(TailRetireSweep):
+    """The second request is the ReadExclusive's own requester writing the
+    line back, which must be looked up on E{r} and written to memory."""
+
+    def sender(self, owner, other):
+        return owner
+
+    def second(self, owner, other, line):
+        return self.start(owner, "evict", line)
+
+    def check(self, line, offset):
+        txn = self.last_lookup(line, Kind.WRITE_BACK)
+        assert str(txn.decision.before) == "E{12}" and txn.decision.grant == Grant.WB_PULL_OWN, \
+            f"offset {offset}: {txn.decision.describe()}"
+        assert self.memory(line) & WORD == 0x1200 + offset
+
+
+@pyuvm.test()
+class ManyFlowsAtOnce(FlowTest):
+    """Every cluster holds four lines in M. With memory read data held back,
+    each line gets an Atomic from the next cluster, whose Invalidate needs a
+    data buffer line for the forced WriteBack, while 32 ReadShared misses
+    wait for their fills. More lines are asked for than the data buffer
+    holds, and every request must complete once the reads are let go."""
+
+    async def body(self):
+        bench = self.bench
+        env = self.env
+        owned = {cluster: self.fresh(4) for cluster in range(16)}
+        misses = self.fresh(32)
+        done = [self.start(cluster, "store", line, offset=8, value=cluster << 8 | index, mode="readexclusive")
+                for cluster, lines in owned.items() for index, line in enumerate(lines)]
+        await self.until(lambda: all(event.is_set() for event in done), limit=6000, what="the owners' stores")
+        await bench.quiesce()
+
+        env.memory.r.set_pause_generator(itertools.repeat(True))
+        done = [self.start((cluster + 1) % 16, "atomic", line, offset=8, size=1, amo_op=1, operand=0x10000)
+                for cluster, lines in owned.items() for line in lines]
+        done += [self.start(index % 16, "load", line) for index, line in enumerate(misses)]
+        await ClockCycles(env.dut.clk, 300)
+        env.memory.r.clear_pause_generator()
+        env.memory.r.pause = False
+        await self.until(lambda: all(event.is_set() for event in done), limit=8000, what="every request")
+        await bench.quiesce()
+
+        for cluster, lines in owned.items():
+            for index, line in enumerate(lines):
+                assert self.memory(line) >> 64 & WORD == 0x10000 | cluster << 8 | index, f"line {line:#x}"
+                assert self.lookups(line, Kind.ATOMIC)[-1].answers == {cluster: "forced WriteBack"}
         await self.finish()
