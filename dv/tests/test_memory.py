@@ -1,9 +1,8 @@
 import pyuvm
-from cocotb.triggers import ClockCycles
 from cocotbext.axi import AxiResp
 
 from mhn_tb.benchtest import BenchTest
-from mhn_tb.cluster import E, I, M, S, Op
+from mhn_tb.cluster import E, M, S
 from mhn_tb.env import TbConfig
 from mhn_tb.memory import MemoryConfig
 
