@@ -1873,12 +1873,16 @@ Message types
 
 Codes 0x26, 0x27, 0x2B and 0x35 to 0x3E are not used.
 
-The line, partition and state fields are filled as below. A record that
-names a home txn_id takes them from the transaction most recently given that
-home txn_id, whether or not the message itself carries the line. The states
-use the directory encoding (0 I, 1 S, 2 E). A transaction's states are those
-of its lookup result once the result has been received, and 0 before. A
-back-invalidation slot's states are the victim's state before and I after.
+The line, partition and state fields are filled as below, whether or not
+the message itself carries the line. An RSP out or DAT out record other than
+Retry and CreditGrant takes them from the transaction that sends the
+message, which for the WbPull of a forced WriteBack is the transaction that
+sent the Invalidate. An SNP, RSP in, DAT in or memory record takes them from
+the transaction most recently given its home txn_id. The states use the
+directory encoding (0 I, 1 S, 2 E). A transaction's states are those of its
+lookup result from the cycle in which the tracker table receives it, and 0
+before. A back-invalidation slot's states are the victim's state before and
+I after.
 
 .. list-table::
    :header-rows: 1
@@ -1900,8 +1904,12 @@ back-invalidation slot's states are the victim's state before and I after.
      - The victim's line
      - Partition of the way the victim held
      - Victim's state before, I after
-   * - SNP, RSP in, DAT in, RSP out, DAT out, memory AR, AW, R and B whose
-       home txn_id names a tracker or slot
+   * - SNP, memory AR, AW, R and B
+     - The message's line
+     - The transaction's partition
+     - The transaction's
+   * - RSP out and DAT out except Retry and CreditGrant, and RSP in and DAT
+       in whose home txn_id names a tracker or slot
      - The transaction's line
      - The transaction's partition
      - The transaction's

@@ -98,7 +98,7 @@ package mhn_pkg;
   localparam int unsigned TRACE_ROWS = TRACE_RECORDS / 2;
   localparam int unsigned TRACE_ROW_W_ADDR = $clog2(TRACE_ROWS);
   localparam int unsigned TIMESTAMP_W = 32;
-  localparam int unsigned TRACE_SNAP_ENTRIES = 8;
+  localparam int unsigned TRACE_SNAP_ENTRIES = HOME_IDS;
 
   // apb
   localparam int unsigned APB_ADDR_W = 16;
@@ -209,6 +209,7 @@ package mhn_pkg;
     logic [TXN_W-1:0]     hid;
     logic                 inv_valid;
     logic [TXN_W-1:0]     inv_hid;
+    logic [TXN_W-1:0]     sender;
   } rsp_out_msg_t;
 
   typedef struct packed {
@@ -539,7 +540,28 @@ package mhn_pkg;
     dir_state_e              state_before;
     dir_state_e              state_after;
     logic [HASH_W-1:0]       hash;
+    logic [CLUSTERS-1:0]     targets;
+    logic [TXN_W-1:0]        hid;
   } trace_tap_t;
+
+  // home txn_id of a message in its handshake cycle, for the trace's line lookup
+  typedef struct packed {
+    logic             valid;
+    logic [TXN_W-1:0] hid;
+  } trace_query_t;
+
+  localparam int unsigned QUERY_RSP_IN0 = 0;
+  localparam int unsigned QUERY_RSP_IN1 = 1;
+  localparam int unsigned QUERY_DAT_IN = 2;
+  localparam int unsigned QUERY_RSP_OUT = 3;
+  localparam int unsigned QUERY_DAT_OUT = 4;
+  localparam int unsigned QUERIES = 5;
+
+  // error flag of a REQ record, known three cycles after the handshake
+  typedef struct packed {
+    logic valid;
+    logic error;
+  } trace_req_error_t;
 
   // tap numbering, one slot per capture source
   localparam int unsigned TAP_REQ = 0;
@@ -577,6 +599,12 @@ package mhn_pkg;
     logic                   granted;
     logic                   compack_pending;
   } snap_entry_t;
+
+  // entries of a snapshot search, two per cycle, with done on the last pair
+  typedef struct packed {
+    logic                  done;
+    snap_entry_t [1:0]     entries;
+  } snap_stream_t;
 
   typedef struct packed {
     logic                valid;

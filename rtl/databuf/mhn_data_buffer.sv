@@ -63,6 +63,7 @@ module mhn_data_buffer
     // trace and ras
     output trace_tap_t db_trc_tap_dat_in,
     output trace_tap_t db_trc_tap_dat_out,
+    output trace_query_t db_trc_query_dat_out,
     output ras_event_t db_reg_ras
 );
 
@@ -329,7 +330,8 @@ module mhn_data_buffer
       .dat_out_ready      (dat_out_ready),
       .dat_out_msg        (dat_out_msg),
       .release_line       (dat_out_release),
-      .db_trc_tap_dat_out (db_trc_tap_dat_out)
+      .db_trc_tap_dat_out (db_trc_tap_dat_out),
+      .db_trc_query_dat_out(db_trc_query_dat_out)
   );
 
 endmodule

@@ -33,7 +33,8 @@ module mhn_db_dat_out
 
     // release after send, trace
     output db_release_t release_line,
-    output trace_tap_t  db_trc_tap_dat_out
+    output trace_tap_t  db_trc_tap_dat_out,
+    output trace_query_t db_trc_query_dat_out
 );
 
   logic direct_valid;
@@ -191,6 +192,7 @@ module mhn_db_dat_out
         tap_q.txn_id <= out_head.msg.txn_id;
         tap_q.error <= out_head.msg.error;
         tap_q.hash <= line_hash(out_head.msg.data);
+        tap_q.hid <= out_head.sent_hid;
       end
     end
   end
@@ -198,5 +200,7 @@ module mhn_db_dat_out
   assign db_trk_sent = sent_q;
   assign release_line = release_q;
   assign db_trc_tap_dat_out = tap_q;
+  assign db_trc_query_dat_out.valid = dat_out_fire;
+  assign db_trc_query_dat_out.hid = out_head.sent_hid;
 
 endmodule

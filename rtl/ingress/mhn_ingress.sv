@@ -46,7 +46,9 @@ module mhn_ingress
 
     // trace and ras
     output trace_tap_t ing_trc_tap_req,
+    output trace_req_error_t ing_trc_req_error,
     output trace_tap_t ing_trc_tap_rsp_out,
+    output trace_query_t ing_trc_query_rsp_out,
     output ras_event_t ing_reg_ras
 );
 
@@ -374,7 +376,8 @@ module mhn_ingress
       .rsp_out_ready(rsp_out_ready),
       .rsp_out_msg(rsp_out_msg),
       .rsp_retry_left(rsp_retry_left),
-      .ing_trc_tap_rsp_out(ing_trc_tap_rsp_out)
+      .ing_trc_tap_rsp_out(ing_trc_tap_rsp_out),
+      .ing_trc_query_rsp_out(ing_trc_query_rsp_out)
   );
 
   // The i/o credit is registered because the grant is decided late in the cycle.
@@ -388,20 +391,39 @@ module mhn_ingress
 
   assign ing_io_credit = io_credit_q;
 
-  // REQ tap, fired in i2 where the message's errors are known
-  always_comb begin
-    ing_trc_tap_req = '0;
-    ing_trc_tap_req.valid = i2_valid_q && !i2_msg_q.from_io;
-    ing_trc_tap_req.line_addr = i2_msg_q.addr[ADDR_W-1:LINE_OFFSET_W];
-    ing_trc_tap_req.msg_type = TRACE_TYPE_W'(i2_msg_q.opcode);
-    ing_trc_tap_req.point = POINT_IN;
-    ing_trc_tap_req.src = AGENT_W'(i2_msg_q.requester);
-    ing_trc_tap_req.dst = AGENT_HOME;
-    ing_trc_tap_req.txn_id = i2_msg_q.txn_id;
-    ing_trc_tap_req.partition = partition_i2;
-    ing_trc_tap_req.error = unknown_i2 || credit_error_i2 || duplicate_i2;
-    if (i2_msg_q.opcode == REQ_ATOMIC) begin
-      ing_trc_tap_req.hash = line_hash(DATA_W'(i2_msg_q.operand));
+  // REQ tap, registered at the handshake
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_trc_tap_req <= '0;
+    end else begin
+      ing_trc_tap_req.valid <= req_fire;
+      if (req_fire) begin
+        ing_trc_tap_req.line_addr <= req_msg.addr[ADDR_W-1:LINE_OFFSET_W];
+        ing_trc_tap_req.msg_type <= TRACE_TYPE_W'(req_msg.opcode);
+        ing_trc_tap_req.point <= POINT_IN;
+        ing_trc_tap_req.src <= AGENT_W'(req_msg.requester);
+        ing_trc_tap_req.dst <= AGENT_HOME;
+        ing_trc_tap_req.txn_id <= req_msg.txn_id;
+        ing_trc_tap_req.partition <= reg_ing_cfg.partition[req_msg.requester];
+        ing_trc_tap_req.hash <= (req_msg.opcode == REQ_ATOMIC) ?
+            line_hash(DATA_W'(req_msg.operand)) : '0;
+        ing_trc_tap_req.hid <= HID_DISCARD;
+      end
+    end
+  end
+
+  // The record's error flag follows from i2, and the trace puts it into the
+  // record, which is already staged by then.
+  logic req_error_i2;
+
+  assign req_error_i2 = unknown_i2 || credit_error_i2 || duplicate_i2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_trc_req_error <= '0;
+    end else begin
+      ing_trc_req_error.valid <= i2_valid_q && !i2_msg_q.from_io;
+      ing_trc_req_error.error <= req_error_i2;
     end
   end
 
@@ -430,8 +452,8 @@ module mhn_ingress
     if (!rst_n) begin
       ras_q <= '0;
     end else begin
-      ras_q.valid <= ing_trc_tap_req.valid && ing_trc_tap_req.error;
-      if (ing_trc_tap_req.valid && ing_trc_tap_req.error) begin
+      ras_q.valid <= i2_valid_q && !i2_msg_q.from_io && req_error_i2;
+      if (i2_valid_q && !i2_msg_q.from_io && req_error_i2) begin
         ras_q.kind <= RAS_PROTOCOL;
         ras_q.line_addr <= i2_msg_q.addr[ADDR_W-1:LINE_OFFSET_W];
         ras_q.info <= RAS_INFO_W'(proto_info_i2);

@@ -29,7 +29,8 @@ module mhn_ingress_rsp
     output rsp_out_msg_t rsp_out_msg,
 
     output requester_event_t rsp_retry_left,
-    output trace_tap_t ing_trc_tap_rsp_out
+    output trace_tap_t ing_trc_tap_rsp_out,
+    output trace_query_t ing_trc_query_rsp_out
 );
 
   localparam int unsigned COMPLETION_SOURCES = 2;
@@ -202,12 +203,14 @@ module mhn_ingress_rsp
         next_entry.msg.dst = retry_head.dst;
         next_entry.msg.txn_id = retry_head.txn_id;
         next_entry.msg.hid = HID_DISCARD;
+        next_entry.msg.sender = HID_DISCARD;
         next_entry.line_addr = retry_head.line_addr;
       end
       RSP_SOURCE_GRANT: begin
         next_entry.msg.opcode = RSPO_CREDIT_GRANT;
         next_entry.msg.dst = grant_head;
         next_entry.msg.hid = HID_DISCARD;
+        next_entry.msg.sender = HID_DISCARD;
       end
       default: begin
         if (completion_index == 1'(COMPLETION_FORCED)) begin
@@ -217,6 +220,7 @@ module mhn_ingress_rsp
           next_entry.msg.hid = forced_head.hid;
           next_entry.msg.inv_valid = 1'b1;
           next_entry.msg.inv_hid = forced_head.inv_hid;
+          next_entry.msg.sender = forced_head.inv_hid;
           next_entry.line_addr = forced_head.line_addr;
         end else begin
           next_entry.msg = tracker_head;
@@ -246,17 +250,29 @@ module mhn_ingress_rsp
   assign rsp_retry_left.valid = rsp_out_valid && rsp_out_ready && out_q.msg.opcode == RSPO_RETRY;
   assign rsp_retry_left.requester = {1'b0, out_q.msg.dst};
 
-  // rsp out tap
-  always_comb begin
-    ing_trc_tap_rsp_out = '0;
-    ing_trc_tap_rsp_out.valid = rsp_out_valid && rsp_out_ready;
-    ing_trc_tap_rsp_out.line_addr = out_q.line_addr;
-    ing_trc_tap_rsp_out.msg_type = TRACE_TYPE_RSP_OUT + TRACE_TYPE_W'(out_q.msg.opcode);
-    ing_trc_tap_rsp_out.point = POINT_OUT;
-    ing_trc_tap_rsp_out.src = AGENT_HOME;
-    ing_trc_tap_rsp_out.dst = {1'b0, out_q.msg.dst};
-    ing_trc_tap_rsp_out.txn_id = out_q.msg.txn_id;
-    ing_trc_tap_rsp_out.partition = reg_ing_partition[out_q.msg.dst];
+  // rsp out tap, one cycle after the handshake
+  logic rsp_out_fire;
+
+  assign rsp_out_fire = rsp_out_valid && rsp_out_ready;
+  assign ing_trc_query_rsp_out.valid = rsp_out_fire;
+  assign ing_trc_query_rsp_out.hid = out_q.msg.sender;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_trc_tap_rsp_out <= '0;
+    end else begin
+      ing_trc_tap_rsp_out.valid <= rsp_out_fire;
+      if (rsp_out_fire) begin
+        ing_trc_tap_rsp_out.line_addr <= out_q.line_addr;
+        ing_trc_tap_rsp_out.msg_type <= TRACE_TYPE_RSP_OUT + TRACE_TYPE_W'(out_q.msg.opcode);
+        ing_trc_tap_rsp_out.point <= POINT_OUT;
+        ing_trc_tap_rsp_out.src <= AGENT_HOME;
+        ing_trc_tap_rsp_out.dst <= {1'b0, out_q.msg.dst};
+        ing_trc_tap_rsp_out.txn_id <= out_q.msg.txn_id;
+        ing_trc_tap_rsp_out.partition <= reg_ing_partition[out_q.msg.dst];
+        ing_trc_tap_rsp_out.hid <= out_q.msg.sender;
+      end
+    end
   end
 
 endmodule

@@ -210,7 +210,8 @@ module mhn_snoop
         tap_snp_q.error <= 1'b0;
         tap_snp_q.state_before <= DIR_I;
         tap_snp_q.state_after <= DIR_I;
-        tap_snp_q.hash <= HASH_W'(snp_msg.targets);
+        tap_snp_q.hash <= '0;
+        tap_snp_q.targets <= snp_msg.targets;
       end
     end
   end

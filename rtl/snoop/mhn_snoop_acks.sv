@@ -49,7 +49,6 @@ module mhn_snoop_acks
   logic [1:0][TXN_W-1:0] lane_hid_q;
   ack_index_t [1:0] lane_index;
   ack_entry_t [1:0] lane_entry;
-  logic [1:0][LINE_ADDR_W-1:0] lane_line;
   logic [1:0] lane_is_ack;
   logic [1:0] lane_kind_ok;
   logic [1:0] lane_bit_set;
@@ -92,10 +91,6 @@ module mhn_snoop_acks
   end
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
-    ack_index_t arrive_index;
-
-    assign arrive_index = ack_index(rsp_in_msg[lane].hid);
-
     always_ff @(posedge clk) begin
       if (rsp_in_msg[lane].valid) begin
         lane_opcode_q[lane] <= rsp_in_msg[lane].opcode;
@@ -103,20 +98,6 @@ module mhn_snoop_acks
         lane_hid_q[lane] <= rsp_in_msg[lane].hid;
       end
     end
-
-    // line of each home id for the trace, one copy per lane
-    mhn_ram_1r1w #(
-        .WIDTH(LINE_ADDR_W),
-        .DEPTH(ACK_ENTRIES)
-    ) u_line_ram (
-        .clk         (clk),
-        .read_enable (rsp_in_msg[lane].valid && arrive_index.known),
-        .read_addr   (arrive_index.index),
-        .read_data   (lane_line[lane]),
-        .write_enable(commit.valid && commit_index.known),
-        .write_addr  (commit_index.index),
-        .write_data  (commit.line_addr)
-    );
   end
 
   // lane checks against the table at the start of the cycle
@@ -288,7 +269,6 @@ module mhn_snoop_acks
     for (int lane = 0; lane < 2; lane++) begin
       snp_trc_tap_rsp_in[lane] = '0;
       snp_trc_tap_rsp_in[lane].valid = lane_valid_q[lane];
-      snp_trc_tap_rsp_in[lane].line_addr = lane_index[lane].known ? lane_line[lane] : '0;
       snp_trc_tap_rsp_in[lane].msg_type = TRACE_TYPE_RSP_IN + TRACE_TYPE_W'(lane_opcode_q[lane]);
       snp_trc_tap_rsp_in[lane].point = POINT_IN;
       snp_trc_tap_rsp_in[lane].src = AGENT_W'(lane_src_q[lane]);

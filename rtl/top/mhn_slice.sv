@@ -178,6 +178,8 @@ module mhn_slice
   rsp_out_msg_t rsp_out_msg;
   trace_tap_t ing_trc_tap_req;
   trace_tap_t ing_trc_tap_rsp_out;
+  trace_req_error_t ing_trc_req_error;
+  trace_query_t ing_trc_query_rsp_out;
   ras_event_t ing_reg_ras;
   logic trk_sf_lookup_valid;
   lookup_req_t trk_sf_lookup;
@@ -218,7 +220,7 @@ module mhn_slice
   trace_tap_t trk_trc_tap_accept;
   trace_tap_t trk_trc_tap_bi_accept;
   line_req_t trc_trk_snap_req;
-  snap_entry_t [TRACE_SNAP_ENTRIES-1:0] trk_trc_snap;
+  snap_stream_t trk_trc_snap;
   ras_event_t trk_reg_ras;
   way_masks_t reg_sf_way_masks;
   evict_t sf_bi_evict;
@@ -271,6 +273,7 @@ module mhn_slice
   logic db_io_wr_ready;
   trace_tap_t db_trc_tap_dat_in;
   trace_tap_t db_trc_tap_dat_out;
+  trace_query_t db_trc_query_dat_out;
   ras_event_t db_reg_ras;
   trace_tap_t [3:0] mem_trc_tap;
   ras_event_t mem_reg_ras;
@@ -281,6 +284,7 @@ module mhn_slice
   trace_reg_rsp_t trc_reg_rsp;
   logic [TRACE_IRQ_W-1:0] trc_reg_irq;
   trace_tap_t [TAPS-1:0] trace_taps;
+  trace_query_t [QUERIES-1:0] trace_queries;
   ras_event_t [RAS_SOURCES-1:0] ras_events;
 
   // reset
@@ -357,6 +361,13 @@ module mhn_slice
   assign trace_taps[TAP_MEM_B] = mem_trc_tap[3];
   assign trace_taps[TAP_IO_B] = io_trc_tap_b;
 
+  // home txn_ids in their handshake cycle, for the lines of the records
+  assign trace_queries[QUERY_RSP_IN0] = '{valid: rsp_in_msg[0].valid, hid: rsp_in_msg[0].hid};
+  assign trace_queries[QUERY_RSP_IN1] = '{valid: rsp_in_msg[1].valid, hid: rsp_in_msg[1].hid};
+  assign trace_queries[QUERY_DAT_IN] = '{valid: dat_in_valid, hid: dat_in_txn_id};
+  assign trace_queries[QUERY_RSP_OUT] = ing_trc_query_rsp_out;
+  assign trace_queries[QUERY_DAT_OUT] = db_trc_query_dat_out;
+
   // error sources
   assign ras_events[RAS_SRC_INGRESS] = ing_reg_ras;
   assign ras_events[RAS_SRC_FILTER] = sf_reg_ras;
@@ -393,7 +404,9 @@ module mhn_slice
       .rsp_out_ready(rsp_out_ready),
       .rsp_out_msg(rsp_out_msg),
       .ing_trc_tap_req(ing_trc_tap_req),
+      .ing_trc_req_error(ing_trc_req_error),
       .ing_trc_tap_rsp_out(ing_trc_tap_rsp_out),
+      .ing_trc_query_rsp_out(ing_trc_query_rsp_out),
       .ing_reg_ras(ing_reg_ras)
   );
 
@@ -570,6 +583,7 @@ module mhn_slice
       .db_io_wr_ready(db_io_wr_ready),
       .db_trc_tap_dat_in(db_trc_tap_dat_in),
       .db_trc_tap_dat_out(db_trc_tap_dat_out),
+      .db_trc_query_dat_out(db_trc_query_dat_out),
       .db_reg_ras(db_reg_ras)
   );
 
@@ -709,6 +723,11 @@ module mhn_slice
       .clk(clk),
       .rst_n(rst_sync_n),
       .trc_taps(trace_taps),
+      .ing_trc_req_error(ing_trc_req_error),
+      .trc_queries(trace_queries),
+      .sf_trc_result(sf_trk_result),
+      .sf_trc_evict(sf_bi_evict),
+      .reg_trc_partitions(reg_ing_cfg.partition),
       .reg_trc_req(reg_trc_req),
       .trc_reg_rsp(trc_reg_rsp),
       .trc_reg_irq(trc_reg_irq),

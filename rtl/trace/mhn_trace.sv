@@ -5,8 +5,13 @@ module mhn_trace
     input logic clk,
     input logic rst_n,
 
-    // taps
+    // taps, and what completes their records
     input trace_tap_t [TAPS-1:0] trc_taps,
+    input trace_req_error_t ing_trc_req_error,
+    input trace_query_t [QUERIES-1:0] trc_queries,
+    input lookup_result_t sf_trc_result,
+    input evict_t sf_trc_evict,
+    input logic [REQUESTERS-1:0][PARTITION_W-1:0] reg_trc_partitions,
 
     // register window
     input trace_reg_req_t reg_trc_req,
@@ -17,17 +22,21 @@ module mhn_trace
     output line_req_t trc_sf_debug_req,
     input sf_debug_rsp_t sf_trc_debug_rsp,
     output line_req_t trc_trk_snap_req,
-    input snap_entry_t [TRACE_SNAP_ENTRIES-1:0] trk_trc_snap
+    input snap_stream_t trk_trc_snap
 );
 
-  // timestamp, free running from reset
+  // The taps arrive one cycle after their handshake, so records are stamped
+  // with a second counter that runs one behind TRACE_TIME.
   logic [TIMESTAMP_W-1:0] timestamp_q;
+  logic [TIMESTAMP_W-1:0] stamp_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timestamp_q <= '0;
+      stamp_q <= '1;
     end else begin
       timestamp_q <= timestamp_q + 1'b1;
+      stamp_q <= stamp_q + 1'b1;
     end
   end
 
@@ -56,7 +65,11 @@ module mhn_trace
   // the tag of the snapshot entry is known from the line
   sf_entry_t snap_dir;
   /* verilator lint_on UNUSEDSIGNAL */
-  snap_entry_t [TRACE_SNAP_ENTRIES-1:0] snap_entries;
+  logic [SNAP_COUNT_W-1:0] snap_count;
+  logic [HOME_IDS-1:0] snap_match;
+  logic entry_read;
+  logic [SNAP_ROW_W-1:0] entry_read_row;
+  snap_entry_t [1:0] entry_read_data;
 
   mhn_trace_regs u_regs (
       .clk(clk),
@@ -86,13 +99,36 @@ module mhn_trace
       .snap_dir_way(snap_dir_way),
       .snap_dir_state(snap_dir.state),
       .snap_dir_presence(snap_dir.presence),
-      .snap_entries(snap_entries)
+      .snap_count(snap_count),
+      .snap_match(snap_match),
+      .entry_read(entry_read),
+      .entry_read_row(entry_read_row),
+      .entry_read_data(entry_read_data)
+  );
+
+  // record completion by home txn_id
+  logic [QUERIES-1:0][LINE_ADDR_W-1:0] query_lines;
+  logic [TAPS-1:0][TXN_W-1:0] keys;
+  trace_info_t [TAPS-1:0] infos;
+
+  mhn_trace_info u_info (
+      .clk(clk),
+      .rst_n(rst_n),
+      .accept_valid(trc_taps[TAP_ACCEPT].valid),
+      .accept_hid(trc_taps[TAP_ACCEPT].hid),
+      .accept_line(trc_taps[TAP_ACCEPT].line_addr),
+      .accept_partition(trc_taps[TAP_ACCEPT].partition),
+      .sf_trc_result(sf_trc_result),
+      .sf_trc_evict(sf_trc_evict),
+      .queries(trc_queries),
+      .query_lines(query_lines),
+      .keys(keys),
+      .infos(infos)
   );
 
   // capture and staging
   logic capture_on;
   logic stage_on;
-  logic trigger_armed;
   logic [APB_DATA_W-1:0] marker_drops;
   logic marker_taken;
   logic flush;
@@ -100,36 +136,38 @@ module mhn_trace
   logic [STAGE_COUNT_W-1:0] stage_count;
   logic [RECORD_W-1:0] head_record;
   logic [RECORD_W-1:0] next_record;
+  logic head_ready;
+  logic next_ready;
   logic incoming;
   logic [SOURCE_W:0] write_count;
   logic [SOURCE_W:0] drop_count;
-  logic match_trigger;
-  logic [SOURCE_W:0] match_offset;
-  logic [LINE_ADDR_W-1:0] match_line;
 
   mhn_trace_capture u_capture (
       .clk(clk),
       .rst_n(rst_n),
       .trc_taps(trc_taps),
+      .ing_trc_req_error(ing_trc_req_error),
+      .query_lines(query_lines),
+      .infos(infos),
+      .partitions(reg_trc_partitions),
+      .keys(keys),
       .config_q(config_q),
-      .timestamp(timestamp_q),
+      .stamp(stamp_q),
       .capture_on(capture_on),
       .stage_on(stage_on),
       .marker_request(marker_request),
       .marker_drops(marker_drops),
       .marker_taken(marker_taken),
-      .trigger_armed(trigger_armed),
       .flush(flush),
       .pop_count(pop_count),
       .stage_count(stage_count),
       .head_record(head_record),
       .next_record(next_record),
+      .head_ready(head_ready),
+      .next_ready(next_ready),
       .incoming(incoming),
       .write_count(write_count),
-      .drop_count(drop_count),
-      .match_trigger(match_trigger),
-      .match_offset(match_offset),
-      .match_line(match_line)
+      .drop_count(drop_count)
   );
 
   // trigger, freeze and buffer writes
@@ -144,26 +182,21 @@ module mhn_trace
   mhn_trace_control u_control (
       .clk(clk),
       .rst_n(rst_n),
-      .pre_count(config_q.pre_count),
-      .post_count(config_q.post_count),
-      .trigger_addr(config_q.trigger_addr),
+      .config_q(config_q),
       .start(start),
       .stop(stop),
       .register_trigger(register_trigger),
       .capture_on(capture_on),
       .stage_on(stage_on),
-      .trigger_armed(trigger_armed),
       .marker_drops(marker_drops),
       .marker_taken(marker_taken),
       .stage_count(stage_count),
       .head_record(head_record),
       .next_record(next_record),
+      .head_ready(head_ready),
+      .next_ready(next_ready),
       .incoming(incoming),
-      .write_count(write_count),
       .drop_count(drop_count),
-      .match_trigger(match_trigger),
-      .match_offset(match_offset),
-      .match_line(match_line),
       .flush(flush),
       .pop_count(pop_count),
       .buffer_write(buffer_write),
@@ -212,7 +245,11 @@ module mhn_trace
       .snap_dir_hit(snap_dir_hit),
       .snap_dir_way(snap_dir_way),
       .snap_dir(snap_dir),
-      .snap_entries(snap_entries)
+      .snap_count(snap_count),
+      .snap_match(snap_match),
+      .entry_read(entry_read),
+      .entry_read_row(entry_read_row),
+      .entry_read_data(entry_read_data)
   );
 
   // interrupt events

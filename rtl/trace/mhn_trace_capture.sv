@@ -5,16 +5,22 @@ module mhn_trace_capture
     input logic clk,
     input logic rst_n,
 
-    // taps and settings
+    // taps, registered one cycle after their handshake, and what completes them
     input trace_tap_t [TAPS-1:0] trc_taps,
+    input trace_req_error_t ing_trc_req_error,
+    input logic [QUERIES-1:0][LINE_ADDR_W-1:0] query_lines,
+    input trace_info_t [TAPS-1:0] infos,
+    input logic [REQUESTERS-1:0][PARTITION_W-1:0] partitions,
+    output logic [TAPS-1:0][TXN_W-1:0] keys,
+
+    // settings
     input trace_config_t config_q,
-    input logic [TIMESTAMP_W-1:0] timestamp,
+    input logic [TIMESTAMP_W-1:0] stamp,
     input logic capture_on,
     input logic stage_on,
     input logic marker_request,
     input logic [APB_DATA_W-1:0] marker_drops,
     output logic marker_taken,
-    input logic trigger_armed,
 
     // staging fifo
     input logic flush,
@@ -22,140 +28,148 @@ module mhn_trace_capture
     output logic [STAGE_COUNT_W-1:0] stage_count,
     output logic [RECORD_W-1:0] head_record,
     output logic [RECORD_W-1:0] next_record,
+    output logic head_ready,
+    output logic next_ready,
     output logic incoming,
 
     // per-cycle results
     output logic [SOURCE_W:0] write_count,
-    output logic [SOURCE_W:0] drop_count,
-    output logic match_trigger,
-    output logic [SOURCE_W:0] match_offset,
-    output logic [LINE_ADDR_W-1:0] match_line
+    output logic [SOURCE_W:0] drop_count
 );
 
-  // t0: filters and trigger match, registered with the cycle's timestamp
-  logic [TAPS-1:0] t0_pass;
-  logic [TAPS-1:0] t0_trigger;
-  logic [CLUSTERS-1:0] t0_targets;
-  trace_fields_t [TAPS-1:0] t0_fields;
+  // s1: complete each tap's fields and filter them
+  trace_fields_t [TAPS-1:0] tap_fields_s1;
+  logic [TAPS-1:0] tap_pass_s1;
 
   always_comb begin
     for (int unsigned tap = 0; tap < TAPS; tap++) begin
-      t0_fields[tap] = tap_fields(trc_taps[tap]);
-      t0_pass[tap] = capture_on && trc_taps[tap].valid &&
-          filter_pass_common(t0_fields[tap], config_q) &&
-          (agent_pass(t0_fields[tap].src, config_q) || agent_pass(t0_fields[tap].dst, config_q));
-      t0_trigger[tap] = trigger_match(t0_fields[tap], config_q);
+      keys[tap] = trc_taps[tap].txn_id;
+    end
+    keys[TAP_RSP_OUT] = trc_taps[TAP_RSP_OUT].hid;
+    keys[TAP_DAT_OUT] = trc_taps[TAP_DAT_OUT].hid;
+    keys[TAP_BI_ACCEPT] = trc_taps[TAP_BI_ACCEPT].hid;
+    keys[TAP_REQ] = HID_DISCARD;
+    keys[TAP_ACCEPT] = HID_DISCARD;
+    keys[TAP_IO_REQ] = HID_DISCARD;
+    keys[TAP_IO_RSP] = HID_DISCARD;
+    keys[TAP_IO_B] = HID_DISCARD;
+
+    for (int unsigned tap = 0; tap < TAPS; tap++) begin
+      tap_fields_s1[tap] = tap_fields(trc_taps[tap]);
+      if (infos[tap].given) begin
+        tap_fields_s1[tap].partition = infos[tap].partition;
+        tap_fields_s1[tap].state_before = infos[tap].looked_up ? infos[tap].state_before : DIR_I;
+        tap_fields_s1[tap].state_after = infos[tap].looked_up ? infos[tap].state_after : DIR_I;
+      end
     end
 
-    // A snoop makes one record per target. The snoop tap carries its
-    // target vector in the hash field, since a snoop has no payload.
-    t0_targets = '0;
-    for (int unsigned target = 0; target < CLUSTERS; target++) begin
-      t0_targets[target] = capture_on && trc_taps[TAP_SNP].valid &&
-          trc_taps[TAP_SNP].hash[target] && filter_pass_common(t0_fields[TAP_SNP], config_q) &&
-          (agent_pass(t0_fields[TAP_SNP].src, config_q) || agent_pass(AGENT_W'(target), config_q));
+    // records that name a transaction take its line, the others their own
+    // or none
+    for (int unsigned query = 0; query < QUERIES; query++) begin
+      int unsigned tap;
+      unique case (query)
+        QUERY_RSP_IN0: tap = TAP_RSP_IN0;
+        QUERY_RSP_IN1: tap = TAP_RSP_IN1;
+        QUERY_DAT_IN:  tap = TAP_DAT_IN;
+        QUERY_RSP_OUT: tap = TAP_RSP_OUT;
+        default:       tap = TAP_DAT_OUT;
+      endcase
+      if (infos[tap].given) begin
+        tap_fields_s1[tap].line_addr = query_lines[query];
+      end else if (query != QUERY_RSP_OUT) begin
+        tap_fields_s1[tap].line_addr = '0;
+      end
     end
-    t0_pass[TAP_SNP] = 1'b0;
+
+    // partition registers for records that name no transaction
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      if (!infos[TAP_RSP_IN0+lane].given) begin
+        tap_fields_s1[TAP_RSP_IN0+lane].partition =
+            partitions[CLUSTER_W'(trc_taps[TAP_RSP_IN0+lane].src)];
+      end
+    end
+    if (!infos[TAP_DAT_IN].given) begin
+      tap_fields_s1[TAP_DAT_IN].partition = partitions[CLUSTER_W'(trc_taps[TAP_DAT_IN].src)];
+    end
+    if (!infos[TAP_DAT_OUT].given) begin
+      tap_fields_s1[TAP_DAT_OUT].partition = partitions[CLUSTER_W'(trc_taps[TAP_DAT_OUT].dst)];
+    end
+    tap_fields_s1[TAP_IO_REQ].partition = partitions[IO_REQUESTER];
+    tap_fields_s1[TAP_IO_RSP].partition = partitions[IO_REQUESTER];
+    tap_fields_s1[TAP_IO_B].partition = partitions[IO_REQUESTER];
+
+    for (int unsigned tap = 0; tap < TAPS; tap++) begin
+      tap_pass_s1[tap] = capture_on && trc_taps[tap].valid &&
+          filter_pass(tap_fields_s1[tap], config_q);
+    end
   end
 
-  logic [TAPS-1:0] t1_pass_q;
-  logic [TAPS-1:0] t1_trigger_q;
-  logic [CLUSTERS-1:0] t1_targets_q;
-  trace_fields_t [TAPS-1:0] t1_fields_q;
-  logic [TIMESTAMP_W-1:0] t1_time_q;
-  logic t1_marker_q;
+  // s2 registers, in buffer order
+  logic [SOURCES-1:0] valid_s2_q;
+  trace_fields_t [SOURCES-1:0] fields_s2_q;
+  logic [TIMESTAMP_W-1:0] time_s2_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      t1_pass_q <= '0;
-      t1_targets_q <= '0;
-      t1_marker_q <= 1'b0;
+      valid_s2_q <= '0;
     end else begin
-      t1_pass_q <= t0_pass;
-      t1_targets_q <= t0_targets;
-      t1_marker_q <= marker_request && capture_on;
+      valid_s2_q[SOURCE_MARKER] <= marker_request && capture_on;
+      for (int unsigned order = 0; order < ORDERED_TAPS; order++) begin
+        valid_s2_q[order+1] <= tap_pass_s1[TAP_ORDER[order]];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    t1_trigger_q <= t0_trigger;
-    t1_fields_q <= t0_fields;
-    t1_time_q <= timestamp;
+    fields_s2_q[SOURCE_MARKER] <= '0;
+    for (int unsigned order = 0; order < ORDERED_TAPS; order++) begin
+      fields_s2_q[order+1] <= tap_fields_s1[TAP_ORDER[order]];
+    end
+    time_s2_q <= stamp;
   end
 
-  assign marker_taken = t1_marker_q && stage_on;
-  assign incoming = (t1_pass_q != '0) || (t1_targets_q != '0) || t1_marker_q;
+  assign marker_taken = valid_s2_q[SOURCE_MARKER] && stage_on;
+  assign incoming = (valid_s2_q != '0);
 
-  // t1: the cycle's records in buffer order
-  localparam int unsigned RECORDS = ORDERED_TAPS + 2;
-  localparam int unsigned RECORD_SNP = RECORDS - 1;
-
-  trace_fields_t marker_fields;
-  trace_fields_t snp_fields;
-  logic [RECORDS-1:0][RECORD_W-1:0] records;
-  logic [SOURCES-1:0] source_valid;
-  logic [SOURCES-1:0] source_trigger;
-  logic [SOURCES-1:0][SOURCE_W-1:0] source_record;
+  // s2: the marker takes the drop count as it stands before this cycle
+  trace_fields_t [SOURCES-1:0] fields_s2;
 
   always_comb begin
-    marker_fields = '0;
-    marker_fields.line_addr = LINE_ADDR_W'(marker_drops);
-    marker_fields.msg_type = TRC_MARKER;
-    marker_fields.point = POINT_ACCEPT;
-    marker_fields.src = AGENT_HOME;
-    marker_fields.dst = AGENT_HOME;
-    marker_fields.error = (marker_drops != '0);
-
-    snp_fields = t1_fields_q[TAP_SNP];
-    snp_fields.dst = '0;
-    snp_fields.hash = '0;
-
-    records[0] = record_pack(marker_fields, t1_time_q);
-    for (int unsigned order = 0; order < ORDERED_TAPS; order++) begin
-      records[order+1] = record_pack(t1_fields_q[TAP_ORDER[order]], t1_time_q);
-    end
-    records[RECORD_SNP] = record_pack(snp_fields, t1_time_q);
-
-    source_valid = '0;
-    source_trigger = '0;
-    source_record = '0;
-    source_valid[SOURCE_MARKER] = t1_marker_q;
-    source_trigger[SOURCE_MARKER] = trigger_match(marker_fields, config_q);
-    for (int unsigned order = 0; order < ORDERED_TAPS; order++) begin
-      int unsigned source;
-      source = (order < ORDER_BEFORE_SNP) ? order + 1 : order + 1 + CLUSTERS;
-      source_valid[source] = t1_pass_q[TAP_ORDER[order]];
-      source_trigger[source] = t1_trigger_q[TAP_ORDER[order]];
-      source_record[source] = SOURCE_W'(order + 1);
-    end
-    for (int unsigned target = 0; target < CLUSTERS; target++) begin
-      source_valid[SOURCE_SNP_FIRST+target]   = t1_targets_q[target];
-      source_trigger[SOURCE_SNP_FIRST+target] = t1_trigger_q[TAP_SNP];
-      source_record[SOURCE_SNP_FIRST+target]  = SOURCE_W'(RECORD_SNP);
-    end
+    fields_s2 = fields_s2_q;
+    fields_s2[SOURCE_MARKER].line_addr = LINE_ADDR_W'(marker_drops);
+    fields_s2[SOURCE_MARKER].msg_type = TRC_MARKER;
+    fields_s2[SOURCE_MARKER].point = POINT_ACCEPT;
+    fields_s2[SOURCE_MARKER].src = AGENT_HOME;
+    fields_s2[SOURCE_MARKER].dst = AGENT_HOME;
+    fields_s2[SOURCE_MARKER].error = (marker_drops != '0);
   end
 
   // positions, the count of valid sources ahead of each
-  logic [SOURCES-1:0][SOURCE_W:0] source_offset;
-  logic [SOURCE_W:0] source_total;
+  logic [SOURCES-1:0][SOURCE_W:0] offset;
+  logic [SOURCE_W:0] total;
+
+  always_comb begin
+    logic [SOURCE_W:0] running_count;
+    running_count = '0;
+    for (int unsigned source = 0; source < SOURCES; source++) begin
+      offset[source] = running_count;
+      running_count = running_count + (SOURCE_W + 1)'(valid_s2_q[source]);
+    end
+    total = running_count;
+  end
+
+  // One entry stays free for a marker, which is never dropped. Filter writes
+  // are at least four cycles apart, and the drain frees the entry in between.
+  logic [STAGE_PTR_W-1:0] tail_q;
+  logic [STAGE_PTR_W-1:0] head_q;
   logic [STAGE_COUNT_W-1:0] count_q;
   logic [STAGE_COUNT_W-1:0] room;
   logic [SOURCE_W:0] limit;
 
-  always_comb begin
-    for (int unsigned source = 0; source < SOURCES; source++) begin
-      source_offset[source] = (SOURCE_W + 1)
-          '($countones(source_valid & ((SOURCES)'(1) << source) - 1'b1));
-    end
-    source_total = (SOURCE_W + 1)'($countones(source_valid));
-  end
-
-  // One slot stays free for a marker, which is never dropped. Markers come
-  // several cycles apart, and the drain frees two slots a cycle in between.
   assign room = STAGE_COUNT_W'(STAGE_DEPTH) - count_q;
 
   always_comb begin
-    if (t1_marker_q) begin
+    if (valid_s2_q[SOURCE_MARKER]) begin
       limit = (room > STAGE_COUNT_W'(SOURCES)) ? (SOURCE_W + 1)'(SOURCES) : (SOURCE_W + 1)'(room);
     end else if (room == '0) begin
       limit = '0;
@@ -165,95 +179,134 @@ module mhn_trace_capture
     end
   end
 
-  assign write_count = stage_on ? ((source_total < limit) ? source_total : limit) : '0;
-  assign drop_count  = stage_on ? source_total - write_count : '0;
+  assign write_count = stage_on ? ((total < limit) ? total : limit) : '0;
+  assign drop_count  = stage_on ? total - write_count : '0;
 
-  // first matching record triggers, written or not
-  logic match_found;
-  logic [SOURCE_W-1:0] match_source;
+  // Each source moves to lane tail + offset through five rotate levels, each
+  // record by its own amount, low bit first. Records keep their order and
+  // land in distinct lanes, so no two meet at any level.
+  typedef struct packed {
+    logic                    valid;
+    logic [STAGE_LANE_W-1:0] amount;
+    trace_fields_t           fields;
+  } lane_t;
+
+  typedef lane_t [STAGE_LANES-1:0] lanes_t;
+
+  function automatic lanes_t rotate_level(input lanes_t lanes, input int unsigned level);
+    lanes_t result;
+    for (int unsigned lane = 0; lane < STAGE_LANES; lane++) begin
+      lane_t from;
+      from = lanes[(lane+STAGE_LANES-(1<<level))%STAGE_LANES];
+      if (from.valid && from.amount[level]) begin
+        result[lane] = from;
+      end else begin
+        result[lane] = lanes[lane];
+        result[lane].valid = lanes[lane].valid && !lanes[lane].amount[level];
+      end
+    end
+    return result;
+  endfunction
+
+  lanes_t lanes_entry;
+  lanes_t lanes_level1;
+  lanes_t lanes_level2;
+  lanes_t lanes_level3;
+  lanes_t lanes_level4;
+  lanes_t lanes_placed;
 
   always_comb begin
-    match_found  = 1'b0;
-    match_source = '0;
-    for (int source = SOURCES - 1; source >= 0; source--) begin
-      if (source_valid[source] && source_trigger[source]) begin
-        match_found  = 1'b1;
-        match_source = SOURCE_W'(source);
-      end
+    lanes_entry = '0;
+    for (int unsigned source = 0; source < SOURCES; source++) begin
+      lanes_entry[source].valid = valid_s2_q[source];
+      lanes_entry[source].fields = fields_s2[source];
+      lanes_entry[source].amount = STAGE_LANE_W'(tail_q) + STAGE_LANE_W'(offset[source]) -
+          STAGE_LANE_W'(source);
+    end
+    lanes_level1 = rotate_level(lanes_entry, 0);
+    lanes_level2 = rotate_level(lanes_level1, 1);
+    lanes_level3 = rotate_level(lanes_level2, 2);
+    lanes_level4 = rotate_level(lanes_level3, 3);
+    lanes_placed = rotate_level(lanes_level4, 4);
+  end
+
+  // staging rows, written lane by lane
+  // packed, so synthesis keeps the staging rows in flops rather than
+  // inferring a memory the layout flow would refuse
+  logic [1:0][STAGE_LANES-1:0][RECORD_W-1:0] stage_q;
+  logic [STAGE_DEPTH-1:0] pending_q;
+  logic [STAGE_LANES-1:0] lane_write;
+  logic [STAGE_LANES-1:0] lane_row;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < STAGE_LANES; lane++) begin
+      logic [STAGE_LANE_W-1:0] distance;
+      logic [STAGE_PTR_W-1:0] position;
+      distance = STAGE_LANE_W'(lane) - STAGE_LANE_W'(tail_q);
+      position = tail_q + STAGE_PTR_W'(distance);
+      lane_write[lane] = ({1'b0, distance} < (STAGE_LANE_W + 1)'(write_count));
+      lane_row[lane] = position[STAGE_PTR_W-1];
     end
   end
 
-  assign match_trigger = stage_on && trigger_armed && match_found;
-  assign match_offset = (source_offset[match_source] < write_count) ? source_offset[match_source] :
-      write_count;
-  assign match_line = (match_source == SOURCE_W'(SOURCE_MARKER)) ? marker_fields.line_addr :
-      (match_source >= SOURCE_W'(SOURCE_SNP_FIRST) &&
-       match_source < SOURCE_W'(SOURCE_SNP_FIRST + CLUSTERS)) ? snp_fields.line_addr :
-      records[source_record[match_source]][REC_LINE_LSB+:LINE_ADDR_W];
+  // REQ records wait in staging for their error flag
+  localparam int unsigned SOURCE_REQ = 1;
 
-  // staging banks, each written by at most one record a cycle
-  logic [STAGE_PTR_W-1:0] tail_q;
-  logic [STAGE_PTR_W-1:0] head_q;
-  // packed, so synthesis keeps the staging rows in flops rather than
-  // inferring a memory the layout flow would refuse
-  logic [1:0][STAGE_BANKS-1:0][RECORD_W-1:0] stage_q;
-  logic [STAGE_BANKS-1:0] bank_write;
-  logic [STAGE_BANKS-1:0] bank_row;
-  logic [STAGE_BANKS-1:0][RECORD_W-1:0] bank_data;
+  logic req_staged;
+  logic [STAGE_PTR_W-1:0] req_position;
+  logic [REQ_ERROR_DELAY-1:0] req_wait_q;
+  logic [REQ_ERROR_DELAY-1:0][STAGE_PTR_W-1:0] req_wait_position_q;
+  logic req_patch;
+  logic [STAGE_PTR_W-1:0] req_patch_position;
 
-  always_comb begin
-    for (int unsigned bank = 0; bank < STAGE_BANKS; bank++) begin
-      logic [STAGE_BANK_W-1:0] offset;
-      logic [STAGE_PTR_W-1:0] position;
-      logic [RECORDS-1:0] record_hit;
-      logic snp_hit;
-      logic [CLUSTER_W-1:0] snp_target;
-      offset = STAGE_BANK_W'(bank) - tail_q[STAGE_BANK_W-1:0];
-      position = tail_q + STAGE_PTR_W'(offset);
-      bank_write[bank] = ({1'b0, offset} < write_count);
-      bank_row[bank] = position[STAGE_PTR_W-1];
+  assign req_staged = valid_s2_q[SOURCE_REQ] && (offset[SOURCE_REQ] < write_count);
+  assign req_position = tail_q + STAGE_PTR_W'(offset[SOURCE_REQ]);
+  assign req_patch = req_wait_q[REQ_ERROR_DELAY-1] && ing_trc_req_error.valid;
+  assign req_patch_position = req_wait_position_q[REQ_ERROR_DELAY-1];
 
-      record_hit = '0;
-      snp_hit = 1'b0;
-      snp_target = '0;
-      for (int unsigned source = 0; source < SOURCES; source++) begin
-        if (source_valid[source] && source_offset[source] == (SOURCE_W + 1)'(offset)) begin
-          if (source >= SOURCE_SNP_FIRST && source < SOURCE_SNP_FIRST + CLUSTERS) begin
-            snp_hit = 1'b1;
-            snp_target = CLUSTER_W'(source - SOURCE_SNP_FIRST);
-          end else begin
-            record_hit[source_record[source]] = 1'b1;
-          end
-        end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_wait_q <= '0;
+      pending_q  <= '0;
+    end else if (flush) begin
+      req_wait_q <= '0;
+      pending_q  <= '0;
+    end else begin
+      req_wait_q <= {req_wait_q[REQ_ERROR_DELAY-2:0], req_staged};
+      if (req_patch) begin
+        pending_q[req_patch_position] <= 1'b0;
       end
-
-      bank_data[bank] = '0;
-      for (int unsigned record = 0; record < RECORD_SNP; record++) begin
-        if (record_hit[record]) begin
-          bank_data[bank] = bank_data[bank] | records[record];
-        end
-      end
-      if (snp_hit) begin
-        bank_data[bank] = records[RECORD_SNP];
-        bank_data[bank][REC_DST_LSB+:AGENT_W] = AGENT_W'(snp_target);
+      if (req_staged) begin
+        pending_q[req_position] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned bank = 0; bank < STAGE_BANKS; bank++) begin
-      if (bank_write[bank]) begin
-        stage_q[bank_row[bank]][bank] <= bank_data[bank];
+    req_wait_position_q <= {req_wait_position_q[REQ_ERROR_DELAY-2:0], req_position};
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < STAGE_LANES; lane++) begin
+      if (lane_write[lane]) begin
+        stage_q[lane_row[lane]][lane] <=
+            record_pack(lanes_placed[lane].fields, time_s2_q);
       end
+    end
+    if (req_patch) begin
+      stage_q[req_patch_position[STAGE_PTR_W-1]][req_patch_position[STAGE_LANE_W-1:0]]
+          [REC_ERROR_LSB] <= ing_trc_req_error.error;
     end
   end
 
-  // pointers
+  // head pair, always at an even position
   logic [STAGE_PTR_W-1:0] next_head;
 
-  assign next_head   = head_q + 1'b1;
-  assign head_record = stage_q[head_q[STAGE_PTR_W-1]][head_q[STAGE_BANK_W-1:0]];
-  assign next_record = stage_q[next_head[STAGE_PTR_W-1]][next_head[STAGE_BANK_W-1:0]];
+  assign next_head = head_q + 1'b1;
+  assign head_record = stage_q[head_q[STAGE_PTR_W-1]][head_q[STAGE_LANE_W-1:0]];
+  assign next_record = stage_q[next_head[STAGE_PTR_W-1]][next_head[STAGE_LANE_W-1:0]];
+  assign head_ready = (count_q != '0) && !pending_q[head_q];
+  assign next_ready = (count_q >= STAGE_COUNT_W'(2)) && !pending_q[next_head];
   assign stage_count = count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

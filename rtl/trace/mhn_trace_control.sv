@@ -5,10 +5,8 @@ module mhn_trace_control
     input logic clk,
     input logic rst_n,
 
-    // register writes, in the cycle they are applied
-    input logic [COUNT_W-1:0] pre_count,
-    input logic [COUNT_W-1:0] post_count,
-    input logic [LINE_ADDR_W-1:0] trigger_addr,
+    // settings and register writes, in the cycle they are applied
+    input trace_config_t config_q,
     input logic start,
     input logic stop,
     input logic register_trigger,
@@ -16,18 +14,15 @@ module mhn_trace_control
     // capture
     output logic capture_on,
     output logic stage_on,
-    output logic trigger_armed,
     output logic [APB_DATA_W-1:0] marker_drops,
     input logic marker_taken,
     input logic [STAGE_COUNT_W-1:0] stage_count,
     input logic [RECORD_W-1:0] head_record,
     input logic [RECORD_W-1:0] next_record,
+    input logic head_ready,
+    input logic next_ready,
     input logic incoming,
-    input logic [SOURCE_W:0] write_count,
     input logic [SOURCE_W:0] drop_count,
-    input logic match_trigger,
-    input logic [SOURCE_W:0] match_offset,
-    input logic [LINE_ADDR_W-1:0] match_line,
     output logic flush,
     output logic [1:0] pop_count,
 
@@ -64,7 +59,6 @@ module mhn_trace_control
   logic triggered_q;
   logic frozen_q;
   logic overflow_q;
-  logic [POSITION_W-1:0] captured_q;
   logic [POSITION_W-1:0] written_q;
   logic [RECORD_INDEX_W-1:0] trigger_position_q;
   logic [POSITION_W-1:0] post_end_q;
@@ -75,55 +69,104 @@ module mhn_trace_control
 
   assign capture_on = (state_q == TRACE_CAPTURE);
   assign stage_on = (state_q == TRACE_CAPTURE) || (state_q == TRACE_STOP);
-  assign trigger_armed = capture_on && !triggered_q && (pre_written_q >= pre_count);
   assign marker_drops = marker_drops_q;
 
-  // trigger, from a record or a register write
-  logic trigger_now;
-  logic [POSITION_W-1:0] trigger_position;
+  // trigger candidates among the two records at the head
+  logic armed;
+  logic head_armed;
+  logic next_armed;
+  logic head_match;
+  logic next_match;
 
-  assign trigger_now = match_trigger || (register_trigger && capture_on && !triggered_q);
-  assign trigger_position = captured_q + POSITION_W'(match_trigger ? match_offset : write_count);
-  assign trigger_line = match_trigger ? match_line : trigger_addr;
+  assign armed = capture_on && !triggered_q;
+  assign head_armed = pre_written_q >= config_q.pre_count;
+  assign next_armed = (pre_written_q + 1'b1 >= config_q.pre_count) || (pre_written_q == '1);
+  assign head_match = armed && head_ready && next_ready && head_armed &&
+      trigger_match(head_record, config_q);
+  assign next_match = armed && head_ready && next_ready && next_armed &&
+      trigger_match(next_record, config_q) && !head_match;
 
-  // drain, in pairs, with a pad at the end of a capture
+  // the drain, in pairs, with a pad where capture ends on an odd record
   logic [POSITION_W-1:0] remaining;
-  logic two_left;
-  logic one_left;
+  logic [POSITION_W-1:0] match_position;
+  logic [POSITION_W-1:0] match_end;
+  logic [POSITION_W-1:0] match_left;
+  logic register_now;
+  logic trigger_now;
+  logic stop_last;
   logic write_pair;
-  logic write_post_last;
-  logic write_stop_last;
-  logic write_pad;
-  logic stop_done;
+  logic write_single;
+  logic [1:0] written_now;
   logic freeze_now;
+  logic stop_done;
 
   assign remaining = post_end_q - written_q;
-  assign two_left = !triggered_q || remaining >= POSITION_W'(2);
-  assign one_left = triggered_q && remaining == POSITION_W'(1);
-  assign write_pair = stage_on && stage_count >= STAGE_COUNT_W'(2) && two_left;
-  assign write_post_last = stage_on && stage_count != '0 && one_left;
-  assign write_stop_last = (state_q == TRACE_STOP) && stage_count == STAGE_COUNT_W'(1) &&
-      !incoming && !one_left;
-  assign write_pad = write_post_last || write_stop_last;
-  assign stop_done = (state_q == TRACE_STOP) && !incoming && (stage_count == '0 || write_stop_last);
-  assign freeze_now = stage_on && ((triggered_q && remaining == '0) ||
-      (write_pair && triggered_q && remaining == POSITION_W'(2)) || write_post_last ||
-      (trigger_now && post_count == '0));
+  assign match_position = written_q + POSITION_W'(next_match);
+  assign match_end = match_position + POSITION_W'(config_q.post_count);
+  assign match_left = match_end - written_q;
+  assign register_now = register_trigger && armed && !head_match && !next_match;
+  assign trigger_now = head_match || next_match || register_now;
+  assign stop_last = (state_q == TRACE_STOP) && head_ready && stage_count == STAGE_COUNT_W'(1) &&
+      !incoming;
 
-  assign pop_count = write_pair ? 2'd2 : (write_pad ? 2'd1 : 2'd0);
+  always_comb begin
+    write_pair = 1'b0;
+    write_single = 1'b0;
+    if (!stage_on) begin
+      write_pair = 1'b0;
+    end else if (head_match || next_match) begin
+      write_pair = match_left >= POSITION_W'(2);
+      write_single = match_left == POSITION_W'(1);
+    end else if (triggered_q) begin
+      write_pair = head_ready && next_ready && remaining >= POSITION_W'(2);
+      write_single = (head_ready && remaining == POSITION_W'(1)) || stop_last;
+    end else begin
+      write_pair = head_ready && next_ready;
+      write_single = stop_last;
+    end
+  end
+
+  assign written_now = write_pair ? 2'd2 : (write_single ? 2'd1 : 2'd0);
+
+  // A match freezes once its post count is written, and a register trigger
+  // with a post count of 0 at once, after the records written with it.
+  always_comb begin
+    if (!stage_on) begin
+      freeze_now = 1'b0;
+    end else if (head_match || next_match) begin
+      freeze_now = match_left <= POSITION_W'(written_now);
+    end else if (register_now) begin
+      freeze_now = config_q.post_count == '0;
+    end else if (triggered_q) begin
+      freeze_now = remaining <= POSITION_W'(written_now);
+    end else begin
+      freeze_now = 1'b0;
+    end
+  end
+
+  assign stop_done = (state_q == TRACE_STOP) && !incoming && (stage_count == '0 || stop_last);
+  assign trigger_line = next_match ? next_record[REC_LINE_LSB+:LINE_ADDR_W] :
+      head_match ? head_record[REC_LINE_LSB+:LINE_ADDR_W] : config_q.trigger_addr;
+
+  // position of the trigger and end of the post count
+  logic [POSITION_W-1:0] trigger_position;
+  logic [POSITION_W-1:0] post_end;
+
+  assign trigger_position = (head_match || next_match) ? match_position :
+      written_q + POSITION_W'(written_now);
+  assign post_end = trigger_position + POSITION_W'(config_q.post_count);
+
+  assign pop_count = written_now;
   assign flush = start || freeze_now;
 
-  assign buffer_write = write_pair || write_pad;
+  assign buffer_write = write_pair || write_single;
   assign buffer_row = written_q[RECORD_INDEX_W-1:1];
   assign buffer_data = {
-    RECORD_SLOT_W'(write_pad ? pad_record() : next_record), RECORD_SLOT_W'(head_record)
+    RECORD_SLOT_W'(write_single ? pad_record() : next_record), RECORD_SLOT_W'(head_record)
   };
 
   // record counts
-  logic [1:0] written_now;
   logic [COUNT_W-1:0] record_count_next;
-
-  assign written_now = write_pair ? 2'd2 : (write_pad ? 2'd1 : 2'd0);
 
   // the pad sits at the write index, over the oldest record of a full buffer
   always_comb begin
@@ -131,7 +174,7 @@ module mhn_trace_control
     if (record_count_next > COUNT_W'(TRACE_RECORDS)) begin
       record_count_next = COUNT_W'(TRACE_RECORDS);
     end
-    if (write_pad && record_count_next == COUNT_W'(TRACE_RECORDS)) begin
+    if (write_single && record_count_next == COUNT_W'(TRACE_RECORDS)) begin
       record_count_next = COUNT_W'(TRACE_RECORDS - 1);
     end
   end
@@ -149,7 +192,6 @@ module mhn_trace_control
       triggered_q <= 1'b0;
       frozen_q <= 1'b0;
       overflow_q <= 1'b0;
-      captured_q <= '0;
       written_q <= '0;
       trigger_position_q <= '0;
       post_end_q <= '0;
@@ -162,7 +204,6 @@ module mhn_trace_control
       triggered_q <= 1'b0;
       frozen_q <= 1'b0;
       overflow_q <= 1'b0;
-      captured_q <= '0;
       written_q <= '0;
       trigger_position_q <= '0;
       post_end_q <= '0;
@@ -186,13 +227,10 @@ module mhn_trace_control
       if (trigger_now) begin
         triggered_q <= 1'b1;
         trigger_position_q <= trigger_position[RECORD_INDEX_W-1:0];
-        post_end_q <= trigger_position + POSITION_W'(post_count);
+        post_end_q <= post_end;
       end
 
       // positions and counts
-      if (stage_on) begin
-        captured_q <= captured_q + POSITION_W'(write_count);
-      end
       written_q <= written_q + POSITION_W'(written_now);
       record_count_q <= record_count_next;
       if (pre_written_q + COUNT_W'(written_now) >= pre_written_q) begin

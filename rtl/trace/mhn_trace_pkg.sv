@@ -24,8 +24,9 @@ package mhn_trace_pkg;
   localparam int unsigned REC_PARTITION_LSB = 68;
   localparam int unsigned REC_ERROR_LSB = 71;
   localparam int unsigned REC_TIME_LSB = 72;
-  localparam int unsigned REC_STATE_LSB = 104;
-  localparam int unsigned REC_BASE_W = 104;
+  localparam int unsigned REC_TARGETS_LSB = 104;
+  localparam int unsigned REC_STATE_LSB = 120;
+  localparam int unsigned REC_BASE_W = 120;
   localparam int unsigned REC_STATE_W = TRACE_STATE_FIELDS ? 4 : 0;
   localparam int unsigned REC_HASH_LSB = REC_BASE_W + REC_STATE_W;
   localparam int unsigned REC_HASH_W = TRACE_HASH_FIELD ? HASH_W : 0;
@@ -40,21 +41,12 @@ package mhn_trace_pkg;
   localparam int unsigned POSITION_W = 16;
   localparam int unsigned COUNT_W = 13;
 
-  // staging fifo: 32 banks of two, one bank per record of a cycle
-  localparam int unsigned STAGE_BANKS = 32;
-  localparam int unsigned STAGE_BANK_W = $clog2(STAGE_BANKS);
-  localparam int unsigned STAGE_DEPTH = 2 * STAGE_BANKS;
-  localparam int unsigned STAGE_PTR_W = $clog2(STAGE_DEPTH);
-  localparam int unsigned STAGE_COUNT_W = STAGE_PTR_W + 1;
-
-  // record sources of one cycle, in buffer order: the marker, seven taps,
-  // one record per snoop target, then eight taps
-  localparam int unsigned SOURCES = STAGE_BANKS;
+  // Record sources of one timestamp, in buffer order: the marker, then the
+  // taps in the order of TAP_ORDER.
+  localparam int unsigned ORDERED_TAPS = TAPS;
+  localparam int unsigned SOURCES = ORDERED_TAPS + 1;
   localparam int unsigned SOURCE_W = $clog2(SOURCES);
   localparam int unsigned SOURCE_MARKER = 0;
-  localparam int unsigned SOURCE_SNP_FIRST = 8;
-  localparam int unsigned ORDERED_TAPS = TAPS - 1;
-  localparam int unsigned ORDER_BEFORE_SNP = 7;
 
   typedef logic [3:0] tap_index_t;
   localparam tap_index_t TAP_ORDER[ORDERED_TAPS] = '{
@@ -65,6 +57,7 @@ package mhn_trace_pkg;
       tap_index_t'(TAP_IO_REQ),
       tap_index_t'(TAP_ACCEPT),
       tap_index_t'(TAP_BI_ACCEPT),
+      tap_index_t'(TAP_SNP),
       tap_index_t'(TAP_RSP_OUT),
       tap_index_t'(TAP_DAT_OUT),
       tap_index_t'(TAP_IO_RSP),
@@ -74,6 +67,25 @@ package mhn_trace_pkg;
       tap_index_t'(TAP_MEM_R),
       tap_index_t'(TAP_MEM_B)
   };
+
+  // staging fifo: 32 lanes of two rows, written through one rotating network
+  localparam int unsigned STAGE_LANES = 32;
+  localparam int unsigned STAGE_LANE_W = $clog2(STAGE_LANES);
+  localparam int unsigned STAGE_DEPTH = 2 * STAGE_LANES;
+  localparam int unsigned STAGE_PTR_W = $clog2(STAGE_DEPTH);
+  localparam int unsigned STAGE_COUNT_W = STAGE_PTR_W + 1;
+
+  // the REQ error flag arrives this many cycles after the REQ record is staged
+  localparam int unsigned REQ_ERROR_DELAY = 2;
+
+  // per home txn_id: the transaction's partition and states
+  typedef struct packed {
+    logic                   given;
+    logic [PARTITION_W-1:0] partition;
+    logic                   looked_up;
+    dir_state_e             state_before;
+    dir_state_e             state_after;
+  } trace_info_t;
 
   // message types the trace makes itself
   localparam logic [TRACE_TYPE_W-1:0] TRC_MARKER = 6'h32;
@@ -112,6 +124,11 @@ package mhn_trace_pkg;
   localparam logic [TRC_REG_W-1:0] TRC_SNAP_MATCH = 12'h110;
   localparam logic [TRC_REG_W-1:0] TRC_SNAP_ENTRY = 12'h140;
   localparam int unsigned SNAP_MATCH_WORDS = 5;
+  localparam int unsigned SNAP_ENTRY_WORDS = 136;
+  localparam int unsigned SNAP_COUNT_W = $clog2(HOME_IDS + 1);
+  localparam int unsigned SNAP_ROWS = (HOME_IDS + 1) / 2;
+  localparam int unsigned SNAP_ROW_W = $clog2(SNAP_ROWS);
+  localparam int unsigned SNAP_INDEX_W = $clog2(HOME_IDS);
   localparam logic [APB_DATA_W-1:0] PRE_RESET = 32'd2048;
   localparam logic [APB_DATA_W-1:0] POST_RESET = 32'd2048;
 
@@ -131,7 +148,8 @@ package mhn_trace_pkg;
     logic [COUNT_W-1:0]      post_count;
   } trace_config_t;
 
-  // record fields as kept between the taps and the staging fifo
+  // record fields as kept between the taps and the staging fifo, without the
+  // timestamp, which every record of one cycle shares
   typedef struct packed {
     logic [LINE_ADDR_W-1:0]  line_addr;
     logic [TRACE_TYPE_W-1:0] msg_type;
@@ -141,10 +159,16 @@ package mhn_trace_pkg;
     logic [TXN_W-1:0]        txn_id;
     logic [PARTITION_W-1:0]  partition;
     logic                    error;
+    logic [CLUSTERS-1:0]     targets;
     dir_state_e              state_before;
     dir_state_e              state_after;
     logic [HASH_W-1:0]       hash;
   } trace_fields_t;
+
+  function automatic logic [SNAP_INDEX_W-1:0] snap_match_index(input logic [TXN_W-1:0] hid);
+    return hid_is_slot(hid) ? SNAP_INDEX_W'(TRACKERS) + SNAP_INDEX_W'(hid[BI_SLOT_W-1:0]) :
+        SNAP_INDEX_W'(hid);
+  endfunction
 
   // The helpers below take whole structures and each looks at some fields.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -160,6 +184,7 @@ package mhn_trace_pkg;
         txn_id: tap.txn_id,
         partition: tap.partition,
         error: tap.error,
+        targets: tap.targets,
         state_before: tap.state_before,
         state_after: tap.state_after,
         hash: tap.hash
@@ -180,6 +205,7 @@ package mhn_trace_pkg;
     record[REC_PARTITION_LSB+:PARTITION_W] = fields.partition;
     record[REC_ERROR_LSB] = fields.error;
     record[REC_TIME_LSB+:TIMESTAMP_W] = timestamp;
+    record[REC_TARGETS_LSB+:CLUSTERS] = fields.targets;
     if (TRACE_STATE_FIELDS) begin
       record[REC_STATE_LSB+:4] = {fields.state_after, fields.state_before};
     end
@@ -196,27 +222,34 @@ package mhn_trace_pkg;
     return record;
   endfunction
 
-  // filters and trigger on the fields every record of a tap shares
-  function automatic logic filter_pass_common(input trace_fields_t fields,
-                                              input trace_config_t config_q);
+  // filters, where a snoop's targets count as destinations
+  function automatic logic filter_pass(input trace_fields_t fields,
+                                       input trace_config_t config_q);
     logic [LINE_ADDR_W-1:0] difference;
+    logic [AGENT_CODES-1:0] agents;
     difference = (fields.line_addr ^ config_q.filter_addr) & config_q.filter_mask;
+    agents = '0;
+    if (fields.src < AGENT_W'(AGENT_CODES)) begin
+      agents[fields.src] = 1'b1;
+    end
+    if (fields.dst < AGENT_W'(AGENT_CODES)) begin
+      agents[fields.dst] = 1'b1;
+    end
+    agents[CLUSTERS-1:0] = agents[CLUSTERS-1:0] | fields.targets;
     return (difference == '0) && config_q.filter_types[fields.msg_type] &&
-        config_q.filter_partitions[fields.partition];
+        config_q.filter_partitions[fields.partition] && ((agents & config_q.filter_agents) != '0);
   endfunction
 
-  function automatic logic agent_pass(input logic [AGENT_W-1:0] agent,
-                                      input trace_config_t config_q);
-    return (agent < AGENT_W'(AGENT_CODES)) && config_q.filter_agents[agent];
-  endfunction
-
-  function automatic logic trigger_match(input trace_fields_t fields,
+  // trigger condition on a record as written into the buffer
+  function automatic logic trigger_match(input logic [RECORD_W-1:0] record,
                                          input trace_config_t config_q);
     logic [LINE_ADDR_W-1:0] difference;
-    difference = (fields.line_addr ^ config_q.trigger_addr) & config_q.trigger_mask;
+    difference = (record[REC_LINE_LSB+:LINE_ADDR_W] ^ config_q.trigger_addr) &
+        config_q.trigger_mask;
     return config_q.trigger_match && (difference == '0) &&
-        (!config_q.trigger_type_enable || fields.msg_type == config_q.trigger_type) &&
-        (!config_q.trigger_error_only || fields.error);
+        (!config_q.trigger_type_enable ||
+         record[REC_TYPE_LSB+:TRACE_TYPE_W] == config_q.trigger_type) &&
+        (!config_q.trigger_error_only || record[REC_ERROR_LSB]);
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

@@ -42,12 +42,15 @@ module mhn_trace_regs
     input logic [SF_WAY_W-1:0] snap_dir_way,
     input dir_state_e snap_dir_state,
     input logic [CLUSTERS-1:0] snap_dir_presence,
-    input snap_entry_t [TRACE_SNAP_ENTRIES-1:0] snap_entries
+    input logic [SNAP_COUNT_W-1:0] snap_count,
+    input logic [HOME_IDS-1:0] snap_match,
+    output logic entry_read,
+    output logic [SNAP_ROW_W-1:0] entry_read_row,
+    input snap_entry_t [1:0] entry_read_data
 );
 
   localparam int unsigned LINE_LO_W = APB_DATA_W - LINE_OFFSET_W;
   localparam int unsigned LINE_HI_W = LINE_ADDR_W - LINE_LO_W;
-  localparam int unsigned SNAP_COUNT_W = $clog2(TRACE_SNAP_ENTRIES + 1);
 
   // One access at a time: the request is taken, answered two cycles later,
   // and a gap cycle follows so that a request still held in the cycle after
@@ -107,7 +110,7 @@ module mhn_trace_regs
   assign in_snap_match = request_offset >= TRC_SNAP_MATCH &&
       request_offset < TRC_SNAP_MATCH + TRC_REG_W'(4 * SNAP_MATCH_WORDS);
   assign in_snap_entry = request_offset >= TRC_SNAP_ENTRY &&
-      request_offset < TRC_SNAP_ENTRY + TRC_REG_W'(4 * TRACE_SNAP_ENTRIES);
+      request_offset < TRC_SNAP_ENTRY + TRC_REG_W'(4 * SNAP_ENTRY_WORDS);
 
   always_comb begin
     writable = 1'b0;
@@ -146,29 +149,29 @@ module mhn_trace_regs
   assign read_record = read_half_q ? buffer_read_data[RECORD_SLOT_W+:RECORD_W] :
       buffer_read_data[RECORD_W-1:0];
 
-  // snapshot views
+  // snapshot entries, read from their store like the buffer
   localparam int unsigned TRACKER_IDS = 1 << (TXN_W - 1);
 
-  logic [SNAP_MATCH_WORDS*APB_DATA_W-1:0] snap_match;
-  logic [TRACKER_IDS-1:0] tracker_match;
-  logic [BI_SLOTS-1:0] slot_match;
-  logic [SNAP_COUNT_W-1:0] snap_count;
+  logic [SNAP_MATCH_WORDS*APB_DATA_W-1:0] match_words;
+  logic [7:0] entry_index;
+  logic entry_half_q;
+  logic entry_present_q;
 
-  always_comb begin
-    tracker_match = '0;
-    slot_match = '0;
-    snap_count = '0;
-    for (int unsigned entry = 0; entry < TRACE_SNAP_ENTRIES; entry++) begin
-      if (snap_entries[entry].valid) begin
-        snap_count = snap_count + 1'b1;
-        if (hid_is_slot(snap_entries[entry].hid)) begin
-          slot_match[snap_entries[entry].hid[BI_SLOT_W-1:0]] = 1'b1;
-        end else if (!snap_entries[entry].hid[TXN_W-1]) begin
-          tracker_match[snap_entries[entry].hid[TXN_W-2:0]] = 1'b1;
-        end
-      end
+  assign match_words = {
+    {(APB_DATA_W - BI_SLOTS) {1'b0}},
+    snap_match[HOME_IDS-1:TRACKERS],
+    TRACKER_IDS'(snap_match[TRACKERS-1:0])
+  };
+  assign entry_index = 8'((offset - TRC_SNAP_ENTRY) >> 2);
+  assign entry_read = take && !reg_trc_req.write && offset >= TRC_SNAP_ENTRY &&
+      offset < TRC_SNAP_ENTRY + TRC_REG_W'(4 * HOME_IDS);
+  assign entry_read_row = SNAP_ROW_W'(entry_index >> 1);
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      entry_half_q <= entry_index[0];
+      entry_present_q <= entry_index < 8'(snap_count);
     end
-    snap_match = {{(APB_DATA_W - BI_SLOTS) {1'b0}}, slot_match, tracker_match};
   end
 
   function automatic logic [APB_DATA_W-1:0] entry_word(input snap_entry_t entry);
@@ -194,10 +197,8 @@ module mhn_trace_regs
   logic enable_q;
   logic [APB_DATA_W-1:0] read_value;
   logic [2:0] word_index;
-  logic [2:0] snap_index;
 
   assign word_index = 3'((request_offset - TRC_READ_DATA) >> 2);
-  assign snap_index = 3'((request_offset - TRC_SNAP_ENTRY) >> 2);
 
   always_comb begin
     read_value = '0;
@@ -243,7 +244,7 @@ module mhn_trace_regs
       TRC_SNAP_STATUS: begin
         read_value[0] = snap_valid;
         read_value[1] = snap_dir_hit;
-        read_value[11:8] = 4'(snap_count);
+        read_value[15:8] = 8'(snap_count);
         read_value[23:16] = 8'(snap_count);
       end
       TRC_SNAP_ADDR_LO: read_value = line_words(snap_line) [APB_DATA_W-1:0];
@@ -257,9 +258,9 @@ module mhn_trace_regs
         if (in_read_data && !running && word_index < 3'(RECORD_WORDS)) begin
           read_value = APB_DATA_W'(read_record >> (word_index * APB_DATA_W));
         end else if (in_snap_match) begin
-          read_value = snap_match[(request_offset-TRC_SNAP_MATCH)*8+:APB_DATA_W];
-        end else if (in_snap_entry) begin
-          read_value = entry_word(snap_entries[snap_index]);
+          read_value = match_words[(request_offset-TRC_SNAP_MATCH)*8+:APB_DATA_W];
+        end else if (in_snap_entry && entry_present_q) begin
+          read_value = entry_word(entry_read_data[entry_half_q]);
         end
       end
     endcase

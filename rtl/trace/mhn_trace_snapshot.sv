@@ -13,7 +13,7 @@ module mhn_trace_snapshot
     output line_req_t trc_sf_debug_req,
     input sf_debug_rsp_t sf_trc_debug_rsp,
     output line_req_t trc_trk_snap_req,
-    input snap_entry_t [TRACE_SNAP_ENTRIES-1:0] trk_trc_snap,
+    input snap_stream_t trk_trc_snap,
 
     // snapshot registers
     output logic snap_valid,
@@ -21,7 +21,13 @@ module mhn_trace_snapshot
     output logic snap_dir_hit,
     output logic [SF_WAY_W-1:0] snap_dir_way,
     output sf_entry_t snap_dir,
-    output snap_entry_t [TRACE_SNAP_ENTRIES-1:0] snap_entries
+    output logic [SNAP_COUNT_W-1:0] snap_count,
+    output logic [HOME_IDS-1:0] snap_match,
+
+    // entry reads from the register window
+    input logic entry_read,
+    input logic [SNAP_ROW_W-1:0] entry_read_row,
+    output snap_entry_t [1:0] entry_read_data
 );
 
   typedef enum logic [1:0] {
@@ -32,28 +38,26 @@ module mhn_trace_snapshot
   snap_state_e state_q;
   logic pending_q;
   logic stale_q;
-  logic entries_taken_q;
+  logic dir_done_q;
+  logic entries_done_q;
   logic [LINE_ADDR_W-1:0] pending_line_q;
+  logic [SNAP_ROW_W-1:0] row_q;
   logic issue;
-  logic entries_seen;
+  logic complete;
 
-  // One debug read is in flight at a time. A trigger that finds one busy
-  // waits for it, and a capture start marks the read in flight as stale.
+  // One snapshot is taken at a time. A trigger that finds one busy waits for
+  // it, and a capture start marks the one in flight as stale.
   assign issue = (state_q == SNAP_IDLE) && (pending_q || trigger_event);
-
-  always_comb begin
-    entries_seen = 1'b0;
-    for (int unsigned entry = 0; entry < TRACE_SNAP_ENTRIES; entry++) begin
-      entries_seen = entries_seen | trk_trc_snap[entry].valid;
-    end
-  end
+  assign complete = (state_q == SNAP_WAIT) && (dir_done_q || sf_trc_debug_rsp.valid) &&
+      (entries_done_q || trk_trc_snap.done);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= SNAP_IDLE;
       pending_q <= 1'b0;
       stale_q <= 1'b0;
-      entries_taken_q <= 1'b0;
+      dir_done_q <= 1'b0;
+      entries_done_q <= 1'b0;
       snap_valid <= 1'b0;
       trc_sf_debug_req <= '0;
       trc_trk_snap_req <= '0;
@@ -83,14 +87,18 @@ module mhn_trace_snapshot
           if (issue) begin
             state_q <= SNAP_WAIT;
             stale_q <= 1'b0;
-            entries_taken_q <= 1'b0;
+            dir_done_q <= 1'b0;
+            entries_done_q <= 1'b0;
           end
         end
         SNAP_WAIT: begin
-          if (entries_seen && !entries_taken_q) begin
-            entries_taken_q <= 1'b1;
-          end
           if (sf_trc_debug_rsp.valid) begin
+            dir_done_q <= 1'b1;
+          end
+          if (trk_trc_snap.done) begin
+            entries_done_q <= 1'b1;
+          end
+          if (complete) begin
             state_q <= SNAP_IDLE;
             if (!stale_q && !start) begin
               snap_valid <= 1'b1;
@@ -108,27 +116,57 @@ module mhn_trace_snapshot
     end
   end
 
-  // snapshot registers, which read as 0 after reset
+  // directory entry and match vector, which read as 0 after reset
+  logic [1:0] stream_valid;
+  logic stream_write;
+
+  assign stream_valid = {trk_trc_snap.entries[1].valid, trk_trc_snap.entries[0].valid};
+  assign stream_write = (state_q == SNAP_WAIT) && (stream_valid != '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snap_line <= '0;
-      snap_entries <= '0;
       snap_dir_hit <= 1'b0;
       snap_dir_way <= '0;
       snap_dir <= '0;
+      snap_count <= '0;
+      snap_match <= '0;
+      row_q <= '0;
     end else if (issue) begin
       snap_line <= pending_q ? pending_line_q : trigger_line;
-      snap_entries <= '0;
-    end else begin
-      if (state_q == SNAP_WAIT && entries_seen && !entries_taken_q) begin
-        snap_entries <= trk_trc_snap;
-      end
-      if (state_q == SNAP_WAIT && sf_trc_debug_rsp.valid) begin
+      snap_count <= '0;
+      snap_match <= '0;
+      row_q <= '0;
+    end else if (state_q == SNAP_WAIT) begin
+      if (sf_trc_debug_rsp.valid) begin
         snap_dir_hit <= sf_trc_debug_rsp.hit;
         snap_dir_way <= sf_trc_debug_rsp.hit ? sf_trc_debug_rsp.way : '0;
         snap_dir <= sf_trc_debug_rsp.hit ? sf_trc_debug_rsp.entry : '0;
       end
+      if (stream_write) begin
+        row_q <= row_q + 1'b1;
+        snap_count <= snap_count + SNAP_COUNT_W'(stream_valid[0]) + SNAP_COUNT_W'(stream_valid[1]);
+        for (int unsigned half = 0; half < 2; half++) begin
+          if (stream_valid[half]) begin
+            snap_match[snap_match_index(trk_trc_snap.entries[half].hid)] <= 1'b1;
+          end
+        end
+      end
     end
   end
+
+  // entries, two to a row in taking order
+  mhn_ram_1r1w #(
+      .WIDTH(2 * $bits(snap_entry_t)),
+      .DEPTH(SNAP_ROWS)
+  ) u_entries (
+      .clk(clk),
+      .read_enable(entry_read),
+      .read_addr(entry_read_row),
+      .read_data(entry_read_data),
+      .write_enable(stream_write),
+      .write_addr(row_q),
+      .write_data(trk_trc_snap.entries)
+  );
 
 endmodule

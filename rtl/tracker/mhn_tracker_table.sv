@@ -70,7 +70,7 @@ module mhn_tracker_table
     output trace_tap_t trk_trc_tap_accept,
     output trace_tap_t trk_trc_tap_bi_accept,
     input line_req_t trc_trk_snap_req,
-    output snap_entry_t [TRACE_SNAP_ENTRIES-1:0] trk_trc_snap,
+    output snap_stream_t trk_trc_snap,
 
     // ras
     output ras_event_t trk_reg_ras
@@ -117,6 +117,7 @@ module mhn_tracker_table
   logic insert_valid;
   logic [LINE_ADDR_W-1:0] insert_line;
   logic [PARTITION_W-1:0] insert_partition;
+  logic [BI_SLOT_W-1:0] insert_slot;
   logic [TXN_W-1:0] insert_follows;
   logic [TRACKERS-1:0] pull_mark;
   logic alloc_pulled;
@@ -168,6 +169,7 @@ module mhn_tracker_table
       .insert_valid(insert_valid),
       .insert_line(insert_line),
       .insert_partition(insert_partition),
+      .insert_slot(insert_slot),
       .insert_follows(insert_follows),
       .pull(snp_trk_pull),
       .pull_eligible(pull_eligible),
@@ -476,7 +478,6 @@ module mhn_tracker_table
       .rst_n(rst_n),
       .search_done(snap_done),
       .search_match(snap_match),
-      .entry_valid(entry_valid),
       .head(head),
       .view(view),
       .snap(trk_trc_snap)
@@ -498,6 +499,7 @@ module mhn_tracker_table
         trk_trc_tap_accept.dst <= AGENT_HOME;
         trk_trc_tap_accept.txn_id <= TXN_W'(alloc_index);
         trk_trc_tap_accept.partition <= ing_trk_alloc_i2.partition;
+        trk_trc_tap_accept.hid <= TXN_W'(alloc_index);
       end
       trk_trc_tap_bi_accept <= '0;
       if (insert_valid) begin
@@ -510,6 +512,7 @@ module mhn_tracker_table
         trk_trc_tap_bi_accept.txn_id <= insert_follows;
         trk_trc_tap_bi_accept.partition <= insert_partition;
         trk_trc_tap_bi_accept.state_after <= DIR_I;
+        trk_trc_tap_bi_accept.hid <= slot_hid(insert_slot);
       end
     end
   end

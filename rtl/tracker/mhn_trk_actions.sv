@@ -201,6 +201,7 @@ module mhn_trk_actions
   logic [TRACKER_W-1:0] read_out_index;
   logic [TRACKER_W-1:0] data_out_index;
   logic [TRACKER_W-1:0] rsp_out_index;
+  rsp_out_msg_t rsp_selected;
   logic [TRACKER_W-1:0] write_out_index;
   logic [TRACKER_W-1:0] alu_out_index;
   logic [TRACKER_W-1:0] io_out_index;
@@ -288,7 +289,7 @@ module mhn_trk_actions
       .load_valid(),
       .load_index(),
       .out_valid(rsp_out_valid),
-      .out_payload(trk_ing_rsp),
+      .out_payload(rsp_selected),
       .out_index(rsp_out_index),
       .out_ready(ing_trk_rsp_ready)
   );
@@ -390,6 +391,12 @@ module mhn_trk_actions
   assign trk_mem_rd_valid  = read_out_valid;
   assign trk_mem_wr_valid  = write_out_valid;
   assign trk_ing_rsp_valid = rsp_out_valid;
+
+  // the trace takes the record's line from the sending tracker
+  always_comb begin
+    trk_ing_rsp = rsp_selected;
+    trk_ing_rsp.sender = TXN_W'(rsp_out_index);
+  end
 
   always_comb begin
     alu_out = '0;

@@ -33,6 +33,7 @@ module mhn_trk_cam
     output logic insert_valid,
     output logic [LINE_ADDR_W-1:0] insert_line,
     output logic [PARTITION_W-1:0] insert_partition,
+    output logic [BI_SLOT_W-1:0] insert_slot,
     output logic [TXN_W-1:0] insert_follows,
 
     // waiting writebacks
@@ -273,6 +274,7 @@ module mhn_trk_cam
   assign insert_valid = insert_q;
   assign insert_line = insert_line_q;
   assign insert_partition = insert_partition_q;
+  assign insert_slot = insert_slot_q;
   assign insert_follows = insert_after ? entry_hid(insert_head_entry) : HID_DISCARD;
   assign demote_valid = insert_q && !insert_empty && !insert_after;
   assign demote_entry = insert_head_entry;
