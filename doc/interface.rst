@@ -1664,7 +1664,8 @@ The buffer is read through the APB window while capture is frozen or
 disabled (RUNNING is 0). Software writes a record index to READ_INDEX and
 reads the record's words from READ_DATA, word 0 holding bits 31:0. BUILD
 tells which optional fields the records carry. While capture runs the window
-reads as 0. The buffer contents do not survive a reset.
+reads as 0, and so does an index outside the valid records and the pad. The
+buffer contents do not survive a reset.
 
 Trace records
 -------------

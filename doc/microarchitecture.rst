@@ -95,13 +95,13 @@ cycle t + 1 and is decided in I2 in cycle t + 3.
        WriteBack answers an outstanding Invalidate, and decides accept, Retry,
        forced WriteBack, credit return or drop. It pulses the allocation, the
        forced-WriteBack notice and the I/O admission, pushes a Retry or a
-       forced WbPull, and fires the REQ trace tap.
+       forced WbPull, and sends the REQ record's error flag to the trace.
 
-The REQ tap fires in I2 rather than I0, because a duplicate request and a
-credit error are known only there and the record carries the error flag. The
-REQ record and the tracker accept record of one request therefore share a
-timestamp or keep their order. Protocol errors reach the register block one
-cycle after I2.
+The REQ tap is registered at the handshake, like every other tap, but a
+duplicate request and a credit error are known only in I2. Ingress therefore
+sends the record's error flag to the trace one cycle after I2, and the trace
+writes it into the record that is already staged. Protocol errors reach the
+register block one cycle after I2.
 
 Events that land between I1 and I2 are forwarded into I2 by the tracker table
 and the snoop unit, because the CAM result is one cycle old by then. They are
@@ -397,10 +397,11 @@ chain in the next cycle, and ``trk_ing_free`` is pulsed in that cycle.
 Snapshot
 ~~~~~~~~
 
-The snapshot search registers the match vector of the line, and the entries
-are taken one per cycle in home txn_id order, trackers before slots. The
-eight records are shown on ``trk_trc_snap`` together in one cycle, after the
-last one is taken, and are 0 in every other cycle.
+The snapshot search registers the match vector of the line. The two lowest
+matching entries are then taken per cycle, in home txn_id order with trackers
+before slots, and passed on ``trk_trc_snap`` as they stand in that cycle.
+``done`` marks the last pair, or the cycle after a search that matched
+nothing.
 
 Snoop-filter pipeline
 ---------------------
@@ -484,8 +485,8 @@ credit is a pulse that cannot wait, so the record it would collide with waits
 instead: the first beat of a new R line is held back for a refusal, and a B
 response for a refusal or a credit. This also keeps the buffer order of the
 interface, because a refusal record never shares a cycle with a write
-response. The I/O records carry partition 0, because the port's partition
-register does not reach the slave.
+response. The trace gives the I/O records the partition register of the
+I/O port, which does not reach the slave.
 
 Atomics ALU
 -----------
@@ -504,45 +505,65 @@ carries the error and an old value of 0.
 Trace
 -----
 
-Capture runs in two stages. In the first, each tap is checked against the
-filters and the trigger condition and registered with the cycle's timestamp.
-A snoop tap carries its target vector in the hash field, since a snoop has no
-payload, and is expanded here into one record per target. In the second
-stage, the records of the cycle are put in buffer order, each record's
-position is the count of valid records ahead of it, and every record is
-written into the staging FIFO in the same cycle. The FIFO has 32 banks of two
-entries, and the records of one cycle fall into distinct banks, because one
-cycle brings at most 32 records. The buffer writer takes the two oldest
-records whenever at least two wait, which is the row the single-port buffer
-takes per cycle.
+Every tap is a register in the unit that owns it, loaded in the cycle of the
+handshake or event, so all taps reach the trace one cycle later and a record
+is stamped with a counter that runs one behind TRACE_TIME. A snoop tap
+carries the message's target vector and makes one record. The REQ tap
+carries no error flag yet. Ingress sends the flag three cycles later, and
+the trace writes it into the staged record, which is not drained before the
+flag is in.
 
-The FIFO holds 64 records, sized for the worst burst of one line. Every tap
-can carry a record of the same line in one cycle, because each sits on its
-own port and the line's waiting requests, its active transaction, a
-back-invalidation and the I/O port drive different taps. With an Invalidate
-of all 16 clusters this makes 15 plus 16 records in one cycle. The
-acknowledgments then arrive two per cycle on RSP in for eight cycles, while
-each cycle can also bring a new request for the line and its accept record or
-Retry, four records per cycle against a drain of two. The backlog peaks at 31
-plus 8 times 2, or 47 records. One entry is kept free for a marker, which is
-never dropped, and filter writes are at least four cycles apart, so the
-writer frees the entry again in between.
+Records that name a home txn_id are completed from a table kept by the trace.
+The tracker accept record writes the line, the partition and a given bit, the
+lookup result from the filter pipeline writes the states, and a filter
+eviction writes a slot's line, partition and victim state. Partition, states
+and the given bit are flops read in the first trace stage. The lines are kept
+in five 1R1W copies, one for each of RSP in lane 0, lane 1, DAT in, RSP out and
+DAT out, which ask with the home txn_id in the handshake cycle and get the line
+with the tap. An RSP out and a DAT out ask with the tracker that sends them
+rather than the home txn_id on the port, which is 0xFF for a Nack, a Comp and
+AtomicData.
 
-Each record is padded to 156 bits, four ``fakeram7_2048x39`` columns, and a
-row of two records to 312 bits on eight macros. Without the hash a record is
-padded to 117 bits, and a row takes six macros.
+Capture then takes two stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - S1
+     - Completes each tap's fields, applies the filters, and registers the
+       marker and the 16 taps in buffer order with the cycle's stamp.
+   * - S2
+     - Counts the valid records ahead of each, limits the count to the room
+       in the FIFO, and moves every record through a network of five rotate
+       levels to lane tail plus its position, each by its own amount, low bit
+       first. The records keep their order and never meet in a level, so
+       each level is one 2:1 multiplexer per lane. The lanes below the limit
+       are written.
+
+The FIFO has 32 lanes of two rows (64 records) in flops. The drain takes the
+two records at the head, which is always at an even position, and writes them
+as one buffer row. The trigger condition is compared on those two records, so
+only two comparators are needed and the trigger index is that of a written
+record. A REQ record whose flag has not arrived holds the drain for at most two
+cycles, and only when the FIFO has nearly run dry.
+
+Each record is padded to 156 bits, four ``fakeram7_2048x39`` columns, in
+every build option, and a row of two records to 312 bits on eight macros.
 
 A register access is taken in the cycle it is seen, answered two cycles
 later, and followed by one cycle in which the window takes no request. A write
 takes effect in the cycle after its acknowledge, which is the cycle after the
-access phase. A buffer read is issued in the cycle the access is taken, so
-the data is there for the answer.
+access phase. A buffer or snapshot entry read is issued in the cycle the
+access is taken, so the data is there for the answer.
 
 The snapshot issues the filter debug read and the tracker search together in
-the cycle after the trigger. The tracker entries are taken from the first
-cycle in which any is valid, and SNAP_VALID is set when the debug read
-answers. SNAP_MATCH and SNAP_STATUS.MATCHES are built from the eight entries,
-because the full match vector does not reach the trace.
+the cycle after the trigger. The tracker passes the matching entries two per
+cycle, and the trace writes each pair into a 1R1W store of rows of two
+entries and sets their bits in the match vector. SNAP_VALID is set when the
+debug read has answered and the last pair has arrived.
 
 RAM mapping
 -----------
@@ -566,9 +587,15 @@ RAM mapping
        are flops.
    * - Trace buffer
      - 2,048 rows of two records, single-port
-     - ``fakeram7_2048x39`` side by side: 8 macros for 312-bit rows, with or
-       without ``MHN_TRACE_NO_STATE``, and 6 with ``MHN_TRACE_NO_HASH``
-       (234-bit rows).
+     - Eight ``fakeram7_2048x39`` side by side for 312-bit rows, in every
+       build option.
+   * - Trace lines by home txn_id
+     - Five copies of ``TRACKERS`` by 42 bits, 1R1W
+     - One ``fakeregfile_128x64`` each at full size, flops for
+       ``MHN_SMALL``. The eight slot lines are flops.
+   * - Trace snapshot entries
+     - ``HOME_IDS`` / 2 rows of two entries, 1R1W
+     - Flops.
    * - Operand store
      - ``TRACKERS`` by 128 bits, 1R1W
      - Two ``fakeregfile_128x64`` at full size. Three ``fakeregfile_32x46``

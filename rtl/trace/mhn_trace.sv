@@ -53,6 +53,7 @@ module mhn_trace
   logic [COUNT_W-1:0] record_count;
   logic [RECORD_INDEX_W-1:0] write_index;
   logic [RECORD_INDEX_W-1:0] trigger_index;
+  logic pad_written;
   logic [APB_DATA_W-1:0] drops;
   logic buffer_read;
   logic [TRACE_ROW_W_ADDR-1:0] buffer_read_row;
@@ -88,6 +89,7 @@ module mhn_trace
       .record_count(record_count),
       .write_index(write_index),
       .trigger_index(trigger_index),
+      .pad_written(pad_written),
       .drops(drops),
       .timestamp(timestamp_q),
       .buffer_read(buffer_read),
@@ -209,6 +211,7 @@ module mhn_trace
       .record_count(record_count),
       .write_index(write_index),
       .trigger_index(trigger_index),
+      .pad_written(pad_written),
       .drops(drops),
       .trigger_event(trigger_event),
       .trigger_line(trigger_line),

@@ -104,20 +104,59 @@ module mhn_trace_capture
     end
   end
 
+  // positions, the count of valid sources ahead of each, summed in log steps
+  typedef logic [SOURCES-1:0][SOURCE_W:0] counts_t;
+
+  function automatic counts_t prefix_step(input counts_t counts, input int unsigned step);
+    counts_t result;
+    for (int unsigned source = 0; source < SOURCES; source++) begin
+      result[source] = counts[source];
+      if (source >= (1 << step)) begin
+        result[source] = counts[source] + counts[source-(1<<step)];
+      end
+    end
+    return result;
+  endfunction
+
+  logic [SOURCES-1:0] valid_s1;
+  counts_t valid_counts;
+  counts_t prefix_sums;
+  logic [SOURCES-1:0][SOURCE_W:0] offset_s1;
+
+  always_comb begin
+    valid_s1[SOURCE_MARKER] = marker_request && capture_on;
+    for (int unsigned order = 0; order < ORDERED_TAPS; order++) begin
+      valid_s1[order+1] = tap_pass_s1[TAP_ORDER[order]];
+    end
+    for (int unsigned source = 0; source < SOURCES; source++) begin
+      valid_counts[source] = (SOURCE_W + 1)'(valid_s1[source]);
+    end
+    prefix_sums = prefix_step(
+        prefix_step(prefix_step(prefix_step(prefix_step(valid_counts, 0), 1), 2), 3), 4);
+    for (int unsigned source = 0; source < SOURCES; source++) begin
+      offset_s1[source] = prefix_sums[source] - valid_counts[source];
+    end
+  end
+
   // s2 registers, in buffer order
   logic [SOURCES-1:0] valid_s2_q;
+  logic [SOURCES-1:0][SOURCE_W:0] offset;
+  logic [SOURCE_W:0] total;
   trace_fields_t [SOURCES-1:0] fields_s2_q;
   logic [TIMESTAMP_W-1:0] time_s2_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s2_q <= '0;
+      total <= '0;
     end else begin
-      valid_s2_q[SOURCE_MARKER] <= marker_request && capture_on;
-      for (int unsigned order = 0; order < ORDERED_TAPS; order++) begin
-        valid_s2_q[order+1] <= tap_pass_s1[TAP_ORDER[order]];
-      end
+      valid_s2_q <= valid_s1;
+      total <= prefix_sums[SOURCES-1];
     end
+  end
+
+  always_ff @(posedge clk) begin
+    offset <= offset_s1;
   end
 
   always_ff @(posedge clk) begin
@@ -142,20 +181,6 @@ module mhn_trace_capture
     fields_s2[SOURCE_MARKER].src = AGENT_HOME;
     fields_s2[SOURCE_MARKER].dst = AGENT_HOME;
     fields_s2[SOURCE_MARKER].error = (marker_drops != '0);
-  end
-
-  // positions, the count of valid sources ahead of each
-  logic [SOURCES-1:0][SOURCE_W:0] offset;
-  logic [SOURCE_W:0] total;
-
-  always_comb begin
-    logic [SOURCE_W:0] running_count;
-    running_count = '0;
-    for (int unsigned source = 0; source < SOURCES; source++) begin
-      offset[source] = running_count;
-      running_count = running_count + (SOURCE_W + 1)'(valid_s2_q[source]);
-    end
-    total = running_count;
   end
 
   // One entry stays free for a marker, which is never dropped. Filter writes

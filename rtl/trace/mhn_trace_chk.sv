@@ -31,7 +31,12 @@ module mhn_trace_chk
     input logic buffer_write,
     input logic buffer_read,
     input logic snap_waiting,
-    input logic [TIMESTAMP_W-1:0] timestamp_q
+    input logic [TIMESTAMP_W-1:0] timestamp_q,
+    input trace_tap_t [TAPS-1:0] trc_taps,
+    input trace_req_error_t ing_trc_req_error,
+    input snap_stream_t trk_trc_snap,
+    input logic head_pending,
+    input logic next_pending
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -104,7 +109,30 @@ module mhn_trace_chk
       timestamp_q
   ) + 1'b1);
 
+  // a REQ record's error flag comes three cycles after the record
+  logic [2:0] req_seen_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_seen_q <= '0;
+    end else begin
+      req_seen_q <= {req_seen_q[1:0], trc_taps[TAP_REQ].valid};
+    end
+  end
+
+  req_error_follows :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    ing_trc_req_error.valid == req_seen_q[2]);
+
+  drain_waits_for_error :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    pop_count != '0 |-> !head_pending && (pop_count == 2'd1 || !next_pending));
+
   // snapshot ports
+  snap_stream_expected :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    trk_trc_snap.done |-> snap_waiting);
+
   debug_pulse :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     trc_sf_debug_req.valid |=> !trc_sf_debug_req.valid);
@@ -146,7 +174,12 @@ bind mhn_trace mhn_trace_chk u_trace_chk (
     .buffer_write(buffer_write),
     .buffer_read(buffer_read),
     .snap_waiting(u_snapshot.state_q == u_snapshot.SNAP_WAIT),
-    .timestamp_q(timestamp_q)
+    .timestamp_q(timestamp_q),
+    .trc_taps(trc_taps),
+    .ing_trc_req_error(ing_trc_req_error),
+    .trk_trc_snap(trk_trc_snap),
+    .head_pending(u_capture.pending_q[u_capture.head_q]),
+    .next_pending(u_capture.pending_q[u_capture.head_q+1'b1])
 );
 
 `endif

@@ -39,6 +39,7 @@ module mhn_trace_control
     output logic [COUNT_W-1:0] record_count,
     output logic [RECORD_INDEX_W-1:0] write_index,
     output logic [RECORD_INDEX_W-1:0] trigger_index,
+    output logic pad_written,
     output logic [APB_DATA_W-1:0] drops,
 
     // events
@@ -66,6 +67,7 @@ module mhn_trace_control
   logic [COUNT_W-1:0] pre_written_q;
   logic [APB_DATA_W-1:0] drops_q;
   logic [APB_DATA_W-1:0] marker_drops_q;
+  logic pad_written_q;
 
   assign capture_on = (state_q == TRACE_CAPTURE);
   assign stage_on = (state_q == TRACE_CAPTURE) || (state_q == TRACE_STOP);
@@ -199,6 +201,7 @@ module mhn_trace_control
       pre_written_q <= '0;
       drops_q <= '0;
       marker_drops_q <= '0;
+      pad_written_q <= 1'b0;
     end else if (start) begin
       state_q <= TRACE_CAPTURE;
       triggered_q <= 1'b0;
@@ -211,7 +214,12 @@ module mhn_trace_control
       pre_written_q <= '0;
       drops_q <= '0;
       marker_drops_q <= '0;
+      pad_written_q <= 1'b0;
     end else begin
+      if (write_single) begin
+        pad_written_q <= 1'b1;
+      end
+
       // state
       if (freeze_now) begin
         state_q  <= TRACE_FROZEN;
@@ -259,6 +267,7 @@ module mhn_trace_control
   assign record_count = record_count_q;
   assign write_index = written_q[RECORD_INDEX_W-1:0];
   assign trigger_index = trigger_position_q;
+  assign pad_written = pad_written_q;
   assign drops = drops_q;
 
   assign trigger_event = trigger_now;

@@ -24,6 +24,7 @@ module mhn_trace_regs
     input logic [COUNT_W-1:0] record_count,
     input logic [RECORD_INDEX_W-1:0] write_index,
     input logic [RECORD_INDEX_W-1:0] trigger_index,
+    input logic pad_written,
     input logic [APB_DATA_W-1:0] drops,
     input logic [TIMESTAMP_W-1:0] timestamp,
 
@@ -135,6 +136,8 @@ module mhn_trace_regs
   logic [RECORD_INDEX_W-1:0] read_index_q;
   logic [RECORD_W-1:0] read_record;
   logic read_half_q;
+  logic read_held_q;
+  logic [RECORD_INDEX_W-1:0] read_distance;
 
   assign buffer_read = take && !reg_trc_req.write && !running && offset >= TRC_READ_DATA &&
       offset < TRC_READ_DATA + TRC_REG_W'(4 * 5);
@@ -143,10 +146,15 @@ module mhn_trace_regs
   always_ff @(posedge clk) begin
     if (take) begin
       read_half_q <= read_index_q[0];
+      read_held_q <= (read_distance == '0) ? pad_written :
+          (COUNT_W'(read_distance) <= record_count);
     end
   end
 
-  assign read_record = read_half_q ? buffer_read_data[RECORD_SLOT_W+:RECORD_W] :
+  // indices outside the valid records and the pad read as 0, so a buffer
+  // never written since reset cannot be read
+  assign read_distance = write_index - read_index_q;
+  assign read_record = !read_held_q ? '0 : read_half_q ? buffer_read_data[RECORD_SLOT_W+:RECORD_W] :
       buffer_read_data[RECORD_W-1:0];
 
   // snapshot entries, read from their store like the buffer

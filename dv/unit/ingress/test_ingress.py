@@ -62,10 +62,12 @@ ALLOC = [("valid", 1), ("opcode", 4), ("requester", 5), ("partition", 3), ("txn_
          ("amo_op", 4), ("amo_size", 1), ("operand", 128), ("io_tag", 5), ("db_valid", 1), ("db_line", 6)]
 FREE = [("valid", 1), ("requester", 5), ("partition", 3)]
 INV_QUERY = [("valid", 1), ("hid", 8), ("cluster", 4)]
-RSP_OUT = [("opcode", 3), ("dst", 4), ("txn_id", 8), ("hid", 8), ("inv_valid", 1), ("inv_hid", 8)]
+RSP_OUT = [("opcode", 3), ("dst", 4), ("txn_id", 8), ("hid", 8), ("inv_valid", 1), ("inv_hid", 8),
+           ("sender", 8)]
 TAP = [("valid", 1), ("line_addr", 42), ("msg_type", 6), ("point", 2), ("src", 5), ("dst", 5),
        ("txn_id", 8), ("partition", 3), ("error", 1), ("state_before", 2), ("state_after", 2),
-       ("hash", 32)]
+       ("hash", 32), ("targets", 16), ("hid", 8)]
+REQ_ERROR = [("valid", 1), ("error", 1)]
 RAS = [("valid", 1), ("kind", 3), ("line_addr", 42), ("info", 24)]
 
 
@@ -477,6 +479,9 @@ class Bench:
         self.expected_grants = [0] * CLUSTERS
         self.expected_io_credit = False
         self.expected_ras = None
+        self.req_taps = {}
+        self.expected_req_error = None
+        self.expected_rsp_tap = None
         self.completions = deque()
         self.completion = None
         self.free = None
@@ -664,6 +669,24 @@ class Bench:
             self.check(search["line_addr"] == ahead.addr >> 6 and search["requester"] == ahead.requester
                        and search["opcode"] == ahead.opcode, f"search fields {search}")
 
+        # trace taps, registered one cycle after the handshake, and the REQ error flag after I2
+        self.req_taps[self.cycle] = read(dut.ing_trc_tap_req, TAP)
+        self.req_taps.pop(self.cycle - 4, None)
+        req_error = read(dut.ing_trc_req_error, REQ_ERROR)
+        want_error = self.expected_req_error or {"valid": 0, "error": req_error["error"]}
+        self.check(req_error == want_error, f"REQ error flag {req_error} expected {want_error}")
+        self.expected_req_error = None
+        tap = read(dut.ing_trc_tap_rsp_out, TAP)
+        if self.expected_rsp_tap is None:
+            self.check(tap["valid"] == 0, f"RSP out tap {tap} without a handshake")
+        else:
+            want_tap, strict = self.expected_rsp_tap
+            if strict:
+                self.check(tap == want_tap, f"RSP out tap {tap} expected {want_tap}")
+            else:
+                self.check(tap["valid"] and tap["msg_type"] == want_tap["msg_type"], f"RSP out tap {tap}")
+        self.expected_rsp_tap = None
+
         # retries leaving rsp out
         retries_left = []
         if int(dut.rsp_out_valid.value) and int(dut.rsp_out_ready.value):
@@ -709,13 +732,12 @@ class Bench:
     def observe_rsp_out(self, rsp):
         dst = rsp["dst"]
         self.check(rsp["opcode"] != RETRY or rsp["inv_valid"] == 0, "Retry with inv_valid")
-        tap = read(self.dut.ing_trc_tap_rsp_out, TAP)
         line = 0
         retries_left = []
         if rsp["opcode"] == RETRY:
             expected = self.expected_retries[dst].popleft() if self.expected_retries[dst] else None
-            self.check(expected is not None and rsp["txn_id"] == expected.txn_id and rsp["hid"] == HID_DISCARD,
-                       f"Retry {rsp} expected {expected}")
+            self.check(expected is not None and rsp["txn_id"] == expected.txn_id and rsp["hid"] == HID_DISCARD
+                       and rsp["sender"] == HID_DISCARD, f"Retry {rsp} expected {expected}")
             if expected:
                 line = expected.addr >> 6
                 self.clusters[dst].on_retry(expected.txn_id)
@@ -723,7 +745,8 @@ class Bench:
             self.count("retry")
         elif rsp["opcode"] == CREDIT_GRANT:
             self.check(self.expected_grants[dst] > 0, f"CreditGrant to {dst} without a grant")
-            self.check(rsp["txn_id"] == 0 and rsp["hid"] == HID_DISCARD, f"CreditGrant fields {rsp}")
+            self.check(rsp["txn_id"] == 0 and rsp["hid"] == HID_DISCARD and rsp["sender"] == HID_DISCARD,
+                       f"CreditGrant fields {rsp}")
             self.expected_grants[dst] -= 1
             self.clusters[dst].on_grant()
         elif rsp["opcode"] == WB_PULL and rsp["inv_valid"]:
@@ -732,7 +755,7 @@ class Bench:
             if expected:
                 want = {"opcode": WB_PULL, "dst": dst, "txn_id": expected.txn_id,
                         "hid": expected.head_hid if expected.inv_data else HID_DISCARD, "inv_valid": 1,
-                        "inv_hid": expected.head_hid}
+                        "inv_hid": expected.head_hid, "sender": expected.head_hid}
                 line = expected.addr >> 6
                 self.clusters[dst].sent.pop(expected.txn_id, None)
             self.check(rsp == want, f"WbPull {rsp} expected {want}")
@@ -740,16 +763,15 @@ class Bench:
         else:
             expected = self.completions.popleft() if self.completions else None
             want = {"opcode": expected["opcode"], "dst": expected["dst"], "txn_id": expected["txn_id"],
-                    "hid": expected["hid"], "inv_valid": 0, "inv_hid": 0} if expected else None
+                    "hid": expected["hid"], "inv_valid": 0, "inv_hid": 0,
+                    "sender": expected.get("sender", 0)} if expected else None
             self.check(rsp == want, f"completion {rsp} expected {want}")
         want_tap = {"valid": 1, "line_addr": line, "msg_type": TRACE_TYPE_RSP_OUT + rsp["opcode"],
                     "point": POINT_OUT, "src": AGENT_HOME, "dst": dst, "txn_id": rsp["txn_id"],
                     "partition": self.cfg.partition[dst], "error": 0, "state_before": 0, "state_after": 0,
-                    "hash": 0}
-        if rsp["opcode"] in (RETRY, CREDIT_GRANT) or (rsp["opcode"] == WB_PULL and rsp["inv_valid"]):
-            self.check(tap == want_tap, f"RSP out tap {tap} expected {want_tap}")
-        else:
-            self.check(tap["valid"] and tap["msg_type"] == want_tap["msg_type"], f"RSP out tap {tap}")
+                    "hash": 0, "targets": 0, "hid": rsp["sender"]}
+        strict = rsp["opcode"] in (RETRY, CREDIT_GRANT) or (rsp["opcode"] == WB_PULL and rsp["inv_valid"])
+        self.expected_rsp_tap = (want_tap, strict)
         return retries_left
 
     def check_i2(self, msg, decision, free_index):
@@ -758,7 +780,7 @@ class Bench:
         query = read(dut.ing_snp_inv_query_i2, INV_QUERY)
         forced = read(dut.ing_snp_forced_wb_i2, INV_QUERY)
         admit = read(dut.ing_io_admit, IO_ADMIT)
-        tap = read(dut.ing_trc_tap_req, TAP)
+        tap = self.req_taps.get(self.cycle - DECISION_LATENCY + 1, {"valid": 0})
         if msg is None:
             self.check(alloc["valid"] == 0 and query["valid"] == 0 and forced["valid"] == 0
                        and admit["valid"] == 0 and tap["valid"] == 0, "output without a message in I2")
@@ -805,14 +827,17 @@ class Bench:
             self.check(tap["valid"] == 0, "REQ tap for an I/O request")
             return
 
+        self.expected_req_error = {"valid": 1, "error": int(decision.error is not None)}
+
         self.check(admit["valid"] == 0, "I/O admit for a REQ message")
         if decision.kind == "refuse":
             self.expected_retries[msg.requester].append(msg)
         error = decision.error is not None
         want_tap = {"valid": 1, "line_addr": msg.addr >> 6, "msg_type": msg.opcode, "point": POINT_IN,
                     "src": msg.requester, "dst": AGENT_HOME, "txn_id": msg.txn_id,
-                    "partition": self.cfg.partition[msg.requester], "error": int(error), "state_before": 0,
-                    "state_after": 0, "hash": fold_hash(msg.operand) if msg.opcode == ATOMIC else 0}
+                    "partition": self.cfg.partition[msg.requester], "error": 0, "state_before": 0,
+                    "state_after": 0, "hash": fold_hash(msg.operand) if msg.opcode == ATOMIC else 0,
+                    "targets": 0, "hid": HID_DISCARD}
         self.check(tap == want_tap, f"REQ tap {tap} expected {want_tap}")
         if error:
             self.count(f"error{decision.error}")

@@ -56,7 +56,8 @@ def unpack(fields, word):
 
 
 TAP = [("valid", 1), ("line_addr", 42), ("msg_type", 6), ("point", 2), ("src", 5), ("dst", 5),
-       ("txn_id", 8), ("partition", 3), ("error", 1), ("state_before", 2), ("state_after", 2), ("hash", 32)]
+       ("txn_id", 8), ("partition", 3), ("error", 1), ("state_before", 2), ("state_after", 2), ("hash", 32),
+       ("targets", 16), ("hid", 8)]
 TAP_W = sum(width for _, width in TAP)
 REG_REQ = [("valid", 1), ("write", 1), ("addr", 12), ("wdata", 32), ("strobe", 4)]
 REG_RSP = [("ack", 1), ("rdata", 32), ("error", 1)]
@@ -64,11 +65,28 @@ LINE_REQ = [("valid", 1), ("line_addr", 42)]
 SF_RSP = [("valid", 1), ("hit", 1), ("way", 4), ("tag", 30), ("state", 2), ("presence", 16)]
 SNAP_ENTRY_FIELDS = [("valid", 1), ("hid", 8), ("requester", 5), ("opcode", 4), ("txn_id", 8), ("active", 1),
                      ("looked_up", 1), ("granted", 1), ("compack_pending", 1)]
+SNAP_ENTRY_W = 30
+REQ_ERROR = [("valid", 1), ("error", 1)]
+QUERY = [("valid", 1), ("hid", 8)]
+QUERIES = 5
+QUERY_RSP_IN0, QUERY_RSP_IN1, QUERY_DAT_IN, QUERY_RSP_OUT, QUERY_DAT_OUT = range(5)
+QUERY_TAP = {QUERY_RSP_IN0: TAP_RSP_IN0, QUERY_RSP_IN1: TAP_RSP_IN1, QUERY_DAT_IN: TAP_DAT_IN,
+             QUERY_RSP_OUT: TAP_RSP_OUT, QUERY_DAT_OUT: TAP_DAT_OUT}
+LOOKUP_RESULT = [("valid", 1), ("hid", 8), ("outcome", 2), ("slot", 3), ("decision", 28), ("state_before", 2),
+                 ("state_after", 2), ("presence_before", 16), ("presence_after", 16)]
+EVICT = [("valid", 1), ("slot", 3), ("line_addr", 42), ("state", 2), ("presence", 16), ("partition", 3)]
+REQUESTERS = 17
+
+# taps whose records are completed from the transaction their home txn_id names
+KEYED_BY_TXN = (TAP_SNP, TAP_RSP_IN0, TAP_RSP_IN1, TAP_DAT_IN, TAP_MEM_AR, TAP_MEM_AW, TAP_MEM_R, TAP_MEM_B)
+KEYED_BY_HID = (TAP_RSP_OUT, TAP_DAT_OUT, TAP_BI_ACCEPT)
+# home txn_ids that name no tracker or slot at full size
+UNKNOWN_IDS = list(range(0x88, 0x100))
 
 # record layout of the interface, least significant first
 RECORD_FIELDS = [("line_addr", 42), ("msg_type", 6), ("point", 2), ("src", 5), ("dst", 5), ("txn_id", 8),
-                 ("partition", 3), ("error", 1), ("timestamp", 32), ("state_before", 2), ("state_after", 2),
-                 ("hash", 32)]
+                 ("partition", 3), ("error", 1), ("timestamp", 32), ("targets", 16), ("state_before", 2),
+                 ("state_after", 2), ("hash", 32)]
 RECORD_BITS = sum(width for _, width in RECORD_FIELDS)
 
 
@@ -101,7 +119,8 @@ class Filters:
         return (((record["line_addr"] ^ self.addr) & self.mask) == 0
                 and (self.types >> record["msg_type"]) & 1
                 and (self.partitions >> record["partition"]) & 1
-                and (self.agent(record["src"]) or self.agent(record["dst"])))
+                and (self.agent(record["src"]) or self.agent(record["dst"])
+                     or record.get("targets", 0) & self.agents & 0xFFFF))
 
     def agent(self, code):
         return code < AGENTS and (self.agents >> code) & 1
@@ -122,24 +141,36 @@ class Trigger:
                 and (not self.error_only or record["error"]))
 
 
-def tap_records(cycle, taps, filters):
-    """Records of one cycle's taps that pass the filters, in buffer order."""
+def complete(tap, fields, partitions):
+    """Fields of a record whose home txn_id names no transaction, as the trace completes them."""
+    record = dict(fields)
+    record.pop("hid", None)
+    record.pop("late_error", None)
+    if tap in (TAP_RSP_IN0, TAP_RSP_IN1, TAP_DAT_IN):
+        record["line_addr"] = 0
+        record["partition"] = partitions[fields["src"] & 0xF]
+    elif tap == TAP_DAT_OUT:
+        record["line_addr"] = 0
+        record["partition"] = partitions[fields["dst"] & 0xF]
+    elif tap in (TAP_IO_REQ, TAP_IO_RSP, TAP_IO_B):
+        record["partition"] = partitions[16]
+    if tap == TAP_REQ and "late_error" in fields:
+        record["error"] = fields["late_error"]
+    return record
+
+
+def tap_records(cycle, taps, filters, partitions):
+    """Records of the taps seen in one cycle that pass the filters, in buffer order. A tap is seen
+    the cycle after its handshake, and its record carries the handshake cycle."""
     records = []
     for tap in BUFFER_ORDER:
         fields = taps.get(tap)
         if fields is None:
             continue
-        base = dict(fields)
-        base["timestamp"] = cycle
-        if tap == TAP_SNP:
-            targets = base["hash"] & 0xFFFF
-            for target in range(16):
-                if targets >> target & 1:
-                    record = dict(base, dst=target, hash=0)
-                    if filters.passes(record):
-                        records.append(record)
-        elif filters.passes(base):
-            records.append(base)
+        record = complete(tap, fields, partitions)
+        record["timestamp"] = cycle - 1
+        if filters.passes(record):
+            records.append(record)
     return records
 
 
@@ -164,6 +195,11 @@ class Bench:
         self.pending_snap = []
         self.request = 0
         self.response = None
+        self.partitions = [self.rng.randrange(8) for _ in range(REQUESTERS)]
+        self.late_errors = {}
+        self.queries = {}
+        self.result = None
+        self.evict = None
 
     async def reset(self, start_clock=True):
         dut = self.dut
@@ -173,6 +209,11 @@ class Bench:
         dut.reg_trc_req.value = 0
         dut.sf_trc_debug_rsp.value = 0
         dut.trk_trc_snap.value = 0
+        dut.ing_trc_req_error.value = 0
+        dut.trc_queries.value = 0
+        dut.sf_trc_result.value = 0
+        dut.sf_trc_evict.value = 0
+        dut.reg_trc_partitions.value = sum(p << (3 * r) for r, p in enumerate(self.partitions))
         dut.rst_n.value = 0
         if start_clock:
             cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
@@ -194,21 +235,42 @@ class Bench:
         # inputs of this cycle
         vector = 0
         for tap, fields in self.taps.items():
-            vector |= pack(TAP, dict(fields, valid=1)) << (tap * TAP_W)
+            tap_fields = {name: value for name, value in fields.items() if name != "late_error"}
+            vector |= pack(TAP, dict(tap_fields, valid=1)) << (tap * TAP_W)
+            if tap == TAP_REQ:
+                self.late_errors[self.cycle + 3] = fields.setdefault("late_error", self.rng.randrange(2))
         dut.trc_taps.value = vector
         if self.taps:
             self.tap_log[self.cycle] = self.taps
         self.taps = {}
+        late = self.late_errors.pop(self.cycle, None)
+        dut.ing_trc_req_error.value = 0 if late is None else pack(REQ_ERROR, {"valid": 1, "error": late})
+        queries = 0
+        for query, hid in self.queries.items():
+            queries |= pack(QUERY, {"valid": 1, "hid": hid}) << (9 * query)
+        dut.trc_queries.value = queries
+        self.queries = {}
+        dut.sf_trc_result.value = 0 if self.result is None else pack(LOOKUP_RESULT, dict(self.result, valid=1))
+        self.result = None
+        dut.sf_trc_evict.value = 0 if self.evict is None else pack(EVICT, dict(self.evict, valid=1))
+        self.evict = None
         dut.reg_trc_req.value = self.request
         response = 0
         if self.pending_sf and self.pending_sf[0][0] <= self.cycle:
             response = pack(SF_RSP, dict(self.pending_sf.pop(0)[1], valid=1))
         dut.sf_trc_debug_rsp.value = response
-        entries = 0
+        stream = 0
         if self.pending_snap and self.pending_snap[0][0] <= self.cycle:
-            for index, entry in enumerate(self.pending_snap.pop(0)[1]):
-                entries |= pack(SNAP_ENTRY_FIELDS, dict(entry, valid=1)) << (index * 30)
-        dut.trk_trc_snap.value = entries
+            start, entries = self.pending_snap[0]
+            pair = entries[:2]
+            for index, entry in enumerate(pair):
+                stream |= pack(SNAP_ENTRY_FIELDS, dict(entry, valid=1)) << (index * SNAP_ENTRY_W)
+            if len(entries) <= 2:
+                stream |= 1 << (2 * SNAP_ENTRY_W)
+                self.pending_snap.pop(0)
+            else:
+                self.pending_snap[0] = (start, entries[2:])
+        dut.trk_trc_snap.value = stream
 
         # outputs of this cycle
         await ReadOnly()
@@ -288,10 +350,10 @@ class Bench:
                 elif FILTER_ADDR_LO <= offset <= FILTER_PARTITION:
                     if capturing:
                         records.append({"line_addr": 0, "msg_type": TYPE_MARKER, "point": 2, "src": HOME,
-                                        "dst": HOME, "timestamp": cycle})
+                                        "dst": HOME, "timestamp": cycle - 1})
                     apply_filter(filters, offset, data)
             if capturing and cycle in self.tap_log:
-                records.extend(tap_records(cycle, self.tap_log[cycle], filters))
+                records.extend(tap_records(cycle, self.tap_log[cycle], filters, self.partitions))
         return records
 
     async def read_buffer(self):
@@ -310,7 +372,7 @@ class Bench:
             records.append(value)
         return records[:-1], records[-1], count
 
-    # taps
+    # taps, whose home txn_ids name no transaction
     def random_tap(self, tap, lines, partitions=8):
         rng = self.rng
         # the trace makes markers and pads itself, no tap carries those types
@@ -319,11 +381,19 @@ class Bench:
                   "src": rng.randrange(AGENTS), "dst": rng.randrange(AGENTS), "txn_id": rng.randrange(256),
                   "partition": rng.randrange(partitions), "error": int(rng.random() < 0.1),
                   "state_before": rng.randrange(3), "state_after": rng.randrange(3),
-                  "hash": rng.getrandbits(32)}
+                  "hash": rng.getrandbits(32), "hid": rng.choice(UNKNOWN_IDS)}
+        if tap in KEYED_BY_TXN:
+            fields["txn_id"] = rng.choice(UNKNOWN_IDS)
         if tap == TAP_SNP:
             fields["msg_type"] = 0x10 + rng.randrange(3)
             fields["src"] = HOME
-            fields["hash"] = rng.getrandbits(16) if fields["msg_type"] == 0x10 else 1 << rng.randrange(16)
+            fields["hash"] = 0
+            targets = rng.getrandbits(16) | 1 << rng.randrange(16) if fields["msg_type"] == 0x10 \
+                else 1 << rng.randrange(16)
+            fields["targets"] = targets
+            fields["dst"] = (targets & -targets).bit_length() - 1
+        if tap == TAP_REQ:
+            fields["late_error"] = int(rng.random() < 0.2)
         return fields
 
     def fire_random(self, chance, lines):
@@ -379,7 +449,7 @@ async def reset_values(dut):
     for offset, value in expected.items():
         got = await bench.read(offset)
         assert got == value, f"{offset:#x} reads {got:#x} after reset, expected {value:#x}"
-    for offset in (0x01C, 0x054, 0x0FC, 0x200, 0xFFC):
+    for offset in (0x01C, 0x054, 0x0FC, 0x360, 0xFFC):
         _, error, _ = await bench.access(offset)
         assert error, f"unmapped offset {offset:#x} answered without an error"
     for offset in (STATUS, DROPS, TIME, READ_DATA, SNAP_STATUS):
@@ -467,9 +537,7 @@ async def single_line_burst(dut):
     for _ in range(3):
         for tap in range(TAPS):
             bench.taps[tap] = bench.random_tap(tap, [line])
-        bench.taps[TAP_SNP]["msg_type"] = 0x10
-        bench.taps[TAP_SNP]["hash"] = 0xFFFF
-        bench.taps[TAP_SNP]["src"] = HOME
+        bench.taps[TAP_SNP].update(msg_type=0x10, targets=0xFFFF, dst=0, src=HOME)
         await bench.clocks(1)
         for _ in range(8):
             for tap in (TAP_REQ, TAP_RSP_IN0, TAP_RSP_IN1, TAP_RSP_OUT):
@@ -534,6 +602,163 @@ async def overflow_and_markers(dut):
     assert drops == total_missing, f"TRACE_DROPS {drops}, {total_missing} records missing"
 
 
+@cocotb.test()
+async def multicast_snoop(dut):
+    """A snoop to several clusters is one record with its target vector, and the agent filter passes
+    it on any one target."""
+    bench = Bench(dut, cocotb.RANDOM_SEED + 10)
+    await bench.reset()
+    rng = bench.rng
+    line = rng.getrandbits(42)
+    await bench.write(FILTER_AGENT, 1 << 9)
+    await bench.start()
+    for targets in (0x0200, 0x8201, 0x0001, 0xFFFF, 0x0400):
+        bench.taps[TAP_SNP] = dict(bench.random_tap(TAP_SNP, [line]), msg_type=0x10, targets=targets,
+                                   dst=(targets & -targets).bit_length() - 1)
+        await bench.clocks(3)
+    await bench.clocks(4)
+    await bench.stop()
+    records, pad, count = await bench.read_buffer()
+    check_records(records, expected_values(bench.stream()), "snoops")
+    assert [describe(r)["targets"] for r in records] == [0x0200, 0x8201, 0xFFFF], \
+        [hex(describe(r)["targets"]) for r in records]
+    check_pad(pad, count)
+
+
+@cocotb.test()
+async def records_completed_by_home_id(dut):
+    """Records that name a home txn_id take line, partition and states from its transaction: the
+    acceptance gives line and partition, the lookup result the states, an eviction a slot's."""
+    bench = Bench(dut, cocotb.RANDOM_SEED + 11)
+    await bench.reset()
+    rng = bench.rng
+    line, victim, other = rng.getrandbits(42), rng.getrandbits(42), rng.getrandbits(42)
+    hid, slot = 5, 2
+    slot_hid = 0x80 | slot
+    await bench.start()
+
+    bench.taps[TAP_ACCEPT] = dict(bench.random_tap(TAP_ACCEPT, [line]), hid=hid, txn_id=hid, partition=3,
+                                  state_before=0, state_after=0, msg_type=0x30)
+    await bench.clocks(2)
+
+    # before the lookup result: states 0
+    bench.queries[QUERY_RSP_OUT] = hid
+    await bench.clocks(1)
+    bench.taps[TAP_RSP_OUT] = dict(bench.random_tap(TAP_RSP_OUT, [other]), hid=hid, msg_type=0x22,
+                                   state_before=2, state_after=2)
+    await bench.clocks(2)
+
+    bench.result = {"hid": hid, "outcome": 0, "state_before": 1, "state_after": 2}
+    bench.evict = {"slot": slot, "line_addr": victim, "state": 2, "partition": 6}
+    await bench.clocks(2)
+
+    bench.queries[QUERY_RSP_IN0] = hid
+    bench.queries[QUERY_DAT_OUT] = hid
+    bench.queries[QUERY_DAT_IN] = slot_hid
+    bench.queries[QUERY_RSP_IN1] = 0xFF
+    await bench.clocks(1)
+    bench.taps[TAP_RSP_IN0] = dict(bench.random_tap(TAP_RSP_IN0, [other]), txn_id=hid, src=4, msg_type=0x18)
+    bench.taps[TAP_RSP_IN1] = dict(bench.random_tap(TAP_RSP_IN1, [other]), txn_id=0xFF, src=7, msg_type=0x14,
+                                   state_before=0, state_after=0)
+    bench.taps[TAP_DAT_OUT] = dict(bench.random_tap(TAP_DAT_OUT, [other]), hid=hid, dst=4, msg_type=0x29)
+    bench.taps[TAP_DAT_IN] = dict(bench.random_tap(TAP_DAT_IN, [other]), txn_id=slot_hid, src=9, msg_type=0x13)
+    bench.taps[TAP_SNP] = dict(bench.random_tap(TAP_SNP, [line]), txn_id=hid, partition=0)
+    bench.taps[TAP_MEM_AR] = dict(bench.random_tap(TAP_MEM_AR, [line]), txn_id=hid, msg_type=0x2C)
+    bench.taps[TAP_BI_ACCEPT] = dict(bench.random_tap(TAP_BI_ACCEPT, [victim]), hid=slot_hid, msg_type=0x31)
+    await bench.clocks(6)
+    await bench.stop()
+    records, _, _ = await bench.read_buffer()
+    got = {describe(r)["msg_type"]: describe(r) for r in records}
+
+    def expect(code, line_addr, partition, before, after):
+        record = got[code]
+        seen = (record["line_addr"], record["partition"], record["state_before"], record["state_after"])
+        assert seen == (line_addr, partition, before, after), f"type {code:#x}: {seen}"
+
+    expect(0x30, line, 3, 0, 0)
+    expect(0x22, line, 3, 0, 0)
+    expect(0x18, line, 3, 1, 2)
+    expect(0x29, line, 3, 1, 2)
+    expect(0x13, victim, 6, 2, 0)
+    expect(0x2C, got[0x2C]["line_addr"], 3, 1, 2)
+    expect(0x31, victim, 6, 2, 0)
+    snoop = next(describe(r) for r in records if 0x10 <= describe(r)["msg_type"] <= 0x12)
+    assert (snoop["line_addr"], snoop["partition"], snoop["state_before"], snoop["state_after"]) == \
+        (line, 3, 1, 2), f"snoop {snoop}"
+    unknown = [describe(r) for r in records if describe(r)["msg_type"] == 0x14]
+    assert len(unknown) == 1 and unknown[0]["line_addr"] == 0 and unknown[0]["partition"] == bench.partitions[7], \
+        f"CompAck naming 0xFF: {unknown}"
+
+
+@cocotb.test()
+async def req_error_follows(dut):
+    """A REQ record takes the error flag decided three cycles after its handshake, and a trigger on
+    errors only fires on it."""
+    bench = Bench(dut, cocotb.RANDOM_SEED + 12)
+    await bench.reset()
+    rng = bench.rng
+    lines = [rng.getrandbits(42) for _ in range(4)]
+    await bench.write(TRIGGER_CTRL, 0b101)
+    await bench.write(POST, 8)
+    await bench.write(PRE, 0)
+    await bench.start()
+    flags = []
+    for index in range(20):
+        error = int(index == 5)
+        bench.taps[TAP_REQ] = dict(bench.random_tap(TAP_REQ, lines), msg_type=index % 6, error=1 - error,
+                                   late_error=error)
+        bench.taps[TAP_ACCEPT] = dict(bench.random_tap(TAP_ACCEPT, lines), msg_type=0x30, error=0)
+        flags.append(error)
+        await bench.clocks(1 + index % 2)
+    await bench.clocks(20)
+    status = await bench.read(STATUS)
+    assert status & 0b110 == 0b110, f"no trigger on the erroneous REQ record, status {status:#x}"
+    stream = bench.stream()
+    position = await bench.read(POSITION)
+    trigger_at = (position >> 16) & 0xFFF
+    assert stream[trigger_at]["msg_type"] < 0x10 and stream[trigger_at]["error"] == 1, stream[trigger_at]
+    records, pad, count = await bench.read_buffer()
+    check_records(records, expected_values(stream[:trigger_at + 8]), "REQ errors")
+    check_pad(pad, count)
+
+
+@cocotb.test()
+async def snapshot_every_entry(dut):
+    """The snapshot holds every entry the tracker search streams, as many as the table has."""
+    bench = Bench(dut, cocotb.RANDOM_SEED + 13)
+    await bench.reset()
+    rng = bench.rng
+    line = rng.getrandbits(42)
+    hids = sorted(rng.sample(range(128), 21)) + [0x80, 0x85]
+    entries = [{"hid": hid, "requester": rng.randrange(17), "opcode": rng.randrange(10), "txn_id": rng.randrange(256),
+                "active": int(index == 0), "looked_up": rng.randrange(2), "granted": rng.randrange(2),
+                "compack_pending": rng.randrange(2)} for index, hid in enumerate(hids)]
+    bench.sf_response = {"hit": 0}
+    bench.snap_response = entries
+    await bench.write(TRIGGER_ADDR_LO, (line & ((1 << 26) - 1)) << 6)
+    await bench.write(TRIGGER_ADDR_HI, line >> 26)
+    await bench.start()
+    await bench.write(CTRL, 3)
+    await bench.clocks(30)
+    snap = await bench.read(SNAP_STATUS)
+    assert snap & 1 and (snap >> 8) & 0xFF == len(entries) and (snap >> 16) & 0xFF == len(entries), \
+        f"SNAP_STATUS {snap:#x} for {len(entries)} entries"
+    for index, entry in enumerate(entries):
+        word = await bench.read(SNAP_ENTRY + 4 * index)
+        want = (entry["hid"] | entry["requester"] << 8 | entry["opcode"] << 16 | entry["txn_id"] << 20
+                | entry["active"] << 28 | entry["looked_up"] << 29 | entry["granted"] << 30
+                | entry["compack_pending"] << 31)
+        assert word == want, f"SNAP_ENTRY[{index}] {word:#x}, expected {want:#x}"
+    for index in (len(entries), 135):
+        assert await bench.read(SNAP_ENTRY + 4 * index) == 0, f"SNAP_ENTRY[{index}] past the count"
+    match = 0
+    for hid in hids:
+        match |= 1 << (hid if hid < 0x80 else 128 + (hid & 7))
+    for word in range(5):
+        got = await bench.read(SNAP_MATCH + 4 * word)
+        assert got == (match >> (32 * word)) & 0xFFFFFFFF, f"SNAP_MATCH[{word}] {got:#x}"
+
+
 async def run_trigger(bench, pre, post, register=False, trigger_line=None, lines=None, cycles=900):
     await bench.write(PRE, pre)
     await bench.write(POST, post)
@@ -592,7 +817,7 @@ async def match_trigger_freezes(dut):
     assert [line for _, line in bench.debug_requests] == [trigger_line], "debug read of the trigger line"
     assert [line for _, line in bench.snap_requests] == [trigger_line], "tracker search of the trigger line"
     snap = await bench.read(SNAP_STATUS)
-    assert snap & 1 and snap & 2 and (snap >> 8) & 0xF == 2 and (snap >> 16) & 0xFF == 2, f"SNAP_STATUS {snap:#x}"
+    assert snap & 1 and snap & 2 and (snap >> 8) & 0xFF == 2 and (snap >> 16) & 0xFF == 2, f"SNAP_STATUS {snap:#x}"
     assert await bench.read(SNAP_DIR) == (0x00F1 << 16) | (1 << 4) | 11
     low = await bench.read(SNAP_ADDR_LO)
     high = await bench.read(SNAP_ADDR_HI)
@@ -619,9 +844,13 @@ async def register_trigger_and_zero_post(dut):
     lines = [bench.rng.getrandbits(42) for _ in range(6)]
     trigger_cycle = await run_trigger(bench, pre=0, post=20, register=True, lines=lines, cycles=400)
     stream = bench.stream()
-    trigger_at = next(i for i, r in enumerate(stream) if r["timestamp"] >= trigger_cycle)
+
+    # the trigger index is that of the next record written, which was captured a few cycles earlier
     position = await bench.read(POSITION)
-    assert (position >> 16) & 0xFFF == trigger_at, f"TRIGGER_INDEX {(position >> 16) & 0xFFF}, expected {trigger_at}"
+    trigger_at = (position >> 16) & 0xFFF
+    earliest = next(i for i, r in enumerate(stream) if r["timestamp"] >= trigger_cycle - 6)
+    latest = next(i for i, r in enumerate(stream) if r["timestamp"] >= trigger_cycle)
+    assert earliest <= trigger_at <= latest, f"TRIGGER_INDEX {trigger_at}, expected {earliest} to {latest}"
     records, pad, count = await bench.read_buffer()
     check_records(records, expected_values(stream)[trigger_at + 20 - count:trigger_at + 20], "register trigger")
     check_pad(pad, count)

@@ -91,9 +91,10 @@ MEM_WRITE = [("hid", 8), ("line", 42), ("db_line", 6), ("partial", 1), ("release
 ALU_REQ = [("hid", 8), ("line", 6), ("op", 4), ("size", 1), ("offset", 6), ("operand", 128)]
 ALU_DONE = [("valid", 1), ("hid", 8), ("old_value", 64), ("error", 1)]
 IO_DONE = [("valid", 1), ("io_tag", 5), ("error", 1)]
-RSP = [("opcode", 3), ("dst", 4), ("txn_id", 8), ("hid", 8), ("inv_valid", 1), ("inv_hid", 8)]
+RSP = [("opcode", 3), ("dst", 4), ("txn_id", 8), ("hid", 8), ("inv_valid", 1), ("inv_hid", 8), ("sender", 8)]
 TAP = [("valid", 1), ("line", 42), ("msg_type", 6), ("point", 2), ("src", 5), ("dst", 5), ("txn_id", 8),
-       ("partition", 3), ("error", 1), ("state_before", 2), ("state_after", 2), ("hash", 32)]
+       ("partition", 3), ("error", 1), ("state_before", 2), ("state_after", 2), ("hash", 32), ("targets", 16),
+       ("hid", 8)]
 LINE_REQ = [("valid", 1), ("line", 42)]
 SNAP = [("valid", 1), ("hid", 8), ("requester", 5), ("opcode", 4), ("txn_id", 8), ("active", 1),
         ("looked_up", 1), ("granted", 1), ("compack_pending", 1)]
@@ -310,6 +311,7 @@ class Bench:
         self.read_error_chance = 0.0
         self.snap_line = None
         self.snapshots = []
+        self.snap_stream = []
         self.bogus_compacks = []
         self.duplicate_log = []
         self.ras_log = []
@@ -494,10 +496,14 @@ class Bench:
         inputs["trc_trk_snap_req"] = pack(LINE_REQ, {"valid": 1, "line": self.snap_line}) \
             if self.snap_line is not None else 0
         self.snap_line = None
+        # the snapshot arrives two entries a cycle, done with the last pair
         if outputs["snap"]:
-            entries = [unpack(SNAP, (outputs["snap"] >> (n * width(SNAP))) & ((1 << width(SNAP)) - 1))
-                       for n in range(8)]
-            self.snapshots.append((self.cycle, entries))
+            pair = [unpack(SNAP, (outputs["snap"] >> (n * width(SNAP))) & ((1 << width(SNAP)) - 1))
+                    for n in range(2)]
+            self.snap_stream.extend(e for e in pair if e["valid"])
+            if outputs["snap"] >> (2 * width(SNAP)):
+                self.snapshots.append((self.cycle, self.snap_stream))
+                self.snap_stream = []
 
         for name, value in inputs.items():
             getattr(dut, name).value = value
@@ -592,7 +598,7 @@ class Bench:
         self.check(self.bi_taps, f"no back-invalidation accept record for slot {slot}")
         tap = self.bi_taps.pop(0)
         self.check(tap["txn_id"] == follows and tap["msg_type"] == 0x31 and tap["point"] == 2 and
-                   tap["src"] == AGENT_HOME and tap["dst"] == AGENT_HOME and
+                   tap["src"] == AGENT_HOME and tap["dst"] == AGENT_HOME and tap["hid"] == SLOT_BASE + slot and
                    (info is None or (tap["line"] == info["line"] and tap["partition"] == info["partition"])),
                    f"slot {slot} accept record {tap}, expected to follow {follows:#x}")
 
@@ -730,7 +736,7 @@ class Bench:
         tap = self.accept_taps.pop(0)
         self.check(tap["line"] == txn.line and tap["msg_type"] == 0x30 and tap["point"] == 2 and
                    tap["src"] == txn.req["requester"] and tap["dst"] == AGENT_HOME and tap["txn_id"] == txn.hid
-                   and tap["partition"] == txn.req["partition"], f"accept record {tap} for {txn.name}")
+                   and tap["hid"] == txn.hid and tap["partition"] == txn.req["partition"], f"accept record {tap} for {txn.name}")
 
     def check_retire(self, txn):
         g = txn.grant
@@ -1238,7 +1244,8 @@ class Bench:
             txn = self.txns[hid]
             if txn.pulled:
                 expected = {"opcode": RSPO_WB_PULL, "dst": txn.cluster, "txn_id": txn.req["txn_id"],
-                            "hid": txn.pull_hid if txn.pull_data else DISCARD, "inv_valid": 0, "inv_hid": 0}
+                            "hid": txn.pull_hid if txn.pull_data else DISCARD, "inv_valid": 0, "inv_hid": 0,
+                            "sender": hid}
                 self.check(rsp == expected and not txn.wbpull_sent, f"pulled WbPull {rsp}, expected {expected}")
                 txn.wbpull_sent = True
                 if txn.pull_data:
@@ -1261,7 +1268,7 @@ class Bench:
                     self.check(txn.line_held is not None, f"own WbPull of {txn.name} before its line")
                 expected_op, expected_hid = RSPO_WB_PULL, hid if own else DISCARD
             expected = {"opcode": expected_op, "dst": txn.cluster, "txn_id": txn.req["txn_id"],
-                        "hid": expected_hid, "inv_valid": 0, "inv_hid": 0}
+                        "hid": expected_hid, "inv_valid": 0, "inv_hid": 0, "sender": hid}
             self.check(rsp == expected, f"response {rsp}, expected {expected}")
             txn.rsp_sent = True
             txn.wbpull_sent = g == G_WB_PULL
@@ -1607,7 +1614,8 @@ async def slot_on_idle_line_with_requests(dut):
 
 @cocotb.test()
 async def snapshot_of_line(dut):
-    """The snapshot shows the first eight entries of a line in home txn_id order, trackers before slots."""
+    """The snapshot shows every entry of a line in home txn_id order, trackers before slots, and a
+    line without entries ends at once."""
     bench = await start(dut)
     bench.ready = {name: 1.0 for name in bench.ready}
     bench.hold_compack = set(range(bench.trackers))
@@ -1620,19 +1628,15 @@ async def snapshot_of_line(dut):
     await bench.run(40)
     bench.create_slot(3, quiet)
     await bench.run(4)
-    for line, count in ((busy, 8), (quiet, 3), (cluster_line(1302), 0)):
+    for line, count in ((busy, 11), (quiet, 3), (cluster_line(1302), 0)):
         bench.snapshots.clear()
         bench.snap_line = line
         await bench.run(16)
         holders = sorted([t.hid for t in bench.txns.values() if not t.freed and t.line == line])
         holders += [SLOT_BASE + s for s, info in bench.slots.items() if info["line"] == line]
-        if count == 0:
-            assert not bench.snapshots
-            continue
         assert len(bench.snapshots) == 1, bench.snapshots
-        entries = bench.snapshots[0][1]
-        shown = [e for e in entries if e["valid"]]
-        assert [e["hid"] for e in shown] == holders[:8] and len(shown) == count, (shown, holders)
+        shown = bench.snapshots[0][1]
+        assert [e["hid"] for e in shown] == holders and len(shown) == count, (shown, holders)
         chain = bench.chain_ids(line)
         for e in shown:
             if e["hid"] >= SLOT_BASE:
