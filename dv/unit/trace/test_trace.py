@@ -456,6 +456,11 @@ async def reset_values(dut):
         _, error, _ = await bench.access(offset, True, 0xFFFFFFFF)
         assert error, f"write to read-only {offset:#x} was not refused"
     assert await bench.read(STATUS) == 0
+    for index in (0, 1, 4095):
+        await bench.write(READ_INDEX, index)
+        for word in range(5):
+            got = await bench.read(READ_DATA + 4 * word)
+            assert got == 0, f"record {index} word {word} reads {got:#x} before any capture"
     first = await bench.read(TIME)
     second = await bench.read(TIME)
     assert 0 < second - first < 10, "TRACE_TIME does not count cycles"
