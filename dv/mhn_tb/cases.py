@@ -7,7 +7,8 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from .cluster import Op
 from .messages import ReqOp
-from .refmodel.trace import TraceReader
+from .refmodel.trace import TraceFilter
+from .tracereader import TraceReader
 
 CASES = Path(__file__).resolve().parents[1] / "tests" / "cases"
 WORD = (1 << 64) - 1
@@ -93,6 +94,7 @@ class CaseRunner:
         self.log = MessageLog(self.bench)
         self.failures = []
         self.reader = None
+        self.alternatives_seen = set()
 
     # symbols
 
@@ -261,7 +263,7 @@ class CaseRunner:
             self.reader = TraceReader(self.env.apb)
             self.env.watchdog.add_progress(lambda: self.reader.accesses)
             traced = next(item["line"] for item in self._order_items() if item.get("port") == "TRACE")
-            await self.reader.set_filter(self.line(traced))
+            await self.reader.set_filter(TraceFilter.line(self.line(traced)))
             await self.reader.start()
         self.start_cycle = self.env.clock_reset.cycle
         self.actors = {a["cluster"] for a in case.get("setup", []) + steps if "cluster" in a}
@@ -305,6 +307,11 @@ class CaseRunner:
         for index, (label, steps, variables) in enumerate(passes):
             self.variables = variables
             await self.one_pass(label, steps, index)
+        if case["expect"].get("every_alternative"):
+            names = [name for alternative in case["expect"]["one_of"] for name in alternative]
+            missing = [name for name in names if name not in self.alternatives_seen]
+            if missing:
+                self.failures.append(f"{case['name']}: no pass of the sweep took {missing}")
         status = await self.env.apb.read(PROTO_STATUS)
         if case["expect"].get("protocol_errors") == 0 and status & 1:
             info = await self.env.apb.read(PROTO_STATUS + 4)
@@ -339,9 +346,11 @@ class CaseRunner:
             if item.get("port") == "TRACE" and not self.trace_has(records, item):
                 self.failures.append(f"{self.name}: no trace record {item}")
         if "one_of" in expect:
-            if not any(self.find_sequence(entries, sequence) is None
-                       for alternative in expect["one_of"] for sequence in alternative.values()):
+            found = [name for alternative in expect["one_of"] for name, sequence in alternative.items()
+                     if self.find_sequence(entries, sequence) is None]
+            if not found:
                 self.failures.append(f"{self.name}: none of {list(a for o in expect['one_of'] for a in o)} seen")
+            self.alternatives_seen.update(found)
         for item in expect.get("absent", []):
             limit = len(entries)
             if "before" in item:
