@@ -176,7 +176,10 @@ module mhn_slice
   rsp_out_msg_t trk_ing_rsp;
   logic ing_trk_rsp_ready;
   logic ing_trk_rsp_left;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the sending tracker is used by the trace inside ingress, not on the port
   rsp_out_msg_t rsp_out_msg;
+  /* verilator lint_on UNUSEDSIGNAL */
   trace_tap_t ing_trc_tap_req;
   trace_tap_t ing_trc_tap_rsp_out;
   trace_req_error_t ing_trc_req_error;
