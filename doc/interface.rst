@@ -1887,12 +1887,14 @@ The line, partition and state fields are filled as below, whether or not
 the message itself carries the line. An RSP out or DAT out record other than
 Retry and CreditGrant takes them from the transaction that sends the
 message, which for the WbPull of a forced WriteBack is the transaction that
-sent the Invalidate. An SNP, RSP in, DAT in or memory record takes them from
-the transaction most recently given its home txn_id. The states use the
-directory encoding (0 I, 1 S, 2 E). A transaction's states are those of its
-lookup result from the cycle in which the tracker table receives it, and 0
-before. A back-invalidation slot's states are the victim's state before and
-I after.
+sent the Invalidate. A memory AW or B record takes them from the transaction
+that handed the write to the memory port, as they stood when it did, because
+that transaction may retire before its AW and B. An SNP, RSP in, DAT in, or
+memory AR or R record takes them from the transaction most recently given its
+home txn_id. The states use the directory encoding (0 I, 1 S, 2 E). A
+transaction's states are those of its lookup result from the cycle in which
+the tracker table receives it, and 0 before. A back-invalidation slot's
+states are the victim's state before and I after.
 
 .. list-table::
    :header-rows: 1

@@ -629,7 +629,10 @@ in five 1R1W copies, one for each of RSP in lane 0, lane 1, DAT in, RSP out and
 DAT out, which ask with the home txn_id in the handshake cycle and get the line
 with the tap. An RSP out and a DAT out ask with the tracker that sends them
 rather than the home txn_id on the port, which is 0xFF for a Nack, a Comp and
-AtomicData.
+AtomicData. A memory write reads its transaction's partition and states from
+the table when it is handed to the memory master, and keeps them in its write
+context for the AW and B records, because the transaction may retire and its
+home txn_id be given again before those.
 
 Capture then takes two stages.
 

@@ -567,6 +567,13 @@ package mhn_pkg;
   localparam int unsigned QUERY_DAT_OUT = 4;
   localparam int unsigned QUERIES = 5;
 
+  // partition and states of a transaction, kept with its memory write
+  typedef struct packed {
+    logic [PARTITION_W-1:0] partition;
+    dir_state_e             state_before;
+    dir_state_e             state_after;
+  } trace_note_t;
+
   // error flag of a REQ record, known three cycles after the handshake
   typedef struct packed {
     logic valid;

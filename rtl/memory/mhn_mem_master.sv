@@ -69,6 +69,8 @@ module mhn_mem_master
 
     // trace and ras
     output trace_tap_t [3:0] mem_trc_tap,
+    output logic [TXN_W-1:0] mem_trc_wr_hid,
+    input trace_note_t trc_mem_wr_note,
     output ras_event_t mem_reg_ras
 );
 
@@ -226,7 +228,12 @@ module mhn_mem_master
     write_context.release_line = write_req.release_line;
     write_context.io_write = write_req.io_write;
     write_context.io_tag = write_req.io_tag;
+    write_context.note = trc_mem_wr_note;
   end
+
+  // the trace notes the writer's partition and states, as the writer may
+  // retire before its AW and B
+  assign mem_trc_wr_hid = write_req.hid;
 
   // reads wait in the hold table for the youngest write to their line
   always_comb begin
@@ -359,6 +366,7 @@ module mhn_mem_master
       .return_db_line (write_context_q[return_id].db_line),
       .return_partial (write_context_q[return_id].partial),
       .return_release (write_context_q[return_id].release_line),
+      .return_note    (write_context_q[return_id].note),
       .mem_wr_handed  (mem_wr_handed),
       .mem_db_release (mem_db_release),
       .aw_valid       (m_axi_awvalid),
@@ -569,10 +577,10 @@ module mhn_mem_master
         tap_b_q.src <= AGENT_MEMORY;
         tap_b_q.dst <= AGENT_HOME;
         tap_b_q.txn_id <= b_hid;
-        tap_b_q.partition <= '0;
+        tap_b_q.partition <= write_context_q[m_axi_bid].note.partition;
         tap_b_q.error <= b_error;
-        tap_b_q.state_before <= DIR_I;
-        tap_b_q.state_after <= DIR_I;
+        tap_b_q.state_before <= write_context_q[m_axi_bid].note.state_before;
+        tap_b_q.state_after <= write_context_q[m_axi_bid].note.state_after;
         tap_b_q.hash <= '0;
       end
     end

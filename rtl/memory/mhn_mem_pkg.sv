@@ -55,6 +55,7 @@ package mhn_mem_pkg;
     logic                   release_line;
     logic                   io_write;
     logic [IO_TAG_W-1:0]    io_tag;
+    trace_note_t            note;
   } write_context_t;
 
   typedef struct packed {
@@ -64,6 +65,7 @@ package mhn_mem_pkg;
     logic [DATA_W-1:0]      data;
     logic [MASK_W-1:0]      strb;
     logic [HASH_W-1:0]      hash;
+    trace_note_t            note;
   } write_data_t;
 
   function automatic logic [DATA_W-1:0] strobe_data(input logic [DATA_W-1:0] data,

@@ -26,6 +26,7 @@ module mhn_mem_write_path
     input  logic [  DB_LINE_W-1:0] return_db_line,
     input  logic                   return_partial,
     input  logic                   return_release,
+    input  trace_note_t            return_note,
 
     // hand-off
     output hid_event_t  mem_wr_handed,
@@ -124,6 +125,7 @@ module mhn_mem_write_path
     return_entry.id = return_id;
     return_entry.line_addr = return_line;
     return_entry.hid = return_hid;
+    return_entry.note = return_note;
     return_entry.data = db_mem_rd_data.data;
     return_entry.strb = return_strb;
     return_entry.hash = line_hash(strobe_data(db_mem_rd_data.data, return_strb));
@@ -201,10 +203,10 @@ module mhn_mem_write_path
         tap_aw_q.src <= AGENT_HOME;
         tap_aw_q.dst <= AGENT_MEMORY;
         tap_aw_q.txn_id <= data_head.hid;
-        tap_aw_q.partition <= '0;
+        tap_aw_q.partition <= data_head.note.partition;
         tap_aw_q.error <= 1'b0;
-        tap_aw_q.state_before <= DIR_I;
-        tap_aw_q.state_after <= DIR_I;
+        tap_aw_q.state_before <= data_head.note.state_before;
+        tap_aw_q.state_after <= data_head.note.state_after;
         tap_aw_q.hash <= data_head.hash;
       end
     end

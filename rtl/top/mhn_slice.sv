@@ -281,6 +281,8 @@ module mhn_slice
   trace_query_t db_trc_query_dat_out;
   ras_event_t db_reg_ras;
   trace_tap_t [3:0] mem_trc_tap;
+  logic [TXN_W-1:0] mem_trc_wr_hid;
+  trace_note_t trc_mem_wr_note;
   ras_event_t mem_reg_ras;
   trace_tap_t io_trc_tap_req;
   trace_tap_t io_trc_tap_rsp;
@@ -651,6 +653,8 @@ module mhn_slice
       .m_axi_rvalid(m_axi_rvalid),
       .m_axi_rready(m_axi_rready),
       .mem_trc_tap(mem_trc_tap),
+      .mem_trc_wr_hid(mem_trc_wr_hid),
+      .trc_mem_wr_note(trc_mem_wr_note),
       .mem_reg_ras(mem_reg_ras)
   );
 
@@ -737,6 +741,8 @@ module mhn_slice
       .sf_trc_result(sf_trk_result),
       .sf_trc_evict(sf_bi_evict),
       .reg_trc_partitions(reg_ing_cfg.partition),
+      .mem_trc_wr_hid(mem_trc_wr_hid),
+      .trc_mem_wr_note(trc_mem_wr_note),
       .reg_trc_req(reg_trc_req),
       .trc_reg_rsp(trc_reg_rsp),
       .trc_reg_irq(trc_reg_irq),

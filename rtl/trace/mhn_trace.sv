@@ -12,6 +12,8 @@ module mhn_trace
     input lookup_result_t sf_trc_result,
     input evict_t sf_trc_evict,
     input logic [REQUESTERS-1:0][PARTITION_W-1:0] reg_trc_partitions,
+    input logic [TXN_W-1:0] mem_trc_wr_hid,
+    output trace_note_t trc_mem_wr_note,
 
     // register window
     input trace_reg_req_t reg_trc_req,
@@ -125,7 +127,9 @@ module mhn_trace
       .queries(trc_queries),
       .query_lines(query_lines),
       .keys(keys),
-      .infos(infos)
+      .infos(infos),
+      .note_hid(mem_trc_wr_hid),
+      .note(trc_mem_wr_note)
   );
 
   // capture and staging

@@ -53,6 +53,8 @@ module mhn_trace_capture
     keys[TAP_IO_REQ] = HID_DISCARD;
     keys[TAP_IO_RSP] = HID_DISCARD;
     keys[TAP_IO_B] = HID_DISCARD;
+    keys[TAP_MEM_AW] = HID_DISCARD;
+    keys[TAP_MEM_B] = HID_DISCARD;
 
     for (int unsigned tap = 0; tap < TAPS; tap++) begin
       tap_fields_s1[tap] = tap_fields(trc_taps[tap]);

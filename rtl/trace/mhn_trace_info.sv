@@ -22,7 +22,9 @@ module mhn_trace_info
 
     // partition and states, read in the cycle they are asked
     input logic [TAPS-1:0][TXN_W-1:0] keys,
-    output trace_info_t [TAPS-1:0] infos
+    output trace_info_t [TAPS-1:0] infos,
+    input logic [TXN_W-1:0] note_hid,
+    output trace_note_t note
 );
 
   localparam int unsigned INDEX_W = $clog2(HOME_IDS);
@@ -94,6 +96,25 @@ module mhn_trace_info
       /* verilator lint_on UNUSEDSIGNAL */
       key_index = info_index(keys[tap]);
       infos[tap] = key_index.known ? info_q[key_index.index] : '0;
+    end
+  end
+
+  // note of a memory write as it is handed over
+  trace_info_t note_info;
+
+  always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */
+    info_index_t note_index;
+    /* verilator lint_on UNUSEDSIGNAL */
+    note_index = info_index(note_hid);
+    note_info = note_index.known ? info_q[note_index.index] : '0;
+    note = '0;
+    if (note_info.given) begin
+      note.partition = note_info.partition;
+      if (note_info.looked_up) begin
+        note.state_before = note_info.state_before;
+        note.state_after = note_info.state_after;
+      end
     end
   end
 
