@@ -447,3 +447,119 @@ class StandInForFwdSharedUnderBackpressure(StandInForFwdShared):
 
     def configure(self):
         return busy_config()
+
+
+@pyuvm.test()
+class WritebackStaleAfterFwdExclusive(WritebackTest):
+    """o's WriteBack is held while r's ReadExclusive is forwarded to o,
+    which sends its held data to r with FwdAck dirty. The WriteBack then
+    finds E{r}: WbPull naming discard, entry unchanged, and r keeps the line
+    in M."""
+
+    async def body(self):
+        bench = self.bench
+        line = self.fresh()
+        await self.modify(3, line, 0x3131)
+        self.env.interconnect.hold("req", 3)
+        writeback = self.start(3, "evict", line)
+        await ClockCycles(self.env.dut.clk, 4)
+        await bench.store(4, line, 0x4141, offset=8, readexclusive=True)
+        forward = self.last_lookup(line, Kind.READ_EXCLUSIVE)
+        await self.until(lambda: forward.answers.get(3) is not None, what="the owner's FwdAck")
+        self.env.interconnect.release("req", 3)
+        await writeback.wait()
+        await bench.quiesce()
+        self.expect(forward, "E{3}", "E{4}", Snoop.FWD_EXCLUSIVE, 1 << 3, Grant.DATA_E)
+        assert forward.answers == {3: "FwdAck dirty"}, forward.answers
+        self.expect(self.last_lookup(line, Kind.WRITE_BACK), "E{4}", "E{4}", grant=Grant.WB_PULL_DISCARD)
+        assert self.wbpulls(3)[-1]["home_txn_id"] == 0xFF
+        assert not self.seen("write")
+        assert self.state(4, line) == M and self.data(4, line) & 0xFFFF == 0x3131
+        await self.finish()
+
+
+@pyuvm.test()
+class CleanEvictCrossingInvalidate(WritebackTest):
+    """A sharer's CleanEvict is held while another cluster's ReadExclusive
+    invalidates it. The sharer answers InvAck from I, and the CleanEvict is
+    then looked up on E{x}: Comp, entry unchanged."""
+
+    async def body(self):
+        bench = self.bench
+        line = self.fresh()
+        await self.share(line, [5, 6])
+        self.env.interconnect.hold("req", 5)
+        evict = self.start(5, "evict", line)
+        await bench.store(7, line, 0x7777, readexclusive=True)
+        txn = self.last_lookup(line, Kind.READ_EXCLUSIVE)
+        await self.until(lambda: txn.retired, what="the ReadExclusive retired")
+        self.env.interconnect.release("req", 5)
+        await evict.wait()
+        await bench.quiesce()
+        self.expect(txn, "S{5,6}", "E{7}", Snoop.INVALIDATE, 1 << 5 | 1 << 6, Grant.DATA_E)
+        assert txn.answers == {5: "InvAck", 6: "InvAck"}, txn.answers
+        self.expect(self.last_lookup(line, Kind.CLEAN_EVICT), "E{7}", "E{7}", grant=Grant.COMP)
+        assert self.entry(line) == "E{7}"
+        await self.finish()
+
+
+@pyuvm.test()
+class CleanEvictCrossingForward(WritebackTest):
+    """The owner's CleanEvict is held while r's ReadShared is forwarded to
+    it. The owner answers FwdAck miss from I, r gets DataS from memory, and
+    the CleanEvict then removes the owner from S{o, r}."""
+
+    async def body(self):
+        bench = self.bench
+        line = self.fresh()
+        await self.share(line, [8])
+        self.env.interconnect.hold("req", 8)
+        evict = self.start(8, "evict", line)
+        await bench.load(9, line)
+        forward = self.last_lookup(line, Kind.READ_SHARED, 9)
+        await self.until(lambda: forward.retired, what="the ReadShared retired")
+        self.env.interconnect.release("req", 8)
+        await evict.wait()
+        await bench.quiesce()
+        self.expect(forward, "E{8}", "S{8,9}", Snoop.FWD_SHARED, 1 << 8, Grant.DATA_S)
+        assert forward.answers == {8: "FwdAck miss"}, forward.answers
+        assert [e["message"] for e in self.messages("DAT_OUT", cluster=9, line=line)] == ["DataS"]
+        self.expect(self.last_lookup(line, Kind.CLEAN_EVICT), "S{8,9}", "S{9}", grant=Grant.COMP)
+        await self.finish()
+
+
+@pyuvm.test()
+class WritebackCreditedStale(WritebackTest):
+    """The credited re-send of a refused WriteBack is held while another
+    cluster's ReadShared is forwarded to the writer, which answers from the
+    held data. An outstanding Forward does not make the WriteBack forced, so
+    it is accepted on its credit and looked up as a stale one."""
+
+    async def body(self):
+        bench = self.bench
+        env = self.env
+        victim = 9
+        cluster = bench.cluster(victim)
+        line = self.fresh()
+        await self.modify(victim, line, 0x9393)
+        reads = await self.exhaust(victim)
+        writeback = self.start(victim, "evict", line)
+        await self.until(lambda: cluster.retries > 0, what="Retry for the WriteBack")
+        env.interconnect.hold("req", victim)
+        env.interconnect.release("snp", 8)
+        await self.until(lambda: cluster.grants > 0, what="CreditGrant")
+        await bench.load(10, line)
+        forward = self.last_lookup(line, Kind.READ_SHARED, 10)
+        await self.until(lambda: forward.retired, what="the ReadShared retired")
+        env.interconnect.release("req", victim)
+        await writeback.wait()
+        for read in reads:
+            await read.wait()
+        await bench.quiesce()
+
+        assert forward.answers == {victim: "FwdAck dirty"}, forward.answers
+        stale = self.last_lookup(line, Kind.WRITE_BACK)
+        assert stale.credited
+        self.expect(stale, "S{9,10}", "S{10}", grant=Grant.WB_PULL_DISCARD)
+        assert self.memory(line) & 0xFFFF == 0x9393
+        await self.finish()
