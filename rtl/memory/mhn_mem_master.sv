@@ -7,7 +7,11 @@ module mhn_mem_master
 
     // requests
     input logic trk_mem_rd_valid,
+    // a direct read's command names the read's own hid and line, so only
+    // its opcode, destination and txn_id are kept
+    /* verilator lint_off UNUSEDSIGNAL */
     input mem_read_req_t trk_mem_rd,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic mem_trk_rd_ready,
     input logic trk_mem_wr_valid,
     input mem_write_req_t trk_mem_wr,
@@ -69,6 +73,8 @@ module mhn_mem_master
 
     // trace and ras
     output trace_tap_t [3:0] mem_trc_tap,
+    output logic [TXN_W-1:0] mem_trc_wr_hid,
+    input trace_note_t trc_mem_wr_note,
     output ras_event_t mem_reg_ras
 );
 
@@ -103,11 +109,11 @@ module mhn_mem_master
   logic [MEM_ID_W-1:0] read_tail;
   logic read_wait;
   logic [MEM_ID_W-1:0] read_wait_id;
-  mem_read_req_t read_req;
+  read_context_t read_req;
   logic issue_valid;
   logic issue_ready;
   logic issue;
-  mem_read_req_t issue_req;
+  read_context_t issue_req;
   logic [MEM_ID_W-1:0] issue_id;
   logic issue_poisoned;
   read_context_t issue_context;
@@ -226,12 +232,24 @@ module mhn_mem_master
     write_context.release_line = write_req.release_line;
     write_context.io_write = write_req.io_write;
     write_context.io_tag = write_req.io_tag;
+    write_context.note = trc_mem_wr_note;
   end
+
+  // the trace notes the writer's partition and states, as the writer may
+  // retire before its AW and B
+  assign mem_trc_wr_hid = write_req.hid;
 
   // reads wait in the hold table for the youngest write to their line
   always_comb begin
-    read_req = trk_mem_rd;
-    read_req.direct_cmd.immediate = '0;
+    read_req.line_addr = trk_mem_rd.line_addr;
+    read_req.hid = trk_mem_rd.hid;
+    read_req.line_valid = trk_mem_rd.line_valid;
+    read_req.db_line = trk_mem_rd.line;
+    read_req.direct = trk_mem_rd.direct;
+    read_req.direct_opcode = trk_mem_rd.direct_cmd.opcode;
+    read_req.direct_dst = trk_mem_rd.direct_cmd.dst;
+    read_req.direct_txn_id = trk_mem_rd.direct_cmd.txn_id;
+    read_req.poisoned = 1'b0;
     if (write_accept && (write_req.line_addr == trk_mem_rd.line_addr)) begin
       read_wait = 1'b1;
       read_wait_id = write_id;
@@ -274,12 +292,7 @@ module mhn_mem_master
   );
 
   always_comb begin
-    issue_context.line_addr = issue_req.line_addr;
-    issue_context.hid = issue_req.hid;
-    issue_context.line_valid = issue_req.line_valid;
-    issue_context.db_line = issue_req.line;
-    issue_context.direct = issue_req.direct;
-    issue_context.direct_cmd = issue_req.direct_cmd;
+    issue_context = issue_req;
     issue_context.poisoned = issue_poisoned;
   end
 
@@ -359,6 +372,7 @@ module mhn_mem_master
       .return_db_line (write_context_q[return_id].db_line),
       .return_partial (write_context_q[return_id].partial),
       .return_release (write_context_q[return_id].release_line),
+      .return_note    (write_context_q[return_id].note),
       .mem_wr_handed  (mem_wr_handed),
       .mem_db_release (mem_db_release),
       .aw_valid       (m_axi_awvalid),
@@ -416,7 +430,15 @@ module mhn_mem_master
     fill.data = m_axi_rdata;
     fill.error = r_error || r_context.poisoned;
     fill.direct = r_context.direct;
-    fill.direct_cmd = r_context.direct_cmd;
+    if (r_context.direct) begin
+      fill.direct_cmd.opcode = r_context.direct_opcode;
+      fill.direct_cmd.dst = r_context.direct_dst;
+      fill.direct_cmd.txn_id = r_context.direct_txn_id;
+      fill.direct_cmd.hid = r_hid;
+      fill.direct_cmd.source = DATSRC_LINE;
+      fill.direct_cmd.line = r_context.db_line;
+      fill.direct_cmd.release_line = 1'b1;
+    end
   end
 
   mhn_fifo #(
@@ -569,10 +591,10 @@ module mhn_mem_master
         tap_b_q.src <= AGENT_MEMORY;
         tap_b_q.dst <= AGENT_HOME;
         tap_b_q.txn_id <= b_hid;
-        tap_b_q.partition <= '0;
+        tap_b_q.partition <= write_context_q[m_axi_bid].note.partition;
         tap_b_q.error <= b_error;
-        tap_b_q.state_before <= DIR_I;
-        tap_b_q.state_after <= DIR_I;
+        tap_b_q.state_before <= write_context_q[m_axi_bid].note.state_before;
+        tap_b_q.state_after <= write_context_q[m_axi_bid].note.state_after;
         tap_b_q.hash <= '0;
       end
     end
