@@ -1022,8 +1022,12 @@ the violations it can see (see Errors).
    arrived first. The re-sent WriteBack is classified as forced. The Retry
    still gets its CreditGrant, which is spent under rule 11.
 10. After receiving a Retry, a cluster sends no new uncredited request until
-    it has received one CreditGrant for every Retry it has received. A forced
-    WriteBack is an answer, not a request, and is always sent.
+    it has received one CreditGrant for every Retry it has received and every
+    uncredited request that it sent after the refused one, before the Retry
+    arrived, has been answered. Admission refuses each of those (rule 1 of
+    Admission of a request), so each gets a Retry, except a WriteBack that is
+    classified as forced, which gets its WbPull. A forced WriteBack is an
+    answer, not a request, and is always sent.
 11. Every CreditGrant is spent on exactly one credited REQ message: a re-send
     of a refused request that still exists, else the cluster's next request,
     else CreditReturn. A cluster that has nothing to send when a CreditGrant
@@ -1204,8 +1208,13 @@ class of weight w is STEP[w] = floor(4096 / w), with a weight of 0 used as 1.
      -
      -
 
-A requester is active while it has a message on REQ (accepted or refused) in
-the last 64 cycles, or while it is waiting for a credit. The system virtual
+A requester is active while it has had a message on REQ (accepted or
+refused) in the last 32 cycles, or while it is waiting for a credit and a
+tracker is available to it. The window is about twice the time a cluster waits
+for its turn when REQ is served round-robin over 16 clusters, so a cluster
+that always has a request ready stays active, and a cluster that had nothing
+to send for 32 cycles stops holding the others back. A requester that waits
+only because its partition is at its cap is not active. The system virtual
 time follows the slowest active requester: in every cycle in which at least
 one requester is active, vt_sys becomes max(vt_sys, m), where m is the
 smallest vt[r] over the active requesters as registered in the previous
@@ -1220,8 +1229,8 @@ r's class at that time:
 In every cycle, a requester whose vt lags vt_sys by more than 2^22 is pulled
 up to vt_sys minus 2^22, so that wrapping never turns a lag into a lead. An
 idle requester is brought up to vt_sys by its next acceptance, so it banks no
-credit while idle, and it leaves the minimum 64 cycles after its last message,
-so it holds back no one. A requester r is ahead when vt[r] minus vt_sys is
+credit while idle, and it leaves the minimum 32 cycles after its last message,
+so it holds back no one for longer. A requester r is ahead when vt[r] minus vt_sys is
 greater than BURST_ALLOWANCE. With every requester busy, a requester of weight
 w can therefore lead the slowest one by at most BURST_ALLOWANCE plus one step,
 and the acceptances of busy requesters settle in proportion to their weights.
@@ -1236,7 +1245,9 @@ tracker is available to it, and it is not ahead. An uncredited request from r
 is decided as follows, in this order.
 
 1. If r is waiting, or holds a credit it has not spent, the request is
-   refused. The request crossed a Retry on its way.
+   refused. Under rule 10 of the cluster obligations such a request was sent
+   before its cluster received the Retry, so one refusal costs only the
+   requests that were already on their way when its Retry left.
 2. If r is ahead, the request is refused.
 3. If r uses fewer than RESERVED_PER_REQUESTER reserved trackers, the request
    is accepted on a reserved tracker.
@@ -2090,13 +2101,26 @@ Admission
      - 15:0
      - ALLOWANCE
      - RW
-     - 8192
+     - 65535
      - How far, in virtual time, a requester may run ahead of the
        system before its requests are refused.
 
 A weight of 0 is used as 1. A write that leaves any weight field at 0 logs
 one configuration error (kind 1, index of the lowest-numbered class whose
 weight is 0).
+
+The reset values suit requesters of equal weight. Every weight is 1, so every
+step is 4096, and BURST_ALLOWANCE is the largest value of its field, 16 steps
+less one. With equal weights and REQ served round-robin, requesters with a
+request ready are accepted in turn, so a lead only comes from a requester
+that sends less often than the others while it stays active. Such a lead
+grows by about one step each time the slower requester misses its turn, and
+it is dropped when that requester stays silent for the 32 cycles of the
+activity window. An allowance of 16 steps keeps these leads from causing a
+refusal. With unequal weights the same allowance lets a busy requester of
+weight 1 lead the slowest busy requester by at most 17 of its own
+acceptances, which the measurement of a share must allow for in its
+warm-up.
 
 Partitions
 ~~~~~~~~~~

@@ -163,9 +163,10 @@ change of that cycle, so the arbiter starts from a flag rather than from a
 comparison. A write to SHARED_CAP or BURST_ALLOWANCE reaches admission one
 cycle after the register changes.
 
-A requester is active for 64 cycles after any message of its own enters I0
-from REQ or from the I/O port, and while it has unanswered Retries. A 7-bit
-count per requester is reloaded at entry and counts down. The smallest ``vt``
+A requester is active for 32 cycles after any message of its own enters I0
+from REQ or from the I/O port, and while it has unanswered Retries and a
+tracker is available to it. A 6-bit count per requester is reloaded at entry
+and counts down. The smallest ``vt``
 of the active requesters is found by a five-level tree over the signed leads
 ``vt[r] - vt_sys`` and registered with a flag that some requester was active.
 In the next cycle ``vt_sys`` takes the registered minimum when it lies ahead,
@@ -193,11 +194,11 @@ shared credit is granted only in the partition of the shared credits the
 requester already holds, so a requester whose partition changes while it
 holds shared credits waits for them to be spent before its next shared grant.
 
-``trk_ing_free`` carries the requester and partition of the freed tracker but
-not the pool it was taken from. Ingress returns a free to the shared pool
-while the requester holds shared trackers and to its reserved pool otherwise.
-This differs from the specification whenever a requester that holds shared
-trackers frees one of its reserved trackers.
+Ingress keeps one flag per tracker that is set when the tracker was taken
+from the shared pool. The flag is written in I2 at the free index of the CAM
+result, where the tracker table allocates, and read at the index that
+``trk_ing_free`` carries, so a freed tracker returns to the pool it was
+taken from.
 
 Credit arbiter
 ~~~~~~~~~~~~~~

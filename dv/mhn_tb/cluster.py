@@ -48,6 +48,8 @@ class Request:
     issue: int = 0
     sent_cycle: int = 0
     msg: ReqMsg = None
+    forced: bool = False
+    sequence: int = 0
 
 
 @dataclass
@@ -74,7 +76,8 @@ class ClusterModel:
 
     It answers every snoop at once from its current state, acknowledges every
     grant that gives it a copy, holds off after a Retry until each Retry has
-    its CreditGrant, and spends every credit on exactly one REQ message.
+    its CreditGrant and every request that crossed the Retry is answered, and
+    spends every credit on exactly one REQ message.
     """
 
     def __init__(self, index, port, golden, clock, rng=None, checker=None, log=None):
@@ -96,6 +99,8 @@ class ClusterModel:
         self.retries = 0
         self.grants = 0
         self.credits = 0
+        self.sequence = 0
+        self.crossing = []
         self.refused = collections.deque()
         self.ops_waiting = collections.deque()
         self.completed = collections.Counter()
@@ -123,7 +128,8 @@ class ClusterModel:
         return bool(self.requests) or bool(self.ops_waiting) or any(r.ops for r in self.lines.values())
 
     def held_off(self):
-        return self.retries > self.grants
+        self.crossing = [r for r in self.crossing if r.state == "sent" and not r.credited]
+        return self.retries > self.grants or bool(self.crossing)
 
     # program operations
 
@@ -254,6 +260,9 @@ class ClusterModel:
             amo_op, amo_size, operand = op.amo_op, op.size, op.operand
         msg = ReqMsg(int(request.opcode), self.index, request.txn_id, addr, int(credited), amo_op, amo_size, operand)
         request.msg = msg
+        request.forced = forced
+        request.sequence = self.sequence
+        self.sequence += 1
         request.sent_cycle = self.clock()
         request.state = "sent"
         self.sent[ReqOp(request.opcode).name] += 1
@@ -375,6 +384,10 @@ class ClusterModel:
                 self.fail(f"Retry for credited txn {msg.txn_id:#x}")
             self.retries += 1
             request.state = "refused"
+            # every uncredited request sent since this one will be refused as well
+            self.crossing += [r for r in self.requests.values()
+                              if r.state == "sent" and not r.credited and not r.forced
+                              and r.sequence > request.sequence]
             writeback = record.writeback
             if writeback is not None and writeback.request is request:
                 writeback.refused = True
@@ -574,16 +587,19 @@ class MixWorkload:
     """The performance mix: ReadShared, ReadExclusive, Upgrade, WriteBack and
     CleanEvict by weight, each where the line's state allows it."""
 
-    def __init__(self, rng, lines, mix, depth=8, hold=(0, 20), stop=None):
+    def __init__(self, rng, lines, mix, depth=8, hold=(0, 20), stop=None, rate=1.0):
         self.rng = rng
         self.lines = list(lines)
         self.mix = mix
         self.depth = depth
         self.hold = hold
         self.stop = stop
+        self.rate = rate
 
     def tick(self, cluster, credit=False):
         if self.stop is not None and self.stop():
+            return
+        if not credit and self.rng.random() >= self.rate:
             return
         if len(cluster.requests) >= self.depth or not cluster.can_request():
             return

@@ -87,7 +87,7 @@ package mhn_pkg;
   localparam int unsigned VT_W = 24;
   localparam int unsigned ALLOWANCE_W = 16;
   localparam int unsigned VT_STEP_W = 13;
-  localparam logic [ALLOWANCE_W-1:0] ALLOWANCE_RESET = 16'd8192;
+  localparam logic [ALLOWANCE_W-1:0] ALLOWANCE_RESET = 16'd65535;
   localparam logic [VT_W-1:0] VT_LAG_LIMIT = 24'h40_0000;
   localparam int unsigned SHARED_TRACKERS = TRACKERS - REQUESTERS * RESERVED_PER_REQUESTER;
   localparam int unsigned CAP_W = 8;
@@ -268,6 +268,7 @@ package mhn_pkg;
     logic                   valid;
     logic [REQUESTER_W-1:0] requester;
     logic [PARTITION_W-1:0] partition;
+    logic [TRACKER_W-1:0]   index;
   } tracker_free_t;
 
   // writeback classification against outstanding invalidates

@@ -24,7 +24,7 @@ module mhn_ingress
     // tracker table
     output cam_search_t ing_trk_search_i1,
     /* verilator lint_off UNUSEDSIGNAL */
-    // the chain tail and the free index are used by the tracker table alone
+    // the chain tail is used by the tracker table alone
     input cam_result_t trk_ing_cam_i2,
     /* verilator lint_on UNUSEDSIGNAL */
     output alloc_req_t ing_trk_alloc_i2,
@@ -318,6 +318,7 @@ module mhn_ingress
       .pool_has_credit_i2(pool_has_credit_i2),
       .pool_first_wait_i2(pool_first_wait_i2),
       .admit_i2(admit_i2),
+      .pool_alloc_index_i2(trk_ing_cam_i2.free_index),
       .arb_choice(arb_choice),
       .pool_grant(pool_grant),
       .pool_grant_rewait(pool_grant_rewait),
@@ -336,6 +337,7 @@ module mhn_ingress
       .reg_ing_weight(reg_ing_cfg.weight),
       .ing_vt_entry_i0(entry_i0),
       .pool_unanswered(pool_unanswered),
+      .pool_available(pool_available),
       .acceptance_i2(acceptance_i2),
       .vt_ahead(vt_ahead)
   );

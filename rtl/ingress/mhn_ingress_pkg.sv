@@ -9,7 +9,7 @@ package mhn_ingress_pkg;
   localparam int unsigned STAGE_COUNT_W = 2;
 
   // a requester stays active this many cycles after its last message
-  localparam int unsigned ACTIVE_CYCLES = 64;
+  localparam int unsigned ACTIVE_CYCLES = 32;
   localparam int unsigned ACTIVE_COUNT_W = $clog2(ACTIVE_CYCLES + 1);
 
   // queues on rsp out

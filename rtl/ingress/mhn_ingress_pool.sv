@@ -17,6 +17,7 @@ module mhn_ingress_pool
     output logic pool_has_credit_i2,
     output logic pool_first_wait_i2,
     input admit_event_t admit_i2,
+    input logic [TRACKER_W-1:0] pool_alloc_index_i2,
 
     // credit grant
     input requester_event_t arb_choice,
@@ -43,6 +44,11 @@ module mhn_ingress_pool
   logic [REQUESTERS-1:0][PARTITION_W-1:0] credit_partition_q;
   logic [PARTITIONS-1:0][SHARED_W-1:0] partition_used_q;
   logic [SHARED_W-1:0] shared_used_q;
+
+  // pool of each allocated tracker
+  logic [TRACKERS-1:0] tracker_shared_q;
+  logic allocate_i2;
+  logic allocate_shared_i2;
 
   // unanswered retries, and those that have left rsp out
   logic [REQUESTERS-1:0][WAIT_W-1:0] wait_total_q;
@@ -113,10 +119,20 @@ module mhn_ingress_pool
   assign pool_grant_rewait = wait_total_q[arb_choice.requester] > WAIT_W'(1)
       || (admit_i2.valid && admit_i2.refuse && admit_i2.requester == arb_choice.requester);
 
-  // The free does not say which pool its tracker came from, so it is
-  // returned to the shared pool while the requester holds shared trackers.
-  assign free_shared = held_shared_q[trk_ing_free.requester] != '0
-      || held_reserved_q[trk_ing_free.requester] == '0;
+  // pool recorded at allocation
+  assign allocate_i2 = admit_i2.valid
+      && (admit_i2.take_reserved || admit_i2.take_shared || admit_i2.spend_credit);
+  assign allocate_shared_i2 = admit_i2.take_shared || (admit_i2.spend_credit && credit_shared_i2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracker_shared_q <= '0;
+    end else if (allocate_i2) begin
+      tracker_shared_q[pool_alloc_index_i2] <= allocate_shared_i2;
+    end
+  end
+
+  assign free_shared = tracker_shared_q[trk_ing_free.index];
 
   // per-requester counts
   always_ff @(posedge clk or negedge rst_n) begin

@@ -73,6 +73,7 @@ module mhn_trk_retire
     free.valid = retire_q;
     free.requester = requester[retire_index_q];
     free.partition = partition[retire_index_q];
+    free.index = retire_index_q;
   end
 
 endmodule

@@ -6,9 +6,9 @@ IO_REQUESTER = 16
 VT_BITS = 24
 VT_MASK = (1 << VT_BITS) - 1
 VT_LAG_LIMIT = 1 << 22
-ALLOWANCE_RESET = 8192
+ALLOWANCE_RESET = 65535
 STEP = [4096] + [4096 // w for w in range(1, 16)]
-ACTIVE_WINDOW = 64
+ACTIVE_WINDOW = 32
 
 # Ingress takes a few cycles from the REQ handshake to its decision, and a
 # retirement reaches the counters some cycles after its last port event. The
@@ -83,6 +83,8 @@ class Admission:
         self.uses = []
         self.acceptances = []
         self.refusals = []
+        # (cycle, requester, txn_id, reason or None for an acceptance), in REQ order
+        self.decisions = []
         self.io_outstanding = 0
         self.messages = [[] for _ in range(REQUESTERS)]
         self.refusal_reasons = collections.Counter()
@@ -109,7 +111,22 @@ class Admission:
         if index < len(cycles) and cycles[index] < cycle:
             return True
         granted = bisect.bisect_left(self.grants_sent[requester], cycle)
-        return self.retries_given[requester] > granted
+        if self.retries_given[requester] <= granted:
+            return False
+        return self._available(requester, cycle)
+
+    def _available(self, requester, cycle):
+        """Whether a tracker is available to a waiting requester. A requester
+        that waits only for its partition's cap is not active; when the
+        bounds cannot tell, the system time is taken as uncertain."""
+        reserved_low, reserved_high, shared_low, shared_high, part_low, part_high = self._counts(cycle, requester)
+        cap = self.caps[self.partition[requester]]
+        if reserved_high < self.reserved or (shared_high < self.shared and part_high < cap):
+            return True
+        if reserved_low >= self.reserved and (shared_low >= self.shared or part_low >= cap):
+            return False
+        self.vt_jump = cycle
+        return True
 
     def advance(self, cycle):
         """The system virtual time up to the given cycle: it follows the
@@ -199,6 +216,7 @@ class Admission:
                     use.owner = txn
                     self.accept_time(r)
                     self.acceptances.append((cycle, r, txn.kind))
+                    self.decisions.append((cycle, r, txn.txn_id, None))
                 elif use is not None:
                     use.freed_low = use.freed_high = cycle
             return
@@ -214,6 +232,7 @@ class Admission:
             self.refusals.append((cycle, r))
             reason = "waiting" if waiting else {True: "ahead", None: "ahead or not"}.get(ahead, "no tracker")
             self.refusal_reasons[reason] += 1
+            self.decisions.append((cycle, r, txn.txn_id, reason))
             if waiting or ahead is not False:
                 return
             if reserved_high < self.reserved:
@@ -236,6 +255,7 @@ class Admission:
         self.uses.append(TrackerUse(r, self.partition[r], pool, cycle, cycle, owner=txn))
         self.accept_time(r)
         self.acceptances.append((cycle, r, txn.kind))
+        self.decisions.append((cycle, r, txn.txn_id, None))
 
     def _possible_waiter(self, cycle, requester):
         for w in range(REQUESTERS):

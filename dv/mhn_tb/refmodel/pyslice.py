@@ -87,7 +87,7 @@ class PySlice:
         self.earmarks = collections.defaultdict(list)
         self.weights = [1, 1, 1, 1]
         self.klass = [0] * 17
-        self.allowance = 8192
+        self.allowance = 65535
         self.cycle = 0
         self.req_idle = True
         self.discard_hids = set()
@@ -449,7 +449,8 @@ class PySlice:
         self.cycle = cycle
         active = [r for r in range(17)
                   if (self.last_message[r] is not None and cycle - self.last_message[r] <= ACTIVE_WINDOW)
-                  or self.retries[r] > self.grants[r]]
+                  or (self.retries[r] > self.grants[r]
+                      and (self.reserved_used[r] < self.reserved or self.shared_used < self.shared))]
         if active:
             lead = min(vt_diff(self.vt[r], self.vt_sys) for r in active)
             if lead > 0:

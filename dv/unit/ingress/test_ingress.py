@@ -33,7 +33,7 @@ RESERVED = 2
 SHARED = TRACKERS - REQUESTERS * RESERVED
 VT_BITS = 24
 LAG_LIMIT = 1 << 22
-ACTIVE_CYCLES = 64
+ACTIVE_CYCLES = 32
 HID_DISCARD = 0xFF
 AGENT_HOME = 17
 
@@ -60,7 +60,7 @@ CAM_RESULT = [("hit", 1), ("head_hid", 8), ("tail_hid", 8), ("duplicate", 1), ("
               ("free_index", TRACKER_W)]
 ALLOC = [("valid", 1), ("opcode", 4), ("requester", 5), ("partition", 3), ("txn_id", 8), ("addr", 48),
          ("amo_op", 4), ("amo_size", 1), ("operand", 128), ("io_tag", 5), ("db_valid", 1), ("db_line", 6)]
-FREE = [("valid", 1), ("requester", 5), ("partition", 3)]
+FREE = [("valid", 1), ("requester", 5), ("partition", 3), ("index", TRACKER_W)]
 INV_QUERY = [("valid", 1), ("hid", 8), ("cluster", 4)]
 RSP_OUT = [("opcode", 3), ("dst", 4), ("txn_id", 8), ("hid", 8), ("inv_valid", 1), ("inv_hid", 8)]
 TAP = [("valid", 1), ("line_addr", 42), ("msg_type", 6), ("point", 2), ("src", 5), ("dst", 5),
@@ -266,7 +266,8 @@ class AdmissionModel:
 
     def step(self, msg, free, retries_left, req_valid, entered=()):
         """Advance one cycle. Returns the decision and the grant."""
-        active = [self.active_left[r] > 0 or self.wait_total[r] > 0 for r in range(REQUESTERS)]
+        active = [self.active_left[r] > 0 or (self.wait_total[r] > 0 and self.available(r))
+                  for r in range(REQUESTERS)]
         decision = self.decide(msg) if msg else None
         grant = self.choose_grant(decision)
         new_wait = []
@@ -603,7 +604,8 @@ class Bench:
         self.free = self.pick_free()
         if self.free is not None:
             requester, partition, _ = self.trackers[self.free]
-            dut.trk_ing_free.value = pack(FREE, {"valid": 1, "requester": requester, "partition": partition})
+            dut.trk_ing_free.value = pack(FREE, {"valid": 1, "requester": requester, "partition": partition,
+                                                 "index": self.free})
         else:
             dut.trk_ing_free.value = 0
 
