@@ -2934,30 +2934,36 @@ cleared, and nothing can read them until they are written again.
 Performance targets
 -------------------
 
-Each target is measured in a run of 20,000 cycles counted from the end of the
-init walk. The first 1,000 cycles are warm-up, and the measurement runs from
-the first acceptance after warm-up to the end of the run. Memory never
-back-pressures, and the cluster models answer snoops, grants and credits as
-their rules require.
+The admission targets are measured over the 20,000 cycles that follow a
+warm-up of 1,000 cycles after the init walk, from the first acceptance after
+warm-up to the end of the run. The trace target is measured in a run of
+20,000 cycles from the end of the init walk, whose first 1,000 cycles are
+warm-up. Memory never back-pressures, and the cluster models answer snoops,
+grants and credits as their rules require. Registers not named in the table
+keep their reset values.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 22 60
+   :widths: 16 20 44 20
 
    * - Target
      - Figure
      - Traffic
+     - Registers
    * - Throughput
      - At least 0.9 acceptances per cycle.
-     - 16 clusters in one class with equal weights, each with enough requests
-       in flight. ReadShared 50%, ReadExclusive 20%, Upgrade 10%, WriteBack
-       10% and CleanEvict 10%, each where the cluster's line state allows it.
-       A working set that fits in the filter, so that no request evicts.
-       Memory answers in 50 cycles, clusters answer snoops within 8 cycles,
-       and the interconnect serves the clusters on REQ in round-robin order.
+     - 16 clusters, each with enough requests in flight. ReadShared 50%,
+       ReadExclusive 20%, Upgrade 10%, WriteBack 10% and CleanEvict 10%, each
+       where the cluster's line state allows it. A working set that fits in
+       the filter, so that no request evicts. Memory answers in 50 cycles,
+       clusters answer snoops within 8 cycles, and the interconnect serves
+       the clusters on REQ in round-robin order.
+     - Reset values (one class, equal weights).
    * - Throughput with a capped partition
-     - At least 0.9 acceptances per cycle.
-     - As above, with clusters 8 to 15 in partition 1 and SHARED_CAP[1] at 4.
+     - At least 0.9 acceptances per cycle, and no refusal of a partition 0
+       cluster for running ahead.
+     - As above.
+     - REQUESTER_CFG[8] to [15] in partition 1, SHARED_CAP[1] at 4.
    * - Flood
      - Every victim request is accepted within 64 cycles of its first
        refusal, counted between the REQ handshakes of the refused attempt
@@ -2965,17 +2971,20 @@ their rules require.
      - Cluster 0 always has a request ready. Clusters 1 to 15 each offer 10%
        of an equal share of REQ (1 request in 160 cycles on average). Memory
        answers in 200 cycles, so the flooder can hold every shared tracker
-       its cap allows. Equal weights, the throughput mix, and clusters that
-       re-send in the cycle after a CreditGrant arrives.
+       its cap allows. The throughput mix, and clusters that re-send in the
+       cycle after a CreditGrant arrives.
+     - Reset values (one class, equal weights).
    * - Share
      - Each cluster's share of the acceptances is within 10% (relative) of
        its weight's share, w / 60 for a cluster of weight w.
-     - Classes 0 to 3 with weights 8, 4, 2 and 1, four clusters in each
-       (clusters 4k to 4k + 3 in class k). Every cluster always has a request
-       ready. Memory answers in 50 cycles.
+     - Every cluster always has a request ready. Memory answers in 50
+       cycles.
+     - REQUESTER_CFG[4k] to [4k + 3] in class k, CLASS_WEIGHT with weights
+       8, 4, 2 and 1 for classes 0 to 3.
    * - Trace
      - No dropped record (TRACE_DROPS stays 0).
      - The throughput traffic, plus a hot line that all 16 clusters read and
        one cluster then writes, so that it sees repeated 15-sharer
        invalidations. The trace filter selects the hot line (full address
        mask, every agent, type and partition).
+     - Reset values, and the trace filter.

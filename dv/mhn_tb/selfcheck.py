@@ -77,8 +77,11 @@ def trace_records(port_log, accepts):
 
 
 def run(seed=1, cycles=4000, build="default", lines=24, workload="random", log_level=logging.WARNING,
-        evicting=False, rate=0.3, depth=3, trace=False):
-    """Clusters, fabric, Python slice, reference model and checkers in one loop."""
+        evicting=False, rate=0.3, depth=3, trace=False, memory_latency=12, stall=0.2, latency=(0, 6),
+        classes=None, weights=None):
+    """Clusters, fabric, Python slice, reference model and checkers in one loop.
+    A callable workload gets the cluster, the lines and the stop test and
+    returns the cluster's workload."""
     logging.basicConfig(level=log_level)
     rng = random.Random(seed)
     random.seed(seed)
@@ -86,8 +89,13 @@ def run(seed=1, cycles=4000, build="default", lines=24, workload="random", log_l
     memory = {}
     golden = Golden()
     model = SliceModel(config, memory_reader=lambda addr: memory.get(addr >> 6, 0))
-    slice_ = PySlice(config, memory, random.Random(seed + 1), stall=0.2)
-    fabric = Fabric(rng)
+    slice_ = PySlice(config, memory, random.Random(seed + 1), memory_latency=memory_latency, stall=stall)
+    fabric = Fabric(rng, latency)
+    if classes is not None:
+        slice_.klass[:len(classes)] = classes
+        slice_.weights = list(weights)
+        model.admission.klass[:len(classes)] = classes
+        model.admission.weights = list(weights)
     checker = CoherenceChecker(model)
     clock = lambda: fabric.cycle
     clusters = [ClusterModel(c, Port(fabric, c), golden, clock, random.Random(seed * 100 + c), checker)
@@ -107,7 +115,9 @@ def run(seed=1, cycles=4000, build="default", lines=24, workload="random", log_l
     running = [True]
     gate = SetGate(config.sf_sets) if evicting else None
     for cluster in clusters:
-        if workload == "random":
+        if callable(workload):
+            cluster.workload = workload(cluster, base, lambda: not running[0])
+        elif workload == "random":
             cluster.workload = RandomWorkload(cluster.rng, base, depth=depth, rate=rate, stop=lambda: not running[0],
                                               gate=gate)
         else:
@@ -197,6 +207,7 @@ def run(seed=1, cycles=4000, build="default", lines=24, workload="random", log_l
                                 f"{traced[first:first + 4]}, model {modelled[first:first + 4]}")
     open_ops = {c.index: c.outstanding_ops for c in clusters if c.outstanding_ops}
     return {
+        "model": model,
         "cycles": cycle,
         "problems": problems,
         "open": open_ops,

@@ -1,76 +1,90 @@
+import collections
+
 import pyuvm
 from cocotb.triggers import ClockCycles
 
-from mhn_tb.benchtest import BenchTest, results_dir
-from mhn_tb.cluster import ReadSharedWorkload
-from mhn_tb.env import TbConfig
-from mhn_tb.interconnect import InterconnectConfig
-from mhn_tb.memory import MemoryConfig
-from mhn_tb.refmodel import Kind
+from mhn_tb import perf
+from mhn_tb.benchtest import BenchTest
+from mhn_tb.cluster import MixWorkload
 
-BUILDS = ("default",)
 SEEDS = [8801]
-TIMEOUT = 1800
-RUN = 20000
-WARM_UP = 1000
+TIMEOUT = 2400
 TARGET = 0.9
+DEPTH = 7
 
 
 @pyuvm.test()
-class ThroughputReadShared(BenchTest):
-    """Acceptances per cycle over 20,000 cycles with the throughput target's
-    setup and ReadShared as the only request: 16 clusters in one class with
-    enough requests in flight, a working set that fits in the filter, memory
-    answering in 50 cycles without backpressure, snoops answered within 8
-    cycles and REQ served round-robin."""
+class Throughput(BenchTest):
+    """Acceptances per cycle with the full request mix from 16 clusters of
+    equal weight, reset register values, a working set that fits the filter
+    and 50-cycle memory. Refusals are logged by reason, with the longest
+    cascade of refusals that crossed an earlier Retry."""
+
+    partitioned = False
 
     def configure(self):
-        config = TbConfig(memory=MemoryConfig(read_latency=(50, 50), write_latency=(50, 50)), watchdog_cycles=4000)
-        config.interconnect = InterconnectConfig()
-        config.interconnect.set_latency(0, 3)
-        return config
+        return perf.perf_config(50)
 
     def prepare(self):
-        sets = self.env.build_config.sf_sets
-        self.working_set = [0x40000 + (index * 7919) % (8 * sets) for index in range(2048)]
+        self.working_set = perf.working_set(self.env.build_config)
         self.bench.init_lines(self.working_set)
+
+    async def setup_registers(self):
+        pass
 
     async def body(self):
         bench = self.bench
-        reads = {"open": 0, "peak": 0, "issued": 0, "sum": 0, "cycles": 0}
-
-        def count():
-            pending = bench.pending
-            reads["open"] += len(pending.get("m_ar", ())) - len(pending.get("m_r", ()))
-            reads["issued"] += len(pending.get("m_ar", ()))
-            reads["peak"] = max(reads["peak"], reads["open"])
-            reads["sum"] += reads["open"]
-            reads["cycles"] += 1
-
-        bench.clock_reset.on_edge(count, 4)
-        start = self.env.clock_reset.cycle
+        build = self.env.build_config
+        await self.setup_registers()
         running = [True]
         for cluster in bench.clusters:
-            cluster.workload = ReadSharedWorkload(cluster.rng, self.working_set, depth=6,
-                                                  stop=lambda: not running[0])
-        await ClockCycles(self.env.dut.clk, RUN)
+            cluster.workload = MixWorkload(cluster.rng, self.working_set, perf.MIX, depth=DEPTH,
+                                           stop=lambda: not running[0])
+        start = self.env.clock_reset.cycle
+        await ClockCycles(self.env.dut.clk, perf.WARM_UP + perf.MEASURED)
         end = self.env.clock_reset.cycle
         running[0] = False
         await bench.quiesce()
-        accepted = sorted(cycle for cycle, requester, kind in bench.model.admission.acceptances
-                          if kind == Kind.READ_SHARED and start + WARM_UP <= cycle <= end)
-        assert accepted, "no ReadShared was accepted after the warm-up"
-        window = end - accepted[0]
-        rate = len(accepted) / window
-        self.logger.info("%d ReadShared accepted, %d refusals in the run (%s)", len(accepted),
-                         len(bench.model.admission.refusals), dict(bench.model.admission.refusal_reasons))
-        self.logger.info("memory reads: %.3f per cycle, %.1f in flight on average, %d at most",
-                         reads["issued"] / reads["cycles"], reads["sum"] / reads["cycles"], reads["peak"])
-        text = (f"Throughput on ReadShared traffic only, a first figure before the full request mix: "
-                f"{rate:.3f} accepted requests per cycle over {window} cycles after a {WARM_UP}-cycle warm-up "
-                f"(target {TARGET}); measured by make test, test_perf_throughput.ThroughputReadShared, "
-                f"default build.\n")
-        (results_dir() / "throughput.txt").write_text(text)
-        self.logger.info(text.strip())
+
+        admission = bench.model.admission
+        value, accepted, window = perf.rate(admission, start + perf.WARM_UP, end)
+        longest, _ = perf.cascades(admission)
+        kinds = {kind.name: count for kind, count in
+                 collections.Counter(k for _, _, k in admission.acceptances).items()}
+        self.logger.info("acceptances by type %s", kinds)
+        self.logger.info("%d refusals by reason %s, longest cascade %d", len(admission.refusals),
+                         dict(admission.refusal_reasons), longest)
+        self.check_partitions(admission, start + perf.WARM_UP, end)
+        name = "throughput_capped" if self.partitioned else "throughput"
+        text = (f"{value:.3f} accepted requests per cycle over {window} cycles after a {perf.WARM_UP}-cycle "
+                f"warm-up (target {TARGET}), {len(admission.refusals)} refusals, longest cascade {longest}; "
+                f"make test, test_perf_throughput.{type(self).__name__}, {build.name} build")
+        perf.report(name, build.name, text)
+        self.logger.info(text)
         bench.final_checks()
-        assert rate >= TARGET, f"{rate:.3f} accepted ReadShared per cycle, target {TARGET}"
+        assert value >= TARGET, f"{value:.3f} accepted requests per cycle, target {TARGET}"
+
+    def check_partitions(self, admission, start, end):
+        pass
+
+
+@pyuvm.test()
+class ThroughputCappedPartition(Throughput):
+    """As Throughput, with clusters 8 to 15 in partition 1 and SHARED_CAP[1]
+    at 4. The clusters of partition 0 are never refused for running ahead,
+    because a requester that waits only for its cap holds back no one."""
+
+    partitioned = True
+
+    async def setup_registers(self):
+        for cluster in range(8, 16):
+            await self.bench.write_register(0x0100 + 4 * cluster, 1)
+        await self.bench.write_register(0x0220 + 4 * 1, 4)
+
+    def check_partitions(self, admission, start, end):
+        ahead = [(cycle, r) for cycle, r, _, reason in admission.decisions
+                 if r < 8 and reason in ("ahead", "ahead or not") and start <= cycle <= end]
+        capped, _, _ = perf.rate(admission, start, end, requesters=range(8, 16))
+        self.logger.info("partition 1 (capped): %.3f accepted per cycle; partition 0 refused %d times as ahead",
+                         capped, len(ahead))
+        assert not ahead, f"partition 0 refused as ahead while partition 1 waited for its cap: {ahead[:5]}"

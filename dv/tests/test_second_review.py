@@ -5,10 +5,9 @@ import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.axi import AxiResp
 
+from mhn_tb import perf
 from mhn_tb.benchtest import BenchTest
 from mhn_tb.cluster import M, Op, RandomWorkload, ReadSharedWorkload
-from mhn_tb.env import TbConfig
-from mhn_tb.memory import MemoryConfig
 from mhn_tb.pacing import Pacing
 from mhn_tb.refmodel import Kind
 from mhn_tb.refmodel.trace import TraceReader, TraceRebuild
@@ -165,12 +164,13 @@ class BackInvalidationInAcceptOrder(ReviewTest):
 
 @pyuvm.test()
 class SharesUnderWeights(ReviewTest):
-    """SR-6: classes 0 to 3 with weights 8, 4, 2 and 1 and four clusters each,
-    every cluster always having a request ready: each cluster's share of the
-    acceptances is within 10% of w / 60."""
+    """Classes 0 to 3 with weights 8, 4, 2 and 1 and four clusters each, every
+    cluster always having a request ready, reset values otherwise: each
+    cluster's share of the acceptances over 20,000 cycles after a 1,000-cycle
+    warm-up is within 10% of w / 60."""
 
     def configure(self):
-        return TbConfig(memory=MemoryConfig(read_latency=(50, 50), write_latency=(50, 50)))
+        return perf.perf_config(50)
 
     async def body(self):
         bench = self.bench
@@ -184,17 +184,23 @@ class SharesUnderWeights(ReviewTest):
         for cluster in bench.clusters:
             cluster.workload = ReadSharedWorkload(cluster.rng, lines, depth=12, stop=lambda: not running[0])
         start = env.clock_reset.cycle
-        await ClockCycles(env.dut.clk, 7000)
+        await ClockCycles(env.dut.clk, perf.WARM_UP + perf.MEASURED)
         end = env.clock_reset.cycle
         running[0] = False
         await bench.quiesce()
         counts = collections.Counter(r for cycle, r, _ in bench.model.admission.acceptances
-                                     if start + 1000 <= cycle <= end)
+                                     if start + perf.WARM_UP <= cycle <= end)
         total = sum(counts.values())
         weights = [8, 4, 2, 1]
         shares = {c: counts[c] / total for c in range(16)}
-        self.logger.info("shares %s", {c: round(s * 60, 2) for c, s in shares.items()})
-        wrong = {c: round(shares[c] * 60, 2) for c in range(16)
-                 if abs(shares[c] - weights[c // 4] / 60) > 0.1 * weights[c // 4] / 60}
+        errors = {c: shares[c] * 60 / weights[c // 4] - 1 for c in range(16)}
+        worst = max(range(16), key=lambda c: abs(errors[c]))
+        self.logger.info("shares x 60 %s", {c: round(s * 60, 2) for c, s in shares.items()})
+        text = (f"{total} acceptances, worst share cluster {worst} at {shares[worst] * 60:.2f}/60 against "
+                f"{weights[worst // 4]}/60 ({errors[worst] * 100:+.1f}%), limit 10%; "
+                f"make test, test_second_review.SharesUnderWeights, {env.build_config.name} build")
+        perf.report("shares", env.build_config.name, text)
+        self.logger.info(text)
+        wrong = {c: round(shares[c] * 60, 2) for c in range(16) if abs(errors[c]) > 0.1}
         assert not wrong, f"clusters outside 10% of their weight (share x 60): {wrong}"
         bench.final_checks()

@@ -149,14 +149,31 @@ class Admission:
         if not self.vt_exact:
             return None
         lead = vt_diff(self.vt[requester], self.vt_sys) - self.allowance
-        margin = 2 * self.step(requester)
+        # a requester may be accepted in every cycle of the decision window
+        margin = (SLACK + 2) * self.step(requester)
         if self.vt_jump is not None and cycle - self.vt_jump <= 2 * SLACK:
+            return None
+        if self._activity_moves(requester, cycle):
             return None
         if lead > margin:
             return True
         if lead <= -margin:
             return False
         return None
+
+    def _activity_moves(self, requester, cycle):
+        """Whether another requester starts or ends a window of activity
+        within SLACK cycles of the decision, which can move vt_sys at once."""
+        for other in range(REQUESTERS):
+            if other == requester:
+                continue
+            cycles = self.messages[other]
+            index = bisect.bisect_left(cycles, cycle - ACTIVE_WINDOW - SLACK)
+            if index < len(cycles) and cycles[index] < cycle + SLACK:
+                last = cycles[bisect.bisect_left(cycles, cycle + SLACK) - 1]
+                if last >= cycle - SLACK or abs(last + ACTIVE_WINDOW - cycle) <= SLACK:
+                    return True
+        return False
 
     def io_accepted(self):
         # an I/O acceptance is not seen at the ports, so later virtual times are unknown
@@ -238,12 +255,13 @@ class Admission:
             if reserved_high < self.reserved:
                 self.fail(f"{where}: refused while its own reserved tracker was free")
             elif shared_high < self.shared and part_high < cap and not self._possible_waiter(cycle, r):
-                self.fail(f"{where}: refused while a shared tracker was free and no requester waited")
+                self.fail(f"{where}: refused while a shared tracker was free and no requester waited "
+                          f"({self._times(cycle)})")
             return
         if waiting:
             self.fail(f"{where}: accepted while the requester waited for a credit")
         elif ahead:
-            self.fail(f"{where}: accepted while the requester was ahead of the system time")
+            self.fail(f"{where}: accepted while the requester was ahead of the system time ({self._times(cycle)})")
         elif reserved_low >= self.reserved and (shared_low >= self.shared or part_low >= cap):
             self.fail(f"{where}: accepted with no tracker available")
         if reserved_high < self.reserved:
@@ -256,6 +274,12 @@ class Admission:
         self.accept_time(r)
         self.acceptances.append((cycle, r, txn.kind))
         self.decisions.append((cycle, r, txn.txn_id, None))
+
+    def _times(self, cycle):
+        leads = {r: (vt_diff(self.vt[r], self.vt_sys), [c for c in self.messages[r] if cycle - 64 <= c < cycle],
+                     self._waiting(r))
+                 for r in range(REQUESTERS) if self._active(r, cycle)}
+        return f"lead, last message and wait of the active requesters {leads}, allowance {self.allowance}"
 
     def _possible_waiter(self, cycle, requester):
         for w in range(REQUESTERS):
@@ -279,3 +303,21 @@ class Admission:
     def unanswered_retries(self):
         return {r: len(self.retries_sent[r]) - len(self.grants_sent[r])
                 for r in range(IO_REQUESTER) if len(self.retries_sent[r]) != len(self.grants_sent[r])}
+
+
+def credit_order(waiters, classes, weights, turn=0, turn_grants=0):
+    """Requesters in the order the credit arbiter grants them one credit each,
+    from waiters given oldest first, when every waiter stays a candidate."""
+    waiting = list(waiters)
+    order = []
+    while waiting:
+        present = {classes[r] for r in waiting}
+        if turn in present and turn_grants < (weights[turn] or 1):
+            turn_grants += 1
+        else:
+            turn = next((turn + k) % 4 for k in range(1, 5) if (turn + k) % 4 in present)
+            turn_grants = 1
+        chosen = next(r for r in waiting if classes[r] == turn)
+        waiting.remove(chosen)
+        order.append(chosen)
+    return order

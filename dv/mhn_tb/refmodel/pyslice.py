@@ -90,6 +90,9 @@ class PySlice:
         self.allowance = 65535
         self.cycle = 0
         self.req_idle = True
+        self.req_seen = False
+        self.turn = 0
+        self.turn_grants = 0
         self.discard_hids = set()
         self.replay = collections.deque()
         self.accepts = []
@@ -100,6 +103,7 @@ class PySlice:
     def req(self, msg):
         r = msg.src
         self.last_message[r] = self.cycle
+        self.req_seen = True
         if msg.opcode == Kind.CREDIT_RETURN:
             self.spent[r] += 1
             self._release_earmark(r)
@@ -164,8 +168,15 @@ class PySlice:
 
     # admission
 
+    def _available(self, r):
+        return self.reserved_used[r] < self.reserved or self.shared_used < self.shared
+
+    def _ahead(self, r):
+        return vt_diff(self.vt[r], self.vt_sys) > self.allowance
+
     def _eligible_waiter(self):
-        return any(self.retries[w] > self.grants[w] and self.retry_left[w] > self.grants[w] for w in range(17))
+        return any(self.retries[w] > self.grants[w] and self.retry_left[w] > self.grants[w]
+                   and self._available(w) and not self._ahead(w) for w in range(17))
 
     def _refuse(self, msg):
         r = msg.src
@@ -204,27 +215,33 @@ class PySlice:
             self.shared_used -= 1
 
     def _credit_arbiter(self):
-        candidates = [w for w in range(16) if self.retries[w] > self.grants[w] and self.retry_left[w] > self.grants[w]]
-        candidates.sort(key=lambda w: self.waiting_since.get(w, 0))
-        for w in candidates:
-            if self.reserved_used[w] < self.reserved:
-                pool = "R"
-            elif self.shared_used < self.shared:
-                pool = "S"
-            else:
-                continue
-            if pool == "R":
-                self.reserved_used[w] += 1
-            else:
-                self.shared_used += 1
-            self.earmarks[w].append(pool)
-            self.grants[w] += 1
-            if self.retries[w] > self.grants[w]:
-                self.waiting_since[w] = self.cycle
-            else:
-                self.waiting_since.pop(w, None)
-            self.credit_q.append(RspOutMsg(1, w, 0, NO_HID))
+        self.req_idle = not self.req_seen
+        self.req_seen = False
+        candidates = [w for w in range(16) if self.retries[w] > self.grants[w] and self.retry_left[w] > self.grants[w]
+                      and self._available(w) and (not self._ahead(w) or self.req_idle)]
+        if not candidates:
             return
+
+        # weighted round-robin over the classes, then the longest waiter
+        present = {self.klass[w] for w in candidates}
+        keep = self.turn in present and self.turn_grants < (self.weights[self.turn] or 1)
+        chosen = self.turn if keep else next((self.turn + k) % 4 for k in range(1, 5) if (self.turn + k) % 4 in present)
+        self.turn_grants = self.turn_grants + 1 if keep else 1
+        self.turn = chosen
+        w = min((w for w in candidates if self.klass[w] == chosen), key=lambda w: self.waiting_since.get(w, 0))
+
+        pool = "R" if self.reserved_used[w] < self.reserved else "S"
+        if pool == "R":
+            self.reserved_used[w] += 1
+        else:
+            self.shared_used += 1
+        self.earmarks[w].append(pool)
+        self.grants[w] += 1
+        if self.retries[w] > self.grants[w]:
+            self.waiting_since[w] = self.cycle
+        else:
+            self.waiting_since.pop(w, None)
+        self.credit_q.append(RspOutMsg(1, w, 0, NO_HID))
 
     # chains and lookups
 
