@@ -175,6 +175,7 @@ module mhn_slice
   logic trk_ing_rsp_valid;
   rsp_out_msg_t trk_ing_rsp;
   logic ing_trk_rsp_ready;
+  logic ing_trk_rsp_left;
   rsp_out_msg_t rsp_out_msg;
   trace_tap_t ing_trc_tap_req;
   trace_tap_t ing_trc_tap_rsp_out;
@@ -210,6 +211,7 @@ module mhn_slice
   mem_write_req_t trk_mem_wr;
   logic mem_trk_wr_ready;
   hid_event_t mem_wr_handed;
+  mem_io_b_t mem_io_b;
   logic trk_alu_req_valid;
   alu_req_t trk_alu_req;
   logic alu_trk_req_ready;
@@ -389,6 +391,7 @@ module mhn_slice
       .trk_ing_rsp_valid(trk_ing_rsp_valid),
       .trk_ing_rsp(trk_ing_rsp),
       .ing_trk_rsp_ready(ing_trk_rsp_ready),
+      .ing_trk_rsp_left(ing_trk_rsp_left),
       .rsp_out_valid(rsp_out_valid),
       .rsp_out_ready(rsp_out_ready),
       .rsp_out_msg(rsp_out_msg),
@@ -443,6 +446,7 @@ module mhn_slice
       .trk_ing_rsp_valid(trk_ing_rsp_valid),
       .trk_ing_rsp(trk_ing_rsp),
       .ing_trk_rsp_ready(ing_trk_rsp_ready),
+      .ing_trk_rsp_left(ing_trk_rsp_left),
       .trk_trc_tap_accept(trk_trc_tap_accept),
       .trk_trc_tap_bi_accept(trk_trc_tap_bi_accept),
       .trc_trk_snap_req(trc_trk_snap_req),
@@ -586,6 +590,7 @@ module mhn_slice
       .bi_mem_wr(bi_mem_wr),
       .mem_bi_wr_ready(mem_bi_wr_ready),
       .mem_wr_handed(mem_wr_handed),
+      .mem_io_b(mem_io_b),
       .mem_db_rd(mem_db_rd),
       .db_mem_rd_ready(db_mem_rd_ready),
       .db_mem_rd_data(db_mem_rd_data),
@@ -677,6 +682,7 @@ module mhn_slice
       .ing_io_admit(ing_io_admit),
       .ing_io_credit(ing_io_credit),
       .trk_io_done(trk_io_done),
+      .mem_io_b(mem_io_b),
       .io_db_alloc(io_db_alloc),
       .db_io_alloc_ready(db_io_alloc_ready),
       .db_io_alloc_line(db_io_alloc_line),
