@@ -1208,15 +1208,13 @@ class of weight w is STEP[w] = floor(4096 / w), with a weight of 0 used as 1.
      -
      -
 
-A requester is active for 32 cycles after each of its requests that is
-accepted, or refused while a tracker is available to it, and while it is
-waiting for a credit and a tracker is available to it. The window is about
-twice the time a cluster waits for its turn when REQ is served round-robin
-over 16 clusters, so a cluster that always has a request ready stays active,
-and a cluster that had nothing to send for 32 cycles stops holding the others
-back. A refusal for want of a tracker leaves the activity of its requester
-unchanged, so a requester held back by its partition's cap holds back no one
-else. The system virtual
+A requester is active while it has had a message on REQ (accepted or
+refused) in the last 32 cycles, or while it is waiting for a credit and a
+tracker is available to it. The window is about twice the time a cluster waits
+for its turn when REQ is served round-robin over 16 clusters, so a cluster
+that always has a request ready stays active, and a cluster that had nothing
+to send for 32 cycles stops holding the others back. A requester that waits
+only because its partition is at its cap is not active. The system virtual
 time follows the slowest active requester: in every cycle in which at least
 one requester is active, vt_sys becomes max(vt_sys, m), where m is the
 smallest vt[r] over the active requesters as registered in the previous
@@ -1231,12 +1229,11 @@ r's class at that time:
 In every cycle, a requester whose vt lags vt_sys by more than 2^22 is pulled
 up to vt_sys minus 2^22, so that wrapping never turns a lag into a lead. An
 idle requester is brought up to vt_sys by its next acceptance, so it banks no
-credit while idle, and it leaves the minimum 32 cycles after its last
-acceptance, so it holds back no one for longer. A requester r is ahead when
-vt[r] minus vt_sys is greater than BURST_ALLOWANCE. With every requester
-busy, a requester of weight w can therefore lead the slowest one by at most
-BURST_ALLOWANCE plus one step, and the acceptances of busy requesters settle
-in proportion to their weights.
+credit while idle, and it leaves the minimum 32 cycles after its last message,
+so it holds back no one for longer. A requester r is ahead when vt[r] minus vt_sys is
+greater than BURST_ALLOWANCE. With every requester busy, a requester of weight
+w can therefore lead the slowest one by at most BURST_ALLOWANCE plus one step,
+and the acceptances of busy requesters settle in proportion to their weights.
 
 Admission of a request
 ~~~~~~~~~~~~~~~~~~~~~~

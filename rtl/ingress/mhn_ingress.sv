@@ -98,7 +98,7 @@ module mhn_ingress
   logic duplicate_i2;
   admit_event_t admit_i2;
   requester_event_t acceptance_i2;
-  requester_event_t activity_i2;
+  requester_event_t entry_i0;
   requester_event_t new_wait_i2;
   retry_entry_t retry_entry_i2;
   forced_entry_t forced_entry_i2;
@@ -194,6 +194,10 @@ module mhn_ingress
     end
   end
 
+  // every message entering i0 makes its requester active for virtual time
+  assign entry_i0.valid = req_fire || io_fire;
+  assign entry_i0.requester = entry_msg.requester;
+
   // i0 decode
   always_comb begin
     i0_class = '0;
@@ -266,12 +270,6 @@ module mhn_ingress
   assign acceptance_i2.valid = allocate_i2;
   assign acceptance_i2.requester = i2_msg_q.requester;
 
-  // A refusal while the requester has no tracker available leaves its
-  // activity alone, so a requester held by its cap holds back no one.
-  assign activity_i2.valid = allocate_i2
-      || (refuse_i2 && (pool_reserved_free_i2 || pool_shared_free_i2));
-  assign activity_i2.requester = i2_msg_q.requester;
-
   assign new_wait_i2.valid = refuse_i2 && pool_first_wait_i2;
   assign new_wait_i2.requester = i2_msg_q.requester;
 
@@ -338,7 +336,7 @@ module mhn_ingress
       .reg_ing_allowance(reg_ing_cfg.allowance),
       .reg_ing_class(reg_ing_cfg.qos_class),
       .reg_ing_weight(reg_ing_cfg.weight),
-      .ing_vt_activity_i2(activity_i2),
+      .ing_vt_entry_i0(entry_i0),
       .pool_unanswered(pool_unanswered),
       .pool_available(pool_available),
       .acceptance_i2(acceptance_i2),

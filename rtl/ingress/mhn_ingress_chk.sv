@@ -176,8 +176,8 @@ module mhn_ingress_chk
     assert property (settled_q |-> lead[VT_W-1] || !lead[VT_W-2]);
     a_ahead_exact :
     assert property (settled_q |-> vt_ahead[r] == !over[VT_W-1]);
-    a_active_after_decision :
-    assert property (u_vtime.ing_vt_activity_i2.valid && u_vtime.ing_vt_activity_i2.requester == REQUESTER_W'(r)
+    a_active_after_entry :
+    assert property (u_vtime.ing_vt_entry_i0.valid && u_vtime.ing_vt_entry_i0.requester == REQUESTER_W'(r)
                      |=> u_vtime.active[r] [* ACTIVE_CYCLES]);
   end
 

@@ -9,7 +9,7 @@ module mhn_ingress_vtime
     input logic [REQUESTERS-1:0][QOS_W-1:0] reg_ing_class,
     input logic [QOS_CLASSES-1:0][WEIGHT_W-1:0] reg_ing_weight,
 
-    input requester_event_t ing_vt_activity_i2,
+    input requester_event_t ing_vt_entry_i0,
     input logic [REQUESTERS-1:0] pool_unanswered,
     input logic [REQUESTERS-1:0] pool_available,
     input requester_event_t acceptance_i2,
@@ -59,7 +59,7 @@ module mhn_ingress_vtime
       active_count_q <= '0;
     end else begin
       for (int unsigned r = 0; r < REQUESTERS; r++) begin
-        if (ing_vt_activity_i2.valid && ing_vt_activity_i2.requester == REQUESTER_W'(r)) begin
+        if (ing_vt_entry_i0.valid && ing_vt_entry_i0.requester == REQUESTER_W'(r)) begin
           active_count_q[r] <= ACTIVE_COUNT_W'(ACTIVE_CYCLES);
         end else if (active_count_q[r] != '0) begin
           active_count_q[r] <= active_count_q[r] - 1'b1;

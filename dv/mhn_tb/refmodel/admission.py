@@ -87,7 +87,6 @@ class Admission:
         self.decisions = []
         self.io_outstanding = 0
         self.messages = [[] for _ in range(REQUESTERS)]
-        self.activity = [[] for _ in range(REQUESTERS)]
         self.refusal_reasons = collections.Counter()
         self.vt_cycle = None
         self.vt_jump = None
@@ -103,11 +102,11 @@ class Admission:
         self.vt[requester] = (start + self.step(requester)) & VT_MASK
 
     def message(self, requester, cycle):
-        """A REQ message, which may make its requester active once decided."""
+        """A REQ message from the requester, accepted or not, makes it active."""
         self.messages[requester].append(cycle)
 
     def _active(self, requester, cycle):
-        cycles = self.activity[requester]
+        cycles = self.messages[requester]
         index = bisect.bisect_left(cycles, cycle - ACTIVE_WINDOW)
         if index < len(cycles) and cycles[index] < cycle:
             return True
@@ -163,19 +162,17 @@ class Admission:
         return None
 
     def _activity_moves(self, requester, cycle):
-        """Whether another requester may start or end a window of activity
+        """Whether another requester starts or ends a window of activity
         within SLACK cycles of the decision, which can move vt_sys at once."""
         for other in range(REQUESTERS):
             if other == requester:
                 continue
-            messages = self.messages[other]
-            index = bisect.bisect_left(messages, cycle - SLACK)
-            if index < len(messages) and messages[index] < cycle + SLACK:
-                return True
-            activity = self.activity[other]
-            index = bisect.bisect_left(activity, cycle + SLACK) - 1
-            if index >= 0 and abs(activity[index] + ACTIVE_WINDOW - cycle) <= SLACK:
-                return True
+            cycles = self.messages[other]
+            index = bisect.bisect_left(cycles, cycle - ACTIVE_WINDOW - SLACK)
+            if index < len(cycles) and cycles[index] < cycle + SLACK:
+                last = cycles[bisect.bisect_left(cycles, cycle + SLACK) - 1]
+                if last >= cycle - SLACK or abs(last + ACTIVE_WINDOW - cycle) <= SLACK:
+                    return True
         return False
 
     def io_accepted(self):
@@ -237,7 +234,6 @@ class Admission:
                     self.accept_time(r)
                     self.acceptances.append((cycle, r, txn.kind))
                     self.decisions.append((cycle, r, txn.txn_id, None))
-                    self.activity[r].append(cycle)
                 elif use is not None:
                     use.freed_low = use.freed_high = cycle
             return
@@ -254,11 +250,6 @@ class Admission:
             reason = "waiting" if waiting else {True: "ahead", None: "ahead or not"}.get(ahead, "no tracker")
             self.refusal_reasons[reason] += 1
             self.decisions.append((cycle, r, txn.txn_id, reason))
-            if reserved_high < self.reserved or (shared_high < self.shared and part_high < cap):
-                self.activity[r].append(cycle)
-            elif reserved_low < self.reserved or (shared_low < self.shared and part_low < cap):
-                self.activity[r].append(cycle)
-                self.vt_jump = cycle
             if waiting or ahead is not False:
                 return
             if reserved_high < self.reserved:
@@ -283,10 +274,9 @@ class Admission:
         self.accept_time(r)
         self.acceptances.append((cycle, r, txn.kind))
         self.decisions.append((cycle, r, txn.txn_id, None))
-        self.activity[r].append(cycle)
 
     def _times(self, cycle):
-        leads = {r: (vt_diff(self.vt[r], self.vt_sys), [c for c in self.activity[r] if cycle - 64 <= c < cycle],
+        leads = {r: (vt_diff(self.vt[r], self.vt_sys), [c for c in self.messages[r] if cycle - 64 <= c < cycle],
                      self._waiting(r))
                  for r in range(REQUESTERS) if self._active(r, cycle)}
         return f"lead, last message and wait of the active requesters {leads}, allowance {self.allowance}"

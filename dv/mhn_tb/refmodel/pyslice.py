@@ -102,6 +102,7 @@ class PySlice:
 
     def req(self, msg):
         r = msg.src
+        self.last_message[r] = self.cycle
         self.req_seen = True
         if msg.opcode == Kind.CREDIT_RETURN:
             self.spent[r] += 1
@@ -179,8 +180,6 @@ class PySlice:
 
     def _refuse(self, msg):
         r = msg.src
-        if self._available(r):
-            self.last_message[r] = self.cycle
         if self.retries[r] == self.grants[r]:
             self.waiting_since.setdefault(r, self.cycle)
         self.retries[r] += 1
@@ -189,7 +188,6 @@ class PySlice:
     def _accept(self, msg, pool, counted=False):
         r = msg.src
         hid = self.free_hids.popleft()
-        self.last_message[r] = self.cycle
         tracker = Tracker(hid, msg, self.cycle, 0)
         tracker.pool = pool
         if counted:

@@ -264,11 +264,10 @@ class AdmissionModel:
             self.events.append("grant_ahead")
         return g, keep, chosen_class
 
-    def step(self, msg, free, retries_left, req_valid):
+    def step(self, msg, free, retries_left, req_valid, entered=()):
         """Advance one cycle. Returns the decision and the grant."""
         active = [self.active_left[r] > 0 or (self.wait_total[r] > 0 and self.available(r))
                   for r in range(REQUESTERS)]
-        available = [self.available(r) for r in range(REQUESTERS)]
         decision = self.decide(msg) if msg else None
         grant = self.choose_grant(decision)
         new_wait = []
@@ -334,8 +333,6 @@ class AdmissionModel:
 
         # virtual time
         accepted = msg.requester if decision and decision.kind == "accept" else None
-        refused = msg.requester if decision and decision.kind == "refuse" else None
-        refreshed = accepted if accepted is not None else refused if refused is not None and available[refused] else None
         vt_sys = self.vt_sys
         vt = list(self.vt)
         for r in range(REQUESTERS):
@@ -350,7 +347,7 @@ class AdmissionModel:
         leads = [(signed24(vt[r] - vt_sys), vt[r]) for r in range(REQUESTERS) if active[r]]
         self.minimum = min(leads)[1] if leads else None
         for r in range(REQUESTERS):
-            self.active_left[r] = ACTIVE_CYCLES if r == refreshed else max(self.active_left[r] - 1, 0)
+            self.active_left[r] = ACTIVE_CYCLES if r in entered else max(self.active_left[r] - 1, 0)
         self.req_idle_previous = not req_valid
         return decision, granted
 
@@ -646,12 +643,15 @@ class Bench:
         io_valid = int(dut.io_ing_req_valid.value)
         io_ready = int(dut.ing_io_req_ready.value)
         self.check(not (req_valid and req_ready and io_valid and io_ready), "REQ and I/O entered together")
+        entered = []
         if req_valid and req_ready:
+            entered.append(self.req_msg.requester)
             self.pipeline[self.cycle + DECISION_LATENCY] = self.req_msg
             self.clusters[self.req_msg.requester].sent[self.req_msg.txn_id] = self.req_msg
             self.req_msg = None
             self.count("req")
         if io_valid and io_ready:
+            entered.append(IO)
             self.pipeline[self.cycle + DECISION_LATENCY] = self.io_msg
             self.io_msg = None
             self.count("io")
@@ -696,7 +696,7 @@ class Bench:
             self.free_trackers.add(self.free)
             free = (requester, info["pool"])
             self.count("free")
-        decision, granted = model.step(msg, free, retries_left, req_valid)
+        decision, granted = model.step(msg, free, retries_left, req_valid, entered)
         for event in model.events:
             self.count(event)
         model.events.clear()
