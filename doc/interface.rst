@@ -1209,12 +1209,15 @@ class of weight w is STEP[w] = floor(4096 / w), with a weight of 0 used as 1.
      -
 
 A requester is active while it has had a message on REQ (accepted or
-refused) in the last 32 cycles, or while it is waiting for a credit and a
-tracker is available to it. The window is about twice the time a cluster waits
-for its turn when REQ is served round-robin over 16 clusters, so a cluster
-that always has a request ready stays active, and a cluster that had nothing
-to send for 32 cycles stops holding the others back. A requester that waits
-only because its partition is at its cap is not active. The system virtual
+refused) in the last 32 cycles, or while it is waiting for a credit, unless it
+is held by its cap. A requester is held by its cap while it uses all its
+reserved trackers and its partition uses SHARED_CAP shared trackers, but fewer
+than SHARED shared trackers are used in all. Such a requester cannot be
+accepted until its own partition frees a tracker, so it must not hold back the
+others. The window is about twice the time a cluster waits for its turn when
+REQ is served round-robin over 16 clusters, so a cluster that always has a
+request ready stays active, and a cluster that had nothing to send for 32
+cycles stops holding the others back. The system virtual
 time follows the slowest active requester: in every cycle in which at least
 one requester is active, vt_sys becomes max(vt_sys, m), where m is the
 smallest vt[r] over the active requesters as registered in the previous

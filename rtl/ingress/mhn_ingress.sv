@@ -110,6 +110,7 @@ module mhn_ingress
   logic [REQUESTERS-1:0] pool_waiting;
   logic [REQUESTERS-1:0] pool_unanswered;
   logic [REQUESTERS-1:0] pool_available;
+  logic [REQUESTERS-1:0] pool_cap_held;
   requester_event_t rsp_retry_left;
   logic io_credit_q;
 
@@ -326,6 +327,7 @@ module mhn_ingress
       .pool_waiting(pool_waiting),
       .pool_unanswered(pool_unanswered),
       .pool_available(pool_available),
+      .pool_cap_held(pool_cap_held),
       .trk_ing_free(trk_ing_free),
       .rsp_retry_left(rsp_retry_left)
   );
@@ -338,7 +340,7 @@ module mhn_ingress
       .reg_ing_weight(reg_ing_cfg.weight),
       .ing_vt_entry_i0(entry_i0),
       .pool_unanswered(pool_unanswered),
-      .pool_available(pool_available),
+      .pool_cap_held(pool_cap_held),
       .acceptance_i2(acceptance_i2),
       .vt_ahead(vt_ahead)
   );

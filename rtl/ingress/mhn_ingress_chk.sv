@@ -178,7 +178,7 @@ module mhn_ingress_chk
     assert property (settled_q |-> vt_ahead[r] == !over[VT_W-1]);
     a_active_after_entry :
     assert property (u_vtime.ing_vt_entry_i0.valid && u_vtime.ing_vt_entry_i0.requester == REQUESTER_W'(r)
-                     |=> u_vtime.active[r] [* ACTIVE_CYCLES]);
+                     |=> (u_vtime.active[r] || u_pool.pool_cap_held[r]) [* ACTIVE_CYCLES]);
   end
 
   // system virtual time

@@ -26,6 +26,7 @@ module mhn_ingress_pool
     output logic [REQUESTERS-1:0] pool_waiting,
     output logic [REQUESTERS-1:0] pool_unanswered,
     output logic [REQUESTERS-1:0] pool_available,
+    output logic [REQUESTERS-1:0] pool_cap_held,
 
     // tracker frees and retries that left rsp out
     input tracker_free_t trk_ing_free,
@@ -93,6 +94,7 @@ module mhn_ingress_pool
       pool_unanswered[r] = wait_total_q[r] != '0;
       pool_available[r] = reserved_free[r] || (pool_free_q && partition_free_q[requester_partition[r]]
           && (!credit_from_shared[r] || credit_partition_q[r] == requester_partition[r]));
+      pool_cap_held[r] = !reserved_free[r] && pool_free_q && !partition_free_q[requester_partition[r]];
     end
   end
 

@@ -108,25 +108,27 @@ class Admission:
     def _active(self, requester, cycle):
         cycles = self.messages[requester]
         index = bisect.bisect_left(cycles, cycle - ACTIVE_WINDOW)
-        if index < len(cycles) and cycles[index] < cycle:
-            return True
-        granted = bisect.bisect_left(self.grants_sent[requester], cycle)
-        if self.retries_given[requester] <= granted:
-            return False
-        return self._available(requester, cycle)
+        recent = index < len(cycles) and cycles[index] < cycle
+        if not recent:
+            granted = bisect.bisect_left(self.grants_sent[requester], cycle)
+            if self.retries_given[requester] <= granted:
+                return False
+        return not self._cap_held(requester, cycle)
 
-    def _available(self, requester, cycle):
-        """Whether a tracker is available to a waiting requester. A requester
-        that waits only for its partition's cap is not active; when the
-        bounds cannot tell, the system time is taken as uncertain."""
-        reserved_low, reserved_high, shared_low, shared_high, part_low, part_high = self._counts(cycle, requester)
+    def _cap_held(self, requester, cycle):
+        """Whether the requester uses its reserved trackers and its partition
+        is at its cap while the shared pool has room. When the bounds cannot
+        tell, the system time is taken as uncertain."""
         cap = self.caps[self.partition[requester]]
-        if reserved_high < self.reserved or (shared_high < self.shared and part_high < cap):
+        if cap >= self.shared:
+            return False
+        reserved_low, reserved_high, shared_low, shared_high, part_low, part_high = self._counts(cycle, requester)
+        if reserved_low >= self.reserved and part_low >= cap and shared_high < self.shared:
             return True
-        if reserved_low >= self.reserved and (shared_low >= self.shared or part_low >= cap):
+        if reserved_high < self.reserved or part_high < cap or shared_low >= self.shared:
             return False
         self.vt_jump = cycle
-        return True
+        return False
 
     def advance(self, cycle):
         """The system virtual time up to the given cycle: it follows the

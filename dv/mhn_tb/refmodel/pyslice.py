@@ -466,8 +466,7 @@ class PySlice:
         self.cycle = cycle
         active = [r for r in range(17)
                   if (self.last_message[r] is not None and cycle - self.last_message[r] <= ACTIVE_WINDOW)
-                  or (self.retries[r] > self.grants[r]
-                      and (self.reserved_used[r] < self.reserved or self.shared_used < self.shared))]
+                  or self.retries[r] > self.grants[r]]
         if active:
             lead = min(vt_diff(self.vt[r], self.vt_sys) for r in active)
             if lead > 0:

@@ -196,6 +196,11 @@ class AdmissionModel:
         return (self.reserved_used[r] < RESERVED
                 or (self.shared_used < SHARED and self.partition_used[p] < self.cfg.cap[p]))
 
+    def cap_held(self, r):
+        p = self.cfg.partition[r]
+        return (self.reserved_used[r] >= RESERVED and self.shared_used < SHARED
+                and self.partition_used[p] >= self.cfg.cap[p])
+
     def eligible(self, r):
         return self.wait_ready[r] > 0 and self.available(r) and not self.ahead(r)
 
@@ -266,8 +271,10 @@ class AdmissionModel:
 
     def step(self, msg, free, retries_left, req_valid, entered=()):
         """Advance one cycle. Returns the decision and the grant."""
-        active = [self.active_left[r] > 0 or (self.wait_total[r] > 0 and self.available(r))
+        active = [(self.active_left[r] > 0 or self.wait_total[r] > 0) and not self.cap_held(r)
                   for r in range(REQUESTERS)]
+        if any((self.active_left[r] > 0 or self.wait_total[r] > 0) and self.cap_held(r) for r in range(REQUESTERS)):
+            self.events.append("cap_held")
         decision = self.decide(msg) if msg else None
         grant = self.choose_grant(decision)
         new_wait = []
@@ -887,6 +894,20 @@ async def grant_yields_to_admission(dut):
                   credit_return_chance=0.0)
     await bench.run()
     require(bench, "grant_ahead", "grant_yields", "accept_shared")
+
+
+@cocotb.test()
+async def capped_requester_holds_back_no_one(dut):
+    """Half the requesters share a partition with a cap far below the pool, so
+    they are often held by it while the others run, and leave the system
+    virtual time to the others while held."""
+    rng = random.Random(17)
+    cfg = default_config(rng, allowance=3000, caps=[SHARED, 3, SHARED, SHARED, SHARED, SHARED, SHARED, SHARED])
+    cfg.partition = [r % 2 for r in range(REQUESTERS)]
+    cfg.weight = [1, 1, 1, 1]
+    bench = Bench(dut, 17, cfg, cycles=6000, lifetime=(40, 200), idle_chance=0.0, error_chance=0.0)
+    await bench.run()
+    require(bench, "cap_held", "refuse_full", "refuse_ahead", "accept_shared", "grant")
 
 
 @cocotb.test()
