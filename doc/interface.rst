@@ -1230,7 +1230,9 @@ r's class at that time:
 * vt[r] = start + STEP[w]
 
 In every cycle, a requester whose vt lags vt_sys by more than 2^22 is pulled
-up to vt_sys minus 2^22, so that wrapping never turns a lag into a lead. An
+up to vt_sys minus 2^22, so that wrapping never turns a lag into a lead. A
+requester held by its cap whose vt lags vt_sys is pulled up to vt_sys in every
+cycle, so that it banks no credit while its partition keeps it out. An
 idle requester is brought up to vt_sys by its next acceptance, so it banks no
 credit while idle, and it leaves the minimum 32 cycles after its last message,
 so it holds back no one for longer. A requester r is ahead when vt[r] minus vt_sys is

@@ -138,7 +138,14 @@ module mhn_ingress_vtime
   // next time and ahead flag, for an acceptance and for none
   always_comb begin
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
-      vt_idle[r] = lagging[r] ? vt_sys_q - VT_LAG_LIMIT : vt_q[r];
+      // A requester held by its cap follows vt_sys, so it banks nothing while kept out.
+      if (pool_cap_held[r] && lead_sys[r][VT_W-1]) begin
+        vt_idle[r] = vt_sys_q;
+      end else if (lagging[r]) begin
+        vt_idle[r] = vt_sys_q - VT_LAG_LIMIT;
+      end else begin
+        vt_idle[r] = vt_q[r];
+      end
       vt_accepted[r] = (lead_sys[r][VT_W-1] ? vt_sys_q : vt_q[r]) + VT_W'(step[r]);
       over_idle[r] = vt_idle[r] - VT_W'(threshold_q) - vt_sys_next;
       over_accepted[r] = vt_accepted[r] - VT_W'(threshold_q) - vt_sys_next;

@@ -141,7 +141,9 @@ class Admission:
                     self.vt_jump = now
                 self.vt_sys = (self.vt_sys + min(leads)) & VT_MASK
             for other in range(REQUESTERS):
-                if vt_diff(self.vt_sys, self.vt[other]) > VT_LAG_LIMIT:
+                if vt_diff(self.vt_sys, self.vt[other]) > 0 and self._cap_held(other, now):
+                    self.vt[other] = self.vt_sys
+                elif vt_diff(self.vt_sys, self.vt[other]) > VT_LAG_LIMIT:
                     self.vt[other] = (self.vt_sys - VT_LAG_LIMIT) & VT_MASK
         self.vt_cycle = max(cycle, self.vt_cycle or cycle)
 

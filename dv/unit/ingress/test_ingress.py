@@ -271,7 +271,8 @@ class AdmissionModel:
 
     def step(self, msg, free, retries_left, req_valid, entered=()):
         """Advance one cycle. Returns the decision and the grant."""
-        active = [(self.active_left[r] > 0 or self.wait_total[r] > 0) and not self.cap_held(r)
+        held = [self.cap_held(r) for r in range(REQUESTERS)]
+        active = [(self.active_left[r] > 0 or self.wait_total[r] > 0) and not held[r]
                   for r in range(REQUESTERS)]
         if any((self.active_left[r] > 0 or self.wait_total[r] > 0) and self.cap_held(r) for r in range(REQUESTERS)):
             self.events.append("cap_held")
@@ -343,7 +344,9 @@ class AdmissionModel:
         vt_sys = self.vt_sys
         vt = list(self.vt)
         for r in range(REQUESTERS):
-            if r != accepted and signed24(self.vt[r] - vt_sys) < -LAG_LIMIT:
+            if r != accepted and held[r] and signed24(self.vt[r] - vt_sys) < 0:
+                self.vt[r] = vt_sys
+            elif r != accepted and signed24(self.vt[r] - vt_sys) < -LAG_LIMIT:
                 self.vt[r] = (vt_sys - LAG_LIMIT) % (1 << VT_BITS)
         if accepted is not None:
             start = self.vt[accepted] if signed24(self.vt[accepted] - vt_sys) >= 0 else vt_sys
