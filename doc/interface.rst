@@ -1211,10 +1211,11 @@ class of weight w is STEP[w] = floor(4096 / w), with a weight of 0 used as 1.
 A requester is active while it has had a message on REQ (accepted or
 refused) in the last 32 cycles, or while it is waiting for a credit, unless it
 is held by its cap. A requester is held by its cap while it uses all its
-reserved trackers and its partition uses SHARED_CAP shared trackers, but fewer
-than SHARED shared trackers are used in all. Such a requester cannot be
-accepted until its own partition frees a tracker, so it must not hold back the
-others. The window is about twice the time a cluster waits for its turn when
+reserved trackers and its partition uses SHARED_CAP shared trackers, where
+SHARED_CAP is less than SHARED. Such a requester cannot be accepted until its
+own partition frees a tracker, so it must not hold back the others. A
+partition whose cap is SHARED or more is limited only by the pool, which all
+partitions share, and its requesters are never held by their cap. The window is about twice the time a cluster waits for its turn when
 REQ is served round-robin over 16 clusters, so a cluster that always has a
 request ready stays active, and a cluster that had nothing to send for 32
 cycles stops holding the others back. The system virtual

@@ -166,8 +166,9 @@ cycle after the register changes.
 A requester is active for 32 cycles after any message of its own enters I0
 from REQ or from the I/O port, and while it has unanswered Retries, unless it
 is held by its cap. A 6-bit count per requester is reloaded at entry and
-counts down. The cap flag is taken from the registered free flags of the
-pool and of the partition and from the reserved count, and it also selects
+counts down. The cap flag is taken from the registered free flag of the
+partition, a registered flag that its cap is below SHARED, and the reserved
+count, and it also selects
 ``vt_sys`` as the held value of a lagging requester, beside the lag clamp. The smallest ``vt``
 of the active requesters is found by a five-level tree over the signed leads
 ``vt[r] - vt_sys`` and registered with a flag that some requester was active.

@@ -61,6 +61,7 @@ module mhn_ingress_pool
 
   // shared trackers left, as flags registered for the start of the cycle
   logic [PARTITIONS-1:0] partition_free_q;
+  logic [PARTITIONS-1:0] cap_below_pool_q;
   logic pool_free_q;
   logic [PARTITIONS-1:0] partition_free_next;
   logic pool_free_next;
@@ -94,7 +95,8 @@ module mhn_ingress_pool
       pool_unanswered[r] = wait_total_q[r] != '0;
       pool_available[r] = reserved_free[r] || (pool_free_q && partition_free_q[requester_partition[r]]
           && (!credit_from_shared[r] || credit_partition_q[r] == requester_partition[r]));
-      pool_cap_held[r] = !reserved_free[r] && pool_free_q && !partition_free_q[requester_partition[r]];
+      pool_cap_held[r] = !reserved_free[r] && !partition_free_q[requester_partition[r]]
+          && cap_below_pool_q[requester_partition[r]];
     end
   end
 
@@ -242,6 +244,7 @@ module mhn_ingress_pool
       partition_used_q <= '0;
       shared_used_q <= '0;
       partition_free_q <= '1;
+      cap_below_pool_q <= '0;
       pool_free_q <= 1'b1;
     end else begin
       for (int unsigned p = 0; p < PARTITIONS; p++) begin
@@ -255,6 +258,9 @@ module mhn_ingress_pool
       end
       partition_free_q <= partition_free_next;
       pool_free_q <= pool_free_next;
+      for (int unsigned p = 0; p < PARTITIONS; p++) begin
+        cap_below_pool_q[p] <= ROOM_W'(reg_ing_cap[p]) < ROOM_W'(SHARED_TRACKERS);
+      end
     end
   end
 

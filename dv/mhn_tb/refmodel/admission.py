@@ -117,15 +117,15 @@ class Admission:
 
     def _cap_held(self, requester, cycle):
         """Whether the requester uses its reserved trackers and its partition
-        is at its cap while the shared pool has room. When the bounds cannot
-        tell, the system time is taken as uncertain."""
+        is at a cap below the shared pool. When the bounds cannot tell, the
+        system time is taken as uncertain."""
         cap = self.caps[self.partition[requester]]
         if cap >= self.shared:
             return False
         reserved_low, reserved_high, shared_low, shared_high, part_low, part_high = self._counts(cycle, requester)
-        if reserved_low >= self.reserved and part_low >= cap and shared_high < self.shared:
+        if reserved_low >= self.reserved and part_low >= cap:
             return True
-        if reserved_high < self.reserved or part_high < cap or shared_low >= self.shared:
+        if reserved_high < self.reserved or part_high < cap:
             return False
         self.vt_jump = cycle
         return False

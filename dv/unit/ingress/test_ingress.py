@@ -198,7 +198,7 @@ class AdmissionModel:
 
     def cap_held(self, r):
         p = self.cfg.partition[r]
-        return (self.reserved_used[r] >= RESERVED and self.shared_used < SHARED
+        return (self.reserved_used[r] >= RESERVED and self.cfg.cap[p] < SHARED
                 and self.partition_used[p] >= self.cfg.cap[p])
 
     def eligible(self, r):
