@@ -59,8 +59,17 @@ model:
 FLOW_MAKE = env TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$$(nproc)
 
 .PHONY: synth pnr
+SYNTH_WORK := $(CURDIR)/build/syn/default
+SYNTH_BASE := asap7/mhn_slice/base
+
 synth:
-	$(FLOW_MAKE) BUILD=default WORK_HOME=$(CURDIR)/build/syn/default synth-report
+	$(FLOW_MAKE) BUILD=default WORK_HOME=$(SYNTH_WORK) synth-report
+	rm -f $(SYNTH_WORK)/reports/$(SYNTH_BASE)/endpoints.txt
+	env LIB_FILES="$$($(FLOW_MAKE) -s --no-print-directory BUILD=default WORK_HOME=$(SYNTH_WORK) print-LIB_FILES | sed 's/^LIB_FILES: //')" \
+		RESULTS_DIR=$(SYNTH_WORK)/results/$(SYNTH_BASE) REPORTS_DIR=$(SYNTH_WORK)/reports/$(SYNTH_BASE) \
+		DESIGN_NAME=mhn_slice sta -no_init -no_splash -exit syn/timing.tcl \
+		| grep -v 'Warning 1212' | tee $(SYNTH_WORK)/reports/$(SYNTH_BASE)/timing.txt
+	syn/units.sh $(SYNTH_WORK)/reports/$(SYNTH_BASE)
 
 pnr:
 	$(FLOW_MAKE) BUILD=small WORK_HOME=$(CURDIR)/build/syn/small finish
