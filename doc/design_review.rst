@@ -151,7 +151,9 @@ The Covered by column names the test or run and says whether it exists. Tests li
        ReadErrorDecerr (an Atomic whose read fails), WriteErrorSlverr and
        WriteErrorDecerr (an Atomic on a poisoned line), PoisonTableOverflow
        and PoisonedLinePartialWrite (a partial write leaves the line
-       poisoned).
+       poisoned). ``test_review_directed`` Dr10PartialWriteReadError checks
+       that a partial I/O write reads no memory, so a read error on its line
+       cannot reach it.
    * - DR-11
      - ReadShared on E{r}, after a silent drop of E, had no row.
      - Minor
@@ -161,7 +163,9 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Two I/O writes to one line raised duplicate-request errors.
      - Minor
      - The I/O port is exempt from the one-request-per-line check.
-     - Planned: directed test ``dr12_io_same_line_writes``.
+     - ``test_review_directed`` Dr12IoSameLineWrites (two overlapping writes
+       with one AWID to one line, the RAS log stays clear), and ``test_ras``
+       RasDuplicateRequest (three I/O reads of one line).
    * - DR-13
      - Drops during a trace filter change could not be placed.
      - Minor
@@ -171,7 +175,9 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - A class weight of 0 stopped all credits.
      - Minor
      - A weight of 0 is used as 1 and logged as a configuration error.
-     - Planned: directed test ``dr14_zero_weight``.
+     - ``test_review_directed`` Dr14ZeroWeight (the weight written under
+       traffic, and a refused cluster of that class still gets its
+       credits), and ``test_ras`` RasConfigErrors.
    * - DR-15
      - A back-invalidation had no place in the traced order.
      - Minor
@@ -326,7 +332,10 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - When an I/O request waited in a cycle in which REQ moved a message,
        req_ready falls for one cycle and the I/O request enters. REQ is never
        held two cycles in a row for it.
-     - Planned: directed test ``sp7_io_under_full_load``.
+     - ``test_review_directed`` Sp7IoUnderFullLoad. The specification bounds
+       only the wait at ingress, so each I/O burst must complete within the
+       test's watchdog limit of 4,000 cycles while all 16 clusters keep
+       their load.
    * - SP-8
      - A memory write error on a line of an I/O write burst was not
        reported to the I/O master.
@@ -358,7 +367,9 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Minor
      - The interface requires in-order delivery per channel between one
        cluster and the slice. Different channels stay unordered.
-     - Planned: assertion in the interconnect model of the testbench.
+     - The interconnect model fails a pipe that delivers a message ahead of
+       an earlier one, checked by ``test_testbench``
+       interconnect_keeps_pipe_order.
    * - MC-1
      - A slot made for line Y in the cycle in which the head of Y's chain
        retires is linked behind an entry freed in that cycle, so the slot is

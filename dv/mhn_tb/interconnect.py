@@ -35,22 +35,30 @@ class Pipe:
         self.entries = collections.deque()
         self.gate = None
         self.delivered = 0
+        self.pushed = 0
 
     def push(self, now, msg):
         due = now + self.pacing.next_delay()
         if self.entries:
             due = max(due, self.entries[-1][0])
-        self.entries.append((due, msg))
+        self.entries.append((due, self.pushed, msg))
+        self.pushed += 1
 
     def ready(self, now):
         return bool(self.entries) and self.entries[0][0] <= now and (self.gate is None or self.gate())
 
     def pop(self):
+        _, number, msg = self.entries.popleft()
+        if number != self.delivered:
+            raise AssertionError(f"interconnect delivered message {number} of its pipe in place of "
+                                 f"message {self.delivered}: {msg}")
         self.delivered += 1
-        return self.entries.popleft()[1]
+        return msg
 
     def clear(self):
+        # a reset drops the messages in flight, so numbering restarts at the next delivery
         self.entries.clear()
+        self.pushed = self.delivered
 
 
 class ClusterPort:
