@@ -99,6 +99,21 @@ class Dr12IoSameLineWrites(IoTest):
             assert bench.model.memory[line] == want, f"line {line:#x}: model holds {bench.model.memory[line]:#x}"
             assert got == want, f"line {line:#x}: memory {got:#x}, expected {want:#x}"
 
+        # different AWIDs and a read, so that the line requests meet in one chain
+        line = self.lines(1, base=0x6A100)[0]
+        bench.init_lines([line])
+        base = env.memory.read_line(line << 6)
+        first, second = self.payload(32), self.payload(32)
+        tasks = [cocotb.start_soon(env.io.write((line << 6) + 8, first, awid=1)),
+                 cocotb.start_soon(env.io.write((line << 6) + 16, second, awid=2)),
+                 cocotb.start_soon(env.io.read(line << 6, 64, arid=3))]
+        for task in tasks:
+            assert (await task).resp == AxiResp.OKAY
+        await bench.quiesce()
+        got = env.memory.read_line(line << 6)
+        orders = (merge(merge(base, 8, first), 16, second), merge(merge(base, 16, second), 8, first))
+        assert got in orders and got == bench.model.memory[line], f"line {line:#x}: memory {got:#x}"
+
         logged = await logs_clear(env)
         assert not logged, f"RAS log or IRQ_STATUS set by same-line I/O writes: " \
                            f"{ {hex(k): hex(v) for k, v in logged.items()} }"
