@@ -164,8 +164,9 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Minor
      - The I/O port is exempt from the one-request-per-line check.
      - ``test_review_directed`` Dr12IoSameLineWrites (two overlapping writes
-       with one AWID to one line, the RAS log stays clear), and ``test_ras``
-       RasDuplicateRequest (three I/O reads of one line).
+       with one AWID to one line, then writes with two AWIDs and a read, with
+       the RAS log clear), and ``test_ras`` RasDuplicateRequest (three I/O
+       reads of one line).
    * - DR-13
      - Drops during a trace filter change could not be placed.
      - Minor

@@ -62,7 +62,8 @@ class Dr12IoSameLineWrites(IoTest):
     """DR-12: two overlapping I/O writes with one AWID to one line, on a line
     that misses and on one shared by two clusters. No duplicate request is
     logged, B comes back in AW order, and the line ends with the second
-    write over the first."""
+    write over the first. Two writes with different AWIDs and a read of one
+    line, which can wait in its chain together, log nothing either."""
 
     async def body(self):
         bench = self.bench
