@@ -17,6 +17,7 @@ module mhn_ingress_pool
     output logic pool_has_credit_i2,
     output logic pool_first_wait_i2,
     input admit_event_t admit_i2,
+    input logic [TRACKER_W-1:0] pool_alloc_index_i2,
 
     // credit grant
     input requester_event_t arb_choice,
@@ -25,6 +26,7 @@ module mhn_ingress_pool
     output logic [REQUESTERS-1:0] pool_waiting,
     output logic [REQUESTERS-1:0] pool_unanswered,
     output logic [REQUESTERS-1:0] pool_available,
+    output logic [REQUESTERS-1:0] pool_cap_held,
 
     // tracker frees and retries that left rsp out
     input tracker_free_t trk_ing_free,
@@ -44,6 +46,11 @@ module mhn_ingress_pool
   logic [PARTITIONS-1:0][SHARED_W-1:0] partition_used_q;
   logic [SHARED_W-1:0] shared_used_q;
 
+  // pool of each allocated tracker
+  logic [TRACKERS-1:0] tracker_shared_q;
+  logic allocate_i2;
+  logic allocate_shared_i2;
+
   // unanswered retries, and those that have left rsp out
   logic [REQUESTERS-1:0][WAIT_W-1:0] wait_total_q;
   logic [REQUESTERS-1:0][WAIT_W-1:0] wait_ready_q;
@@ -54,6 +61,7 @@ module mhn_ingress_pool
 
   // shared trackers left, as flags registered for the start of the cycle
   logic [PARTITIONS-1:0] partition_free_q;
+  logic [PARTITIONS-1:0] cap_below_pool_q;
   logic pool_free_q;
   logic [PARTITIONS-1:0] partition_free_next;
   logic pool_free_next;
@@ -87,6 +95,8 @@ module mhn_ingress_pool
       pool_unanswered[r] = wait_total_q[r] != '0;
       pool_available[r] = reserved_free[r] || (pool_free_q && partition_free_q[requester_partition[r]]
           && (!credit_from_shared[r] || credit_partition_q[r] == requester_partition[r]));
+      pool_cap_held[r] = !reserved_free[r] && !partition_free_q[requester_partition[r]]
+          && cap_below_pool_q[requester_partition[r]];
     end
   end
 
@@ -113,10 +123,20 @@ module mhn_ingress_pool
   assign pool_grant_rewait = wait_total_q[arb_choice.requester] > WAIT_W'(1)
       || (admit_i2.valid && admit_i2.refuse && admit_i2.requester == arb_choice.requester);
 
-  // The free does not say which pool its tracker came from, so it is
-  // returned to the shared pool while the requester holds shared trackers.
-  assign free_shared = held_shared_q[trk_ing_free.requester] != '0
-      || held_reserved_q[trk_ing_free.requester] == '0;
+  // pool recorded at allocation
+  assign allocate_i2 = admit_i2.valid
+      && (admit_i2.take_reserved || admit_i2.take_shared || admit_i2.spend_credit);
+  assign allocate_shared_i2 = admit_i2.take_shared || (admit_i2.spend_credit && credit_shared_i2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracker_shared_q <= '0;
+    end else if (allocate_i2) begin
+      tracker_shared_q[pool_alloc_index_i2] <= allocate_shared_i2;
+    end
+  end
+
+  assign free_shared = tracker_shared_q[trk_ing_free.index];
 
   // per-requester counts
   always_ff @(posedge clk or negedge rst_n) begin
@@ -224,6 +244,7 @@ module mhn_ingress_pool
       partition_used_q <= '0;
       shared_used_q <= '0;
       partition_free_q <= '1;
+      cap_below_pool_q <= '0;
       pool_free_q <= 1'b1;
     end else begin
       for (int unsigned p = 0; p < PARTITIONS; p++) begin
@@ -237,6 +258,9 @@ module mhn_ingress_pool
       end
       partition_free_q <= partition_free_next;
       pool_free_q <= pool_free_next;
+      for (int unsigned p = 0; p < PARTITIONS; p++) begin
+        cap_below_pool_q[p] <= ROOM_W'(reg_ing_cap[p]) < ROOM_W'(SHARED_TRACKERS);
+      end
     end
   end
 

@@ -33,7 +33,7 @@ RESERVED = 2
 SHARED = TRACKERS - REQUESTERS * RESERVED
 VT_BITS = 24
 LAG_LIMIT = 1 << 22
-ACTIVE_CYCLES = 64
+ACTIVE_CYCLES = 32
 HID_DISCARD = 0xFF
 AGENT_HOME = 17
 
@@ -60,7 +60,7 @@ CAM_RESULT = [("hit", 1), ("head_hid", 8), ("tail_hid", 8), ("duplicate", 1), ("
               ("free_index", TRACKER_W)]
 ALLOC = [("valid", 1), ("opcode", 4), ("requester", 5), ("partition", 3), ("txn_id", 8), ("addr", 48),
          ("amo_op", 4), ("amo_size", 1), ("operand", 128), ("io_tag", 5), ("db_valid", 1), ("db_line", 6)]
-FREE = [("valid", 1), ("requester", 5), ("partition", 3)]
+FREE = [("valid", 1), ("requester", 5), ("partition", 3), ("index", TRACKER_W)]
 INV_QUERY = [("valid", 1), ("hid", 8), ("cluster", 4)]
 RSP_OUT = [("opcode", 3), ("dst", 4), ("txn_id", 8), ("hid", 8), ("inv_valid", 1), ("inv_hid", 8),
            ("sender", 8)]
@@ -198,6 +198,11 @@ class AdmissionModel:
         return (self.reserved_used[r] < RESERVED
                 or (self.shared_used < SHARED and self.partition_used[p] < self.cfg.cap[p]))
 
+    def cap_held(self, r):
+        p = self.cfg.partition[r]
+        return (self.reserved_used[r] >= RESERVED and self.cfg.cap[p] < SHARED
+                and self.partition_used[p] >= self.cfg.cap[p])
+
     def eligible(self, r):
         return self.wait_ready[r] > 0 and self.available(r) and not self.ahead(r)
 
@@ -268,7 +273,11 @@ class AdmissionModel:
 
     def step(self, msg, free, retries_left, req_valid, entered=()):
         """Advance one cycle. Returns the decision and the grant."""
-        active = [self.active_left[r] > 0 or self.wait_total[r] > 0 for r in range(REQUESTERS)]
+        held = [self.cap_held(r) for r in range(REQUESTERS)]
+        active = [(self.active_left[r] > 0 or self.wait_total[r] > 0) and not held[r]
+                  for r in range(REQUESTERS)]
+        if any((self.active_left[r] > 0 or self.wait_total[r] > 0) and self.cap_held(r) for r in range(REQUESTERS)):
+            self.events.append("cap_held")
         decision = self.decide(msg) if msg else None
         grant = self.choose_grant(decision)
         new_wait = []
@@ -337,7 +346,9 @@ class AdmissionModel:
         vt_sys = self.vt_sys
         vt = list(self.vt)
         for r in range(REQUESTERS):
-            if r != accepted and signed24(self.vt[r] - vt_sys) < -LAG_LIMIT:
+            if r != accepted and held[r] and signed24(self.vt[r] - vt_sys) < 0:
+                self.vt[r] = vt_sys
+            elif r != accepted and signed24(self.vt[r] - vt_sys) < -LAG_LIMIT:
                 self.vt[r] = (vt_sys - LAG_LIMIT) % (1 << VT_BITS)
         if accepted is not None:
             start = self.vt[accepted] if signed24(self.vt[accepted] - vt_sys) >= 0 else vt_sys
@@ -608,7 +619,8 @@ class Bench:
         self.free = self.pick_free()
         if self.free is not None:
             requester, partition, _ = self.trackers[self.free]
-            dut.trk_ing_free.value = pack(FREE, {"valid": 1, "requester": requester, "partition": partition})
+            dut.trk_ing_free.value = pack(FREE, {"valid": 1, "requester": requester, "partition": partition,
+                                                 "index": self.free})
         else:
             dut.trk_ing_free.value = 0
 
@@ -910,6 +922,20 @@ async def grant_yields_to_admission(dut):
                   credit_return_chance=0.0)
     await bench.run()
     require(bench, "grant_ahead", "grant_yields", "accept_shared")
+
+
+@cocotb.test()
+async def capped_requester_holds_back_no_one(dut):
+    """Half the requesters share a partition with a cap far below the pool, so
+    they are often held by it while the others run, and leave the system
+    virtual time to the others while held."""
+    rng = random.Random(17)
+    cfg = default_config(rng, allowance=3000, caps=[SHARED, 3, SHARED, SHARED, SHARED, SHARED, SHARED, SHARED])
+    cfg.partition = [r % 2 for r in range(REQUESTERS)]
+    cfg.weight = [1, 1, 1, 1]
+    bench = Bench(dut, 17, cfg, cycles=6000, lifetime=(40, 200), idle_chance=0.0, error_chance=0.0)
+    await bench.run()
+    require(bench, "cap_held", "refuse_full", "refuse_ahead", "accept_shared", "grant")
 
 
 @cocotb.test()
