@@ -1022,8 +1022,12 @@ the violations it can see (see Errors).
    arrived first. The re-sent WriteBack is classified as forced. The Retry
    still gets its CreditGrant, which is spent under rule 11.
 10. After receiving a Retry, a cluster sends no new uncredited request until
-    it has received one CreditGrant for every Retry it has received. A forced
-    WriteBack is an answer, not a request, and is always sent.
+    it has received one CreditGrant for every Retry it has received and every
+    uncredited request that it sent after the refused one, before the Retry
+    arrived, has been answered. Admission refuses each of those (rule 1 of
+    Admission of a request), so each gets a Retry, except a WriteBack that is
+    classified as forced, which gets its WbPull. A forced WriteBack is an
+    answer, not a request, and is always sent.
 11. Every CreditGrant is spent on exactly one credited REQ message: a re-send
     of a refused request that still exists, else the cluster's next request,
     else CreditReturn. A cluster that has nothing to send when a CreditGrant
@@ -1204,8 +1208,17 @@ class of weight w is STEP[w] = floor(4096 / w), with a weight of 0 used as 1.
      -
      -
 
-A requester is active while it has a message on REQ (accepted or refused) in
-the last 64 cycles, or while it is waiting for a credit. The system virtual
+A requester is active while it has had a message on REQ (accepted or
+refused) in the last 32 cycles, or while it is waiting for a credit, unless it
+is held by its cap. A requester is held by its cap while it uses all its
+reserved trackers and its partition uses SHARED_CAP shared trackers, where
+SHARED_CAP is less than SHARED. Such a requester cannot be accepted until its
+own partition frees a tracker, so it must not hold back the others. A
+partition whose cap is SHARED or more is limited only by the pool, which all
+partitions share, and its requesters are never held by their cap. The window is about twice the time a cluster waits for its turn when
+REQ is served round-robin over 16 clusters, so a cluster that always has a
+request ready stays active, and a cluster that had nothing to send for 32
+cycles stops holding the others back. The system virtual
 time follows the slowest active requester: in every cycle in which at least
 one requester is active, vt_sys becomes max(vt_sys, m), where m is the
 smallest vt[r] over the active requesters as registered in the previous
@@ -1218,10 +1231,12 @@ r's class at that time:
 * vt[r] = start + STEP[w]
 
 In every cycle, a requester whose vt lags vt_sys by more than 2^22 is pulled
-up to vt_sys minus 2^22, so that wrapping never turns a lag into a lead. An
+up to vt_sys minus 2^22, so that wrapping never turns a lag into a lead. A
+requester held by its cap whose vt lags vt_sys is pulled up to vt_sys in every
+cycle, so that it banks no credit while its partition keeps it out. An
 idle requester is brought up to vt_sys by its next acceptance, so it banks no
-credit while idle, and it leaves the minimum 64 cycles after its last message,
-so it holds back no one. A requester r is ahead when vt[r] minus vt_sys is
+credit while idle, and it leaves the minimum 32 cycles after its last message,
+so it holds back no one for longer. A requester r is ahead when vt[r] minus vt_sys is
 greater than BURST_ALLOWANCE. With every requester busy, a requester of weight
 w can therefore lead the slowest one by at most BURST_ALLOWANCE plus one step,
 and the acceptances of busy requesters settle in proportion to their weights.
@@ -1236,7 +1251,9 @@ tracker is available to it, and it is not ahead. An uncredited request from r
 is decided as follows, in this order.
 
 1. If r is waiting, or holds a credit it has not spent, the request is
-   refused. The request crossed a Retry on its way.
+   refused. Under rule 10 of the cluster obligations such a request was sent
+   before its cluster received the Retry, so one refusal costs only the
+   requests that were already on their way when its Retry left.
 2. If r is ahead, the request is refused.
 3. If r uses fewer than RESERVED_PER_REQUESTER reserved trackers, the request
    is accepted on a reserved tracker.
@@ -2206,13 +2223,26 @@ Admission
      - 15:0
      - ALLOWANCE
      - RW
-     - 8192
+     - 65535
      - How far, in virtual time, a requester may run ahead of the
        system before its requests are refused.
 
 A weight of 0 is used as 1. A write that leaves any weight field at 0 logs
 one configuration error (kind 1, index of the lowest-numbered class whose
 weight is 0).
+
+The reset values suit requesters of equal weight. Every weight is 1, so every
+step is 4096, and BURST_ALLOWANCE is the largest value of its field, 16 steps
+less one. With equal weights and REQ served round-robin, requesters with a
+request ready are accepted in turn, so a lead only comes from a requester
+that sends less often than the others while it stays active. Such a lead
+grows by about one step each time the slower requester misses its turn, and
+it is dropped when that requester stays silent for the 32 cycles of the
+activity window. An allowance of 16 steps keeps these leads from causing a
+refusal. With unequal weights the same allowance lets a busy requester of
+weight 1 lead the slowest busy requester by at most 17 of its own
+acceptances, which the measurement of a share must allow for in its
+warm-up.
 
 Partitions
 ~~~~~~~~~~
@@ -3035,30 +3065,36 @@ read them until they are written again.
 Performance targets
 -------------------
 
-Each target is measured in a run of 20,000 cycles counted from the end of the
-init walk. The first 1,000 cycles are warm-up, and the measurement runs from
-the first acceptance after warm-up to the end of the run. Memory never
-back-pressures, and the cluster models answer snoops, grants and credits as
-their rules require.
+The admission targets are measured over the 20,000 cycles that follow a
+warm-up of 1,000 cycles after the init walk, from the first acceptance after
+warm-up to the end of the run. The trace target is measured in a run of
+20,000 cycles from the end of the init walk, whose first 1,000 cycles are
+warm-up. Memory never back-pressures, and the cluster models answer snoops,
+grants and credits as their rules require. Registers not named in the table
+keep their reset values.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 22 60
+   :widths: 16 20 44 20
 
    * - Target
      - Figure
      - Traffic
+     - Registers
    * - Throughput
      - At least 0.9 acceptances per cycle.
-     - 16 clusters in one class with equal weights, each with enough requests
-       in flight. ReadShared 50%, ReadExclusive 20%, Upgrade 10%, WriteBack
-       10% and CleanEvict 10%, each where the cluster's line state allows it.
-       A working set that fits in the filter, so that no request evicts.
-       Memory answers in 50 cycles, clusters answer snoops within 8 cycles,
-       and the interconnect serves the clusters on REQ in round-robin order.
+     - 16 clusters, each with enough requests in flight. ReadShared 50%,
+       ReadExclusive 20%, Upgrade 10%, WriteBack 10% and CleanEvict 10%, each
+       where the cluster's line state allows it. A working set that fits in
+       the filter, so that no request evicts. Memory answers in 50 cycles,
+       clusters answer snoops within 8 cycles, and the interconnect serves
+       the clusters on REQ in round-robin order.
+     - Reset values (one class, equal weights).
    * - Throughput with a capped partition
-     - At least 0.9 acceptances per cycle.
-     - As above, with clusters 8 to 15 in partition 1 and SHARED_CAP[1] at 4.
+     - At least 0.9 acceptances per cycle, and no refusal of a partition 0
+       cluster for running ahead.
+     - As above.
+     - REQUESTER_CFG[8] to [15] in partition 1, SHARED_CAP[1] at 4.
    * - Flood
      - Every victim request is accepted within 64 cycles of its first
        refusal, counted between the REQ handshakes of the refused attempt
@@ -3066,17 +3102,20 @@ their rules require.
      - Cluster 0 always has a request ready. Clusters 1 to 15 each offer 10%
        of an equal share of REQ (1 request in 160 cycles on average). Memory
        answers in 200 cycles, so the flooder can hold every shared tracker
-       its cap allows. Equal weights, the throughput mix, and clusters that
-       re-send in the cycle after a CreditGrant arrives.
+       its cap allows. The throughput mix, and clusters that re-send in the
+       cycle after a CreditGrant arrives.
+     - Reset values (one class, equal weights).
    * - Share
      - Each cluster's share of the acceptances is within 10% (relative) of
        its weight's share, w / 60 for a cluster of weight w.
-     - Classes 0 to 3 with weights 8, 4, 2 and 1, four clusters in each
-       (clusters 4k to 4k + 3 in class k). Every cluster always has a request
-       ready. Memory answers in 50 cycles.
+     - Every cluster always has a request ready. Memory answers in 50
+       cycles.
+     - REQUESTER_CFG[4k] to [4k + 3] in class k, CLASS_WEIGHT with weights
+       8, 4, 2 and 1 for classes 0 to 3.
    * - Trace
      - No dropped record (TRACE_DROPS stays 0).
      - The throughput traffic, plus a hot line that all 16 clusters read and
        one cluster then writes, so that it sees repeated 15-sharer
        invalidations. The trace filter selects the hot line (full address
        mask, every agent, type and partition).
+     - Reset values, and the trace filter.
