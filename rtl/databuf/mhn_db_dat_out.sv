@@ -193,6 +193,7 @@ module mhn_db_dat_out
         tap_q.error <= out_head.msg.error;
         tap_q.hash <= line_hash(out_head.msg.data);
         tap_q.hid <= out_head.sent_hid;
+        tap_q.targets <= '0;
       end
     end
   end

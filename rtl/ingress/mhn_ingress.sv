@@ -410,6 +410,10 @@ module mhn_ingress
         ing_trc_tap_req.hash <= (req_msg.opcode == REQ_ATOMIC) ?
             line_hash(DATA_W'(req_msg.operand)) : '0;
         ing_trc_tap_req.hid <= HID_DISCARD;
+        ing_trc_tap_req.error <= 1'b0;
+        ing_trc_tap_req.state_before <= DIR_I;
+        ing_trc_tap_req.state_after <= DIR_I;
+        ing_trc_tap_req.targets <= '0;
       end
     end
   end

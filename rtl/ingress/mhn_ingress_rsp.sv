@@ -278,6 +278,11 @@ module mhn_ingress_rsp
         ing_trc_tap_rsp_out.txn_id <= out_q.msg.txn_id;
         ing_trc_tap_rsp_out.partition <= reg_ing_partition[out_q.msg.dst];
         ing_trc_tap_rsp_out.hid <= out_q.msg.sender;
+        ing_trc_tap_rsp_out.error <= 1'b0;
+        ing_trc_tap_rsp_out.state_before <= DIR_I;
+        ing_trc_tap_rsp_out.state_after <= DIR_I;
+        ing_trc_tap_rsp_out.hash <= '0;
+        ing_trc_tap_rsp_out.targets <= '0;
       end
     end
   end

@@ -570,6 +570,8 @@ module mhn_mem_master
         tap_ar_q.state_before <= DIR_I;
         tap_ar_q.state_after <= DIR_I;
         tap_ar_q.hash <= '0;
+        tap_ar_q.targets <= '0;
+        tap_ar_q.hid <= '0;
       end
       if (r_fire) begin
         tap_r_q.line_addr <= r_line;
@@ -583,6 +585,8 @@ module mhn_mem_master
         tap_r_q.state_before <= DIR_I;
         tap_r_q.state_after <= DIR_I;
         tap_r_q.hash <= line_hash(m_axi_rdata);
+        tap_r_q.targets <= '0;
+        tap_r_q.hid <= '0;
       end
       if (b_fire) begin
         tap_b_q.line_addr <= b_line;
@@ -596,6 +600,8 @@ module mhn_mem_master
         tap_b_q.state_before <= write_context_q[m_axi_bid].note.state_before;
         tap_b_q.state_after <= write_context_q[m_axi_bid].note.state_after;
         tap_b_q.hash <= '0;
+        tap_b_q.targets <= '0;
+        tap_b_q.hid <= '0;
       end
     end
   end

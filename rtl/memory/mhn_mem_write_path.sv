@@ -208,6 +208,8 @@ module mhn_mem_write_path
         tap_aw_q.state_before <= data_head.note.state_before;
         tap_aw_q.state_after <= data_head.note.state_after;
         tap_aw_q.hash <= data_head.hash;
+        tap_aw_q.targets <= '0;
+        tap_aw_q.hid <= '0;
       end
     end
   end

@@ -212,6 +212,7 @@ module mhn_snoop
         tap_snp_q.state_after <= DIR_I;
         tap_snp_q.hash <= '0;
         tap_snp_q.targets <= snp_msg.targets;
+        tap_snp_q.hid <= '0;
       end
     end
   end
