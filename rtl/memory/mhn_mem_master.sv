@@ -142,17 +142,20 @@ module mhn_mem_master
   logic [TXN_W-1:0] b_hid;
   logic poison_lost;
   logic r_fire;
+  logic r1_valid_q;
+  logic [DATA_W-1:0] r1_data_q;
+  logic [1:0] r1_resp_q;
   logic r_expected;
   read_context_t r_context;
   logic r_error;
   logic [LINE_ADDR_W-1:0] r_line;
   logic [TXN_W-1:0] r_hid;
   mem_fill_t fill;
-  logic fill_in_ready;
-  // the fill queue is watched through its ready only
+  // r is taken against the fill count, so the queue's ready is only checked
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(FILL_QUEUE_DEPTH+1)-1:0] fill_count;
+  logic fill_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [$clog2(FILL_QUEUE_DEPTH+1)-1:0] fill_count;
 
   // ras
   ras_event_t [MEM_RAS_DEPTH-1:0] ras_slot_q;
@@ -165,7 +168,7 @@ module mhn_mem_master
   ras_event_t ras_q;
 
   trace_tap_t tap_ar_q;
-  trace_tap_t tap_r_q;
+  trace_tap_t tap_r;
   trace_tap_t tap_b_q;
 
   // free write id
@@ -407,19 +410,38 @@ module mhn_mem_master
     end
   end
 
-  // r waits in reset and while the fill queue or the error log is full
-  assign m_axi_rready = rst_n && fill_in_ready && ras_room;
+  // r waits in reset and while the fill queue or the error log is full.
+  // The beat is registered while its context is read from the ram, so the
+  // fill queue keeps a place for it.
+  assign m_axi_rready = rst_n && ras_room &&
+      ((32'(fill_count) + 32'(r1_valid_q)) < FILL_QUEUE_DEPTH);
   assign r_fire = m_axi_rvalid && m_axi_rready && r_expected;
-  assign r_line = r_context.line_addr;
-  assign r_hid = r_context.hid;
-  assign r_error = m_axi_rresp[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r1_valid_q <= 1'b0;
+    end else begin
+      r1_valid_q <= r_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_fire) begin
+      r1_data_q <= m_axi_rdata;
+      r1_resp_q <= m_axi_rresp;
+    end
+  end
+
+  assign r_line  = r_context.line_addr;
+  assign r_hid   = r_context.hid;
+  assign r_error = r1_resp_q[1];
 
   always_comb begin
     fill = '0;
     fill.hid = r_hid;
     fill.line_valid = r_context.line_valid;
     fill.line = r_context.db_line;
-    fill.data = m_axi_rdata;
+    fill.data = r1_data_q;
     fill.error = r_error || r_context.poisoned;
     fill.direct = r_context.direct;
     if (r_context.direct) begin
@@ -439,7 +461,7 @@ module mhn_mem_master
   ) u_fill_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (r_fire),
+      .in_valid (r1_valid_q),
       .in_ready (fill_in_ready),
       .in_data  (fill),
       .out_valid(mem_db_fill_valid),
@@ -494,13 +516,14 @@ module mhn_mem_master
 
   // memory errors, one event out per cycle
   // R is held back while the log queue could not take both an R and a B
-  // event, because B is never held.
+  // event, because B is never held. The R event comes a cycle after its
+  // beat, which a queue of four still holds.
   always_comb begin
     read_ras = '0;
-    read_ras.valid = r_fire && r_error;
+    read_ras.valid = r1_valid_q && r_error;
     read_ras.kind = RAS_MEM_READ;
     read_ras.line_addr = r_line;
-    read_ras.info[1:0] = m_axi_rresp;
+    read_ras.info[1:0] = r1_resp_q;
 
     write_ras = '0;
     write_ras.valid = b_fire && b_error;
@@ -540,15 +563,29 @@ module mhn_mem_master
 
   assign mem_reg_ras = ras_q;
 
-  // taps, one cycle after the handshake
+  // taps, one cycle after the handshake. The r record is built from the
+  // registered beat and the context that the ram returns in that cycle.
+  always_comb begin
+    tap_r = '0;
+    tap_r.valid = r1_valid_q;
+    tap_r.line_addr = r_line;
+    tap_r.msg_type = TRACE_TYPE_MEM_R;
+    tap_r.point = POINT_MEMORY;
+    tap_r.src = AGENT_MEMORY;
+    tap_r.dst = AGENT_HOME;
+    tap_r.txn_id = r_hid;
+    tap_r.error = r_error;
+    tap_r.state_before = DIR_I;
+    tap_r.state_after = DIR_I;
+    tap_r.hash = line_hash(r1_data_q);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tap_ar_q <= '0;
-      tap_r_q  <= '0;
       tap_b_q  <= '0;
     end else begin
       tap_ar_q.valid <= ar_fire;
-      tap_r_q.valid  <= r_fire;
       tap_b_q.valid  <= b_fire;
       if (ar_fire) begin
         tap_ar_q.line_addr <= ar_line_q;
@@ -562,19 +599,6 @@ module mhn_mem_master
         tap_ar_q.state_before <= DIR_I;
         tap_ar_q.state_after <= DIR_I;
         tap_ar_q.hash <= '0;
-      end
-      if (r_fire) begin
-        tap_r_q.line_addr <= r_line;
-        tap_r_q.msg_type <= TRACE_TYPE_MEM_R;
-        tap_r_q.point <= POINT_MEMORY;
-        tap_r_q.src <= AGENT_MEMORY;
-        tap_r_q.dst <= AGENT_HOME;
-        tap_r_q.txn_id <= r_hid;
-        tap_r_q.partition <= '0;
-        tap_r_q.error <= r_error;
-        tap_r_q.state_before <= DIR_I;
-        tap_r_q.state_after <= DIR_I;
-        tap_r_q.hash <= line_hash(m_axi_rdata);
       end
       if (b_fire) begin
         tap_b_q.line_addr <= b_line;
@@ -595,7 +619,7 @@ module mhn_mem_master
   always_comb begin
     mem_trc_tap[MEM_TAP_AR] = tap_ar_q;
     mem_trc_tap[MEM_TAP_AW] = tap_aw;
-    mem_trc_tap[MEM_TAP_R]  = tap_r_q;
+    mem_trc_tap[MEM_TAP_R]  = tap_r;
     mem_trc_tap[MEM_TAP_B]  = tap_b_q;
   end
 

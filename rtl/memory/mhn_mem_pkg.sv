@@ -13,7 +13,7 @@ package mhn_mem_pkg;
   localparam int unsigned HOLD_INDEX_W = $clog2(READ_HOLD_ENTRIES);
   localparam int unsigned WRITE_DATA_DEPTH = 2;
   localparam int unsigned WRITE_DATA_COUNT_W = $clog2(WRITE_DATA_DEPTH + 1);
-  localparam int unsigned FILL_QUEUE_DEPTH = 2;
+  localparam int unsigned FILL_QUEUE_DEPTH = 3;
   localparam int unsigned MEM_RAS_DEPTH = 4;
   localparam int unsigned MEM_RAS_COUNT_W = $clog2(MEM_RAS_DEPTH + 1);
 

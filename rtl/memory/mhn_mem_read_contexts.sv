@@ -11,7 +11,7 @@ module mhn_mem_read_contexts
     input  logic                         alloc,
     input  read_context_t                alloc_context,
 
-    // r
+    // r, with the context of a response in the cycle after it
     input  logic                         response,
     input  logic          [MEM_ID_W-1:0] response_id,
     output logic                         response_known,
@@ -19,9 +19,11 @@ module mhn_mem_read_contexts
 );
 
   logic [MEM_IDS-1:0][READ_COUNT_W-1:0] count_q;
-  logic [MEM_IDS-1:0][READ_SLOT_W-1:0] head_q;
-  logic [MEM_IDS-1:0][READ_SLOT_W-1:0] tail_q;
-  read_context_t [MEM_IDS-1:0][READS_PER_ID-1:0] context_q;
+  logic [MEM_IDS-1:0][ READ_SLOT_W-1:0] head_q;
+  logic [MEM_IDS-1:0][ READ_SLOT_W-1:0] tail_q;
+  localparam int unsigned CONTEXTS = MEM_IDS * READS_PER_ID;
+  localparam int unsigned CONTEXT_W = MEM_ID_W + READ_SLOT_W;
+
 
   logic [MEM_IDS-1:0] room;
   logic [MEM_IDS-1:0] alloc_hit;
@@ -57,8 +59,7 @@ module mhn_mem_read_contexts
   );
 
   // r returns in issue order per id, so the head names its context
-  assign response_known   = (count_q[response_id] != '0);
-  assign response_context = context_q[response_id][head_q[response_id]];
+  assign response_known = (count_q[response_id] != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -80,10 +81,20 @@ module mhn_mem_read_contexts
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (alloc) begin
-      context_q[alloc_id][tail_q[alloc_id]] <= alloc_context;
-    end
-  end
+  // The contexts sit in a ram. The head of an id is never the slot written
+  // in the same cycle, because an id with a response is not empty and one
+  // that takes a read is not full.
+  mhn_ram_1r1w #(
+      .WIDTH($bits(read_context_t)),
+      .DEPTH(CONTEXTS)
+  ) u_context_ram (
+      .clk         (clk),
+      .read_enable (response),
+      .read_addr   (CONTEXT_W'({response_id, head_q[response_id]})),
+      .read_data   (response_context),
+      .write_enable(alloc),
+      .write_addr  (CONTEXT_W'({alloc_id, tail_q[alloc_id]})),
+      .write_data  (alloc_context)
+  );
 
 endmodule

@@ -57,6 +57,7 @@ module mhn_memory_chk
     input logic [TXN_W-1:0] r_hid,
     input logic [LINE_ADDR_W-1:0] r_line,
     input logic fill_in_ready,
+    input logic r1_valid_q,
     input logic [MEM_RAS_COUNT_W-1:0] ras_count_q,
     input logic [POISON_ENTRIES-1:0] poison_valid,
     input logic [POISON_ENTRIES-1:0][LINE_ADDR_W-1:0] poison_line
@@ -86,6 +87,9 @@ module mhn_memory_chk
   logic [MEM_IDS-1:0][READS_PER_ID-1:0][LINE_ADDR_W-1:0] read_line_q;
   logic [TXN_W-1:0] r_expected_hid;
   logic [LINE_ADDR_W-1:0] r_expected_line;
+  logic r_fire_q;
+  logic [TXN_W-1:0] r_expected_hid_q;
+  logic [LINE_ADDR_W-1:0] r_expected_line_q;
   logic [MEM_IDS-1:0] write_out_q;
   logic [MEM_IDS-1:0][LINE_ADDR_W-1:0] write_line_q;
   logic [MEM_IDS-1:0] write_same_line;
@@ -141,6 +145,13 @@ module mhn_memory_chk
 
   assign r_expected_hid  = read_hid_q[m_axi_rid][read_head_q[m_axi_rid]];
   assign r_expected_line = read_line_q[m_axi_rid][read_head_q[m_axi_rid]];
+
+  // the master names an r's read in the cycle after it
+  always_ff @(posedge clk) begin
+    r_fire_q <= r_fire && !off;
+    r_expected_hid_q <= r_expected_hid;
+    r_expected_line_q <= r_expected_line;
+  end
 
   always_comb begin
     for (int id = 0; id < MEM_IDS; id++) begin
@@ -253,13 +264,13 @@ module mhn_memory_chk
 
   r_in_id_order :
   assert property (@(posedge clk) disable iff (off)
-    r_fire |-> (r_hid == r_expected_hid) && (r_line == r_expected_line));
+    r_fire_q |-> r1_valid_q && (r_hid == r_expected_hid_q) && (r_line == r_expected_line_q));
 
   b_for_write :
   assert property (@(posedge clk) disable iff (off) b_fire |-> write_out_q[m_axi_bid]);
 
   fill_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (off) r_fire |-> fill_in_ready);
+  assert property (@(posedge clk) disable iff (off) r1_valid_q |-> fill_in_ready);
 
   ras_queue_bounded :
   assert property (@(posedge clk) disable iff (off) 32'(ras_count_q) <= MEM_RAS_DEPTH);
@@ -342,6 +353,7 @@ bind mhn_mem_master mhn_memory_chk u_memory_chk (
     .r_hid(r_hid),
     .r_line(r_line),
     .fill_in_ready(fill_in_ready),
+    .r1_valid_q(r1_valid_q),
     .ras_count_q(ras_count_q),
     .poison_valid(u_poison.valid_q),
     .poison_line(u_poison.line_q)
