@@ -509,13 +509,15 @@ buffer line is released then.
 A read to a line with a write outstanding waits in an eight-entry hold table
 for that write's B, without holding back other reads. A read leaves the
 table when its ID has room (four reads per ID, two with ``MHN_SMALL``), and
-the IDs are taken round-robin. Each read keeps its line, home id and buffer
-line in a queue per ID until its R. A direct read keeps only the opcode,
-destination and txn_id of its DAT out command, because the rest of the
-command is its own home id and buffer line. The poison table is checked as the read
-leaves, which is after the B it waited for has updated the table. R data goes
-through a two-entry queue to the buffer, and ``m_axi_rready`` is low while
-that queue or the error queue is full.
+the IDs are taken round-robin. Each read keeps a context (its line, home id
+and buffer line) until its R, in a 1R1W RAM that holds a queue per ID. A
+direct read keeps only the opcode, destination and txn_id of its DAT out
+command, because the rest of the command is its own home id and buffer line.
+The poison table is checked as the read leaves, which is after the B it
+waited for has updated the table. An R beat is registered for one cycle while
+its context is read from the RAM, and then enters a three-entry queue to the
+buffer. ``m_axi_rready`` is low while that queue has no place for the beat
+and the one registered before it, or while the error queue is full.
 
 The poison table is a CAM of eight lines. A failed write enters it unless
 its line is already there, and a successful write whose strobes cover the
@@ -680,6 +682,9 @@ RAM mapping
      - ``fakeram7_2048x39`` side by side: 8 macros for 312-bit rows, with or
        without ``MHN_TRACE_NO_STATE``, and 6 with ``MHN_TRACE_NO_HASH``
        (234-bit rows).
+   * - Memory read contexts
+     - 128 by 73 bits (64 with ``MHN_SMALL``), 1R1W
+     - Eight ``fakeregfile_32x46`` at full size, four for ``MHN_SMALL``.
    * - Operand store
      - ``TRACKERS`` by 128 bits, 1R1W
      - Two ``fakeregfile_128x64`` at full size. Three ``fakeregfile_32x46``
