@@ -11,6 +11,7 @@ module mhn_ingress_vtime
 
     input requester_event_t ing_vt_entry_i0,
     input logic [REQUESTERS-1:0] pool_unanswered,
+    input logic [REQUESTERS-1:0] pool_cap_held,
     input requester_event_t acceptance_i2,
 
     output logic [REQUESTERS-1:0] vt_ahead
@@ -71,7 +72,7 @@ module mhn_ingress_vtime
   // below is exact and its sign is the comparison.
   always_comb begin
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
-      active[r] = active_count_q[r] != '0 || pool_unanswered[r];
+      active[r] = (active_count_q[r] != '0 || pool_unanswered[r]) && !pool_cap_held[r];
       step[r] = vt_step(reg_ing_weight[reg_ing_class[r]]);
       lead_sys[r] = vt_q[r] - vt_sys_q;
       lagging[r] = lead_sys[r][VT_W-1] && !lead_sys[r][VT_W-2];
@@ -137,7 +138,14 @@ module mhn_ingress_vtime
   // next time and ahead flag, for an acceptance and for none
   always_comb begin
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
-      vt_idle[r] = lagging[r] ? vt_sys_q - VT_LAG_LIMIT : vt_q[r];
+      // A requester held by its cap follows vt_sys, so it banks nothing while kept out.
+      if (pool_cap_held[r] && lead_sys[r][VT_W-1]) begin
+        vt_idle[r] = vt_sys_q;
+      end else if (lagging[r]) begin
+        vt_idle[r] = vt_sys_q - VT_LAG_LIMIT;
+      end else begin
+        vt_idle[r] = vt_q[r];
+      end
       vt_accepted[r] = (lead_sys[r][VT_W-1] ? vt_sys_q : vt_q[r]) + VT_W'(step[r]);
       over_idle[r] = vt_idle[r] - VT_W'(threshold_q) - vt_sys_next;
       over_accepted[r] = vt_accepted[r] - VT_W'(threshold_q) - vt_sys_next;
