@@ -163,9 +163,13 @@ change of that cycle, so the arbiter starts from a flag rather than from a
 comparison. A write to SHARED_CAP or BURST_ALLOWANCE reaches admission one
 cycle after the register changes.
 
-A requester is active for 64 cycles after any message of its own enters I0
-from REQ or from the I/O port, and while it has unanswered Retries. A 7-bit
-count per requester is reloaded at entry and counts down. The smallest ``vt``
+A requester is active for 32 cycles after any message of its own enters I0
+from REQ or from the I/O port, and while it has unanswered Retries, unless it
+is held by its cap. A 6-bit count per requester is reloaded at entry and
+counts down. The cap flag is taken from the registered free flag of the
+partition, a registered flag that its cap is below SHARED, and the reserved
+count, and it also selects
+``vt_sys`` as the held value of a lagging requester, beside the lag clamp. The smallest ``vt``
 of the active requesters is found by a five-level tree over the signed leads
 ``vt[r] - vt_sys`` and registered with a flag that some requester was active.
 In the next cycle ``vt_sys`` takes the registered minimum when it lies ahead,
@@ -193,11 +197,11 @@ shared credit is granted only in the partition of the shared credits the
 requester already holds, so a requester whose partition changes while it
 holds shared credits waits for them to be spent before its next shared grant.
 
-``trk_ing_free`` carries the requester and partition of the freed tracker but
-not the pool it was taken from. Ingress returns a free to the shared pool
-while the requester holds shared trackers and to its reserved pool otherwise.
-This differs from the specification whenever a requester that holds shared
-trackers frees one of its reserved trackers.
+Ingress keeps one flag per tracker that is set when the tracker was taken
+from the shared pool. The flag is written in I2 at the free index of the CAM
+result, where the tracker table allocates, and read at the index that
+``trk_ing_free`` carries, so a freed tracker returns to the pool it was
+taken from.
 
 Credit arbiter
 ~~~~~~~~~~~~~~
@@ -510,13 +514,15 @@ buffer line is released then.
 A read to a line with a write outstanding waits in an eight-entry hold table
 for that write's B, without holding back other reads. A read leaves the
 table when its ID has room (four reads per ID, two with ``MHN_SMALL``), and
-the IDs are taken round-robin. Each read keeps its line, home id and buffer
-line in a queue per ID until its R. A direct read keeps only the opcode,
-destination and txn_id of its DAT out command, because the rest of the
-command is its own home id and buffer line. The poison table is checked as the read
-leaves, which is after the B it waited for has updated the table. R data goes
-through a two-entry queue to the buffer, and ``m_axi_rready`` is low while
-that queue or the error queue is full.
+the IDs are taken round-robin. Each read keeps a context (its line, home id
+and buffer line) until its R, in a 1R1W RAM that holds a queue per ID. A
+direct read keeps only the opcode, destination and txn_id of its DAT out
+command, because the rest of the command is its own home id and buffer line.
+The poison table is checked as the read leaves, which is after the B it
+waited for has updated the table. An R beat is registered for one cycle while
+its context is read from the RAM, and then enters a three-entry queue to the
+buffer. ``m_axi_rready`` is low while that queue has no place for the beat
+and the one registered before it, or while the error queue is full.
 
 The poison table is a CAM of eight lines. A failed write enters it unless
 its line is already there, and a successful write whose strobes cover the
@@ -710,6 +716,9 @@ RAM mapping
    * - Trace snapshot entries
      - ``HOME_IDS`` / 2 rows of two entries, 1R1W
      - Flops.
+   * - Memory read contexts
+     - 128 by 73 bits (64 with ``MHN_SMALL``), 1R1W
+     - Eight ``fakeregfile_32x46`` at full size, four for ``MHN_SMALL``.
    * - Operand store
      - ``TRACKERS`` by 128 bits, 1R1W
      - Two ``fakeregfile_128x64`` at full size. Three ``fakeregfile_32x46``

@@ -6,9 +6,9 @@ IO_REQUESTER = 16
 VT_BITS = 24
 VT_MASK = (1 << VT_BITS) - 1
 VT_LAG_LIMIT = 1 << 22
-ALLOWANCE_RESET = 8192
+ALLOWANCE_RESET = 65535
 STEP = [4096] + [4096 // w for w in range(1, 16)]
-ACTIVE_WINDOW = 64
+ACTIVE_WINDOW = 32
 
 # Ingress takes a few cycles from the REQ handshake to its decision, and a
 # retirement reaches the counters some cycles after its last port event. The
@@ -83,6 +83,8 @@ class Admission:
         self.uses = []
         self.acceptances = []
         self.refusals = []
+        # (cycle, requester, txn_id, reason or None for an acceptance), in REQ order
+        self.decisions = []
         self.io_outstanding = 0
         self.messages = [[] for _ in range(REQUESTERS)]
         self.refusal_reasons = collections.Counter()
@@ -106,10 +108,27 @@ class Admission:
     def _active(self, requester, cycle):
         cycles = self.messages[requester]
         index = bisect.bisect_left(cycles, cycle - ACTIVE_WINDOW)
-        if index < len(cycles) and cycles[index] < cycle:
+        recent = index < len(cycles) and cycles[index] < cycle
+        if not recent:
+            granted = bisect.bisect_left(self.grants_sent[requester], cycle)
+            if self.retries_given[requester] <= granted:
+                return False
+        return not self._cap_held(requester, cycle)
+
+    def _cap_held(self, requester, cycle):
+        """Whether the requester uses its reserved trackers and its partition
+        is at a cap below the shared pool. When the bounds cannot tell, the
+        system time is taken as uncertain."""
+        cap = self.caps[self.partition[requester]]
+        if cap >= self.shared:
+            return False
+        reserved_low, reserved_high, shared_low, shared_high, part_low, part_high = self._counts(cycle, requester)
+        if reserved_low >= self.reserved and part_low >= cap:
             return True
-        granted = bisect.bisect_left(self.grants_sent[requester], cycle)
-        return self.retries_given[requester] > granted
+        if reserved_high < self.reserved or part_high < cap:
+            return False
+        self.vt_jump = cycle
+        return False
 
     def advance(self, cycle):
         """The system virtual time up to the given cycle: it follows the
@@ -122,7 +141,9 @@ class Admission:
                     self.vt_jump = now
                 self.vt_sys = (self.vt_sys + min(leads)) & VT_MASK
             for other in range(REQUESTERS):
-                if vt_diff(self.vt_sys, self.vt[other]) > VT_LAG_LIMIT:
+                if vt_diff(self.vt_sys, self.vt[other]) > 0 and self._cap_held(other, now):
+                    self.vt[other] = self.vt_sys
+                elif vt_diff(self.vt_sys, self.vt[other]) > VT_LAG_LIMIT:
                     self.vt[other] = (self.vt_sys - VT_LAG_LIMIT) & VT_MASK
         self.vt_cycle = max(cycle, self.vt_cycle or cycle)
 
@@ -132,14 +153,31 @@ class Admission:
         if not self.vt_exact:
             return None
         lead = vt_diff(self.vt[requester], self.vt_sys) - self.allowance
-        margin = 2 * self.step(requester)
+        # a requester may be accepted in every cycle of the decision window
+        margin = (SLACK + 2) * self.step(requester)
         if self.vt_jump is not None and cycle - self.vt_jump <= 2 * SLACK:
+            return None
+        if self._activity_moves(requester, cycle):
             return None
         if lead > margin:
             return True
         if lead <= -margin:
             return False
         return None
+
+    def _activity_moves(self, requester, cycle):
+        """Whether another requester starts or ends a window of activity
+        within SLACK cycles of the decision, which can move vt_sys at once."""
+        for other in range(REQUESTERS):
+            if other == requester:
+                continue
+            cycles = self.messages[other]
+            index = bisect.bisect_left(cycles, cycle - ACTIVE_WINDOW - SLACK)
+            if index < len(cycles) and cycles[index] < cycle + SLACK:
+                last = cycles[bisect.bisect_left(cycles, cycle + SLACK) - 1]
+                if last >= cycle - SLACK or abs(last + ACTIVE_WINDOW - cycle) <= SLACK:
+                    return True
+        return False
 
     def io_accepted(self):
         # an I/O acceptance is not seen at the ports, so later virtual times are unknown
@@ -199,6 +237,7 @@ class Admission:
                     use.owner = txn
                     self.accept_time(r)
                     self.acceptances.append((cycle, r, txn.kind))
+                    self.decisions.append((cycle, r, txn.txn_id, None))
                 elif use is not None:
                     use.freed_low = use.freed_high = cycle
             return
@@ -214,17 +253,19 @@ class Admission:
             self.refusals.append((cycle, r))
             reason = "waiting" if waiting else {True: "ahead", None: "ahead or not"}.get(ahead, "no tracker")
             self.refusal_reasons[reason] += 1
+            self.decisions.append((cycle, r, txn.txn_id, reason))
             if waiting or ahead is not False:
                 return
             if reserved_high < self.reserved:
                 self.fail(f"{where}: refused while its own reserved tracker was free")
             elif shared_high < self.shared and part_high < cap and not self._possible_waiter(cycle, r):
-                self.fail(f"{where}: refused while a shared tracker was free and no requester waited")
+                self.fail(f"{where}: refused while a shared tracker was free and no requester waited "
+                          f"({self._times(cycle)})")
             return
         if waiting:
             self.fail(f"{where}: accepted while the requester waited for a credit")
         elif ahead:
-            self.fail(f"{where}: accepted while the requester was ahead of the system time")
+            self.fail(f"{where}: accepted while the requester was ahead of the system time ({self._times(cycle)})")
         elif reserved_low >= self.reserved and (shared_low >= self.shared or part_low >= cap):
             self.fail(f"{where}: accepted with no tracker available")
         if reserved_high < self.reserved:
@@ -236,6 +277,13 @@ class Admission:
         self.uses.append(TrackerUse(r, self.partition[r], pool, cycle, cycle, owner=txn))
         self.accept_time(r)
         self.acceptances.append((cycle, r, txn.kind))
+        self.decisions.append((cycle, r, txn.txn_id, None))
+
+    def _times(self, cycle):
+        leads = {r: (vt_diff(self.vt[r], self.vt_sys), [c for c in self.messages[r] if cycle - 64 <= c < cycle],
+                     self._waiting(r))
+                 for r in range(REQUESTERS) if self._active(r, cycle)}
+        return f"lead, last message and wait of the active requesters {leads}, allowance {self.allowance}"
 
     def _possible_waiter(self, cycle, requester):
         for w in range(REQUESTERS):
@@ -259,3 +307,21 @@ class Admission:
     def unanswered_retries(self):
         return {r: len(self.retries_sent[r]) - len(self.grants_sent[r])
                 for r in range(IO_REQUESTER) if len(self.retries_sent[r]) != len(self.grants_sent[r])}
+
+
+def credit_order(waiters, classes, weights, turn=0, turn_grants=0):
+    """Requesters in the order the credit arbiter grants them one credit each,
+    from waiters given oldest first, when every waiter stays a candidate."""
+    waiting = list(waiters)
+    order = []
+    while waiting:
+        present = {classes[r] for r in waiting}
+        if turn in present and turn_grants < (weights[turn] or 1):
+            turn_grants += 1
+        else:
+            turn = next((turn + k) % 4 for k in range(1, 5) if (turn + k) % 4 in present)
+            turn_grants = 1
+        chosen = next(r for r in waiting if classes[r] == turn)
+        waiting.remove(chosen)
+        order.append(chosen)
+    return order
