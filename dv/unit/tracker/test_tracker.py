@@ -66,7 +66,7 @@ def width(fields):
 CAM_SEARCH = [("valid", 1), ("line", 42), ("requester", 5), ("opcode", 4)]
 ALLOC = [("valid", 1), ("opcode", 4), ("requester", 5), ("partition", 3), ("txn_id", 8), ("addr", 48),
          ("amo_op", 4), ("amo_size", 1), ("operand", 128), ("io_tag", 5), ("db_valid", 1), ("db_line", 6)]
-FREE = [("valid", 1), ("requester", 5), ("partition", 3)]
+FREE = [("valid", 1), ("requester", 5), ("partition", 3), ("index", 7)]
 LOOKUP = [("hid", 8), ("line", 42), ("requester", 5), ("partition", 3), ("opcode", 4)]
 DECISION = [("snoop_valid", 1), ("snoop_op", 2), ("snoop_targets", 16), ("fwd_home", 1), ("need_db_line", 1),
             ("mem_read", 1), ("mem_read_on_miss", 1), ("wb_data_to_mem", 1), ("grant", 4), ("state_before", 2),
@@ -666,8 +666,8 @@ class Bench:
             hid = outputs["free_hid"]
             txn = self.txns.get(hid)
             self.check(txn is not None and not txn.freed, f"free of tracker {hid} that holds nothing")
-            self.check(free["requester"] == txn.req["requester"] and free["partition"] == txn.req["partition"],
-                       f"free {free} for {txn.name}")
+            self.check(free["requester"] == txn.req["requester"] and free["partition"] == txn.req["partition"]
+                       and free["index"] == hid, f"free {free} for {txn.name}")
             self.check_retire(txn)
             txn.freed = True
             self.free_log.append((self.cycle, hid))
