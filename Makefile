@@ -71,5 +71,24 @@ synth:
 		| grep -v 'Warning 1212' | tee $(SYNTH_WORK)/reports/$(SYNTH_BASE)/timing.txt
 	syn/units.sh $(SYNTH_WORK)/reports/$(SYNTH_BASE)
 
+# one unit of the full-size build alone, from the same configuration and
+# constraints, for example make synth-unit UNIT=mhn_mem_master
+UNIT ?= mhn_mem_master
+UNIT_WORK = $(CURDIR)/build/syn/$(UNIT)
+UNIT_BASE = asap7/$(UNIT)/base
+UNIT_FLOW = $(FLOW_MAKE) BUILD=default WORK_HOME=$(UNIT_WORK) DESIGN_NAME=$(UNIT) DESIGN_NICKNAME=$(UNIT) \
+	SYNTH_HIERARCHICAL=0
+
+.PHONY: synth-unit
+synth-unit:
+	$(UNIT_FLOW) synth
+	rm -f $(UNIT_WORK)/reports/$(UNIT_BASE)/endpoints.txt
+	env LIB_FILES="$$($(UNIT_FLOW) -s --no-print-directory print-LIB_FILES | sed 's/^LIB_FILES: //')" \
+		RESULTS_DIR=$(UNIT_WORK)/results/$(UNIT_BASE) REPORTS_DIR=$(UNIT_WORK)/reports/$(UNIT_BASE) \
+		DESIGN_NAME=$(UNIT) sta -no_init -no_splash -exit syn/timing.tcl \
+		| grep -v 'Warning 1212' | tee $(UNIT_WORK)/reports/$(UNIT_BASE)/timing.txt
+	grep -E 'cells$$' $(UNIT_WORK)/reports/$(UNIT_BASE)/synth_stat.txt | tail -1
+	test -s $(UNIT_WORK)/reports/$(UNIT_BASE)/endpoints.txt
+
 pnr:
 	$(FLOW_MAKE) BUILD=small WORK_HOME=$(CURDIR)/build/syn/small finish
