@@ -109,8 +109,9 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Serious
      - Weights are enforced at admission by per-requester virtual time.
        Reserved trackers guarantee availability, not rate.
-     - ``test_second_review`` SharesUnderWeights: passes on the default
-       build, listed as a known issue on the reduced build.
+     - ``test_second_review`` SharesUnderWeights over 20,000 cycles:
+       passes on the default build, listed as a known issue on the reduced
+       build.
    * - DR-7
      - Refusing every new request while anyone waited, with a small
        partition cap, made each acceptance cost two REQ slots and over two
@@ -118,8 +119,9 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Serious
      - Only eligible waiters hold back first-time requests, and a refused
        requester sends nothing new until its credit.
-     - Planned: performance run ``perf_throughput_capped`` (one partition
-       capped at four shared trackers).
+     - ``test_perf_throughput`` ThroughputCappedPartition (clusters 8 to 15
+       in a partition capped below the shared pool). It misses 0.9 on both
+       builds and is listed as a known issue.
    * - DR-8
      - Retry had the lowest priority on RSP out and one shared queue, and REQ
        went not-ready when it filled, so a victim's Retry could wait over 64
@@ -127,7 +129,8 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Serious
      - RSP out is round-robin among completions, Retries and CreditGrants,
        and a requester's Retry leaves before its CreditGrant.
-     - Planned: performance run ``perf_flood``.
+     - ``test_perf_admission`` Flood: passes on the default build, listed
+       as a known issue on the reduced build.
    * - DR-9
      - Only four records per cycle entered staging, while one line can fire
        five or more taps in a cycle and a 15-sharer invalidation keeps three
@@ -416,3 +419,19 @@ The Covered by column names the test or run and says whether it exists. Tests li
        moves it.
      - The share target test (dv/tests/test_second_review.py,
        SharesUnderWeights), which showed equal shares under the first rule.
+   * - SP-13
+     - Under SP-12, a cluster that was refused once for running ahead kept
+       being refused, because requests it had sent before its Retry arrived
+       were refused for the unanswered Retry and each of their Retries held
+       it again after its CreditGrant. ReadShared traffic from 16 clusters
+       reached 0.503 accepted requests per cycle, and 9,327 of 9,573
+       refusals were of requests that had crossed a Retry.
+     - Serious
+     - Cluster obligation 10 and rule 1 of Admission of a request refuse
+       only the requests sent before the cluster received its Retry, so one
+       refusal costs at most the requests already in flight. The activity
+       window is 32 cycles, a requester held only by its partition's cap
+       does not hold vt_sys back, and BURST_ALLOWANCE resets to 65535.
+     - ``test_perf_throughput`` Throughput (full request mix, 0.951 accepted
+       requests per cycle on the default build), ``test_admission``, and
+       ``ingress/test_ingress`` capped_requester_holds_back_no_one.

@@ -542,6 +542,12 @@ its context is read from the RAM, and then enters a three-entry queue to the
 buffer. ``m_axi_rready`` is low while that queue has no place for the beat
 and the one registered before it, or while the error queue is full.
 
+The B channel is always ready, and a B response is registered at the port
+before it touches the write table, the hold table and the poison table, so
+the input drives a single flop. Its write completes in the next cycle, and
+every table that waits for the B sees it then. The B trace tap and
+``mem_io_b`` are built from the registered response in that cycle.
+
 The poison table is a CAM of eight lines. A failed write enters it unless
 its line is already there, and a successful write whose strobes cover the
 line removes it. A failed write that finds the table full is logged as
@@ -781,3 +787,100 @@ Budgets
    * - ``MHN_SMALL`` size
      - The cell count is measured at the first synthesis. Past 40,000 cells
        the layout is run unit by unit from the same configuration.
+
+Synthesis
+---------
+
+``make synth`` synthesizes the full-size build (4,096 sets, 128 trackers)
+for ASAP7 with the hierarchy kept per unit, then times the netlist at the slow
+corner against ``syn/constraint.sdc`` (3.0 ns, input and output delays of
+0.9 ns maximum and 50 ps minimum on every data port). Only data pins are
+timed. Paths from the reset synchronizer are left out because the reset net is
+not buffered before placement. ``syn/units.sh`` prints the tables below from
+the flow's reports, which stay in ``build/``.
+
+The figures below were measured on the RTL as it stood before the trace
+capture was rebuilt to one record per message, before the tracker payloads
+and the memory master's read contexts were reduced, and before the memory
+master's B input was registered. The whole slice has not been synthesized
+again since those changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Unit
+     - Cells
+     - Worst setup slack (ps)
+     - Failing endpoints
+   * - ``u_tracker_table``
+     - 365,336
+     - 680.5
+     - 0
+   * - ``u_mem_master``
+     - 150,154
+     - -8,757.6
+     - 781
+   * - ``u_trace``
+     - 131,064
+     - 770.3
+     - 0
+   * - ``u_sf_pipeline``
+     - 116,011
+     - 727.2
+     - 0
+   * - ``u_data_buffer``
+     - 75,710
+     - 208.4
+     - 0
+   * - ``u_io_slave``
+     - 46,106
+     - 952.4
+     - 0
+   * - ``u_snoop``
+     - 45,750
+     - 1,481.4
+     - 0
+   * - ``u_ingress``
+     - 41,881
+     - 325.2
+     - 0
+   * - ``u_atomic_alu``
+     - 32,796
+     - 1,058.3
+     - 0
+   * - ``u_regs``
+     - 5,395
+     - 1,251.2
+     - 0
+   * - ``u_bi_engine``
+     - 4,484
+     - 1,408.7
+     - 0
+   * - Whole slice
+     - 1,016,053
+     - -8,757.6
+     - 781
+
+The macros are 64 ``fakeram7_256x256`` (filter rows), 8 ``fakeram7_2048x39``
+(trace buffer), 8 ``fakeregfile_64x64`` (data buffer), 2
+``fakeregfile_128x64`` (operand store) and 10 ``fakeregfile_32x46`` (line
+copies of the acknowledgment collector).
+
+The 20 worst paths all start at the input port ``m_axi_bvalid`` and end in the
+memory master, at ``write_successor_q`` (15 endpoints) and
+``u_read_hold/wait_id_q`` (5 endpoints), with slacks from -8,757.6 to
+-8,738.7 ps. The B valid input drove a single inverter that fanned out to
+thousands of loads in the per-ID write and read-hold tables in the cycle it
+arrived. Most of the flops sat in the memory master's 128 read contexts
+(19,840), the tracker entries (15,744), the filter bank wrappers (14,968) and
+the trace staging array (8,960).
+
+The B port is now registered before the tables (see Memory master), and the
+read contexts keep only what differs between reads. ``make synth-unit
+UNIT=mhn_mem_master`` synthesizes the memory master alone from the same
+configuration and constraints, with the 0.9 ns port delays on every port of
+the unit. It gives 53,123 cells and a worst setup slack of 854.4 ps,
+on a path from ``trk_mem_wr_valid`` to the output ``mem_trc_wr_hid``, and no
+failing endpoint. The ``write_successor_q`` endpoints have about 1,235 ps of
+slack.

@@ -60,27 +60,36 @@ slang and Yosys with read_slang must be on PATH.
 | `make elab` | Yosys read_slang of both builds, failing on a latch, a loop, an undriven or a multiply driven net |
 | `make mutants` | the due rows of the mutation table; CI runs it after the three above |
 | `make model` | both rumur models, outside CI (installs rumur) |
-| `make synth`, `make pnr` | ASAP7 synthesis of the full size and layout of the reduced build, outside CI |
+| `make synth` | ASAP7 synthesis of the full size with the OpenROAD flow (`$FLOW_HOME`), then OpenSTA (`sta`) times data pins at the slow corner and `syn/units.sh` prints cells, macros and worst slack per unit, outside CI |
+| `make pnr` | layout of the reduced build, outside CI |
 
 ## Status
 
 Every unit is written in its final microarchitecture and connected in
-`mhn_slice`. What is measured:
+`mhn_slice`, and every cluster request, the I/O port, the trace and the
+registers run at the top level. What is measured:
 
 | Result | Figure | Measured by |
 |---|---|---|
-| ReadShared rows (miss, miss with eviction, S hit with DataS and DataE, E{r} re-read, forward clean, dirty, miss) | pass on both builds | `make test`, `test_readshared` |
-| I/O ReadOnce, retries and credits, races of the design review, first cycles after reset | pass on both builds | `make test`, `test_io`, `test_admission`, `test_races`, `test_reset` |
-| SECDED single and double errors injected in the filter RAM models | pass on the default build | `make test`, `test_secded` |
-| Reset in mid-traffic | passes on the reduced build, listed as a known issue on the default build | `make test`, `test_reset.ResetMidTraffic` |
-| Shares under weights 8, 4, 2, 1 | within 10% on the default build | `make test`, `test_second_review.SharesUnderWeights` |
-| Throughput on ReadShared traffic only, a first figure | 0.503 accepted requests per cycle, target 0.9 | `make test`, `test_perf_throughput` |
-| Protocol models | no error in the three configurations; each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
-| Mutants of the due units | 16 of 18 killed, M18 and M22 listed as survivors | `make mutants` |
+| Decision-table rows of every cluster request (ReadShared, ReadExclusive, Upgrade won and lost, WriteBack voluntary, stale, forced, refused and standing in, CleanEvict, every atomic operation at 32 and 64 bits in four line states), direct transfer and the corner cases | pass on both builds | `make test`, `test_readshared`, `test_exclusive`, `test_writeback`, `test_atomic`, `test_forward`, `test_corner`, `test_cases` |
+| Random loads, stores and atomics with clean and silent evictions, hot and evicting sets, partitions, values checked against the golden history and the four invariants checked every cycle | pass on both builds, four seeds each | `make test`, `test_random` |
+| Partitions, memory errors and the poison table, SECDED single and double errors | pass on both builds | `make test`, `test_partitions`, `test_memory`, `test_secded` |
+| I/O port (WriteUnique merges, bursts, per-ID order, B after the memory B, errors, backpressure), registers and header, RAS log and interrupt, reset on every port | pass on both builds except the tests listed in `dv/known_issues.txt` | `make test`, `test_io_port`, `test_registers`, `test_ras`, `test_ras_filter`, `test_reset`, `test_review_directed` |
+| Trace filters, trigger and freeze, snapshot, markers and drops, and each line's serialization rebuilt by the three passes against the model | pass on both builds | `make test`, `test_trace`, `test_trace_controls`, `test_trace_drops` |
+| Throughput, full request mix, 16 clusters, 50-cycle memory (target 0.9) | 0.951 accepted requests per cycle on the default build, 0.459 on the reduced build | `make test`, `test_perf_throughput.Throughput` |
+| Throughput with clusters 8 to 15 in a capped partition (target 0.9) | 0.592 on the default build | `make test`, `test_perf_throughput.ThroughputCappedPartition` |
+| Flood, worst victim request from its first Retry to its acceptance (target 64 cycles) | 16 cycles on the default build, 154 on the reduced build | `make test`, `test_perf_admission.Flood` |
+| Shares under weights 8, 4, 2 and 1 (target within 10%) | within 10% on the default build (worst cluster 6.4% under its share), weight-1 clusters up to 1.83/60 against 1/60 on the reduced build | `make test`, `test_second_review.SharesUnderWeights` |
+| Dropped trace records, single-line filter on a hot line at full load, 20,000 cycles (target 0) | 0 on both builds | `make test`, `test_trace_drops.TraceZeroDropHotLine` |
+| Protocol models | no error in the three configurations | `make model` |
+| Mutants of the due units | 26 of 28 killed, M18 waived as equivalent, M22 listed as a survivor (rows run this time are named in `dv/mutants/README.rst`) | `make mutants`, `dv/mutants/run.py --ids` |
+| Full-size synthesis at 3.0 ns, slow corner, data pins | 1,016,053 cells; worst slack -8,757.6 ps, 781 failing endpoints, all in the memory master (table in `doc/microarchitecture.rst`) | `make synth` |
+| Memory master alone after its B port was registered, same configuration and constraints | 53,123 cells, worst slack 854.4 ps, no failing endpoint | `make synth-unit UNIT=mhn_mem_master` |
 
-The flood target, the full request mix of the throughput target and the
-trace zero-drop target at full load are not measured yet. `make synth` and
-`make pnr` have not completed yet.
+The figures of the performance tests are also written to `build/results/`.
+`make synth` was run once, on the RTL before the trace capture was rebuilt
+and before the tracker and memory master were reduced, so its figures are
+older than the RTL.
 
 ## Known issues
 
@@ -88,27 +97,39 @@ Tests listed in `dv/known_issues.txt` run in `make test` and are reported as
 `KNOWN FAIL` without failing it. Each line there gives the reason. Beyond
 those tests:
 
-- The throughput target is missed (0.503 on ReadShared traffic against 0.9).
-  Refusals for running ahead start chains of refusals of requests that had
-  already crossed a Retry. With the earlier virtual-time rule the same test
-  measured 0.983, but that rule gave equal shares under unequal weights.
-- Trace records of RSP out, DAT out, DAT in and CompAck carry no line,
-  partition or directory state, because the tracker does not pass them to
-  those units, and the REQ record is stamped in I2 rather than at the port.
-- A freed tracker returns to the shared pool while its requester holds any
-  shared tracker, instead of to the pool it came from, because the
-  allocation does not record which pool it used.
-- The I/O slave returns B at the commit point, and a memory write error does
-  not reach BRESP, while the interface returns B after the memory B
-  response.
-- The trace is large: a generic Yosys synthesis of it alone, run by hand and
-  not by a make target, gave about 170,000 gates, most of them in the network
-  that writes up to 31 records of one line into staging in one cycle. The
-  same kind of run gave about 69,000 cells for the filter pipeline of the
-  reduced build, so the reduced layout will likely need the unit-by-unit run.
-- Mutants M18 and M22 survive their tests (`dv/mutants/survivors.txt`),
-  and the data buffer rows M02, M03 and M04 survive `test_readshared`.
+- The only unit that failed timing in the full-size synthesis was the memory
+  master (-8,757.6 ps from `m_axi_bvalid`). Its B port is now registered and
+  the unit alone meets 3.0 ns, but the whole slice has not been synthesized
+  again, so the other units' figures predate the trace rebuild and the
+  tracker reductions. The reduced build's cell count has not been measured,
+  and `make pnr` has not been run.
+- On the default build, `test_registers.ConfigUnderTraffic` finds a
+  ReadShared forwarded to the holder of a line whose back-invalidation slot
+  was made before it, where the slot must invalidate the line before any
+  waiter looks it up. The cause is not found.
+- The reduced build misses the throughput, flood and share targets. Its 32
+  trackers are each held about 70 cycles with 50-cycle memory, so it can
+  accept at most about 0.46 requests per cycle, and under the flood its 15
+  shared trackers free about once in 13 cycles.
+- Throughput with one partition capped misses 0.9 on the default build, and
+  the reference model cannot tell for some refusals whether a lead or an
+  eligible waiter of the capped partition caused them.
+- The throughput traffic reaches about 1% WriteBacks instead of 10%, because
+  a cluster sends a WriteBack only for a line it holds in M.
+- Under full cluster load an I/O burst of two lines took up to 2,003 cycles on
+  the default build (`test_review_directed.Sp7IoUnderFullLoad`). The
+  interface gives no bound for it.
+- A WriteUnique holds its I/O entry until its memory B, so I/O write
+  throughput is at most 16 lines per memory write latency.
+- The reference model does not order I/O and cluster requests that race on
+  one line, so the I/O tests keep cluster traffic off the I/O port's lines.
+- The timing of the rebuilt trace capture, of the tracker's 136-entry CAM,
+  its action arbiters and the SECDED decode has not been measured since the
+  changes. The tracker's CAM and snapshot logic were not reduced, and the
+  trace keeps five copies of its line table.
+- Mutant M22 survives its test (`dv/mutants/survivors.txt`).
 - The rumur models bound each check by a request budget and leave out the
   I/O port, more than one partition, exact virtual time, buffer capacity,
-  memory errors, SECDED, trace, registers and reset.
+  memory errors, SECDED, trace, registers and reset. The 16 replays were not
+  rerun after the change of the cluster hold-off rule.
 - Coverage and formal targets are not set up.
