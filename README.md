@@ -81,7 +81,7 @@ registers run at the top level. What is measured:
 | Flood, worst victim request from its first Retry to its acceptance (target 64 cycles) | 16 cycles on the default build, 154 on the reduced build | `make test`, `test_perf_admission.Flood` |
 | Shares under weights 8, 4, 2 and 1 (target within 10%) | within 10% on the default build (worst cluster 6.4% under its share), weight-1 clusters up to 1.83/60 against 1/60 on the reduced build | `make test`, `test_second_review.SharesUnderWeights` |
 | Dropped trace records, single-line filter on a hot line at full load, 20,000 cycles (target 0) | 0 on both builds | `make test`, `test_trace_drops.TraceZeroDropHotLine` |
-| Protocol models | no error in the three configurations | `make model` |
+| Protocol models, run again after the cluster hold-off rule changed | no error in the three configurations, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
 | Mutants of the due units | 26 of 28 killed, M18 waived as equivalent, M22 listed as a survivor (rows run this time are named in `dv/mutants/README.rst`) | `make mutants`, `dv/mutants/run.py --ids` |
 | Full-size synthesis at 3.0 ns, slow corner, data pins | 1,016,053 cells; worst slack -8,757.6 ps, 781 failing endpoints, all in the memory master (table in `doc/microarchitecture.rst`) | `make synth` |
 | Memory master alone after its B port was registered, same configuration and constraints | 53,123 cells, worst slack 854.4 ps, no failing endpoint | `make synth-unit UNIT=mhn_mem_master` |
@@ -130,6 +130,5 @@ those tests:
 - Mutant M22 survives its test (`dv/mutants/survivors.txt`).
 - The rumur models bound each check by a request budget and leave out the
   I/O port, more than one partition, exact virtual time, buffer capacity,
-  memory errors, SECDED, trace, registers and reset. The 16 replays were not
-  rerun after the change of the cluster hold-off rule.
+  memory errors, SECDED, trace, registers and reset.
 - Coverage and formal targets are not set up.
