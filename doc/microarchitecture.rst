@@ -542,12 +542,6 @@ its context is read from the RAM, and then enters a three-entry queue to the
 buffer. ``m_axi_rready`` is low while that queue has no place for the beat
 and the one registered before it, or while the error queue is full.
 
-The B channel is always ready, and a B response is registered at the port
-before it touches the write table, the hold table and the poison table, so
-the input drives a single flop. Its write completes in the next cycle, and
-every table that waits for the B sees it then. The B trace tap and
-``mem_io_b`` are built from the registered response in that cycle.
-
 The poison table is a CAM of eight lines. A failed write enters it unless
 its line is already there, and a successful write whose strobes cover the
 line removes it. A failed write that finds the table full is logged as
@@ -801,9 +795,8 @@ the flow's reports, which stay in ``build/``.
 
 The figures below were measured on the RTL as it stood before the trace
 capture was rebuilt to one record per message, before the tracker payloads
-and the memory master's read contexts were reduced, and before the memory
-master's B input was registered. The whole slice has not been synthesized
-again since those changes.
+and the memory master's read contexts were reduced. The whole slice has not been
+synthesized again since those changes.
 
 .. list-table::
    :header-rows: 1
@@ -870,17 +863,15 @@ copies of the acknowledgment collector).
 The 20 worst paths all start at the input port ``m_axi_bvalid`` and end in the
 memory master, at ``write_successor_q`` (15 endpoints) and
 ``u_read_hold/wait_id_q`` (5 endpoints), with slacks from -8,757.6 to
--8,738.7 ps. The B valid input drove a single inverter that fanned out to
+-8,738.7 ps. The B valid input drives a single inverter that fans out to
 thousands of loads in the per-ID write and read-hold tables in the cycle it
-arrived. Most of the flops sat in the memory master's 128 read contexts
+arrives. Most of the flops sat in the memory master's 128 read contexts
 (19,840), the tracker entries (15,744), the filter bank wrappers (14,968) and
 the trace staging array (8,960).
 
-The B port is now registered before the tables (see Memory master), and the
-read contexts keep only what differs between reads. ``make synth-unit
-UNIT=mhn_mem_master`` synthesizes the memory master alone from the same
-configuration and constraints, with the 0.9 ns port delays on every port of
-the unit. It gives 53,123 cells and a worst setup slack of 854.4 ps,
-on a path from ``trk_mem_wr_valid`` to the output ``mem_trc_wr_hid``, and no
-failing endpoint. The ``write_successor_q`` endpoints have about 1,235 ps of
-slack.
+The B port must be registered before the tables. A memory master with that
+register met 3.0 ns alone (``make synth-unit UNIT=mhn_mem_master``, 53,123
+cells, worst slack 854.4 ps), but with it ``test_random`` RandomMixed seed
+3917 failed in the reference model, a forced WriteBack being classified
+against an Atomic with no Invalidate outstanding to its cluster. The cause
+was not found, so the register is not in the RTL.

@@ -97,7 +97,7 @@ def register_map(build):
         Register("IRQ_ENABLE", 0x000C, irq_fields("RW"), layout="IRQ"),
         Register("REQUESTER_CFG", 0x0100, [Field("PARTITION", 2, 0, "RW"), Field("CLASS", 5, 4, "RW")], count=17),
         Register("CLASS_WEIGHT", 0x0180, [Field(f"WEIGHT{k}", 4 * k + 3, 4 * k, "RW", 1) for k in range(4)]),
-        Register("BURST_ALLOWANCE", 0x0184, [Field("ALLOWANCE", 15, 0, "RW", 8192)]),
+        Register("BURST_ALLOWANCE", 0x0184, [Field("ALLOWANCE", 15, 0, "RW", 65535)]),
         Register("WAY_MASK", 0x0200, [Field("WAYS", 15, 0, "RW", 0xFFFF)], count=8),
         Register("SHARED_CAP", 0x0220, [Field("CAP", 7, 0, "RW", shared)], count=8),
         Register("SF_CE_STATUS", 0x0400, log_status(), layout="LOG"),

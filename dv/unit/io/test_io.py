@@ -51,7 +51,7 @@ DB_READ_DATA = [("valid", 1), ("data", 512), ("mask", 64), ("error", 1)]
 RELEASE = [("valid", 1), ("line", 6)]
 TAP = [("valid", 1), ("line_addr", 42), ("msg_type", 6), ("point", 2), ("src", 5), ("dst", 5),
        ("txn_id", 8), ("partition", 3), ("error", 1), ("state_before", 2), ("state_after", 2),
-       ("hash", 32)]
+       ("hash", 32), ("targets", 16), ("hid", 8)]
 
 
 def beat_addresses(addr, length, size, burst):

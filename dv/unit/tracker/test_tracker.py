@@ -66,7 +66,7 @@ def width(fields):
 CAM_SEARCH = [("valid", 1), ("line", 42), ("requester", 5), ("opcode", 4)]
 ALLOC = [("valid", 1), ("opcode", 4), ("requester", 5), ("partition", 3), ("txn_id", 8), ("addr", 48),
          ("amo_op", 4), ("amo_size", 1), ("operand", 128), ("io_tag", 5), ("db_valid", 1), ("db_line", 6)]
-FREE = [("valid", 1), ("requester", 5), ("partition", 3), ("index", 7)]
+FREE = [("valid", 1), ("requester", 5), ("partition", 3)]
 LOOKUP = [("hid", 8), ("line", 42), ("requester", 5), ("partition", 3), ("opcode", 4)]
 DECISION = [("snoop_valid", 1), ("snoop_op", 2), ("snoop_targets", 16), ("fwd_home", 1), ("need_db_line", 1),
             ("mem_read", 1), ("mem_read_on_miss", 1), ("wb_data_to_mem", 1), ("grant", 4), ("state_before", 2),
@@ -457,7 +457,7 @@ class Bench:
         dut = self.dut
         outputs = {
             "cam": self.read("trk_ing_cam_i2", self.cam_result),
-            "free": self.read("trk_ing_free", FREE),
+            "free": self.read("trk_ing_free", FREE + [("index", len(self.dut.trk_ing_free.value) - width(FREE))]),
             "lookup_valid": self.read("trk_sf_lookup_valid"),
             "lookup": self.read("trk_sf_lookup", LOOKUP),
             "slot_start": self.read("trk_bi_slot_start", SLOT_EVENT),

@@ -84,7 +84,6 @@ registers run at the top level. What is measured:
 | Protocol models, run again after the cluster hold-off rule changed | no error in the three configurations, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
 | Mutants of the due units | 26 of 28 killed, M18 waived as equivalent, M22 listed as a survivor (rows run this time are named in `dv/mutants/README.rst`) | `make mutants`, `dv/mutants/run.py --ids` |
 | Full-size synthesis at 3.0 ns, slow corner, data pins | 1,016,053 cells; worst slack -8,757.6 ps, 781 failing endpoints, all in the memory master (table in `doc/microarchitecture.rst`) | `make synth` |
-| Memory master alone after its B port was registered, same configuration and constraints | 53,123 cells, worst slack 854.4 ps, no failing endpoint | `make synth-unit UNIT=mhn_mem_master` |
 
 The figures of the performance tests are also written to `build/results/`.
 `make synth` was run once, on the RTL before the trace capture was rebuilt
@@ -97,12 +96,18 @@ Tests listed in `dv/known_issues.txt` run in `make test` and are reported as
 `KNOWN FAIL` without failing it. Each line there gives the reason. Beyond
 those tests:
 
-- The only unit that failed timing in the full-size synthesis was the memory
-  master (-8,757.6 ps from `m_axi_bvalid`). Its B port is now registered and
-  the unit alone meets 3.0 ns, but the whole slice has not been synthesized
-  again, so the other units' figures predate the trace rebuild and the
-  tracker reductions. The reduced build's cell count has not been measured,
-  and `make pnr` has not been run.
+- The memory master fails timing at full size (-8,757.6 ps from
+  `m_axi_bvalid` into the per-ID write and read-hold tables). With its B port
+  registered it met 3.0 ns alone (`make synth-unit UNIT=mhn_mem_master`,
+  worst slack 854.4 ps), but that version made `test_random.RandomMixed`
+  seed 3917 fail in the reference model, and the cause was not found, so the
+  register is not in the RTL. The whole slice has not been synthesized again,
+  so the other units' figures predate the trace rebuild and the tracker
+  reductions. The reduced build's cell count has not been measured, and
+  `make pnr` has not been run.
+- `small/test_cases.Sr1RefusedWritebackInvalidate` hangs until the watchdog
+  on the reduced build. It is listed in `dv/known_issues.txt` and not
+  analysed.
 - On the default build, `test_registers.ConfigUnderTraffic` finds a
   ReadShared forwarded to the holder of a line whose back-invalidation slot
   was made before it, where the slot must invalidate the line before any
