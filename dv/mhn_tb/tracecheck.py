@@ -616,11 +616,14 @@ def targets_of(record):
 def mutations(records, rng, count):
     """Copies of a readout, each with one record deleted or moved. Yields
     (description, copy)."""
+    # A CreditReturn has no answer, and an I/O B names only its burst's first
+    # line, so the checker cannot tell that either one was deleted.
     candidates = [i for i, r in enumerate(records) if r.type not in (T_PAD, T_MARKER, REQ_CREDIT_RETURN)]
+    deletable = [i for i in candidates if records[i].type != T_IO_BRESP]
     for number in range(count):
         copy = list(records)
         if number % 2 == 0:
-            index = rng.choice(candidates)
+            index = rng.choice(deletable)
             removed = copy.pop(index)
             yield f"deleted {removed}", copy
             continue

@@ -132,6 +132,10 @@ those tests:
   its action arbiters and the SECDED decode has not been measured since the
   changes. The tracker's CAM and snapshot logic were not reduced, and the
   trace keeps five copies of its line table.
+- The trace checker cannot tell that an I/O B record was deleted, because
+  the record names only its burst's first line, nor that a CreditReturn was
+  deleted, because nothing answers it. The mutation check of
+  `test_trace.TraceMixed` leaves both kinds out.
 - Mutant M22 survives its test (`dv/mutants/survivors.txt`).
 - The rumur models bound each check by a request budget and leave out the
   I/O port, more than one partition, exact virtual time, buffer capacity,
