@@ -432,6 +432,6 @@ The Covered by column names the test or run and says whether it exists. Tests li
        refusal costs at most the requests already in flight. The activity
        window is 32 cycles, a requester held only by its partition's cap
        does not hold vt_sys back, and BURST_ALLOWANCE resets to 65535.
-     - ``test_perf_throughput`` Throughput (full request mix, 0.951 accepted
+     - ``test_perf_throughput`` Throughput (full request mix, 0.978 accepted
        requests per cycle on the default build), ``test_admission``, and
        ``ingress/test_ingress`` capped_requester_holds_back_no_one.

@@ -76,10 +76,10 @@ registers run at the top level. What is measured:
 | Partitions, memory errors and the poison table, SECDED single and double errors | pass on both builds | `make test`, `test_partitions`, `test_memory`, `test_secded` |
 | I/O port (WriteUnique merges, bursts, per-ID order, B after the memory B, errors, backpressure), registers and header, RAS log and interrupt, reset on every port | pass on both builds except the tests listed in `dv/known_issues.txt` | `make test`, `test_io_port`, `test_registers`, `test_ras`, `test_ras_filter`, `test_reset`, `test_review_directed` |
 | Trace filters, trigger and freeze, snapshot, markers and drops, and each line's serialization rebuilt by the three passes against the model | pass on both builds | `make test`, `test_trace`, `test_trace_controls`, `test_trace_drops` |
-| Throughput, full request mix, 16 clusters, 50-cycle memory (target 0.9) | 0.951 accepted requests per cycle on the default build, 0.459 on the reduced build | `make test`, `test_perf_throughput.Throughput` |
-| Throughput with clusters 8 to 15 in a capped partition (target 0.9) | 0.592 on the default build | `make test`, `test_perf_throughput.ThroughputCappedPartition` |
-| Flood, worst victim request from its first Retry to its acceptance (target 64 cycles) | 16 cycles on the default build, 154 on the reduced build | `make test`, `test_perf_admission.Flood` |
-| Shares under weights 8, 4, 2 and 1 (target within 10%) | within 10% on the default build (worst cluster 6.4% under its share), weight-1 clusters up to 1.83/60 against 1/60 on the reduced build | `make test`, `test_second_review.SharesUnderWeights` |
+| Throughput, full request mix, 16 clusters, 50-cycle memory (target 0.9) | 0.978 accepted requests per cycle on the default build, 0.453 on the reduced build | `make test`, `test_perf_throughput.Throughput` |
+| Throughput with clusters 8 to 15 in a capped partition (target 0.9) | 0.588 on the default build, 0.455 on the reduced build | `make test`, `test_perf_throughput.ThroughputCappedPartition` |
+| Flood, worst victim request from its first Retry to its acceptance (target 64 cycles) | 22 cycles on the default build; on the reduced build the reference model stops the run at cycle 1,737 (a request accepted while it finds the requester ahead) | `make test`, `test_perf_admission.Flood` |
+| Shares under weights 8, 4, 2 and 1 (target within 10%) | within 10% on the default build (worst cluster 6.9% under its share), a weight-1 cluster at 1.87/60 against 1/60 on the reduced build | `make test`, `test_second_review.SharesUnderWeights` |
 | Dropped trace records, single-line filter on a hot line at full load, 20,000 cycles (target 0) | 0 on both builds | `make test`, `test_trace_drops.TraceZeroDropHotLine` |
 | Protocol models, run again after the cluster hold-off rule changed | no error in the three configurations, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
 | Mutants of the due units | 26 of 28 killed, M18 waived as equivalent, M22 listed as a survivor (rows run this time are named in `dv/mutants/README.rst`) | `make mutants`, `dv/mutants/run.py --ids` |
@@ -108,14 +108,16 @@ those tests:
 - `small/test_cases.Sr1RefusedWritebackInvalidate` hangs until the watchdog
   on the reduced build. It is listed in `dv/known_issues.txt` and not
   analysed.
-- On the default build, `test_registers.ConfigUnderTraffic` finds a
-  ReadShared forwarded to the holder of a line whose back-invalidation slot
-  was made before it, where the slot must invalidate the line before any
-  waiter looks it up. The cause is not found.
-- The reduced build misses the throughput, flood and share targets. Its 32
+- `test_registers.ConfigUnderTraffic` failed on the default build before the
+  last admission and register changes: a ReadShared was forwarded to the
+  holder of a line whose back-invalidation slot had been made before it. It
+  passes now, but the cause was not found, so the fault may only be hidden.
+- The reduced build misses the throughput and share targets. Its 32
   trackers are each held about 70 cycles with 50-cycle memory, so it can
-  accept at most about 0.46 requests per cycle, and under the flood its 15
-  shared trackers free about once in 13 cycles.
+  accept at most about 0.46 requests per cycle. Its flood test stops in the
+  reference model, which finds a request accepted while its requester is
+  ahead of the system time. An earlier run of the same test that completed
+  measured a worst victim latency of 154 cycles.
 - Throughput with one partition capped misses 0.9 on the default build, and
   the reference model cannot tell for some refusals whether a lead or an
   eligible waiter of the capped partition caused them.
