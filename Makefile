@@ -58,18 +58,23 @@ model:
 # synthesis, make pnr takes the reduced build to a routed layout.
 FLOW_MAKE = env TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$$(nproc)
 
-.PHONY: synth pnr
-SYNTH_WORK := $(CURDIR)/build/syn/default
-SYNTH_BASE := asap7/mhn_slice/base
+.PHONY: synth synth-small pnr
+SYNTH_BUILD ?= default
+SYNTH_WORK = $(CURDIR)/build/syn/$(SYNTH_BUILD)
+SYNTH_BASE = asap7/$(if $(filter small,$(SYNTH_BUILD)),mhn_slice_small,mhn_slice)/base
 
 synth:
-	$(FLOW_MAKE) BUILD=default WORK_HOME=$(SYNTH_WORK) synth-report
+	$(FLOW_MAKE) BUILD=$(SYNTH_BUILD) WORK_HOME=$(SYNTH_WORK) synth-report
 	rm -f $(SYNTH_WORK)/reports/$(SYNTH_BASE)/endpoints.txt
-	env LIB_FILES="$$($(FLOW_MAKE) -s --no-print-directory BUILD=default WORK_HOME=$(SYNTH_WORK) print-LIB_FILES | sed 's/^LIB_FILES: //')" \
+	env LIB_FILES="$$($(FLOW_MAKE) -s --no-print-directory BUILD=$(SYNTH_BUILD) WORK_HOME=$(SYNTH_WORK) print-LIB_FILES | sed 's/^LIB_FILES: //')" \
 		RESULTS_DIR=$(SYNTH_WORK)/results/$(SYNTH_BASE) REPORTS_DIR=$(SYNTH_WORK)/reports/$(SYNTH_BASE) \
 		DESIGN_NAME=mhn_slice sta -no_init -no_splash -exit syn/timing.tcl \
 		| grep -v 'Warning 1212' | tee $(SYNTH_WORK)/reports/$(SYNTH_BASE)/timing.txt
 	syn/units.sh $(SYNTH_WORK)/reports/$(SYNTH_BASE)
+
+# the reduced build through the same synthesis, for its size
+synth-small:
+	$(MAKE) synth SYNTH_BUILD=small
 
 # one unit of the full-size build alone, from the same configuration and
 # constraints, for example make synth-unit UNIT=mhn_mem_master
