@@ -889,12 +889,13 @@ The slice tells forced from voluntary WriteBacks by its outstanding-Invalidate
 state, never by txn_id (PicoLink Glossary, Forced WriteBack). A WriteBack
 always carries a txn_id from the cluster's own pool.
 
-A WriteBack is classified when it arrives on REQ. It is forced when the line's
-active transaction or back-invalidation slot has an Invalidate to the
-WriteBack's source whose acknowledgment has not arrived. A forced WriteBack
-is that acknowledgment. It takes no tracker, is never refused, and is not
-an acceptance for admission. If it was sent credited, the credit is returned
-and the tracker that was set aside for it is freed. The home answers it with a
+A WriteBack is classified three cycles after it moves on REQ, in the cycle in
+which a request would be accepted. It is forced when the line's active
+transaction or back-invalidation slot has an Invalidate to the WriteBack's
+source whose acknowledgment has not arrived. A forced WriteBack is that
+acknowledgment. It takes no tracker, is never refused, and is not an
+acceptance for admission. If it was sent credited, the credit is returned and
+the tracker that was set aside for it is freed. The home answers it with a
 WbPull whose ``rsp_out_inv_txn_id`` names the Invalidate, and whose
 ``rsp_out_home_txn_id`` names the transaction (data used) or 0xFF (data
 discarded).
@@ -902,6 +903,20 @@ discarded).
 Every other WriteBack is voluntary and is admitted like any request. An
 outstanding Forward does not make a WriteBack forced, because the owner
 answers a Forward with FwdAck.
+
+An Invalidate counts as outstanding from the cycle in which its targets are
+fixed, which follows the search of the chain described in WriteBacks waiting
+in the chain. That cycle comes before the Invalidate is presented on SNP, and
+any number of cycles before it while older snoops wait for ``snp_ready``, so a
+WriteBack can be forced although it moved on REQ before its Invalidate was
+presented. At the ports the outcome follows from the Invalidate's targets. A
+WriteBack that is not refused is forced when its source is a target whose
+answer has not arrived, whether the Invalidate is presented before or after the
+WriteBack moves on REQ, and it stands in when the Invalidate leaves its source
+out. The WbPull's
+``rsp_out_inv_valid`` shows which. The WbPull of a forced WriteBack may leave
+RSP out before its Invalidate moves on SNP, and the cluster then drops the
+Invalidate when it arrives (rule 8 of Cluster obligations).
 
 WriteBacks waiting in the chain
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -928,6 +943,11 @@ When the WriteBack is later released from the chain it retires without a
 lookup, makes no change to the entry and sends no second WbPull. Every
 WriteBack message gets exactly one WbPull. The same check is made before a
 back-invalidation slot sends its Invalidates.
+
+The chain is searched two cycles before the snoop can first be presented on
+SNP, and a WriteBack is found there from the third cycle after it moves on
+REQ. A WriteBack that moves on REQ at most four cycles before the snoop is
+first presented therefore does not stand in for it.
 
 Data buffer reservation
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -16,9 +16,9 @@ REQ_OPCODES = 7
 AMO_OPS = 10
 OKAY = 0
 
-# A WriteBack and the Invalidate it may answer can cross inside ingress. Over
-# this many cycles between the REQ handshake and the snoop being presented
-# both the forced and the chained outcome are legal.
+# A WriteBack that moves on REQ at most this many cycles before a snoop is
+# first presented is too late for that snoop's search of the chain
+# (interface, WriteBacks waiting in the chain).
 CROSSING = 4
 
 
@@ -472,8 +472,9 @@ class SliceModel:
         if fate == "refused" and getattr(txn, "assumed_forced", None) is not None:
             self.fail(f"{txn.assumed_forced.describe()} was granted before the answer of cluster "
                       f"{txn.requester}, whose WriteBack {txn.txn_id:#x} was refused")
-        if fate == "accepted" and getattr(txn, "crossed_late", False):
-            self.fail(f"{txn.describe()} was accepted before the Invalidate to its source, so it should have stood in")
+        if fate == "accepted" and getattr(txn, "maybe_forced", None) is not None:
+            self.fail(f"{txn.describe()} was taken as voluntary although the Invalidate of "
+                      f"{txn.maybe_forced.describe()} named its source")
         record = self._line(txn.line)
         if fate in ("refused", "forced") and txn in record.chain:
             record.chain.remove(txn)
@@ -906,6 +907,11 @@ class SliceModel:
                 self.fail(f"forward for {txn.describe()} with fwd_home {msg.fwd_home}")
             if not msg.fwd_home and (msg.fwd_cluster != txn.requester or msg.fwd_txn_id != txn.txn_id):
                 self.fail(f"forward for {txn.describe()} names cluster {msg.fwd_cluster} txn {msg.fwd_txn_id:#x}")
+        unsent = getattr(txn, "forced_unsent", 0) & ~msg.targets
+        if unsent:
+            self.fail(f"SNP {msg.targets:#06x} of {txn.describe()} leaves out {unsent:#06x}, "
+                      f"whose WriteBack was pulled as forced")
+        txn.forced_unsent = 0
         txn.snooped |= msg.targets
         txn.snoop_cycle = cycle
         txn.snoop_presented = presented
@@ -921,12 +927,26 @@ class SliceModel:
         return True
 
     def _crossed_presented(self, txn, cluster, presented):
-        """A WriteBack that arrived while this Invalidate waited on SNP is
-        already its forced answer, and the cluster drops the Invalidate."""
+        """A WriteBack that arrived while this Invalidate waited on SNP, or
+        that crossed its dispatch, is already its forced answer, and the
+        cluster drops the Invalidate."""
         if txn.answers.get(cluster) != FORCED:
             return False
-        return any(wb.kind == Kind.WRITE_BACK and wb.line == txn.line and wb.cycle >= presented
-                   and wb.fate != "refused" for wb in self.by_key_all(cluster))
+        return any(wb.kind == Kind.WRITE_BACK and wb.line == txn.line and wb.fate != "refused"
+                   and (wb.cycle >= presented or wb.forced_for is txn)
+                   for wb in self.by_key_all(cluster))
+
+    @staticmethod
+    def _first_presented(record, txn):
+        if txn.snoop_presented is not None:
+            return txn.snoop_presented
+        cycles = [cycle for cycle, msg in record.presented if txn.hid is not None and msg.txn_id == txn.hid]
+        return min(cycles, default=None)
+
+    @staticmethod
+    def _invalidate_presented(record, txn, cluster):
+        return any(msg.opcode == Snoop.INVALIDATE and msg.targets >> cluster & 1 and msg.txn_id == txn.hid
+                   for _, msg in record.presented)
 
     def _settle_slot_behind(self, record, txn):
         for other in record.chain:
@@ -934,19 +954,19 @@ class SliceModel:
                 other.ambiguous_with = None
 
     def _forced_by_snoop(self, record, cluster, presented):
-        """A WriteBack waiting for the Invalidate now sent to its source was
-        either refused (its re-send will answer) or crossed the dispatch and is
-        the forced answer; a WriteBack accepted well before would have stood in."""
+        """A WriteBack waiting for the Invalidate now presented to its source
+        was either refused (its re-send will answer) or is the forced answer,
+        however long before the presentation it moved on REQ (interface,
+        WriteBack classification)."""
         for wb in list(record.chain):
             target = getattr(wb, "crossing", None)
             if wb.kind != Kind.WRITE_BACK or wb.requester != cluster or target is None:
                 continue
             record.chain.remove(wb)
             wb.maybe_forced = target
-            wb.crossed_late = wb.cycle + CROSSING < presented
-            if wb.fate == "accepted" and wb.crossed_late:
-                self.fail(f"{wb.describe()} was accepted before the Invalidate of {target.describe()} "
-                          f"went to {cluster}, so it should have stood in")
+            if wb.fate == "accepted":
+                self.fail(f"{wb.describe()} was taken as voluntary although the Invalidate of "
+                          f"{target.describe()} presented at {presented} names {cluster}")
 
     def _bind(self, txn, hid, cycle=None):
         if hid == NO_HID:
@@ -1022,10 +1042,16 @@ class SliceModel:
                           f"held by {target.describe()}")
             already = target.answers.get(c, 0) == FORCED and (
                 getattr(wb, "forced_for", None) is target or getattr(wb, "assumed_forced", None) is target)
-            if not already and (target.answers.get(c, 0) is not PENDING or not target.snooped >> c & 1):
+            sent = target.snooped >> c & 1 or self._invalidate_presented(record, target, c)
+            d = target.decision
+            queued = d is not None and d.snoop == Snoop.INVALIDATE and d.targets >> c & 1
+            if not already and (target.answers.get(c, 0) is not PENDING or not (sent or queued)):
                 self.fail(f"forced {wb.describe()} answers {target.describe()}, which has no Invalidate outstanding to {c}")
+            if not already and not sent:
+                target.forced_unsent = getattr(target, "forced_unsent", 0) | 1 << c
             target.answers[c] = FORCED
             target.touch(wb.cycle)
+            wb.forced_for = target
             if wb in record.chain:
                 record.chain.remove(wb)
             self._expect_wb_data(target, c, msg.home_txn_id, True, cycle)
@@ -1057,8 +1083,10 @@ class SliceModel:
             if slot is None:
                 self.fail(f"WbPull for {wb.describe()} while {target.describe()} needs no answer from {c}")
             target = slot
-        if wb.cycle > (target.snoop_presented if target.snoop_presented is not None else cycle) + CROSSING:
-            self.fail(f"{wb.describe()} arrived after the snoop and stood in for it")
+        presented = self._first_presented(record, target)
+        if presented is not None and wb.cycle + CROSSING >= presented:
+            self.fail(f"{wb.describe()} moved on REQ {presented - wb.cycle} cycles before the snoop of "
+                      f"{target.describe()} was presented and stood in for it")
         target.answers[c] = STAND_IN
         wb.pulled_by = target
         self._emit("standin", cycle, (wb, target))
