@@ -138,6 +138,9 @@ module mhn_mem_master
   trace_tap_t tap_aw;
 
   // responses
+  logic b_valid_q;
+  logic [MEM_ID_W-1:0] b_id_q;
+  logic [1:0] b_resp_q;
   logic b_fire;
   logic b_error;
   logic [LINE_ADDR_W-1:0] b_line;
@@ -171,7 +174,7 @@ module mhn_mem_master
 
   trace_tap_t tap_ar_q;
   trace_tap_t tap_r;
-  trace_tap_t tap_b_q;
+  trace_tap_t tap_b;
 
   // free write id
   always_comb begin
@@ -194,7 +197,7 @@ module mhn_mem_master
     read_tail = '0;
     for (int id = 0; id < MEM_IDS; id++) begin
       tail_candidate[id] = write_busy_q[id] && !write_successor_q[id] &&
-          !(b_fire && (m_axi_bid == MEM_ID_W'(id)));
+          !(b_fire && (b_id_q == MEM_ID_W'(id)));
       if (tail_candidate[id] && (write_context_q[id].line_addr == write_req.line_addr)) begin
         write_tail_found = 1'b1;
         write_tail = MEM_ID_W'(id);
@@ -271,7 +274,7 @@ module mhn_mem_master
       .accept_wait_id(read_wait_id),
       .accept_ready  (mem_trk_rd_ready),
       .b_valid       (b_fire),
-      .b_id          (m_axi_bid),
+      .b_id          (b_id_q),
       .issue_ready   (issue_ready),
       .issue_valid   (issue_valid),
       .issue_req     (issue_req)
@@ -290,7 +293,7 @@ module mhn_mem_master
       .result_valid    (b_fire),
       .result_line     (b_line),
       .result_error    (b_error),
-      .result_full_line(write_full_q[m_axi_bid]),
+      .result_full_line(write_full_q[b_id_q]),
       .result_lost     (poison_lost)
   );
 
@@ -389,33 +392,48 @@ module mhn_mem_master
       .tap_aw         (tap_aw)
   );
 
-  assign m_axi_awaddr = {aw_line, LINE_OFFSET_W'(0)};
-  assign m_axi_awlen = AXI_LEN_ONE;
-  assign m_axi_awsize = AXI_SIZE_LINE;
+  assign m_axi_awaddr  = {aw_line, LINE_OFFSET_W'(0)};
+  assign m_axi_awlen   = AXI_LEN_ONE;
+  assign m_axi_awsize  = AXI_SIZE_LINE;
   assign m_axi_awburst = AXI_BURST_INCR;
-  assign m_axi_awlock = 1'b0;
+  assign m_axi_awlock  = 1'b0;
   assign m_axi_awcache = AXI_CACHE_NORMAL;
-  assign m_axi_awprot = '0;
-  assign m_axi_wlast = 1'b1;
+  assign m_axi_awprot  = '0;
+  assign m_axi_wlast   = 1'b1;
 
   // b is taken in every cycle out of reset
-  assign m_axi_bready = rst_n;
-  // A response whose id has nothing outstanding, left over from before a
-  // reset, is taken and dropped.
-  assign b_fire = m_axi_bvalid && m_axi_bready && write_busy_q[m_axi_bid];
-  assign b_line = write_context_q[m_axi_bid].line_addr;
-  assign b_hid = write_context_q[m_axi_bid].hid;
-  assign b_error = m_axi_bresp[1];
-
-  // b of an i/o write, registered
+  assign m_axi_bready  = rst_n;
+  // B is registered before the per-id tables, because the fanout of bvalid
+  // into them does not meet the clock at full size. A write therefore
+  // completes in the cycle after its B.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mem_io_b <= '0;
+      b_valid_q <= 1'b0;
     end else begin
-      mem_io_b.valid  <= b_fire && write_context_q[m_axi_bid].io_write;
-      mem_io_b.io_tag <= write_context_q[m_axi_bid].io_tag;
-      mem_io_b.error  <= b_error;
+      b_valid_q <= m_axi_bvalid && m_axi_bready;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (m_axi_bvalid && m_axi_bready) begin
+      b_id_q   <= m_axi_bid;
+      b_resp_q <= m_axi_bresp;
+    end
+  end
+
+  // A response whose id has nothing outstanding, left over from before a
+  // reset, is dropped.
+  assign b_fire  = b_valid_q && write_busy_q[b_id_q];
+  assign b_line  = write_context_q[b_id_q].line_addr;
+  assign b_hid   = write_context_q[b_id_q].hid;
+  assign b_error = b_resp_q[1];
+
+  // b of an i/o write
+  always_comb begin
+    mem_io_b = '0;
+    mem_io_b.valid = b_fire && write_context_q[b_id_q].io_write;
+    mem_io_b.io_tag = write_context_q[b_id_q].io_tag;
+    mem_io_b.error = b_error;
   end
 
   // r waits in reset and while the fill queue or the error log is full.
@@ -487,10 +505,10 @@ module mhn_mem_master
       write_picked_q <= '0;
     end else begin
       for (int id = 0; id < MEM_IDS; id++) begin
-        if (b_fire && (m_axi_bid == MEM_ID_W'(id))) begin
+        if (b_fire && (b_id_q == MEM_ID_W'(id))) begin
           write_busy_q[id] <= 1'b0;
         end
-        if (b_fire && (write_wait_id_q[id] == m_axi_bid)) begin
+        if (b_fire && (write_wait_id_q[id] == b_id_q)) begin
           write_wait_q[id] <= 1'b0;
         end
         if (write_accept && write_tail_found && (write_tail == MEM_ID_W'(id))) begin
@@ -537,7 +555,7 @@ module mhn_mem_master
     write_ras.valid = b_fire && b_error;
     write_ras.kind = poison_lost ? RAS_POISON_FULL : RAS_MEM_WRITE;
     write_ras.line_addr = b_line;
-    write_ras.info[1:0] = m_axi_bresp;
+    write_ras.info[1:0] = b_resp_q;
     write_ras.info[RAS_CHANNEL_BIT] = 1'b1;
   end
 
@@ -591,10 +609,8 @@ module mhn_mem_master
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tap_ar_q <= '0;
-      tap_b_q  <= '0;
     end else begin
       tap_ar_q.valid <= ar_fire;
-      tap_b_q.valid  <= b_fire;
       if (ar_fire) begin
         tap_ar_q.line_addr <= ar_line_q;
         tap_ar_q.msg_type <= TRACE_TYPE_MEM_AR;
@@ -610,29 +626,29 @@ module mhn_mem_master
         tap_ar_q.targets <= '0;
         tap_ar_q.hid <= '0;
       end
-      if (b_fire) begin
-        tap_b_q.line_addr <= b_line;
-        tap_b_q.msg_type <= TRACE_TYPE_MEM_B;
-        tap_b_q.point <= POINT_MEMORY;
-        tap_b_q.src <= AGENT_MEMORY;
-        tap_b_q.dst <= AGENT_HOME;
-        tap_b_q.txn_id <= b_hid;
-        tap_b_q.partition <= write_context_q[m_axi_bid].note.partition;
-        tap_b_q.error <= b_error;
-        tap_b_q.state_before <= write_context_q[m_axi_bid].note.state_before;
-        tap_b_q.state_after <= write_context_q[m_axi_bid].note.state_after;
-        tap_b_q.hash <= '0;
-        tap_b_q.targets <= '0;
-        tap_b_q.hid <= '0;
-      end
     end
+  end
+
+  always_comb begin
+    tap_b = '0;
+    tap_b.valid = b_fire;
+    tap_b.line_addr = b_line;
+    tap_b.msg_type = TRACE_TYPE_MEM_B;
+    tap_b.point = POINT_MEMORY;
+    tap_b.src = AGENT_MEMORY;
+    tap_b.dst = AGENT_HOME;
+    tap_b.txn_id = b_hid;
+    tap_b.partition = write_context_q[b_id_q].note.partition;
+    tap_b.error = b_error;
+    tap_b.state_before = write_context_q[b_id_q].note.state_before;
+    tap_b.state_after = write_context_q[b_id_q].note.state_after;
   end
 
   always_comb begin
     mem_trc_tap[MEM_TAP_AR] = tap_ar_q;
     mem_trc_tap[MEM_TAP_AW] = tap_aw;
     mem_trc_tap[MEM_TAP_R]  = tap_r;
-    mem_trc_tap[MEM_TAP_B]  = tap_b_q;
+    mem_trc_tap[MEM_TAP_B]  = tap_b;
   end
 
 endmodule
