@@ -33,6 +33,15 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 test: deps
 	$(VENV_PYTHON) dv/run_tests.py
 
+# random tests over seeds of their own, outside CI, for example
+# make soak BUILDS=small SOAK_SEEDS=1000001-1000040
+SOAK_TESTS ?= test_random.*
+SOAK_SEEDS ?= 100001-100020,1000001-1000020
+
+.PHONY: soak
+soak: deps
+	$(VENV_PYTHON) dv/run_tests.py --tests '$(SOAK_TESTS)' --seeds '$(SOAK_SEEDS)'
+
 # deliberate RTL faults of the units in dv/mutants/due.txt, each in a copy
 .PHONY: mutants
 mutants: deps

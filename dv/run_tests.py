@@ -103,7 +103,17 @@ def module_constants(path):
     return constants, tests
 
 
-def discover(builds):
+def seed_list(text):
+    """Seeds given as a comma-separated list of numbers and ranges (1000-1039)."""
+    seeds = []
+    for part in text.split(","):
+        low, _, high = part.strip().partition("-")
+        if low:
+            seeds.extend(range(int(low), int(high or low) + 1))
+    return seeds
+
+
+def discover(builds, seeds=None):
     """Top-level tests in dv/tests run on every build; a unit's tests in
     dv/unit/<unit> run on the default build against mhn_<unit> and may see
     internal signals. A module can set TOPLEVEL, BUILDS, SEEDS, TIMEOUT,
@@ -121,7 +131,9 @@ def discover(builds):
             if build not in builds:
                 continue
             for name in tests:
-                for seed in constants.get("SEEDS", [zlib.crc32(f"{path.stem}.{name}".encode()) % 100000 + 1]):
+                fixed = constants.get("SEEDS", [zlib.crc32(f"{path.stem}.{name}".encode()) % 100000 + 1])
+                fixed = fixed + constants.get("EXTRA_SEEDS", {}).get(name, [])
+                for seed in seeds or fixed:
                     cases.append(
                         TestCase(
                             build, toplevel, str(path.parent), path.stem, name, seed,
@@ -260,10 +272,12 @@ def main():
     parser.add_argument("--tests", default=os.environ.get("TESTS", ""), help="comma-separated glob patterns")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "0")) or os.cpu_count())
     parser.add_argument("--waves", action="store_true", default=os.environ.get("WAVES", "0") == "1")
+    parser.add_argument("--seeds", default=os.environ.get("SEEDS", ""),
+                        help="seeds to run instead of each test's own, for example 1000-1039,77")
     args = parser.parse_args()
 
     builds = [b for b in args.builds.split(",") if b]
-    cases = discover(builds)
+    cases = discover(builds, seed_list(args.seeds))
     if args.tests:
         patterns = args.tests.split(",")
         cases = [

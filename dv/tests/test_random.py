@@ -1,3 +1,5 @@
+import random
+
 import pyuvm
 from cocotb.triggers import ClockCycles
 
@@ -5,6 +7,12 @@ from mhn_tb.benchtest import BenchTest, busy_config
 from mhn_tb.cluster import RandomWorkload, SetGate
 
 SEEDS = [2203, 3917, 5641, 7723]
+EXTRA_SEEDS = {}
+
+# A seed of this value or above also draws the traffic settings, so that a
+# soak over such seeds varies pacing, latency and mix, and any one of them
+# can be listed above and run again as it failed.
+VARIED_SEED = 1000000
 
 READ_SHARED_MIX = {"load": 60, "evict": 15, "silent": 25}
 FULL_MIX = {"load": 45, "store": 25, "atomic": 5, "evict": 15, "silent": 10}
@@ -22,9 +30,42 @@ class RandomTraffic(BenchTest):
     second_partition_mask = None
     sets = 0
     least_rate = 10
+    stall = 0.25
+    transit = (0, 8)
+    read_latency = (20, 60)
+    write_latency = (10, 30)
 
     def configure(self):
-        return busy_config()
+        seed = self.seed()
+        if seed >= VARIED_SEED:
+            self.vary(random.Random(f"{type(self).__name__}.{seed}"))
+        config = busy_config(memory_latency=self.read_latency, stall=self.stall, transit=self.transit)
+        config.memory.write_latency = self.write_latency
+        return config
+
+    def vary(self, rng):
+        self.stall = rng.choice([0.0, 0.1, 0.25, 0.4, 0.6])
+        self.transit = rng.choice([(0, 0), (0, 8), (0, 24), (4, 40)])
+        self.read_latency = rng.choice([(2, 8), (20, 60), (40, 150)])
+        self.write_latency = rng.choice([(2, 8), (10, 30), (100, 250)])
+        self.depth = rng.randint(1, 2 * self.depth)
+        self.rate = rng.choice([0.2, 0.4, 0.7, 0.9])
+        self.mix = dict(self.mix)
+        self.mix["evict"] = rng.choice([5, 15, 35])
+        self.mix["silent"] = rng.choice([0, 10, 25])
+        if "atomic" in self.mix:
+            self.mix["atomic"] = rng.choice([0, 5, 15, 30])
+        if self.way_mask is not None:
+            self.way_mask, self.second_partition_mask = rng.choice(
+                [(0x0001, 0x0002), (0x0003, 0x000C), (0x0007, 0x0038)])
+            if self.__class__.second_partition_mask is None:
+                self.second_partition_mask = None
+
+        # slow pacing lowers the acceptance floor, not the checks
+        self.least_rate *= 3
+        self.logger.info("varied settings: stall %s, transit %s, read %s, write %s, depth %d, rate %s, mix %s, "
+                         "way masks %s %s", self.stall, self.transit, self.read_latency, self.write_latency,
+                         self.depth, self.rate, self.mix, self.way_mask, self.second_partition_mask)
 
     def prepare(self):
         self.working_set = self.working_lines()
@@ -104,9 +145,7 @@ class RandomBusy(RandomTraffic):
     line_count = 32
     depth = 8
     rate = 0.9
-
-    def configure(self):
-        return busy_config(stall=0.4)
+    stall = 0.4
 
 
 @pyuvm.test()
@@ -129,11 +168,7 @@ class RandomSlowWrites(RandomTraffic):
 
     mix = FULL_MIX
     line_count = 16
-
-    def configure(self):
-        config = busy_config()
-        config.memory.write_latency = (100, 250)
-        return config
+    write_latency = (100, 250)
 
 
 @pyuvm.test()
