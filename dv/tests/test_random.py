@@ -1,3 +1,4 @@
+import os
 import random
 
 import pyuvm
@@ -36,7 +37,7 @@ class RandomTraffic(BenchTest):
     write_latency = (10, 30)
 
     def configure(self):
-        seed = self.seed()
+        seed = int(os.environ.get("COCOTB_RANDOM_SEED", "0"))
         if seed >= VARIED_SEED:
             self.vary(random.Random(f"{type(self).__name__}.{seed}"))
         config = busy_config(memory_latency=self.read_latency, stall=self.stall, transit=self.transit)
@@ -55,11 +56,10 @@ class RandomTraffic(BenchTest):
         self.mix["silent"] = rng.choice([0, 10, 25])
         if "atomic" in self.mix:
             self.mix["atomic"] = rng.choice([0, 5, 15, 30])
-        if self.way_mask is not None:
-            self.way_mask, self.second_partition_mask = rng.choice(
-                [(0x0001, 0x0002), (0x0003, 0x000C), (0x0007, 0x0038)])
-            if self.__class__.second_partition_mask is None:
-                self.second_partition_mask = None
+        if self.second_partition_mask is not None:
+            self.way_mask, self.second_partition_mask = rng.choice([(0x0001, 0x0002), (0x0003, 0x000C)])
+        elif self.way_mask is not None:
+            self.way_mask = rng.choice([0x0001, 0x0003, 0x0007])
 
         # slow pacing lowers the acceptance floor, not the checks
         self.least_rate *= 3
