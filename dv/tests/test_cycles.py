@@ -1,0 +1,940 @@
+import collections
+
+import cocotb
+import pyuvm
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
+
+from mhn_tb.benchtest import BenchTest
+from mhn_tb.cluster import Op
+from mhn_tb.env import MhnEnv, MhnTest, TbConfig
+from mhn_tb.memory import MemoryConfig
+from mhn_tb.messages import DatInMsg, DatOp, ReqMsg, ReqOp, RspInMsg, RspInOp, RspOutOp
+from mhn_tb.pacing import Pacing
+from mhn_tb.refmodel.trace import (FILTER_PARTITION, FILTER_TYPE_LO, T_ACCEPT, T_DAT_IN, T_IO_REFUSAL, T_MARKER, T_PAD,
+                                   TRACE_CTRL, TRACE_DROPS, TRACE_STATUS, TRACE_TIME, TraceFilter,
+                                   compare_with_ports)
+from mhn_tb.regs import IRQ_ENABLE, IRQ_STATUS, STATUS, STATUS_INIT_DONE, Irq
+from mhn_tb.tracereader import TraceReader
+
+SEEDS = [7301]
+TIMEOUT = 2400
+
+PROTO_STATUS, PROTO_INFO, PROTO_ADDR_LO, PROTO_ADDR_HI = 0x0430, 0x0434, 0x0438, 0x043C
+REQUESTER_CFG, SHARED_CAP = 0x0100, 0x0220
+VALID, OVERFLOW = 1 << 0, 1 << 1
+COUNT_LIMIT = 0xFFFF
+UNKNOWN_OPCODE = 7
+UNKNOWN_OPCODE_KIND = 4
+TRACE_BLOCK = range(0x1000, 0x2000)
+ACCEPT_DELAY = 3
+SNAPSHOT_BOUND = 80
+APB_TRACE_WAIT = 4
+ALWAYS_READY = ("rsp_in_ready", "dat_in_ready", "m_axi_bready")
+IO_READY = ("s_axi_awready", "s_axi_wready", "s_axi_arready")
+
+
+def high(signal):
+    value = signal.value
+    return value.is_resolvable and int(value) == 1
+
+
+class CycleCount:
+    """Numbers cycles as the interface does: edge 1 is the first rising edge
+    with rst_n high and cycle 0 starts at edge 2. After each edge `ended` is
+    the cycle that the edge closed, and `samples` keeps the named outputs as
+    they were in that cycle."""
+
+    def __init__(self, env, watched=()):
+        self.env = env
+        self.dut = env.dut
+        self.watched = [(name, getattr(self.dut, name)) for name in watched]
+        self.edges_high = 0
+        self.ended = None
+        self.zero_edge = None
+        self.samples = {}
+        self.not_ready = []
+        self.apb = []
+        self._setup = None
+        env.clock_reset.on_edge(self._edge, 0)
+
+    def at(self, edge_count):
+        """Interface cycle of a handshake that a monitor saw at clock_reset.cycle edge_count."""
+        return edge_count - self.zero_edge - 1
+
+    def _edge(self):
+        dut = self.dut
+        if not high(dut.rst_n):
+            self.edges_high = 0
+            self.ended = None
+            self._setup = None
+            return
+        self.edges_high += 1
+        self.ended = self.edges_high - 3
+        if self.ended == -1:
+            self.zero_edge = self.env.clock_reset.cycle
+            self.samples = {}
+        self.samples[self.ended] = {name: high(signal) for name, signal in self.watched}
+        if self.ended >= 0 and not all(high(getattr(dut, name)) for name in ALWAYS_READY):
+            self.not_ready.append(self.ended)
+        self._apb(dut)
+
+    def _apb(self, dut):
+        if not high(dut.apb_psel):
+            return
+        if not high(dut.apb_penable):
+            self._setup = self.ended
+            return
+        if high(dut.apb_pready) and self._setup is not None:
+            self.apb.append({"setup": self._setup, "done": self.ended, "addr": int(dut.apb_paddr.value) & ~3,
+                             "write": high(dut.apb_pwrite)})
+            self._setup = None
+
+    def last_access(self, addr, write=True):
+        return [access for access in self.apb if access["addr"] == addr and access["write"] == write][-1]
+
+    async def until(self, cycle):
+        while self.ended is None or self.ended < cycle:
+            await RisingEdge(self.dut.clk)
+
+
+async def budget(clk, cycles, name):
+    await ClockCycles(clk, cycles)
+    raise AssertionError(f"{name} not done within {cycles} cycles")
+
+
+class CycleTest(MhnTest):
+    """Port-level test without the reference model. The expected values are
+    computed by the test from the interface alone."""
+
+    BUDGET = 20000
+    WATCHED = ("req_ready", "irq")
+
+    def configure(self):
+        return TbConfig()
+
+    async def run_phase(self):
+        self.raise_objection()
+        self.count = CycleCount(self.env, self.WATCHED)
+        self.suppliers = [(source, source.supplier) for source in (self.env.req, self.env.rsp_in, self.env.dat_in)]
+        guard = cocotb.start_soon(budget(self.env.dut.clk, self.BUDGET, type(self).__name__))
+        await self.env.start()
+        await self.env.wait_init()
+        await self.body()
+        guard.cancel()
+        assert not self.count.not_ready, f"RSP in, DAT in or memory B not ready in cycle {self.count.not_ready[0]}"
+        self.drop_objection()
+
+    def stream(self, source, make, limit):
+        """Feeds `source` with make(0), make(1) and so on, one message per
+        offer (up to two on RSP in), until `limit` messages are sent."""
+        sent = [0]
+        lanes = source is self.env.rsp_in
+
+        def supply(room=1):
+            if sent[0] >= limit:
+                return [] if lanes else None
+            if lanes:
+                batch = [make(sent[0] + lane) for lane in range(min(room, limit - sent[0]))]
+                sent[0] += len(batch)
+                return batch
+            sent[0] += 1
+            return make(sent[0] - 1)
+
+        source.supplier = supply
+
+    def quiet_inputs(self):
+        for source, supplier in self.suppliers:
+            source.supplier = supplier
+
+
+def unknown_request(src, index, opcodes=9):
+    return ReqMsg(UNKNOWN_OPCODE + index % opcodes, src, index & 0xFF, 0x12_3456_7000 + (index << 6))
+
+
+def stray_response(index):
+    return RspInMsg(RspInOp.INV_ACK, 8 + index % 2, 0x40)
+
+
+def stray_data(index):
+    return DatInMsg(10, 0x41, index)
+
+
+@pyuvm.test()
+class ResetReleaseCycles(CycleTest):
+    """The release of rst_n, cycle by cycle. No port is ready before cycle 0.
+    RSP in, DAT in and memory B are ready from cycle 0, and REQ and the I/O
+    port are not ready until cycle SF_SETS / 4, when REQ becomes ready. APB
+    completes from cycle 0 without wait states outside the trace block, and
+    INIT_DONE and TRACE_TIME follow the cycle count. An asserted rst_n takes
+    every ready output low before the next clock edge, and the second
+    release follows the same cycles."""
+
+    WATCHED = ("req_ready",) + ALWAYS_READY + IO_READY
+
+    async def run_phase(self):
+        self.raise_objection()
+        env = self.env
+        dut = env.dut
+        self.count = CycleCount(env, self.WATCHED)
+        walk = env.build_config.init_walk_cycles
+        guard = cocotb.start_soon(budget(dut.clk, 6 * walk + 2000, "ResetReleaseCycles"))
+
+        await env.start()
+        await self.check_release(walk)
+
+        await env.cycles(20)
+        await RisingEdge(dut.clk)
+        reset = env.clock_reset.reset_soon(8, offset_ns=1.2)
+        await Timer(1.5, "ns")
+        raised = [name for name in ("req_ready",) + ALWAYS_READY + IO_READY if high(getattr(dut, name))]
+        assert not raised, f"{raised} still high 0.3 ns after rst_n fell, before the next clock edge"
+        await reset
+        await self.check_release(walk)
+        guard.cancel()
+        assert not self.count.not_ready, f"RSP in, DAT in or memory B not ready in cycle {self.count.not_ready[0]}"
+        self.drop_objection()
+
+    async def check_release(self, walk):
+        count = self.count
+        apb = self.env.apb
+        await count.until(-1)
+        first_apb = len(count.apb)
+        time_value = await apb.read(TRACE_TIME)
+        polls = []
+        while count.ended < walk + 6:
+            value = await apb.read(STATUS)
+            polls.append((count.apb[-1], value))
+        await count.until(walk + 8)
+
+        samples = count.samples
+        early = [name for name in ALWAYS_READY + IO_READY + ("req_ready",) if samples[-1][name]]
+        assert not early, f"{early} high in the cycle before cycle 0"
+        for cycle in range(0, walk + 8):
+            missing = [name for name in ALWAYS_READY if not samples[cycle][name]]
+            assert not missing, f"{missing} low in cycle {cycle}"
+        for cycle in range(0, walk):
+            raised = [name for name in ("req_ready",) + IO_READY if samples[cycle][name]]
+            assert not raised, f"{raised} high in cycle {cycle}, during the init walk of {walk} cycles"
+        late = [cycle for cycle in range(walk, walk + 8) if not samples[cycle]["req_ready"]]
+        assert not late, f"REQ not ready in cycles {late}, the walk ends at cycle {walk}"
+
+        time_access = count.apb[first_apb]
+        self.logger.info("TRACE_TIME read %d, setup in cycle %d, completed in cycle %d", time_value,
+                         time_access["setup"], time_access["done"])
+        assert time_access["setup"] <= time_value <= time_access["done"], \
+            f"TRACE_TIME read {time_value} by an access from cycle {time_access['setup']} to {time_access['done']}"
+        assert time_access["done"] - time_access["setup"] - 1 <= APB_TRACE_WAIT
+        for access, value in polls:
+            done = bool(value & STATUS_INIT_DONE)
+            assert access["done"] == access["setup"] + 1, f"STATUS read with wait states: {access}"
+            if access["done"] < walk:
+                assert not done, f"INIT_DONE read 1 by an access completed in cycle {access['done']}"
+            if access["setup"] >= walk:
+                assert done, f"INIT_DONE read 0 by an access from cycle {access['setup']}"
+        first_done = min(access["done"] for access, value in polls if value & STATUS_INIT_DONE)
+        self.logger.info("INIT_DONE first read 1 by the access completed in cycle %d (walk %d)", first_done, walk)
+
+
+REGISTERS_OUTSIDE = [0x0000, 0x0004, 0x0008, 0x000C, 0x0180, 0x0184] + [0x0100 + 4 * r for r in range(17)] \
+    + [0x0200 + 4 * p for p in range(16)] + [0x0400, 0x0404, 0x0410, 0x0414, 0x0420, 0x0424, 0x0428, 0x042C,
+                                               0x0430, 0x0434, 0x0438, 0x043C, 0x0440, 0x0444]
+UNMAPPED_OUTSIDE = [0x0010, 0x0144, 0x0240, 0x0408, 0x0448, 0x0800, 0x2000, 0xFFFC]
+REGISTERS_TRACE = [0x1000 + 4 * k for k in range(7)] + [0x1020 + 4 * k for k in range(13)] + [0x1060] \
+    + [0x1070 + 4 * k for k in range(5)] + [0x1100 + 4 * k for k in range(9)] + [0x1140, 0x1344, 0x135C]
+UNMAPPED_TRACE = [0x101C, 0x1054, 0x1064, 0x1084, 0x1124, 0x1360, 0x1FFC]
+RW_WRITES = [(0x000C, 0), (0x0180, 0x1111), (0x0184, 0xFFFF), (0x0200, 0xFFFF), (0x0104, 0)]
+TRACE_WRITES = [(0x1014, 2048), (0x1018, 2048), (0x1030, 0x7FFFF), (0x1040, 0), (0x1060, 0)]
+
+
+@pyuvm.test()
+class ApbWaitStates(CycleTest):
+    """Every access outside the trace block, mapped or not, read or write,
+    completes in its first access cycle. Accesses to the trace block hold
+    PREADY low for at most four cycles."""
+
+    async def body(self):
+        apb = self.env.apb
+        count = self.count
+        start = len(count.apb)
+        for offset in REGISTERS_OUTSIDE + REGISTERS_TRACE:
+            await apb.read(offset)
+        for offset in UNMAPPED_OUTSIDE + UNMAPPED_TRACE:
+            await apb.read(offset, expect_error=True)
+            await apb.write(offset, 0, expect_error=True)
+        for offset, value in RW_WRITES + TRACE_WRITES:
+            await apb.write(offset, value)
+        await apb.write(0x0004, 0, expect_error=True)
+        await apb.write(0x1004, 0, expect_error=True)
+        accesses = count.apb[start:]
+        expected = 2 * len(UNMAPPED_OUTSIDE + UNMAPPED_TRACE) + len(REGISTERS_OUTSIDE + REGISTERS_TRACE) \
+            + len(RW_WRITES + TRACE_WRITES) + 2
+        assert len(accesses) == expected, f"{len(accesses)} APB completions seen, {expected} made"
+        worst = 0
+        for access in accesses:
+            waits = access["done"] - access["setup"] - 1
+            if access["addr"] in TRACE_BLOCK:
+                worst = max(worst, waits)
+                assert waits <= APB_TRACE_WAIT, f"{waits} wait states at {access['addr']:#06x}, at most four"
+            else:
+                assert waits == 0, f"{waits} wait states at {access['addr']:#06x} outside the trace block"
+        self.logger.info("worst wait in the trace block: %d cycles", worst)
+
+
+@pyuvm.test()
+class IrqCycles(CycleTest):
+    """A write takes effect in the cycle after its access phase and irq is
+    the registered AND of IRQ_STATUS and IRQ_ENABLE, so irq follows a write
+    of IRQ_ENABLE or a clearing write of IRQ_STATUS exactly two cycles after
+    the access phase, and not earlier."""
+
+    async def irq_after(self, offset, value, level):
+        count = self.count
+        await self.env.apb.write(offset, value)
+        done = count.last_access(offset)["done"]
+        await count.until(done + 6)
+        levels = [count.samples[cycle]["irq"] for cycle in range(done, done + 6)]
+        wanted = [not level] * 2 + [level] * 4
+        assert levels == wanted, f"irq in cycles {done} to {done + 5} after {value:#x} was written to " \
+            f"{offset:#06x} in cycle {done}: {levels}"
+
+    async def body(self):
+        env = self.env
+        count = self.count
+        moved = []
+        env.monitors["rsp_in"].listeners.append(lambda cycle, msg: moved.append(count.at(cycle)))
+        env.rsp_in.put(RspInMsg(RspInOp.INV_ACK, 5, 0x33))
+        await env.cycles(60)
+        assert await env.apb.read(IRQ_STATUS) == Irq.PROTOCOL
+        assert not any(sample["irq"] for sample in count.samples.values()), "irq high with IRQ_ENABLE 0"
+
+        await self.irq_after(IRQ_ENABLE, Irq.PROTOCOL, True)
+        await self.irq_after(IRQ_STATUS, Irq.PROTOCOL, False)
+        env.rsp_in.put(RspInMsg(RspInOp.INV_ACK, 6, 0x34))
+        await env.cycles(60)
+        rise = next(cycle for cycle in range(moved[-1], count.ended) if count.samples[cycle]["irq"])
+        self.logger.info("irq rose %d cycles after the cycle of the stray response", rise - moved[-1])
+        await self.irq_after(IRQ_ENABLE, 0, False)
+        await self.irq_after(IRQ_ENABLE, Irq.PROTOCOL, True)
+        await self.irq_after(IRQ_STATUS, Irq.PROTOCOL, False)
+        assert await env.apb.read(IRQ_STATUS) == 0
+
+
+@pyuvm.test()
+class RasCountSaturates(CycleTest):
+    """Four protocol errors per cycle (an unknown REQ opcode, two stray
+    responses on RSP in and stray data on DAT in) fill PROTO_STATUS.COUNT,
+    which counts every error exactly up to 0xFFFF and stops there, with the
+    details of the first error kept. A clearing write of IRQ_STATUS.PROTOCOL
+    that meets an error in the same cycle leaves the bit set, so irq stays
+    high for the whole stream. Writing VALID clears COUNT and the log counts
+    again from 1."""
+
+    BUDGET = 60000
+    FIRST_PHASE = 65000
+
+    async def settled(self):
+        """PROTO_STATUS once two reads 200 cycles apart agree. The interface
+        gives no time for an error to reach the log."""
+        last = None
+        while True:
+            status = await self.env.apb.read(PROTO_STATUS)
+            if status == last:
+                return status
+            last = status
+            await self.env.cycles(200)
+
+    async def body(self):
+        env = self.env
+        apb = env.apb
+        count = self.count
+        monitors = env.monitors
+        await apb.write(IRQ_ENABLE, Irq.PROTOCOL)
+
+        first = ReqMsg(UNKNOWN_OPCODE, 2, 0x21, 0x1234_5678_9AC0)
+        await env.req.send(first)
+        first_error = count.ended
+        await env.cycles(30)
+        assert await apb.read(PROTO_STATUS) == VALID | 1 << 16
+        info = UNKNOWN_OPCODE_KIND | 0 << 4 | 2 << 8 | UNKNOWN_OPCODE << 12 | 0x21 << 16
+        details = {PROTO_INFO: info, PROTO_ADDR_LO: 0x5678_9AC0, PROTO_ADDR_HI: 0x1234}
+        for offset, value in details.items():
+            assert await apb.read(offset) == value
+
+        per_cycle = (self.FIRST_PHASE - 1) // 4
+        base = {name: monitors[name].count for name in ("req", "rsp_in", "dat_in")}
+        plan = {"req": per_cycle, "rsp_in": 2 * per_cycle, "dat_in": self.FIRST_PHASE - 1 - 3 * per_cycle}
+        self.stream(env.req, lambda i: unknown_request(3, i), plan["req"])
+        self.stream(env.rsp_in, stray_response, plan["rsp_in"])
+        self.stream(env.dat_in, stray_data, plan["dat_in"])
+        start = count.ended
+        while any(monitors[name].count - base[name] < plan[name] for name in plan):
+            await env.cycles(64)
+        self.logger.info("%d errors in %d cycles", self.FIRST_PHASE, count.ended - start)
+        status = await self.settled()
+        assert status == VALID | OVERFLOW | self.FIRST_PHASE << 16, \
+            f"PROTO_STATUS {status:#x} after {self.FIRST_PHASE} errors"
+
+        extra = 1200
+        self.stream(env.req, lambda i: unknown_request(3, i), extra)
+        self.stream(env.rsp_in, stray_response, 2 * extra)
+        self.stream(env.dat_in, stray_data, extra)
+        await env.cycles(40)
+        assert await apb.read(IRQ_STATUS) & Irq.PROTOCOL
+        await apb.write(IRQ_STATUS, Irq.PROTOCOL)
+        status_after = await apb.read(IRQ_STATUS)
+        while monitors["req"].count - base["req"] < plan["req"] + extra:
+            await env.cycles(32)
+        stream_end = count.ended
+        await env.cycles(30)
+        assert status_after & Irq.PROTOCOL, "a clearing write cleared PROTOCOL while an error came every cycle"
+        dropped = [cycle for cycle in range(first_error + 10, stream_end) if not count.samples[cycle]["irq"]]
+        assert not dropped, f"irq low in cycle {dropped[0]} while errors came every cycle"
+        status = await self.settled()
+        assert status == VALID | OVERFLOW | COUNT_LIMIT << 16, f"PROTO_STATUS {status:#x}, COUNT stops at 0xFFFF"
+        for offset, value in details.items():
+            assert await apb.read(offset) == value, f"details at {offset:#06x} changed after the first error"
+
+        self.quiet_inputs()
+        while True:
+            await apb.write(PROTO_STATUS, VALID | OVERFLOW)
+            if await self.settled() == 0:
+                break
+        env.rsp_in.put(RspInMsg(RspInOp.INV_ACK, 11, 0x52))
+        await env.cycles(10)
+        env.dat_in.put(DatInMsg(12, 0x53, 0))
+        env.req.put(ReqMsg(UNKNOWN_OPCODE, 13, 0x54, 0))
+        await env.cycles(30)
+        assert await apb.read(PROTO_STATUS) == VALID | OVERFLOW | 3 << 16, "COUNT after clearing and three errors"
+        assert await apb.read(PROTO_INFO) == 0 | 1 << 4 | 11 << 8 | 0 << 12 | 0x52 << 16
+        await apb.write(PROTO_STATUS, VALID | OVERFLOW)
+        await apb.write(IRQ_STATUS, 0x7FF)
+        done = count.last_access(IRQ_STATUS)["done"]
+        await count.until(done + 3)
+        assert not count.samples[done + 2]["irq"], "irq high two cycles after IRQ_STATUS was cleared"
+
+
+@pyuvm.test()
+class RasCountAfterClear(CycleTest):
+    """A thousand cycles of four protocol errors each, then a write that
+    clears VALID and OVERFLOW: no error arrives after the clear, so the log
+    stays empty and COUNT stays 0."""
+
+    BUDGET = 12000
+
+    async def body(self):
+        env = self.env
+        apb = env.apb
+        cycles = 1000
+        self.stream(env.req, lambda i: unknown_request(3, i), cycles)
+        self.stream(env.rsp_in, stray_response, 2 * cycles)
+        self.stream(env.dat_in, stray_data, cycles)
+        await env.cycles(cycles + 40)
+        await apb.write(PROTO_STATUS, VALID | OVERFLOW)
+        await env.cycles(3000)
+        status = await apb.read(PROTO_STATUS)
+        assert status == 0, f"PROTO_STATUS {status:#x} with COUNT {status >> 16}, no error came after the clear"
+        await apb.write(IRQ_STATUS, 0x7FF)
+
+
+class RawIoEnv(MhnEnv):
+    """The environment with the I/O port left to the test, which drives
+    s_axi itself."""
+
+    def build_phase(self):
+        super().build_phase()
+        self.io.build_phase = lambda: None
+
+
+@pyuvm.test()
+class IoWriteBeatWithoutStrobes(BenchTest):
+    """W beats that strobe no byte, driven on s_axi by the test. A burst over
+    two lines whose second line has no strobed byte writes only the first
+    line, with exactly the strobed bytes. A one-beat burst and a two-beat
+    burst with no strobe write nothing. Each burst gets B OKAY, in AWID
+    order."""
+
+    def build_phase(self):
+        self.env = RawIoEnv("env", self, self.configure())
+
+    def prepare(self):
+        self.bench.io_enabled = True
+        self.base = self.lines(4, base=0x49000)
+        self.bench.init_lines(self.base)
+        self.writes = collections.Counter()
+        self.write_strobes = []
+        self.bench.message_hooks.append(self.memory_writes)
+        self.responses = []
+
+    def memory_writes(self, cycle, pending):
+        for beat in pending.get("m_aw", ()):
+            self.writes[beat["addr"] >> 6] += 1
+        for beat in pending.get("m_w", ()):
+            self.write_strobes.append(beat["strb"])
+
+    async def handshake(self, ready):
+        while True:
+            await RisingEdge(self.env.dut.clk)
+            if high(ready):
+                return
+
+    async def write_burst(self, awid, addr, beats):
+        dut = self.env.dut
+        dut.s_axi_awid.value = awid
+        dut.s_axi_awaddr.value = addr
+        dut.s_axi_awlen.value = len(beats) - 1
+        dut.s_axi_awsize.value = 4
+        dut.s_axi_awburst.value = 1
+        dut.s_axi_awvalid.value = 1
+        await self.handshake(dut.s_axi_awready)
+        dut.s_axi_awvalid.value = 0
+        for index, (data, strobe) in enumerate(beats):
+            dut.s_axi_wdata.value = data
+            dut.s_axi_wstrb.value = strobe
+            dut.s_axi_wlast.value = int(index == len(beats) - 1)
+            dut.s_axi_wvalid.value = 1
+            await self.handshake(dut.s_axi_wready)
+        dut.s_axi_wvalid.value = 0
+
+    async def collect_b(self, wanted):
+        dut = self.env.dut
+        dut.s_axi_bready.value = 1
+        while len(self.responses) < wanted:
+            await RisingEdge(dut.clk)
+            if high(dut.s_axi_bvalid):
+                self.responses.append((int(dut.s_axi_bid.value), int(dut.s_axi_bresp.value)))
+
+    async def body(self):
+        env = self.env
+        dut = env.dut
+        guard = cocotb.start_soon(budget(dut.clk, 6000, "IoWriteBeatWithoutStrobes"))
+        dut.s_axi_rready.value = 1
+        first, second, third, fourth = self.base
+        before = {line: env.memory.read_line(line << 6) for line in self.base}
+        collector = cocotb.start_soon(self.collect_b(3))
+
+        rng = self.bench.rng
+        strobes = [0xFFFF, 0x0000, 0x00F0, 0x8001, 0, 0, 0, 0]
+        beats = [(rng.getrandbits(128), strobe) for strobe in strobes]
+        await self.write_burst(5, first << 6, beats)
+        await self.write_burst(5, third << 6, [(rng.getrandbits(128), 0)])
+        await self.write_burst(6, fourth << 6, [(rng.getrandbits(128), 0), (rng.getrandbits(128), 0)])
+        await collector
+        await self.finish()
+        guard.cancel()
+
+        expected = before[first]
+        mask = 0
+        for index, (data, strobe) in enumerate(beats[:4]):
+            for byte in range(16):
+                if strobe >> byte & 1:
+                    position = 16 * index + byte
+                    mask |= 1 << position
+                    expected &= ~(0xFF << 8 * position)
+                    expected |= (data >> 8 * byte & 0xFF) << 8 * position
+        assert env.memory.read_line(first << 6) == expected, "the strobed bytes of the first line in memory"
+        for line in (second, third, fourth):
+            assert env.memory.read_line(line << 6) == before[line], f"line {line:#x} changed with no byte strobed"
+        assert self.writes == {first: 1}, f"memory writes by line: {dict(self.writes)}"
+        assert self.write_strobes == [mask], \
+            f"memory WSTRB {[hex(strobe) for strobe in self.write_strobes]}, strobed bytes {mask:#x}"
+        ordered = [response for response in self.responses if response[0] == 5]
+        assert ordered == [(5, 0), (5, 0)] and (6, 0) in self.responses, f"B responses {self.responses}"
+
+
+@pyuvm.test()
+class TraceTimestamps(BenchTest):
+    """Every in, out and memory record carries TRACE_TIME of its handshake,
+    which counts cycles from cycle 0 after the release of reset, and the
+    tracker accept record of an accepted REQ message is stamped exactly
+    three cycles after the message moved."""
+
+    def prepare(self):
+        self.count = CycleCount(self.env)
+        self.reader = TraceReader(self.env.apb)
+        self.env.watchdog.add_progress(lambda: self.reader.accesses)
+
+    async def body(self):
+        env = self.env
+        bench = self.bench
+        guard = cocotb.start_soon(budget(env.dut.clk, 30000, "TraceTimestamps"))
+        lines = self.lines(12, base=0x4A000)
+        bench.init_lines(lines)
+        await self.reader.set_filter(TraceFilter())
+        await self.reader.start()
+        await RisingEdge(env.dut.clk)
+        bench.port_log = []
+        start = env.clock_reset.cycle
+        plan = [bench.start(c, Op("load", lines[c % len(lines)])) for c in range(16)]
+        for done in plan:
+            await done.wait()
+        await bench.load(2, lines[5])
+        await bench.store(7, lines[5], 0x77)
+        await bench.atomic(9, lines[6], 16, 1, 5)
+        await bench.quiesce()
+        end = env.clock_reset.cycle
+        log = bench.port_log
+        bench.port_log = None
+        await self.reader.stop()
+        status, records = await self.reader.read_all()
+        assert not status["overflow"] and status["count"] == len(records)
+
+        offset, problems = compare_with_ports(records, log, (start, end))
+        assert not problems, f"trace against the ports: {problems[:4]}"
+        wanted = -self.count.zero_edge - 1
+        assert offset == wanted, f"records stamped {offset - wanted} cycles from the TRACE_TIME of their handshake"
+
+        accepted = collections.Counter()
+        for cycle, requester, txn_id, reason in bench.model.admission.decisions:
+            if reason is None and start <= cycle <= end and requester < 16:
+                accepted[(requester, self.count.at(cycle) + ACCEPT_DELAY)] += 1
+        accepts = collections.Counter((r.src, r.time) for r in records if r.type == T_ACCEPT and r.src < 16)
+        assert accepted, "no acceptance in the window"
+        assert accepts == accepted, f"accept records (requester, time) {sorted(accepts - accepted)[:4]} " \
+            f"not three cycles after an accepted REQ, missing {sorted(accepted - accepts)[:4]}"
+        guard.cancel()
+        await self.finish()
+
+
+@pyuvm.test()
+class TraceMarkerCycles(CycleTest):
+    """With one REQ record in every cycle, a filter write inserts a marker
+    stamped with the cycle of its access phase, the new filter selects the
+    records of that cycle on and the old one those before it, and capture
+    keeps every cycle between its start and its stop. The first and last
+    cycles captured are logged against the ENABLE writes."""
+
+    BUDGET = 30000
+
+    async def body(self):
+        env = self.env
+        count = self.count
+        reader = TraceReader(env.apb)
+        env.watchdog.add_progress(lambda: reader.accesses)
+        moved = []
+        env.monitors["req"].listeners.append(lambda cycle, msg: moved.append(count.at(cycle)))
+        self.stream(env.req, lambda i: unknown_request(3, i, opcodes=1), 1 << 30)
+        await env.cycles(10)
+
+        await reader.start()
+        started = count.last_access(TRACE_CTRL)["done"]
+        await env.cycles(30)
+        await reader.write(FILTER_TYPE_LO, ~(1 << UNKNOWN_OPCODE) & 0xFFFFFFFF)
+        narrowed = count.last_access(FILTER_TYPE_LO)["done"]
+        await env.cycles(30)
+        await reader.write(FILTER_TYPE_LO, 0xFFFFFFFF)
+        widened = count.last_access(FILTER_TYPE_LO)["done"]
+        await env.cycles(30)
+        await reader.write(TRACE_CTRL, 0)
+        stopped = count.last_access(TRACE_CTRL)["done"]
+        await env.cycles(20)
+        self.quiet_inputs()
+        _, records = await reader.read_all()
+
+        markers = [r for r in records if r.type == T_MARKER]
+        assert [(m.time, m.line, m.error) for m in markers] == [(narrowed, 0, 0), (widened, 0, 0)], \
+            f"markers {[str(m) for m in markers]}, filter writes completed in cycles {narrowed} and {widened}"
+        stamps = [r.time for r in records if r.type == UNKNOWN_OPCODE and r.src == 3]
+        first, last = stamps[0], stamps[-1]
+        self.logger.info("ENABLE 1 completed in cycle %d, first record %d; ENABLE 0 completed in cycle %d, "
+                         "last record %d", started, first, stopped, last)
+        cycles = sorted(set(moved))
+        expected = [c for c in cycles if first <= c < narrowed or widened <= c <= last]
+        assert stamps == expected, f"REQ records stamped {stamps[:3]}..{stamps[-3:]}, messages moved in " \
+            f"{expected[:3]}..{expected[-3:]}"
+        position = records.index(markers[1])
+        assert records[position + 1].time == widened, "the marker does not lead the records of its cycle"
+
+
+@pyuvm.test()
+class TraceDropOrder(CycleTest):
+    """Four records per cycle (REQ, both RSP in lanes and DAT in) against a
+    drain of two. The staging FIFO fills, and then in each cycle the records
+    later in tap order are dropped and exactly two are kept. Every drop is
+    counted, and a marker written during the overflow is kept and carries
+    the drops stamped before it."""
+
+    BUDGET = 40000
+    BURST = 160
+
+    async def body(self):
+        env = self.env
+        count = self.count
+        reader = TraceReader(env.apb)
+        env.watchdog.add_progress(lambda: reader.accesses)
+        offered = collections.defaultdict(list)
+        for name in ("req", "rsp_in", "dat_in"):
+            env.monitors[name].listeners.append(
+                lambda cycle, msg, name=name: offered[count.at(cycle)].append(self.tap_key(name, msg)))
+        await reader.start()
+        await env.cycles(10)
+        limit = self.BURST + 60
+        self.stream(env.req, lambda i: unknown_request(3, i), limit)
+        self.stream(env.rsp_in, stray_response, 2 * limit)
+        self.stream(env.dat_in, stray_data, limit)
+        await env.cycles(self.BURST)
+        await reader.write(FILTER_PARTITION, 0xFF)
+        marked = count.last_access(FILTER_PARTITION)["done"]
+        await env.cycles(80)
+        self.quiet_inputs()
+        await reader.write(TRACE_CTRL, 0)
+        await env.cycles(20)
+        status, records = await reader.read_all()
+        drops = await reader.read(TRACE_DROPS)
+        irq = await reader.read(IRQ_STATUS)
+
+        kept = collections.defaultdict(list)
+        marker = None
+        for record in records:
+            if record.type == T_MARKER:
+                marker = record
+            elif record.type != T_PAD:
+                kept[record.time].append((record.type, record.src))
+        total = sum(len(keys) for keys in offered.values())
+        assert sum(len(keys) for keys in kept.values()) + drops == total, \
+            f"{drops} drops and {sum(map(len, kept.values()))} records kept of {total}"
+        assert status["overflow"] and irq & Irq.TRACE_OVERFLOW, f"status {status}, IRQ_STATUS {irq:#x}"
+        for cycle, keys in kept.items():
+            assert keys == offered[cycle][:len(keys)], \
+                f"cycle {cycle}: kept {keys} of {offered[cycle]}, not the first in tap order"
+        lost = sorted(cycle for cycle, keys in offered.items() if len(kept.get(cycle, [])) < len(keys))
+        first_drop = lost[0]
+        before = sum(len(kept.get(cycle, [])) for cycle in offered if cycle <= first_drop)
+        assert before >= 63, f"first drop in cycle {first_drop} after only {before} records"
+        steady = range(first_drop + 16, marked - 4)
+        written = sum(len(kept.get(cycle, [])) for cycle in steady)
+        assert abs(written - 2 * len(steady)) <= 2, \
+            f"{written} records kept in {len(steady)} cycles of overflow, two are written per cycle"
+        assert marker is not None and marker.time == marked, f"marker {marker}, filter written in cycle {marked}"
+        dropped_before = sum(len(offered[cycle]) - len(kept.get(cycle, [])) for cycle in offered if cycle < marked)
+        assert marker.line == dropped_before and marker.error, \
+            f"marker drop count {marker.line}, {dropped_before} records stamped before it were dropped"
+        self.logger.info("first drop in cycle %d, %d records kept before it, %d kept in %d cycles of overflow",
+                         first_drop, before, written, len(steady))
+        await env.apb.write(IRQ_STATUS, 0x7FF)
+
+    @staticmethod
+    def tap_key(name, msg):
+        if name == "req":
+            return (msg.opcode, msg.src)
+        if name == "rsp_in":
+            return (0x14 + msg.opcode, msg.src)
+        return (T_DAT_IN, msg.src)
+
+
+class IoBesideRequests(CycleTest):
+    """REQ carries a message in every cycle while I/O reads and writes run."""
+
+    BUDGET = 20000
+    IO_LIMIT = 6000
+
+    def requests(self):
+        pass
+
+    async def body(self):
+        env = self.env
+        count = self.count
+        io = env.io
+        reader = TraceReader(env.apb)
+        await reader.set_filter(TraceFilter(agents=1 << 16))
+        await reader.start()
+        lines = [0x4B000 + 2 * k for k in range(24)]
+        for index, line in enumerate(lines):
+            env.memory.write_line(line << 6, (index + 1) * 0x0101_0101_0101_0101)
+        self.requests()
+        await env.cycles(20)
+        self.start = count.ended
+
+        async def reads(axi_id, picks):
+            for line in picks:
+                response = await io.read((line << 6) + 8, 100, arid=axi_id)
+                memory = b"".join(env.memory.read_line((line + k) << 6).to_bytes(64, "little") for k in range(2))
+                assert bytes(response.data) == memory[8:108], f"I/O read of line {line:#x}"
+
+        async def writes(axi_id, picks):
+            for line in picks:
+                await io.write((line << 6) + 4, bytes(range(40)), awid=axi_id)
+
+        tasks = [cocotb.start_soon(reads(k, lines[k::3])) for k in range(2)]
+        tasks.append(cocotb.start_soon(writes(7, [line + 1 for line in lines[2::3]])))
+        for _ in range(self.IO_LIMIT):
+            if all(task.done() for task in tasks):
+                break
+            await RisingEdge(env.dut.clk)
+        self.end = count.ended
+        self.quiet_inputs()
+        await reader.write(TRACE_CTRL, 0)
+        await env.cycles(20)
+        _, records = await reader.read_all()
+        self.refusals = [record.time for record in records if record.type == T_IO_REFUSAL]
+        self.io_done = all(task.done() for task in tasks)
+        for task in tasks:
+            if task.done():
+                task.result()
+            else:
+                task.cancel()
+        self.line_requests = 2 * len(lines[0::3]) + 2 * len(lines[1::3]) + len(lines[2::3])
+        await env.apb.write(PROTO_STATUS, VALID | OVERFLOW)
+
+
+@pyuvm.test()
+class ReqHoldForIo(IoBesideRequests):
+    """All 16 clusters keep REQ busy with CleanEvicts: REQ is held for the
+    I/O port one cycle at a time, never two cycles in a row, and every I/O
+    burst completes with the data of memory."""
+
+    def requests(self):
+        env = self.env
+        self.stream(env.req, lambda i: ReqMsg(ReqOp.CLEAN_EVICT, i % 16, i // 16 & 0xFF, (0x60000 + i) << 6),
+                    1 << 30)
+
+        def credit(cycle, msg):
+            if msg.opcode == RspOutOp.CREDIT_GRANT:
+                env.req.put(ReqMsg(ReqOp.CREDIT_RETURN, msg.dst, 0, 0, credited=1))
+
+        env.monitors["rsp_out"].listeners.append(credit)
+
+    async def body(self):
+        await super().body()
+        count = self.count
+        assert self.io_done, f"I/O bursts not done {self.IO_LIMIT} cycles after they started"
+        held = [cycle for cycle in range(self.start, self.end) if not count.samples[cycle]["req_ready"]]
+        twice = [cycle for cycle in held if cycle + 1 in held]
+        self.logger.info("REQ held in %d of %d cycles for %d I/O line requests, %d I/O refusals", len(held),
+                         self.end - self.start, self.line_requests, len(self.refusals))
+        assert held, "REQ was never held for the I/O port"
+        assert not twice, f"REQ held two cycles in a row, from cycle {twice[0]}"
+
+
+@pyuvm.test()
+class IoBesideDroppedRequests(IoBesideRequests):
+    """One cluster sends only unknown opcodes, which are dropped and are
+    neither accepted nor refused, so it never becomes active and the I/O
+    port, the only requester that is accepted, is never ahead. No I/O line
+    request is refused and every burst completes."""
+
+    def requests(self):
+        self.stream(self.env.req, lambda i: unknown_request(4, i), 1 << 30)
+
+    async def body(self):
+        await super().body()
+        assert not self.refusals, f"I/O line requests refused in cycles {self.refusals[:4]}"
+        assert self.io_done, f"I/O bursts not done {self.IO_LIMIT} cycles after they started"
+
+
+@pyuvm.test()
+class RetryQueueDepth(CycleTest):
+    """With RSP out stalled, a cluster whose partition has a shared cap of 0
+    and whose reserved trackers are busy is refused request after request.
+    REQ keeps taking them until 16 Retries wait and then holds req_ready low
+    until RSP out moves again. Every refused request gets its Retry and,
+    once the trackers free, its CreditGrant."""
+
+    BUDGET = 20000
+
+    def configure(self):
+        return TbConfig(memory=MemoryConfig(read_latency=(1500, 1500)))
+
+    async def body(self):
+        env = self.env
+        apb = env.apb
+        count = self.count
+        reserved = env.build_config.reserved_per_requester
+        await apb.write(REQUESTER_CFG + 4 * 1, 1)
+        await apb.write(SHARED_CAP + 4 * 1, 0)
+        retries, grants, moved = [], [], []
+
+        def on_rsp_out(cycle, msg):
+            if msg.opcode == RspOutOp.RETRY:
+                retries.append(msg.txn_id)
+            elif msg.opcode == RspOutOp.CREDIT_GRANT:
+                grants.append(count.at(cycle))
+                env.req.put(ReqMsg(ReqOp.CREDIT_RETURN, 1, 0, 0, credited=1))
+
+        def on_dat_out(cycle, msg):
+            if msg.opcode in (DatOp.DATA_S, DatOp.DATA_E):
+                env.rsp_in.put(RspInMsg(RspInOp.COMP_ACK, msg.dst, msg.home_txn_id))
+
+        env.monitors["rsp_out"].listeners.append(on_rsp_out)
+        env.monitors["dat_out"].listeners.append(on_dat_out)
+        env.monitors["req"].listeners.append(lambda cycle, msg: moved.append((count.at(cycle), msg.txn_id)))
+        for index in range(reserved):
+            env.req.put(ReqMsg(ReqOp.READ_SHARED, 1, index, (0x4C000 + index) << 6))
+        await env.cycles(20)
+        env.rsp_out.pacing = Pacing(stall=1.0)
+        await env.cycles(4)
+        refused = list(range(0x10, 0x40))
+        for txn_id in refused:
+            env.req.put(ReqMsg(ReqOp.READ_SHARED, 1, txn_id, (0x4C100 + txn_id) << 6))
+        await env.cycles(150)
+        taken = [txn_id for _, txn_id in moved if txn_id >= 0x10]
+        last_move = moved[-1][0]
+        held = [cycle for cycle in range(last_move + 1, count.ended) if count.samples[cycle]["req_ready"]]
+        self.logger.info("REQ took %d refused requests with RSP out stalled", len(taken))
+        assert len(taken) >= 16, f"REQ held after {len(taken)} refused requests, the Retry queue holds 16"
+        assert not held, f"req_ready high in cycle {held[0]} with the Retry queue full and nothing taken"
+        assert not retries, "a Retry moved while RSP out was stalled"
+
+        env.rsp_out.pacing = Pacing()
+        for _ in range(4000):
+            if len(grants) == len(refused) and not env.req.busy():
+                break
+            await RisingEdge(env.dut.clk)
+        await env.cycles(40)
+        assert retries == refused, f"Retries for {[hex(t) for t in retries]}, refused {len(refused)} requests"
+        assert len(grants) == len(refused), f"{len(grants)} CreditGrants for {len(refused)} Retries"
+
+
+@pyuvm.test()
+class SnapshotCycles(BenchTest):
+    """A register trigger while a ReadExclusive waits for an InvAck and
+    every other cluster waits behind it on the line: SNAP_VALID reads 1 in
+    every access that starts 80 cycles or more after the trigger."""
+
+    def prepare(self):
+        self.count = CycleCount(self.env)
+        self.reader = TraceReader(self.env.apb)
+        self.env.watchdog.add_progress(lambda: self.reader.accesses)
+
+    async def body(self):
+        env = self.env
+        bench = self.bench
+        count = self.count
+        guard = cocotb.start_soon(budget(env.dut.clk, 20000, "SnapshotCycles"))
+        line = 0x4D000
+        bench.init_lines([line])
+        for c in (1, 2, 3):
+            await bench.load(c, line)
+        await bench.quiesce()
+        await self.reader.set_trigger(line, match=False)
+        await self.reader.start()
+
+        released = [False]
+        env.interconnect.hold("snp", 1, lambda: released[0])
+        store = bench.start(4, Op("store", line, 0, value=0x1234))
+        await env.cycles(40)
+        waiters = [c for c in range(16) if c not in (1, 4)]
+        loads = [bench.start(c, Op("load", line, 8)) for c in waiters]
+        await env.cycles(120)
+
+        await self.reader.trigger()
+        trigger = count.last_access(TRACE_CTRL)["done"] + 1
+        polls = []
+        while count.ended < trigger + SNAPSHOT_BOUND + 12:
+            value = await self.reader.read(TRACE_STATUS)
+            polls.append((count.apb[-1]["setup"], bool(value & 1 << 4)))
+        snapshot = await self.reader.snapshot()
+        released[0] = True
+        await store.wait()
+        for done in loads:
+            await done.wait()
+        await bench.quiesce()
+        await self.reader.stop()
+        guard.cancel()
+
+        first = next((setup for setup, valid in polls if valid), None)
+        self.logger.info("SNAP_VALID first read by an access from cycle %s, trigger in cycle %d, %d entries",
+                         first, trigger, snapshot["entries"])
+        assert snapshot["matches"] >= 2, f"snapshot of {snapshot['matches']} entries"
+        late = [setup for setup, valid in polls if setup >= trigger + SNAPSHOT_BOUND and not valid]
+        assert not late, f"SNAP_VALID 0 in an access from cycle {late[0]}, {late[0] - trigger} after the trigger"
+        await self.finish()
