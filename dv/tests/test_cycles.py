@@ -5,7 +5,7 @@ import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
 from mhn_tb.benchtest import BenchTest
-from mhn_tb.cluster import Op
+from mhn_tb.cluster import Op, RandomWorkload
 from mhn_tb.env import MhnEnv, MhnTest, TbConfig
 from mhn_tb.memory import MemoryConfig
 from mhn_tb.messages import DatInMsg, DatOp, ReqMsg, ReqOp, RspInMsg, RspInOp, RspOutOp
@@ -938,3 +938,117 @@ class SnapshotCycles(BenchTest):
         late = [setup for setup, valid in polls if setup >= trigger + SNAPSHOT_BOUND and not valid]
         assert not late, f"SNAP_VALID 0 in an access from cycle {late[0]}, {late[0] - trigger} after the trigger"
         await self.finish()
+
+
+@pyuvm.test()
+class SnapshotLongChain(CycleTest):
+    """A ReadShared forwarded to an owner that never answers holds a line
+    while every tracker that the clusters can take waits behind it. A
+    register trigger then snapshots the longest chain the clusters can
+    build, and SNAP_VALID still reads 1 in every access that starts 80
+    cycles or more after the trigger. The slice is reset to end the test."""
+
+    BUDGET = 20000
+    LINE = 0x4E000
+
+    async def body(self):
+        env = self.env
+        count = self.count
+        build = env.build_config
+        shared = build.trackers - 17 * build.reserved_per_requester
+        retries = []
+        env.monitors["dat_out"].listeners.append(
+            lambda cycle, msg: env.rsp_in.put(RspInMsg(RspInOp.COMP_ACK, msg.dst, msg.home_txn_id)))
+        env.monitors["rsp_out"].listeners.append(
+            lambda cycle, msg: retries.append(msg) if msg.opcode == RspOutOp.RETRY else None)
+        forwards = []
+        env.monitors["snp"].listeners.append(lambda cycle, msg: forwards.append(msg))
+
+        env.req.put(ReqMsg(ReqOp.READ_SHARED, 1, 1, self.LINE << 6))
+        await env.cycles(100)
+        env.req.put(ReqMsg(ReqOp.READ_SHARED, 2, 1, self.LINE << 6))
+        await env.cycles(60)
+        assert [(msg.opcode, msg.targets) for msg in forwards] == [(1, 1 << 1)], f"snoops {forwards}"
+
+        waiters = 16 * build.reserved_per_requester + shared - 1
+        for index in range(waiters):
+            cluster = (2 + index) % 16
+            env.req.put(ReqMsg(ReqOp.READ_SHARED, cluster, 0x20 + index // 16, self.LINE << 6))
+        await env.cycles(waiters + 60)
+        reader = TraceReader(env.apb)
+        await reader.set_trigger(self.LINE, match=False)
+        await reader.start()
+        await reader.trigger()
+        trigger = count.last_access(TRACE_CTRL)["done"] + 1
+        polls = []
+        while count.ended < trigger + SNAPSHOT_BOUND + 12:
+            value = await reader.read(TRACE_STATUS)
+            polls.append((count.apb[-1]["setup"], bool(value & 1 << 4)))
+        snapshot = await reader.snapshot()
+
+        first = next((setup for setup, valid in polls if valid), None)
+        holders = 1 + waiters - len(retries)
+        self.logger.info("SNAP_VALID first read by an access from cycle %s, trigger in cycle %d, %d entries, "
+                         "%d refused", first, trigger, snapshot["entries"], len(retries))
+        assert snapshot["matches"] == holders and snapshot["entries"] == holders, \
+            f"MATCHES {snapshot['matches']}, ENTRIES {snapshot['entries']}, {holders} trackers hold the line"
+        assert snapshot["dir_hit"] and snapshot["state"] == 1 and snapshot["presence"] == 0b110, \
+            f"SNAP_DIR state {snapshot['state']} presence {snapshot['presence']:#x}, the lookup left S(1, 2)"
+        late = [setup for setup, valid in polls if setup >= trigger + SNAPSHOT_BOUND and not valid]
+        assert not late, f"SNAP_VALID 0 in an access from cycle {late[0]}, {late[0] - trigger} after the trigger"
+        await env.clock_reset.reset(8)
+        await env.wait_init()
+
+
+@pyuvm.test()
+class MemoryIdLimits(BenchTest):
+    """Random traffic from every cluster against 300-cycle memory. At most
+    four reads (two on the reduced build) are outstanding on one ARID and
+    128 (64) in all, and a write is alone on its AWID until its B."""
+
+    def configure(self):
+        config = TbConfig(memory=MemoryConfig(read_latency=(300, 300), write_latency=(200, 200)))
+        config.watchdog_cycles = 8000
+        return config
+
+    def prepare(self):
+        self.working_set = self.lines(600, base=0x50000, stride=5)
+        self.bench.init_lines(self.working_set)
+        self.reads = collections.Counter()
+        self.writes = collections.Counter()
+        self.worst = {"per_arid": 0, "reads": 0, "per_awid": 0}
+        self.bench.message_hooks.append(self.track)
+
+    def track(self, cycle, pending):
+        for beat in pending.get("m_ar", ()):
+            self.reads[beat["id"]] += 1
+        for beat in pending.get("m_aw", ()):
+            self.writes[beat["id"]] += 1
+        self.worst["per_arid"] = max(self.worst["per_arid"], max(self.reads.values(), default=0))
+        self.worst["reads"] = max(self.worst["reads"], sum(self.reads.values()))
+        self.worst["per_awid"] = max(self.worst["per_awid"], max(self.writes.values(), default=0))
+        for beat in pending.get("m_r", ()):
+            self.reads[beat["id"]] -= 1
+        for beat in pending.get("m_b", ()):
+            self.writes[beat["id"]] -= 1
+
+    async def body(self):
+        env = self.env
+        guard = cocotb.start_soon(budget(env.dut.clk, 30000, "MemoryIdLimits"))
+        running = [True]
+        for cluster in self.bench.clusters:
+            cluster.workload = RandomWorkload(cluster.rng, self.working_set, depth=8, rate=0.6,
+                                              stop=lambda: not running[0])
+        await env.cycles(4000)
+        running[0] = False
+        await self.finish(limit=30000)
+        guard.cancel()
+        small = env.build_config.name == "small"
+        per_arid, total = (2, 64) if small else (4, 128)
+        self.logger.info("worst outstanding: %s", self.worst)
+        assert self.worst["per_arid"] <= per_arid, f"{self.worst['per_arid']} reads on one ARID"
+        assert self.worst["reads"] <= total, f"{self.worst['reads']} reads outstanding"
+        assert self.worst["per_awid"] <= 1, f"{self.worst['per_awid']} writes on one AWID"
+        assert self.worst["per_awid"] == 1, f"no write seen: {self.worst}"
+        # the reduced build has fewer trackers than IDs, so its reads need not share an ARID
+        assert small or self.worst["per_arid"] > 1, f"no ARID was shared: {self.worst}"
