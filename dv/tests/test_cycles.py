@@ -1052,3 +1052,82 @@ class MemoryIdLimits(BenchTest):
         assert self.worst["per_awid"] == 1, f"no write seen: {self.worst}"
         # the reduced build has fewer trackers than IDs, so its reads need not share an ARID
         assert small or self.worst["per_arid"] > 1, f"no ARID was shared: {self.worst}"
+
+
+@pyuvm.test()
+class TracePartitionCycles(CycleTest):
+    """Cluster 3 sends a CleanEvict in every cycle while REQUESTER_CFG[3]
+    moves it from partition 0 to partition 5. The write takes effect in the
+    cycle after its access phase, so REQ records carry partition 0 up to
+    that access phase and 5 after it, and each tracker accept record, three
+    cycles after its REQ, carries the partition at its own cycle."""
+
+    BUDGET = 30000
+
+    async def body(self):
+        env = self.env
+        count = self.count
+        reader = TraceReader(env.apb)
+        env.watchdog.add_progress(lambda: reader.accesses)
+        types = 1 << ReqOp.CLEAN_EVICT | 1 << T_ACCEPT
+        await reader.set_filter(TraceFilter(types=types))
+        await reader.start()
+        self.stream(env.req, lambda i: ReqMsg(ReqOp.CLEAN_EVICT, 3, i & 0xFF, (0x70000 + i) << 6), 1 << 30)
+        await env.cycles(40)
+        await env.apb.write(REQUESTER_CFG + 4 * 3, 5)
+        moved = count.last_access(REQUESTER_CFG + 4 * 3)["done"]
+        await env.cycles(40)
+        self.quiet_inputs()
+        await env.cycles(20)
+        await reader.write(TRACE_CTRL, 0)
+        await env.cycles(20)
+        _, records = await reader.read_all()
+        requests = [r for r in records if r.type == ReqOp.CLEAN_EVICT]
+        accepts = [r for r in records if r.type == T_ACCEPT]
+        assert len(requests) > 60 and len(accepts) > 60, f"{len(requests)} REQ and {len(accepts)} accept records"
+        wrong = [r for r in requests + accepts if r.partition != (5 if r.time > moved else 0)]
+        assert not wrong, f"register written in cycle {moved}, records {[str(r) for r in wrong[:3]]} carry " \
+            f"partitions {[r.partition for r in wrong[:3]]}"
+        stamps = {r.time for r in requests}
+        late = [r for r in accepts if r.time - ACCEPT_DELAY not in stamps]
+        assert not late, f"accept records {[str(r) for r in late[:3]]} not three cycles after a REQ record"
+        await env.apb.write(REQUESTER_CFG + 4 * 3, 0)
+
+
+@pyuvm.test()
+class MemoryReadAtOnce(BenchTest):
+    """A ReadExclusive and an Atomic on a shared line read memory at once,
+    while the Invalidates to the sharers are still unanswered, and grant
+    only after the last acknowledgment."""
+
+    def prepare(self):
+        self.reads = []
+        self.bench.message_hooks.append(
+            lambda cycle, pending: self.reads.extend((cycle, beat["addr"] >> 6) for beat in pending.get("m_ar", ())))
+
+    async def body(self):
+        env = self.env
+        bench = self.bench
+        guard = cocotb.start_soon(budget(env.dut.clk, 20000, "MemoryReadAtOnce"))
+        exclusive, atomic = self.lines(2, base=0x4F000, stride=7)
+        bench.init_lines([exclusive, atomic])
+        for line in (exclusive, atomic):
+            for cluster in (1, 2):
+                await bench.load(cluster, line)
+        await bench.quiesce()
+
+        for line, requester, op in ((exclusive, 3, Op("store", exclusive, 0, value=0x33)),
+                                    (atomic, 4, Op("atomic", atomic, 8, size=1, amo_op=1, operand=9))):
+            released = [False]
+            for cluster in (1, 2):
+                env.interconnect.hold("snp", cluster, lambda: released[0])
+            start = env.clock_reset.cycle
+            done = bench.start(requester, op)
+            await env.cycles(400)
+            reads = [cycle for cycle, read in self.reads if read == line and cycle >= start]
+            assert reads, f"line {line:#x} not read from memory while its Invalidates were unanswered"
+            assert not done.is_set(), f"cluster {requester} granted before the Invalidates were answered"
+            released[0] = True
+            await done.wait()
+        guard.cancel()
+        await self.finish()
