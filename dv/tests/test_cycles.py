@@ -1131,3 +1131,38 @@ class MemoryReadAtOnce(BenchTest):
             await done.wait()
         guard.cancel()
         await self.finish()
+
+
+VALID_OUTPUTS = ("snp_valid", "rsp_out_valid", "dat_out_valid", "m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid",
+                 "s_axi_rvalid", "s_axi_bvalid")
+
+
+@pyuvm.test()
+class ResetAssertionAtOnce(CycleTest):
+    """rst_n falls in the middle of a cycle while a Comp waits on a stalled
+    RSP out, a memory read waits on a stalled AR and irq is high. Every
+    valid and ready output and irq are low before the next clock edge."""
+
+    async def body(self):
+        env = self.env
+        dut = env.dut
+        await env.apb.write(IRQ_ENABLE, Irq.PROTOCOL)
+        env.rsp_in.put(RspInMsg(RspInOp.INV_ACK, 5, 0x35))
+        env.memory.ar.pause = True
+        env.rsp_out.pacing = Pacing(stall=1.0)
+        env.req.put(ReqMsg(ReqOp.CLEAN_EVICT, 1, 1, 0x4F800 << 6))
+        env.req.put(ReqMsg(ReqOp.READ_SHARED, 2, 1, 0x4F840 << 6))
+        await env.cycles(80)
+        busy = [name for name in VALID_OUTPUTS + ("irq",) if high(getattr(dut, name))]
+        assert {"rsp_out_valid", "m_axi_arvalid", "irq"} <= set(busy), f"outputs high before the reset: {busy}"
+
+        await RisingEdge(dut.clk)
+        reset = env.clock_reset.reset_soon(8, offset_ns=1.2)
+        await Timer(1.5, "ns")
+        outputs = VALID_OUTPUTS + ("req_ready", "irq") + ALWAYS_READY + IO_READY + ("m_axi_rready",)
+        raised = [name for name in outputs if high(getattr(dut, name))]
+        assert not raised, f"{raised} still high 0.3 ns after rst_n fell, before the next clock edge"
+        env.memory.ar.pause = False
+        env.rsp_out.pacing = Pacing()
+        await reset
+        await env.wait_init()
