@@ -1166,3 +1166,63 @@ class ResetAssertionAtOnce(CycleTest):
         env.rsp_out.pacing = Pacing()
         await reset
         await env.wait_init()
+
+
+@pyuvm.test()
+class RspOutShares(CycleTest):
+    """RSP out is stalled while CleanEvicts wait for their Comp and two
+    clusters of capped partitions collect Retries. Once it moves, the
+    completions, Retries and CreditGrants share it round-robin, so while
+    Comps or Retries are owed no three messages in a row leave without
+    one, and no CreditGrant leaves ahead of the Retry it answers."""
+
+    async def body(self):
+        env = self.env
+        apb = env.apb
+        reserved = env.build_config.reserved_per_requester
+        sent = []
+        env.monitors["rsp_out"].listeners.append(lambda cycle, msg: sent.append(msg))
+        moved = collections.Counter()
+        env.monitors["req"].listeners.append(lambda cycle, msg: moved.update([(msg.src, msg.credited)]))
+
+        def credit(cycle, msg):
+            if msg.opcode == RspOutOp.CREDIT_GRANT:
+                env.req.put(ReqMsg(ReqOp.CREDIT_RETURN, msg.dst, 0, 0, credited=1))
+
+        env.monitors["rsp_out"].listeners.append(credit)
+        capped = (2, 3)
+        for cluster in capped:
+            await apb.write(REQUESTER_CFG + 4 * cluster, cluster)
+            await apb.write(SHARED_CAP + 4 * cluster, 0)
+        env.rsp_out.pacing = Pacing(stall=1.0)
+        line = iter(range(0x71000, 0x72000))
+        for cluster in capped:
+            for index in range(reserved + 6):
+                env.req.put(ReqMsg(ReqOp.CLEAN_EVICT, cluster, index, next(line) << 6))
+        shared = env.build_config.trackers - 17 * reserved
+        evicts = 6 * min(6, reserved + shared // 6)
+        for index in range(evicts):
+            env.req.put(ReqMsg(ReqOp.CLEAN_EVICT, 4 + index % 6, 0x40 + index // 6, next(line) << 6))
+        await env.cycles(200)
+        comps = evicts + len(capped) * reserved
+        retries = len(capped) * 6
+        assert not sent and sum(moved.values()) == comps + retries, f"{sum(moved.values())} REQ messages taken"
+
+        env.rsp_out.pacing = Pacing()
+        await env.cycles(400)
+        kinds = [msg.opcode for msg in sent]
+        assert kinds.count(RspOutOp.COMP) == comps and kinds.count(RspOutOp.RETRY) == retries, \
+            f"RSP out carried {collections.Counter(kinds)}"
+        assert kinds.count(RspOutOp.CREDIT_GRANT) == retries, f"RSP out carried {collections.Counter(kinds)}"
+        self.logger.info("RSP out order: %s", "".join("RGMNWC"[kind] for kind in kinds))
+        for kind in (RspOutOp.COMP, RspOutOp.RETRY):
+            last = max(index for index, other in enumerate(kinds) if other == kind)
+            gaps = [index for index in range(last) if kind not in kinds[index:index + 3]]
+            assert not gaps, f"three messages without {kind.name} from message {gaps[0]} while more were owed: " \
+                f"{kinds[gaps[0]:gaps[0] + 3]}"
+        for cluster in capped:
+            order = [msg.opcode for msg in sent if msg.dst == cluster and msg.opcode in (0, 1)]
+            early = [index for index in range(len(order)) if order[:index + 1].count(1) > order[:index + 1].count(0)]
+            assert not early, f"cluster {cluster} got {order}, a CreditGrant ahead of its Retry"
+        for cluster in capped:
+            await apb.write(REQUESTER_CFG + 4 * cluster, 0)
