@@ -1226,3 +1226,69 @@ class RspOutShares(CycleTest):
             assert not early, f"cluster {cluster} got {order}, a CreditGrant ahead of its Retry"
         for cluster in capped:
             await apb.write(REQUESTER_CFG + 4 * cluster, 0)
+
+
+@pyuvm.test()
+class AdmissionBackToBack(CycleTest):
+    """Decisions in consecutive cycles see each other. Clusters 2 and 3
+    share partition 2 with a cap of one shared tracker, and their reserved
+    trackers wait behind a forward that is never answered. A CleanEvict of
+    cluster 2 takes the shared tracker and one of cluster 3 in the next
+    cycle is refused. Cluster 3 then spends its credit on a CreditReturn
+    and sends a CleanEvict in the next cycle, which is accepted on the
+    tracker that the CreditReturn freed. The slice is reset to end the
+    test."""
+
+    LINE = 0x4E800
+
+    async def body(self):
+        env = self.env
+        apb = env.apb
+        count = self.count
+        reserved = env.build_config.reserved_per_requester
+        answers, moved, snoops = [], [], []
+        env.monitors["dat_out"].listeners.append(
+            lambda cycle, msg: env.rsp_in.put(RspInMsg(RspInOp.COMP_ACK, msg.dst, msg.home_txn_id)))
+        env.monitors["rsp_out"].listeners.append(lambda cycle, msg: answers.append((count.at(cycle), msg)))
+        env.monitors["req"].listeners.append(lambda cycle, msg: moved.append((count.at(cycle), msg)))
+        env.monitors["snp"].listeners.append(lambda cycle, msg: snoops.append(msg))
+
+        env.req.put(ReqMsg(ReqOp.READ_SHARED, 1, 1, self.LINE << 6))
+        await env.cycles(100)
+        for cluster in (2, 3):
+            await apb.write(REQUESTER_CFG + 4 * cluster, 2)
+        await apb.write(SHARED_CAP + 4 * 2, 1)
+        for cluster in (2, 3):
+            for index in range(reserved):
+                env.req.put(ReqMsg(ReqOp.READ_SHARED, cluster, 0x10 + index, self.LINE << 6))
+        await env.cycles(60)
+        assert len(snoops) == 1 and not answers, f"snoops {snoops}, answers {answers}"
+
+        first = ReqMsg(ReqOp.CLEAN_EVICT, 2, 0x20, 0x4E900 << 6)
+        second = ReqMsg(ReqOp.CLEAN_EVICT, 3, 0x21, 0x4E901 << 6)
+        env.req.put(first)
+        env.req.put(second)
+        await env.cycles(40)
+        cycles = [cycle for cycle, msg in moved if msg in (first, second)]
+        assert len(cycles) == 2 and cycles[1] == cycles[0] + 1, f"the two CleanEvicts moved in cycles {cycles}"
+        replies = [(msg.dst, msg.opcode, msg.txn_id) for _, msg in answers]
+        assert (2, RspOutOp.COMP, 0x20) in replies and (3, RspOutOp.RETRY, 0x21) in replies, \
+            f"answers {replies}, the second CleanEvict finds the partition at its cap"
+
+        for _ in range(400):
+            if any(msg.opcode == RspOutOp.CREDIT_GRANT for _, msg in answers):
+                break
+            await RisingEdge(env.dut.clk)
+        assert any(msg.opcode == RspOutOp.CREDIT_GRANT for _, msg in answers), "no CreditGrant for cluster 3"
+        spend = ReqMsg(ReqOp.CREDIT_RETURN, 3, 0, 0, credited=1)
+        third = ReqMsg(ReqOp.CLEAN_EVICT, 3, 0x22, 0x4E902 << 6)
+        env.req.put(spend)
+        env.req.put(third)
+        await env.cycles(40)
+        cycles = [cycle for cycle, msg in moved if msg in (spend, third)]
+        assert len(cycles) == 2 and cycles[1] == cycles[0] + 1, f"CreditReturn and CleanEvict moved in {cycles}"
+        replies = [(msg.dst, msg.opcode, msg.txn_id) for _, msg in answers]
+        assert (3, RspOutOp.COMP, 0x22) in replies, \
+            f"answers {replies[-3:]}, the CleanEvict after the CreditReturn finds its tracker freed"
+        await env.clock_reset.reset(8)
+        await env.wait_init()
