@@ -10,9 +10,9 @@ from mhn_tb.env import MhnEnv, MhnTest, TbConfig
 from mhn_tb.memory import MemoryConfig
 from mhn_tb.messages import DatInMsg, DatOp, ReqMsg, ReqOp, RspInMsg, RspInOp, RspOutOp
 from mhn_tb.pacing import Pacing
-from mhn_tb.refmodel.trace import (FILTER_PARTITION, FILTER_TYPE_LO, T_ACCEPT, T_DAT_IN, T_IO_REFUSAL, T_MARKER, T_PAD,
-                                   TRACE_CTRL, TRACE_DROPS, TRACE_STATUS, TRACE_TIME, TraceFilter,
-                                   compare_with_ports)
+from mhn_tb.refmodel.trace import (FILTER_PARTITION, FILTER_TYPE_LO, T_ACCEPT, T_DAT_IN, T_IO_READ, T_IO_REFUSAL,
+                                   T_IO_WRITE, T_MARKER, T_PAD, TRACE_CTRL, TRACE_DROPS, TRACE_STATUS, TRACE_TIME,
+                                   TraceFilter, compare_with_ports)
 from mhn_tb.regs import IRQ_ENABLE, IRQ_STATUS, STATUS, STATUS_INIT_DONE, Irq
 from mhn_tb.tracereader import TraceReader
 
@@ -370,6 +370,8 @@ class RasCountSaturates(CycleTest):
         while any(monitors[name].count - base[name] < plan[name] for name in plan):
             await env.cycles(64)
         self.logger.info("%d errors in %d cycles", self.FIRST_PHASE, count.ended - start)
+        stalls = [cycle for cycle in range(start + 4, count.ended - 64) if not count.samples[cycle]["req_ready"]]
+        assert not stalls, f"req_ready low in cycle {stalls[0]} with nothing refused and no I/O request"
         status = await self.settled()
         assert status == VALID | OVERFLOW | self.FIRST_PHASE << 16, \
             f"PROTO_STATUS {status:#x} after {self.FIRST_PHASE} errors"
@@ -766,6 +768,8 @@ class IoBesideRequests(CycleTest):
         await env.cycles(20)
         _, records = await reader.read_all()
         self.refusals = [record.time for record in records if record.type == T_IO_REFUSAL]
+        self.presented = [record.time for record in records
+                          if record.type in (T_IO_READ, T_IO_WRITE) and self.start <= record.time < self.end]
         self.io_done = all(task.done() for task in tasks)
         for task in tasks:
             if task.done():
@@ -778,9 +782,10 @@ class IoBesideRequests(CycleTest):
 
 @pyuvm.test()
 class ReqHoldForIo(IoBesideRequests):
-    """All 16 clusters keep REQ busy with CleanEvicts: REQ is held for the
-    I/O port one cycle at a time, never two cycles in a row, and every I/O
-    burst completes with the data of memory."""
+    """All 16 clusters keep REQ busy with CleanEvicts. REQ is held once for
+    each I/O line request presented to admission, one cycle at a time and
+    never two cycles in a row, and every I/O burst completes with the data
+    of memory."""
 
     def requests(self):
         env = self.env
@@ -803,6 +808,8 @@ class ReqHoldForIo(IoBesideRequests):
                          self.end - self.start, self.line_requests, len(self.refusals))
         assert held, "REQ was never held for the I/O port"
         assert not twice, f"REQ held two cycles in a row, from cycle {twice[0]}"
+        assert len(held) == len(self.presented), \
+            f"REQ held in {len(held)} cycles for {len(self.presented)} I/O line requests presented"
 
 
 @pyuvm.test()
