@@ -10,9 +10,9 @@ from mhn_tb.env import MhnEnv, MhnTest, TbConfig
 from mhn_tb.memory import MemoryConfig
 from mhn_tb.messages import DatInMsg, DatOp, ReqMsg, ReqOp, RspInMsg, RspInOp, RspOutOp
 from mhn_tb.pacing import Pacing
-from mhn_tb.refmodel.trace import (FILTER_PARTITION, FILTER_TYPE_LO, T_ACCEPT, T_DAT_IN, T_IO_REFUSAL, T_MARKER, T_PAD,
-                                   TRACE_CTRL, TRACE_DROPS, TRACE_STATUS, TRACE_TIME, TraceFilter,
-                                   compare_with_ports)
+from mhn_tb.refmodel.trace import (FILTER_PARTITION, FILTER_TYPE_LO, T_ACCEPT, T_DAT_IN, T_IO_READ, T_IO_REFUSAL,
+                                   T_IO_WRITE, T_MARKER, T_PAD, TRACE_CTRL, TRACE_DROPS, TRACE_STATUS, TRACE_TIME,
+                                   TraceFilter, compare_with_ports)
 from mhn_tb.regs import IRQ_ENABLE, IRQ_STATUS, STATUS, STATUS_INIT_DONE, Irq
 from mhn_tb.tracereader import TraceReader
 
@@ -370,6 +370,8 @@ class RasCountSaturates(CycleTest):
         while any(monitors[name].count - base[name] < plan[name] for name in plan):
             await env.cycles(64)
         self.logger.info("%d errors in %d cycles", self.FIRST_PHASE, count.ended - start)
+        stalls = [cycle for cycle in range(start + 4, count.ended - 64) if not count.samples[cycle]["req_ready"]]
+        assert not stalls, f"req_ready low in cycle {stalls[0]} with nothing refused and no I/O request"
         status = await self.settled()
         assert status == VALID | OVERFLOW | self.FIRST_PHASE << 16, \
             f"PROTO_STATUS {status:#x} after {self.FIRST_PHASE} errors"
@@ -766,6 +768,8 @@ class IoBesideRequests(CycleTest):
         await env.cycles(20)
         _, records = await reader.read_all()
         self.refusals = [record.time for record in records if record.type == T_IO_REFUSAL]
+        self.presented = [record.time for record in records
+                          if record.type in (T_IO_READ, T_IO_WRITE) and self.start <= record.time < self.end]
         self.io_done = all(task.done() for task in tasks)
         for task in tasks:
             if task.done():
@@ -778,9 +782,10 @@ class IoBesideRequests(CycleTest):
 
 @pyuvm.test()
 class ReqHoldForIo(IoBesideRequests):
-    """All 16 clusters keep REQ busy with CleanEvicts: REQ is held for the
-    I/O port one cycle at a time, never two cycles in a row, and every I/O
-    burst completes with the data of memory."""
+    """All 16 clusters keep REQ busy with CleanEvicts. REQ is held once for
+    each I/O line request presented to admission, one cycle at a time and
+    never two cycles in a row, and every I/O burst completes with the data
+    of memory."""
 
     def requests(self):
         env = self.env
@@ -803,6 +808,8 @@ class ReqHoldForIo(IoBesideRequests):
                          self.end - self.start, self.line_requests, len(self.refusals))
         assert held, "REQ was never held for the I/O port"
         assert not twice, f"REQ held two cycles in a row, from cycle {twice[0]}"
+        assert len(held) == len(self.presented), \
+            f"REQ held in {len(held)} cycles for {len(self.presented)} I/O line requests presented"
 
 
 @pyuvm.test()
@@ -1131,3 +1138,164 @@ class MemoryReadAtOnce(BenchTest):
             await done.wait()
         guard.cancel()
         await self.finish()
+
+
+VALID_OUTPUTS = ("snp_valid", "rsp_out_valid", "dat_out_valid", "m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid",
+                 "s_axi_rvalid", "s_axi_bvalid")
+
+
+@pyuvm.test()
+class ResetAssertionAtOnce(CycleTest):
+    """rst_n falls in the middle of a cycle while a Comp waits on a stalled
+    RSP out, a memory read waits on a stalled AR and irq is high. Every
+    valid and ready output and irq are low before the next clock edge."""
+
+    async def body(self):
+        env = self.env
+        dut = env.dut
+        await env.apb.write(IRQ_ENABLE, Irq.PROTOCOL)
+        env.rsp_in.put(RspInMsg(RspInOp.INV_ACK, 5, 0x35))
+        env.memory.ar.pause = True
+        env.rsp_out.pacing = Pacing(stall=1.0)
+        env.req.put(ReqMsg(ReqOp.CLEAN_EVICT, 1, 1, 0x4F800 << 6))
+        env.req.put(ReqMsg(ReqOp.READ_SHARED, 2, 1, 0x4F840 << 6))
+        await env.cycles(80)
+        busy = [name for name in VALID_OUTPUTS + ("irq",) if high(getattr(dut, name))]
+        assert {"rsp_out_valid", "m_axi_arvalid", "irq"} <= set(busy), f"outputs high before the reset: {busy}"
+
+        await RisingEdge(dut.clk)
+        reset = env.clock_reset.reset_soon(8, offset_ns=1.2)
+        await Timer(1.5, "ns")
+        outputs = VALID_OUTPUTS + ("req_ready", "irq") + ALWAYS_READY + IO_READY + ("m_axi_rready",)
+        raised = [name for name in outputs if high(getattr(dut, name))]
+        assert not raised, f"{raised} still high 0.3 ns after rst_n fell, before the next clock edge"
+        env.memory.ar.pause = False
+        env.rsp_out.pacing = Pacing()
+        await reset
+        await env.wait_init()
+
+
+@pyuvm.test()
+class RspOutShares(CycleTest):
+    """RSP out is stalled while CleanEvicts wait for their Comp and two
+    clusters of capped partitions collect Retries. Once it moves, the
+    completions, Retries and CreditGrants share it round-robin, so while
+    Comps or Retries are owed no three messages in a row leave without
+    one, and no CreditGrant leaves ahead of the Retry it answers."""
+
+    async def body(self):
+        env = self.env
+        apb = env.apb
+        reserved = env.build_config.reserved_per_requester
+        sent = []
+        env.monitors["rsp_out"].listeners.append(lambda cycle, msg: sent.append(msg))
+        moved = collections.Counter()
+        env.monitors["req"].listeners.append(lambda cycle, msg: moved.update([(msg.src, msg.credited)]))
+
+        def credit(cycle, msg):
+            if msg.opcode == RspOutOp.CREDIT_GRANT:
+                env.req.put(ReqMsg(ReqOp.CREDIT_RETURN, msg.dst, 0, 0, credited=1))
+
+        env.monitors["rsp_out"].listeners.append(credit)
+        capped = (2, 3)
+        for cluster in capped:
+            await apb.write(REQUESTER_CFG + 4 * cluster, cluster)
+            await apb.write(SHARED_CAP + 4 * cluster, 0)
+        env.rsp_out.pacing = Pacing(stall=1.0)
+        line = iter(range(0x71000, 0x72000))
+        for cluster in capped:
+            for index in range(reserved + 6):
+                env.req.put(ReqMsg(ReqOp.CLEAN_EVICT, cluster, index, next(line) << 6))
+        shared = env.build_config.trackers - 17 * reserved
+        evicts = 6 * min(6, reserved + shared // 6)
+        for index in range(evicts):
+            env.req.put(ReqMsg(ReqOp.CLEAN_EVICT, 4 + index % 6, 0x40 + index // 6, next(line) << 6))
+        await env.cycles(200)
+        comps = evicts + len(capped) * reserved
+        retries = len(capped) * 6
+        assert not sent and sum(moved.values()) == comps + retries, f"{sum(moved.values())} REQ messages taken"
+
+        env.rsp_out.pacing = Pacing()
+        await env.cycles(400)
+        kinds = [msg.opcode for msg in sent]
+        assert kinds.count(RspOutOp.COMP) == comps and kinds.count(RspOutOp.RETRY) == retries, \
+            f"RSP out carried {collections.Counter(kinds)}"
+        assert kinds.count(RspOutOp.CREDIT_GRANT) == retries, f"RSP out carried {collections.Counter(kinds)}"
+        self.logger.info("RSP out order: %s", "".join("RGMNWC"[kind] for kind in kinds))
+        for kind in (RspOutOp.COMP, RspOutOp.RETRY):
+            last = max(index for index, other in enumerate(kinds) if other == kind)
+            gaps = [index for index in range(last) if kind not in kinds[index:index + 3]]
+            assert not gaps, f"three messages without {kind.name} from message {gaps[0]} while more were owed: " \
+                f"{kinds[gaps[0]:gaps[0] + 3]}"
+        for cluster in capped:
+            order = [msg.opcode for msg in sent if msg.dst == cluster and msg.opcode in (0, 1)]
+            early = [index for index in range(len(order)) if order[:index + 1].count(1) > order[:index + 1].count(0)]
+            assert not early, f"cluster {cluster} got {order}, a CreditGrant ahead of its Retry"
+        for cluster in capped:
+            await apb.write(REQUESTER_CFG + 4 * cluster, 0)
+
+
+@pyuvm.test()
+class AdmissionBackToBack(CycleTest):
+    """Decisions in consecutive cycles see each other. Clusters 2 and 3
+    share partition 2 with a cap of one shared tracker, and their reserved
+    trackers wait behind a forward that is never answered. A CleanEvict of
+    cluster 2 takes the shared tracker and one of cluster 3 in the next
+    cycle is refused. Cluster 3 then spends its credit on a CreditReturn
+    and sends a CleanEvict in the next cycle, which is accepted on the
+    tracker that the CreditReturn freed. The slice is reset to end the
+    test."""
+
+    LINE = 0x4E800
+
+    async def body(self):
+        env = self.env
+        apb = env.apb
+        count = self.count
+        reserved = env.build_config.reserved_per_requester
+        answers, moved, snoops = [], [], []
+        env.monitors["dat_out"].listeners.append(
+            lambda cycle, msg: env.rsp_in.put(RspInMsg(RspInOp.COMP_ACK, msg.dst, msg.home_txn_id)))
+        env.monitors["rsp_out"].listeners.append(lambda cycle, msg: answers.append((count.at(cycle), msg)))
+        env.monitors["req"].listeners.append(lambda cycle, msg: moved.append((count.at(cycle), msg)))
+        env.monitors["snp"].listeners.append(lambda cycle, msg: snoops.append(msg))
+
+        env.req.put(ReqMsg(ReqOp.READ_SHARED, 1, 1, self.LINE << 6))
+        await env.cycles(100)
+        for cluster in (2, 3):
+            await apb.write(REQUESTER_CFG + 4 * cluster, 2)
+        await apb.write(SHARED_CAP + 4 * 2, 1)
+        for cluster in (2, 3):
+            for index in range(reserved):
+                env.req.put(ReqMsg(ReqOp.READ_SHARED, cluster, 0x10 + index, self.LINE << 6))
+        await env.cycles(60)
+        assert len(snoops) == 1 and not answers, f"snoops {snoops}, answers {answers}"
+
+        first = ReqMsg(ReqOp.CLEAN_EVICT, 2, 0x20, 0x4E900 << 6)
+        second = ReqMsg(ReqOp.CLEAN_EVICT, 3, 0x21, 0x4E901 << 6)
+        env.req.put(first)
+        env.req.put(second)
+        await env.cycles(40)
+        cycles = [cycle for cycle, msg in moved if msg in (first, second)]
+        assert len(cycles) == 2 and cycles[1] == cycles[0] + 1, f"the two CleanEvicts moved in cycles {cycles}"
+        replies = [(msg.dst, msg.opcode, msg.txn_id) for _, msg in answers]
+        assert (2, RspOutOp.COMP, 0x20) in replies and (3, RspOutOp.RETRY, 0x21) in replies, \
+            f"answers {replies}, the second CleanEvict finds the partition at its cap"
+
+        for _ in range(400):
+            if any(msg.opcode == RspOutOp.CREDIT_GRANT for _, msg in answers):
+                break
+            await RisingEdge(env.dut.clk)
+        assert any(msg.opcode == RspOutOp.CREDIT_GRANT for _, msg in answers), "no CreditGrant for cluster 3"
+        spend = ReqMsg(ReqOp.CREDIT_RETURN, 3, 0, 0, credited=1)
+        third = ReqMsg(ReqOp.CLEAN_EVICT, 3, 0x22, 0x4E902 << 6)
+        env.req.put(spend)
+        env.req.put(third)
+        await env.cycles(40)
+        cycles = [cycle for cycle, msg in moved if msg in (spend, third)]
+        assert len(cycles) == 2 and cycles[1] == cycles[0] + 1, f"CreditReturn and CleanEvict moved in {cycles}"
+        replies = [(msg.dst, msg.opcode, msg.txn_id) for _, msg in answers]
+        assert (3, RspOutOp.COMP, 0x22) in replies, \
+            f"answers {replies[-3:]}, the CleanEvict after the CreditReturn finds its tracker freed"
+        await env.clock_reset.reset(8)
+        await env.wait_init()
