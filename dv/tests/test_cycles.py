@@ -1299,3 +1299,61 @@ class AdmissionBackToBack(CycleTest):
             f"answers {replies[-3:]}, the CleanEvict after the CreditReturn finds its tracker freed"
         await env.clock_reset.reset(8)
         await env.wait_init()
+
+
+@pyuvm.test()
+class TraceBufferWraps(CycleTest):
+    """One REQ record per cycle, each naming its own line. A capture of
+    more than 4,096 records keeps the newest 4,096, or 4,095 and the pad,
+    ending just before WRITE_INDEX. A capture with TRACE_PRE and TRACE_POST of 3,000 each,
+    triggered by a register write after 3,500 records, freezes 3,000
+    records after the trigger with the oldest pre-trigger records
+    overwritten."""
+
+    BUDGET = 40000
+    BASE_LINE = 0x12_3456_7000 >> 6
+    RECORDS = 4096
+
+    async def body(self):
+        env = self.env
+        reader = TraceReader(env.apb)
+        env.watchdog.add_progress(lambda: reader.accesses)
+        await reader.set_filter(TraceFilter(types=1 << UNKNOWN_OPCODE))
+        self.stream(env.req, lambda i: unknown_request(3, i, opcodes=1), 1 << 30)
+
+        await reader.start()
+        await env.cycles(5000)
+        await reader.write(TRACE_CTRL, 0)
+        await env.cycles(40)
+        status = await reader.status()
+        pad = (await reader.read_record(status["write_index"])).type == T_PAD
+        valid = self.RECORDS - pad
+        newest = await reader.read_record(status["write_index"] - 1)
+        oldest = await reader.read_record(status["write_index"] - valid)
+        self.logger.info("wrapped capture: %s, pad %s, oldest %s, newest %s", status, pad, oldest, newest)
+        assert status["count"] == valid and not status["overflow"], f"status {status} with pad {pad}"
+        assert newest.line - oldest.line + 1 == valid, f"oldest {oldest} and newest {newest}, {valid} records"
+
+        await reader.start(pre=3000, post=3000)
+        await env.cycles(3500)
+        await reader.trigger()
+        await env.cycles(3400)
+        status = await reader.status()
+        self.quiet_inputs()
+        self.logger.info("triggered capture: %s", status)
+        assert status["triggered"] and status["frozen"] and not status["running"], f"status {status}"
+        assert status["count"] == self.RECORDS, f"RECORD_COUNT {status['count']}, 6,000 records written"
+        assert status["write_index"] == (status["trigger_index"] + 3000) % self.RECORDS, f"status {status}"
+        trigger = await reader.read_record(status["trigger_index"])
+        before = await reader.read_record(status["trigger_index"] - 1)
+        oldest = await reader.read_record(status["write_index"] - self.RECORDS)
+        newest = await reader.read_record(status["write_index"] - 1)
+        second = await reader.read_record(status["write_index"] + 1)
+        self.logger.info("oldest %s, second oldest %s, newest %s", oldest, second, newest)
+        assert trigger.line == before.line + 1, f"records {before} and {trigger} around the trigger"
+        assert newest.line - trigger.line == 2999, f"trigger record {trigger}, newest {newest}"
+        assert trigger.line - second.line == self.RECORDS - 3000 - 1, \
+            f"second oldest {second}, trigger {trigger}: the oldest pre-trigger records are overwritten"
+        assert oldest.type == UNKNOWN_OPCODE and oldest.line == second.line - 1, \
+            f"record {oldest} at WRITE_INDEX with RECORD_COUNT 4096, the one before {second}"
+
