@@ -1357,3 +1357,59 @@ class TraceBufferWraps(CycleTest):
         assert oldest.type == UNKNOWN_OPCODE and oldest.line == second.line - 1, \
             f"record {oldest} at WRITE_INDEX with RECORD_COUNT 4096, the one before {second}"
 
+
+
+@pyuvm.test()
+class ActivityWindow(CycleTest):
+    """With BURST_ALLOWANCE 0, cluster 6 is accepted once and four clusters
+    are accepted after it, so that each leads the system virtual time,
+    which cluster 6 holds back while it is active. Probes of the four, one
+    each, are refused while cluster 6 had a message in the last 32 cycles
+    and accepted once it has been silent longer."""
+
+    SLOWEST = 6
+    PROBES = {2: 20, 3: 27, 4: 37, 5: 44}
+    MARGIN = 5
+
+    async def body(self):
+        env = self.env
+        count = self.count
+        apb = env.apb
+        moved, answers = {}, {}
+        env.monitors["req"].listeners.append(
+            lambda cycle, msg: moved.setdefault((msg.src, msg.txn_id, msg.opcode), count.at(cycle)))
+
+        def answer(cycle, msg):
+            answers[(msg.dst, msg.txn_id, msg.opcode)] = count.at(cycle)
+            if msg.opcode == RspOutOp.CREDIT_GRANT:
+                env.req.put(ReqMsg(ReqOp.CREDIT_RETURN, msg.dst, 0, 0, credited=1))
+
+        env.monitors["rsp_out"].listeners.append(answer)
+        await apb.write(0x0184, 0)
+        await env.cycles(40)
+
+        env.req.put(ReqMsg(ReqOp.CLEAN_EVICT, self.SLOWEST, 1, 0x72000 << 6))
+        await env.cycles(8)
+        for cluster in self.PROBES:
+            env.req.put(ReqMsg(ReqOp.CLEAN_EVICT, cluster, 1, (0x72000 + cluster) << 6))
+        last = moved[(self.SLOWEST, 1, ReqOp.CLEAN_EVICT)]
+        for cluster, offset in sorted(self.PROBES.items(), key=lambda item: item[1]):
+            await count.until(last + offset - 1)
+            env.req.put(ReqMsg(ReqOp.CLEAN_EVICT, cluster, 2, (0x72100 + cluster) << 6))
+        await env.cycles(200)
+
+        for cluster in self.PROBES:
+            assert answers.get((cluster, 1, RspOutOp.COMP)), f"cluster {cluster} not accepted at first"
+        outcome = {}
+        for cluster in self.PROBES:
+            offset = moved[(cluster, 2, ReqOp.CLEAN_EVICT)] - last
+            refused = (cluster, 2, RspOutOp.RETRY) in answers
+            outcome[offset] = "refused" if refused else "accepted"
+        self.logger.info("probes by cycles after the last message of cluster %d: %s", self.SLOWEST, outcome)
+        # the probes keep a margin from the window edge for the decision and the registered update
+        for offset, result in outcome.items():
+            if offset <= 32 - self.MARGIN:
+                assert result == "refused", f"probe {offset} cycles after the last message accepted: {outcome}"
+            if offset >= 32 + self.MARGIN:
+                assert result == "accepted", f"probe {offset} cycles after the last message refused: {outcome}"
+        await apb.write(0x0184, 0xFFFF)
