@@ -1413,3 +1413,57 @@ class ActivityWindow(CycleTest):
             if offset >= 32 + self.MARGIN:
                 assert result == "accepted", f"probe {offset} cycles after the last message refused: {outcome}"
         await apb.write(0x0184, 0xFFFF)
+
+
+@pyuvm.test()
+class AheadCreditWaits(CycleTest):
+    """With BURST_ALLOWANCE 0, a cluster refused for running ahead of a
+    slower active cluster gets its CreditGrant soon after a cycle in which
+    REQ carried no message. While another cluster keeps REQ busy in every
+    cycle, the grant waits until the slower cluster has been silent for the
+    32 cycles of the activity window and the refused one is eligible."""
+
+    SLOWEST = 6
+    MARGIN = 5
+
+    async def round(self, ahead, busy):
+        env = self.env
+        count = self.count
+        self.grants.clear()
+        slowest = ReqMsg(ReqOp.CLEAN_EVICT, self.SLOWEST, self.txn, (0x73000 + self.txn) << 6)
+        await env.req.send(slowest)
+        last = count.ended - 1
+        await env.cycles(8)
+        await env.req.send(ReqMsg(ReqOp.CLEAN_EVICT, ahead, self.txn, (0x73100 + self.txn) << 6))
+        if busy:
+            self.stream(env.req, lambda i: ReqMsg(ReqOp.CLEAN_EVICT, 7, (self.txn + i) & 0xFF,
+                                                   (0x74000 + 64 * self.txn + i) << 6), 60)
+        await count.until(last + 12)
+        await env.req.send(ReqMsg(ReqOp.CLEAN_EVICT, ahead, self.txn + 1, (0x73200 + self.txn) << 6))
+        await env.cycles(120)
+        self.quiet_inputs()
+        self.txn += 2
+        assert self.grants.get(ahead), f"no CreditGrant for cluster {ahead}"
+        return self.grants[ahead] - last
+
+    async def body(self):
+        env = self.env
+        count = self.count
+        self.txn = 1
+        self.grants = {}
+
+        def answer(cycle, msg):
+            if msg.opcode == RspOutOp.CREDIT_GRANT:
+                self.grants.setdefault(msg.dst, count.at(cycle))
+                env.req.put(ReqMsg(ReqOp.CREDIT_RETURN, msg.dst, 0, 0, credited=1))
+
+        env.monitors["rsp_out"].listeners.append(answer)
+        await env.apb.write(0x0184, 0)
+        await env.cycles(40)
+        idle = await self.round(2, busy=False)
+        busy = await self.round(3, busy=True)
+        self.logger.info("CreditGrant %d cycles after the slowest cluster's message with REQ idle, %d with REQ "
+                         "busy", idle, busy)
+        assert idle <= 32 - self.MARGIN, f"grant {idle} cycles after, REQ was idle"
+        assert busy >= 32, f"grant {busy} cycles after, while REQ was busy and the cluster ahead"
+        await env.apb.write(0x0184, 0xFFFF)
