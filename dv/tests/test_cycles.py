@@ -1299,3 +1299,171 @@ class AdmissionBackToBack(CycleTest):
             f"answers {replies[-3:]}, the CleanEvict after the CreditReturn finds its tracker freed"
         await env.clock_reset.reset(8)
         await env.wait_init()
+
+
+@pyuvm.test()
+class TraceBufferWraps(CycleTest):
+    """One REQ record per cycle, each naming its own line. A capture of
+    more than 4,096 records keeps the newest 4,096, or 4,095 and the pad,
+    ending just before WRITE_INDEX. A capture with TRACE_PRE and TRACE_POST of 3,000 each,
+    triggered by a register write after 3,500 records, freezes 3,000
+    records after the trigger with the oldest pre-trigger records
+    overwritten."""
+
+    BUDGET = 40000
+    BASE_LINE = 0x12_3456_7000 >> 6
+    RECORDS = 4096
+
+    async def body(self):
+        env = self.env
+        reader = TraceReader(env.apb)
+        env.watchdog.add_progress(lambda: reader.accesses)
+        await reader.set_filter(TraceFilter(types=1 << UNKNOWN_OPCODE))
+        self.stream(env.req, lambda i: unknown_request(3, i, opcodes=1), 1 << 30)
+
+        await reader.start()
+        await env.cycles(5000)
+        await reader.write(TRACE_CTRL, 0)
+        await env.cycles(40)
+        status = await reader.status()
+        pad = (await reader.read_record(status["write_index"])).type == T_PAD
+        valid = self.RECORDS - pad
+        newest = await reader.read_record(status["write_index"] - 1)
+        oldest = await reader.read_record(status["write_index"] - valid)
+        self.logger.info("wrapped capture: %s, pad %s, oldest %s, newest %s", status, pad, oldest, newest)
+        assert status["count"] == valid and not status["overflow"], f"status {status} with pad {pad}"
+        assert newest.line - oldest.line + 1 == valid, f"oldest {oldest} and newest {newest}, {valid} records"
+
+        await reader.start(pre=3000, post=3000)
+        await env.cycles(3500)
+        await reader.trigger()
+        await env.cycles(3400)
+        status = await reader.status()
+        self.quiet_inputs()
+        self.logger.info("triggered capture: %s", status)
+        assert status["triggered"] and status["frozen"] and not status["running"], f"status {status}"
+        assert status["count"] == self.RECORDS, f"RECORD_COUNT {status['count']}, 6,000 records written"
+        assert status["write_index"] == (status["trigger_index"] + 3000) % self.RECORDS, f"status {status}"
+        trigger = await reader.read_record(status["trigger_index"])
+        before = await reader.read_record(status["trigger_index"] - 1)
+        oldest = await reader.read_record(status["write_index"] - self.RECORDS)
+        newest = await reader.read_record(status["write_index"] - 1)
+        second = await reader.read_record(status["write_index"] + 1)
+        self.logger.info("oldest %s, second oldest %s, newest %s", oldest, second, newest)
+        assert trigger.line == before.line + 1, f"records {before} and {trigger} around the trigger"
+        assert newest.line - trigger.line == 2999, f"trigger record {trigger}, newest {newest}"
+        assert trigger.line - second.line == self.RECORDS - 3000 - 1, \
+            f"second oldest {second}, trigger {trigger}: the oldest pre-trigger records are overwritten"
+        assert oldest.type == UNKNOWN_OPCODE and oldest.line == second.line - 1, \
+            f"record {oldest} at WRITE_INDEX with RECORD_COUNT 4096, the one before {second}"
+
+
+
+@pyuvm.test()
+class ActivityWindow(CycleTest):
+    """With BURST_ALLOWANCE 0, cluster 6 is accepted once and four clusters
+    are accepted after it, so that each leads the system virtual time,
+    which cluster 6 holds back while it is active. Probes of the four, one
+    each, are refused while cluster 6 had a message in the last 32 cycles
+    and accepted once it has been silent longer."""
+
+    SLOWEST = 6
+    PROBES = {2: 20, 3: 27, 4: 37, 5: 44}
+    MARGIN = 5
+
+    async def body(self):
+        env = self.env
+        count = self.count
+        apb = env.apb
+        moved, answers = {}, {}
+        env.monitors["req"].listeners.append(
+            lambda cycle, msg: moved.setdefault((msg.src, msg.txn_id, msg.opcode), count.at(cycle)))
+
+        def answer(cycle, msg):
+            answers[(msg.dst, msg.txn_id, msg.opcode)] = count.at(cycle)
+            if msg.opcode == RspOutOp.CREDIT_GRANT:
+                env.req.put(ReqMsg(ReqOp.CREDIT_RETURN, msg.dst, 0, 0, credited=1))
+
+        env.monitors["rsp_out"].listeners.append(answer)
+        await apb.write(0x0184, 0)
+        await env.cycles(40)
+
+        env.req.put(ReqMsg(ReqOp.CLEAN_EVICT, self.SLOWEST, 1, 0x72000 << 6))
+        await env.cycles(8)
+        for cluster in self.PROBES:
+            env.req.put(ReqMsg(ReqOp.CLEAN_EVICT, cluster, 1, (0x72000 + cluster) << 6))
+        last = moved[(self.SLOWEST, 1, ReqOp.CLEAN_EVICT)]
+        for cluster, offset in sorted(self.PROBES.items(), key=lambda item: item[1]):
+            await count.until(last + offset - 1)
+            env.req.put(ReqMsg(ReqOp.CLEAN_EVICT, cluster, 2, (0x72100 + cluster) << 6))
+        await env.cycles(200)
+
+        for cluster in self.PROBES:
+            assert answers.get((cluster, 1, RspOutOp.COMP)), f"cluster {cluster} not accepted at first"
+        outcome = {}
+        for cluster in self.PROBES:
+            offset = moved[(cluster, 2, ReqOp.CLEAN_EVICT)] - last
+            refused = (cluster, 2, RspOutOp.RETRY) in answers
+            outcome[offset] = "refused" if refused else "accepted"
+        self.logger.info("probes by cycles after the last message of cluster %d: %s", self.SLOWEST, outcome)
+        # the probes keep a margin from the window edge for the decision and the registered update
+        for offset, result in outcome.items():
+            if offset <= 32 - self.MARGIN:
+                assert result == "refused", f"probe {offset} cycles after the last message accepted: {outcome}"
+            if offset >= 32 + self.MARGIN:
+                assert result == "accepted", f"probe {offset} cycles after the last message refused: {outcome}"
+        await apb.write(0x0184, 0xFFFF)
+
+
+@pyuvm.test()
+class AheadCreditWaits(CycleTest):
+    """With BURST_ALLOWANCE 0, a cluster refused for running ahead of a
+    slower active cluster gets its CreditGrant soon after a cycle in which
+    REQ carried no message. While another cluster keeps REQ busy in every
+    cycle, the grant waits until the slower cluster has been silent for the
+    32 cycles of the activity window and the refused one is eligible."""
+
+    SLOWEST = 6
+    MARGIN = 5
+
+    async def round(self, ahead, busy):
+        env = self.env
+        count = self.count
+        self.grants.clear()
+        slowest = ReqMsg(ReqOp.CLEAN_EVICT, self.SLOWEST, self.txn, (0x73000 + self.txn) << 6)
+        await env.req.send(slowest)
+        last = count.ended - 1
+        await env.cycles(8)
+        await env.req.send(ReqMsg(ReqOp.CLEAN_EVICT, ahead, self.txn, (0x73100 + self.txn) << 6))
+        if busy:
+            self.stream(env.req, lambda i: ReqMsg(ReqOp.CLEAN_EVICT, 7, (self.txn + i) & 0xFF,
+                                                   (0x74000 + 64 * self.txn + i) << 6), 60)
+        await count.until(last + 12)
+        await env.req.send(ReqMsg(ReqOp.CLEAN_EVICT, ahead, self.txn + 1, (0x73200 + self.txn) << 6))
+        await env.cycles(120)
+        self.quiet_inputs()
+        self.txn += 2
+        assert self.grants.get(ahead), f"no CreditGrant for cluster {ahead}"
+        return self.grants[ahead] - last
+
+    async def body(self):
+        env = self.env
+        count = self.count
+        self.txn = 1
+        self.grants = {}
+
+        def answer(cycle, msg):
+            if msg.opcode == RspOutOp.CREDIT_GRANT:
+                self.grants.setdefault(msg.dst, count.at(cycle))
+                env.req.put(ReqMsg(ReqOp.CREDIT_RETURN, msg.dst, 0, 0, credited=1))
+
+        env.monitors["rsp_out"].listeners.append(answer)
+        await env.apb.write(0x0184, 0)
+        await env.cycles(40)
+        idle = await self.round(2, busy=False)
+        busy = await self.round(3, busy=True)
+        self.logger.info("CreditGrant %d cycles after the slowest cluster's message with REQ idle, %d with REQ "
+                         "busy", idle, busy)
+        assert idle <= 32 - self.MARGIN, f"grant {idle} cycles after, REQ was idle"
+        assert busy >= 32, f"grant {busy} cycles after, while REQ was busy and the cluster ahead"
+        await env.apb.write(0x0184, 0xFFFF)
