@@ -915,6 +915,8 @@ class SliceModel:
         txn.snooped |= msg.targets
         txn.snoop_cycle = cycle
         txn.snoop_presented = presented
+        if txn.first_presented is None:
+            txn.first_presented = presented
         txn.outputs += 1
         if txn.first_output is None:
             txn.first_output = cycle
@@ -938,8 +940,8 @@ class SliceModel:
 
     @staticmethod
     def _first_presented(record, txn):
-        if txn.snoop_presented is not None:
-            return txn.snoop_presented
+        if txn.first_presented is not None:
+            return txn.first_presented
         cycles = [cycle for cycle, msg in record.presented if txn.hid is not None and msg.txn_id == txn.hid]
         return min(cycles, default=None)
 

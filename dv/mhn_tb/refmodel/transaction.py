@@ -41,6 +41,7 @@ class Txn:
         self.snooped = 0
         self.snoop_cycle = None
         self.snoop_presented = None
+        self.first_presented = None
         self.standins = {}
         self.awaiting = {}
         self.arrived = {}
