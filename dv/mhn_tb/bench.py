@@ -266,7 +266,7 @@ class Bench:
         elif offset == 0x184:
             self.model.set_allowance(value & 0xFFFF)
         elif 0x200 <= offset < 0x220:
-            self.model.set_way_mask((offset - 0x200) // 4, value & 0xFFFF)
+            self.model.set_way_mask((offset - 0x200) // 4, value & 0xFFFF, self.clock_reset.cycle)
         elif 0x220 <= offset < 0x240:
             self.model.set_cap((offset - 0x220) // 4, value & 0xFF)
 

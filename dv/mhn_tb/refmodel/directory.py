@@ -117,6 +117,27 @@ class FilterSet:
                 node, low = 2 * node + 2, middle
         return self.plru
 
+    def apply(self, line, new_entry, allocate, mask):
+        """One lookup on this row under the given way mask, as SnoopFilter.lookup."""
+        way = self.find(line)
+        if way is not None:
+            self.touch(way)
+            if new_entry.state == DirState.I:
+                self.ways[way] = None
+            else:
+                self.ways[way].entry = new_entry.copy()
+            return way, None
+        if not allocate or new_entry.state == DirState.I:
+            return None, None
+        way, evicts = self.victim(mask or ALL_WAYS)
+        victim = None
+        if evicts:
+            old = self.ways[way]
+            victim = (old.line, old.entry.copy())
+        self.ways[way] = Way(line, new_entry.copy())
+        self.touch(way)
+        return way, victim
+
     def victim(self, mask):
         for way in range(WAYS):
             if mask >> way & 1 and self.ways[way] is None:
@@ -178,29 +199,11 @@ class SnoopFilter:
         row = self.sets.get(index)
         return [] if row is None else [way.line for way in row.ways if way is not None]
 
-    def lookup(self, line, partition, new_entry, allocate):
+    def lookup(self, line, partition, new_entry, allocate, mask=None):
         """Apply one lookup. Returns (way, victim) where victim is (line, entry)
         when the allocation evicts a valid way; writes nothing and returns
         (None, None) when new_entry is None and the line is absent."""
-        row = self.row(line)
-        way = row.find(line)
-        if way is not None:
-            row.touch(way)
-            if new_entry.state == DirState.I:
-                row.ways[way] = None
-            else:
-                row.ways[way].entry = new_entry.copy()
-            return way, None
-        if not allocate or new_entry.state == DirState.I:
-            return None, None
-        way, evicts = row.victim(self.mask(partition))
-        victim = None
-        if evicts:
-            old = row.ways[way]
-            victim = (old.line, old.entry.copy())
-        row.ways[way] = Way(line, new_entry.copy())
-        row.touch(way)
-        return way, victim
+        return self.row(line).apply(line, new_entry, allocate, self.mask(partition) if mask is None else mask)
 
     def needs_victim(self, line, partition):
         row = self.row(line)

@@ -1,8 +1,10 @@
 import collections
+import copy
+import itertools
 import logging
 
 from .admission import Admission, IO_REQUESTER
-from .directory import DirState, SnoopFilter, bits
+from .directory import ALL_WAYS, DirState, SnoopFilter, bits
 from .iosplit import apply_write, beats, split
 from .protocol import Grant, Kind, MEM_NOW, Snoop, atomic_apply, back_invalidation, decide
 from .transaction import (FORCED, FWD_CLEAN, FWD_DIRTY, FWD_MISS, INV_ACK, NO_HID, PENDING, SLOT_BASE,
@@ -104,6 +106,8 @@ class SliceModel:
         self.counts = collections.Counter()
         self.credited_seen = collections.Counter()
         self.presented = {}
+        self.mask_changes = []
+        self.unsettled = {}
 
     def fail(self, text):
         message = f"model @{self.cycle}: {text}"
@@ -138,7 +142,8 @@ class SliceModel:
     def set_allowance(self, allowance):
         self.admission.allowance = allowance
 
-    def set_way_mask(self, partition, mask):
+    def set_way_mask(self, partition, mask, cycle=None):
+        self.mask_changes.append((self.cycle if cycle is None else cycle, partition, self.filter.way_masks[partition]))
         self.filter.way_masks[partition] = mask
 
     def set_cap(self, partition, cap):
@@ -695,9 +700,7 @@ class SliceModel:
                     self.replays.append(txn)
                     return
             txn.before = before
-            way, evicted = self.filter.lookup(record.line, txn.partition, decision.after, decision.allocate)
-            if evicted is not None:
-                self._evict(txn, evicted, cycle)
+            self._filter_lookup(record, txn, decision, cycle)
         txn.decision = decision
         if decision.snoop is not None:
             txn.answers = {c: PENDING for c in bits(decision.targets)}
@@ -707,7 +710,7 @@ class SliceModel:
         self._emit("active", cycle, txn)
         self._try_retire(record, txn, cycle)
 
-    def _evict(self, txn, evicted, cycle):
+    def _evict(self, txn, evicted, cycle, run=True):
         victim_line, victim_entry = evicted
         slot = Txn(self.seq, Kind.BACK_INVALIDATE, 17, NO_HID, victim_line << 6, cycle)
         self.seq += 1
@@ -728,7 +731,111 @@ class SliceModel:
         victim.chain.appendleft(slot)
         self.note(f"eviction of line {victim_line:#x} ({victim_entry}) by {txn.describe()}")
         self._emit("evict", cycle, slot)
-        self._run(victim)
+        if run:
+            self._run(victim)
+        else:
+            self._advance(victim, cycle)
+        return slot
+
+    # way mask writes that meet a lookup
+
+    def _masks_for(self, txn):
+        """Way masks that the lookup of an allocating request may have used:
+        the one in effect now and the one before every write of its
+        partition's mask since the request moved on REQ (interface, Other
+        shared resources, a WAY_MASK write and an allocation)."""
+        masks = [self.filter.mask(txn.partition)]
+        for cycle, partition, old in reversed(self.mask_changes):
+            if cycle <= txn.cycle:
+                break
+            if partition == txn.partition and (old or ALL_WAYS) not in masks:
+                masks.append(old or ALL_WAYS)
+        return masks
+
+    def _filter_lookup(self, record, txn, decision, cycle):
+        """Apply the lookup to the filter. When the mask it used is not known
+        and the masks give different victims, the set's row before it is kept
+        so that a later slot event can settle the choice."""
+        index = self.filter.set_index(record.line)
+        row = self.filter.row(record.line)
+        masks = self._masks_for(txn) if decision.allocate else [None]
+        outcomes = [copy.deepcopy(row).apply(record.line, decision.after, decision.allocate, mask)[1]
+                    for mask in masks if mask is not None]
+        pending = self.unsettled.get(index)
+        if pending is None and len({victim[0] if victim else None for victim in outcomes}) > 1:
+            pending = self.unsettled[index] = {"row": copy.deepcopy(row), "steps": []}
+        # no eviction first, because a slot that the slice made shows itself on SNP
+        choice = next((k for k, victim in enumerate(outcomes) if victim is None), 0)
+        mask = masks[choice] if masks[choice] is not None else self.filter.mask(txn.partition)
+        _, evicted = row.apply(record.line, decision.after, decision.allocate, mask)
+        slot = self._evict(txn, evicted, cycle) if evicted is not None else None
+        if pending is not None:
+            pending["steps"].append({"txn": txn, "line": record.line, "after": decision.after,
+                                     "allocate": decision.allocate, "masks": masks, "choice": choice, "slot": slot})
+
+    def _settle_masks(self, line, cycle):
+        """A slot event names a line that no slot holds: take the mask choices,
+        and the order of the set's lookups (free among lines, Other shared
+        resources), under which one of them evicts it, keeping every slot that
+        has already acted. Returns whether anything changed."""
+        index = self.filter.set_index(line)
+        pending = self.unsettled.get(index)
+        if pending is None or len(pending["steps"]) > 5:
+            return False
+        current = [(step, step["choice"]) for step in pending["steps"]]
+        for order in itertools.permutations(pending["steps"]):
+            for choices in itertools.product(*[range(len(step["masks"])) for step in order]):
+                trial = list(zip(order, choices))
+                if trial == current:
+                    continue
+                row = copy.deepcopy(pending["row"])
+                victims = []
+                for step, choice in trial:
+                    mask = step["masks"][choice]
+                    if mask is None:
+                        mask = self.filter.mask(step["txn"].partition)
+                    victims.append(row.apply(step["line"], step["after"], step["allocate"], mask)[1])
+                if not any(victim is not None and victim[0] == line for victim in victims):
+                    continue
+                if any(self._slot_acted(step["slot"]) and (victim is None or victim[0] != step["slot"].line)
+                       for (step, _), victim in zip(trial, victims)):
+                    continue
+                self.note(f"lookups of set {index:#x} taken in another order or under another way mask")
+                self.filter.sets[index] = row
+                pending["steps"] = list(order)
+                for (step, choice), victim in zip(trial, victims):
+                    step["choice"] = choice
+                    old = step["slot"]
+                    if old is not None and victim is not None and old.line == victim[0]:
+                        continue
+                    if old is not None:
+                        self._drop_slot(old, run=old.line != line)
+                    if victim is not None:
+                        step["slot"] = self._evict(step["txn"], victim, cycle, run=victim[0] != line)
+                    else:
+                        step["slot"] = None
+                return True
+        return False
+
+    @staticmethod
+    def _slot_acted(slot):
+        return slot is not None and (slot.hid is not None or slot.outputs > 0)
+
+    def _drop_slot(self, slot, run=True):
+        record = self._line(slot.line)
+        if record.active is slot:
+            record.active = None
+        if slot in record.chain:
+            record.chain.remove(slot)
+        if slot in self.serial[slot.line]:
+            self.serial[slot.line].remove(slot)
+        slot.retired = True
+        self.slots_busy -= 1
+        self.note(f"slot for line {slot.line:#x} was not made")
+        if run:
+            self._run(record)
+        else:
+            self._advance(record, self.cycle)
 
     def _slot_event(self, record, hid, cycle):
         """The slot that an event with a slot home txn_id belongs to, or None to hold it."""
@@ -742,6 +849,8 @@ class SliceModel:
             return active
         slot = next((txn for txn in record.chain if txn.is_slot), None)
         if slot is None:
+            if self._settle_masks(record.line, cycle):
+                return self._slot_event(record, hid, cycle)
             return None
         if active is not None and not active.retired and slot.ambiguous_with is active:
             self._replay_behind(record, slot)
