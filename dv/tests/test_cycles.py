@@ -1361,20 +1361,27 @@ class TraceBufferWraps(CycleTest):
 
 @pyuvm.test()
 class ActivityWindow(CycleTest):
-    """With BURST_ALLOWANCE 0, cluster 6 is accepted once and four clusters
+    """With BURST_ALLOWANCE 0, cluster 6 is accepted once and nine clusters
     are accepted after it, so that each leads the system virtual time,
-    which cluster 6 holds back while it is active. Probes of the four, one
-    each, are refused while cluster 6 had a message in the last 32 cycles
-    and accepted once it has been silent longer."""
+    which cluster 6 holds back while it is active. One probe from each of
+    the nine, in consecutive cycles around the end of the window, finds the
+    boundary. A request counts from the cycle after it
+    moves to 32 cycles later, the system time follows the active set of the
+    previous cycle, and the probe is decided three cycles after it moves
+    with the times as they stood at the start of that cycle, so probes from
+    32 cycles after the last request of cluster 6 on are accepted and the
+    earlier ones are refused."""
 
     SLOWEST = 6
-    PROBES = {2: 20, 3: 27, 4: 37, 5: 44}
-    MARGIN = 5
+    FIRST_PROBE = 28
+    BOUNDARY = 32
 
     async def body(self):
         env = self.env
         count = self.count
         apb = env.apb
+        # nine probes keep RSP out free enough that every first Comp leaves before its probe is decided
+        probes = [cluster for cluster in range(16) if cluster != self.SLOWEST][:9]
         moved, answers = {}, {}
         env.monitors["req"].listeners.append(
             lambda cycle, msg: moved.setdefault((msg.src, msg.txn_id, msg.opcode), count.at(cycle)))
@@ -1388,30 +1395,28 @@ class ActivityWindow(CycleTest):
         await apb.write(0x0184, 0)
         await env.cycles(40)
 
-        env.req.put(ReqMsg(ReqOp.CLEAN_EVICT, self.SLOWEST, 1, 0x72000 << 6))
-        await env.cycles(8)
-        for cluster in self.PROBES:
-            env.req.put(ReqMsg(ReqOp.CLEAN_EVICT, cluster, 1, (0x72000 + cluster) << 6))
+        await env.req.send(ReqMsg(ReqOp.CLEAN_EVICT, self.SLOWEST, 1, 0x72000 << 6))
         last = moved[(self.SLOWEST, 1, ReqOp.CLEAN_EVICT)]
-        for cluster, offset in sorted(self.PROBES.items(), key=lambda item: item[1]):
-            await count.until(last + offset - 1)
+        await count.until(last + 6)
+        for cluster in probes:
+            env.req.put(ReqMsg(ReqOp.CLEAN_EVICT, cluster, 1, (0x72000 + cluster) << 6))
+        await count.until(last + self.FIRST_PROBE - 2)
+        for cluster in probes:
             env.req.put(ReqMsg(ReqOp.CLEAN_EVICT, cluster, 2, (0x72100 + cluster) << 6))
         await env.cycles(200)
 
-        for cluster in self.PROBES:
-            assert answers.get((cluster, 1, RspOutOp.COMP)), f"cluster {cluster} not accepted at first"
+        for cluster in probes:
+            assert (cluster, 1, RspOutOp.COMP) in answers, f"cluster {cluster} not accepted at first"
         outcome = {}
-        for cluster in self.PROBES:
+        for cluster in probes:
             offset = moved[(cluster, 2, ReqOp.CLEAN_EVICT)] - last
-            refused = (cluster, 2, RspOutOp.RETRY) in answers
-            outcome[offset] = "refused" if refused else "accepted"
-        self.logger.info("probes by cycles after the last message of cluster %d: %s", self.SLOWEST, outcome)
-        # the probes keep a margin from the window edge for the decision and the registered update
-        for offset, result in outcome.items():
-            if offset <= 32 - self.MARGIN:
-                assert result == "refused", f"probe {offset} cycles after the last message accepted: {outcome}"
-            if offset >= 32 + self.MARGIN:
-                assert result == "accepted", f"probe {offset} cycles after the last message refused: {outcome}"
+            outcome[offset] = "refused" if (cluster, 2, RspOutOp.RETRY) in answers else "accepted"
+        self.logger.info("probes by cycles after the last request of cluster %d: %s", self.SLOWEST,
+                         dict(sorted(outcome.items())))
+        assert min(outcome) < self.BOUNDARY <= max(outcome), f"probes do not span the boundary: {outcome}"
+        wrong = {offset: result for offset, result in outcome.items()
+                 if result != ("accepted" if offset >= self.BOUNDARY else "refused")}
+        assert not wrong, f"probes {wrong} on the wrong side of {self.BOUNDARY} cycles: {outcome}"
         await apb.write(0x0184, 0xFFFF)
 
 
