@@ -60,8 +60,8 @@ module mhn_trace_capture
       tap_fields_s1[tap] = tap_fields(trc_taps[tap]);
       if (infos[tap].given) begin
         tap_fields_s1[tap].partition = infos[tap].partition;
-        tap_fields_s1[tap].state_before = infos[tap].looked_up ? infos[tap].state_before : DIR_I;
-        tap_fields_s1[tap].state_after = infos[tap].looked_up ? infos[tap].state_after : DIR_I;
+        tap_fields_s1[tap].state_before = infos[tap].state_before;
+        tap_fields_s1[tap].state_after = infos[tap].state_after;
       end
     end
 
@@ -326,28 +326,39 @@ module mhn_trace_capture
     end
   end
 
-  // head pair, always at an even position
-  logic [STAGE_PTR_W-1:0] next_head;
+  // The head is always at an even position, so it is kept as a pair index
+  // and the pair is read with one mux. A single pop ends capture and leaves
+  // the fifo empty, so it clears the pointers like a flush.
+  localparam int unsigned STAGE_PAIR_W = STAGE_PTR_W - 1;
 
-  assign next_head = head_q + 1'b1;
-  assign head_record = stage_q[head_q[STAGE_PTR_W-1]][head_q[STAGE_LANE_W-1:0]];
-  assign next_record = stage_q[next_head[STAGE_PTR_W-1]][next_head[STAGE_LANE_W-1:0]];
-  assign head_ready = (count_q != '0) && !pending_q[head_q];
-  assign next_ready = (count_q >= STAGE_COUNT_W'(2)) && !pending_q[next_head];
+  logic [STAGE_PAIR_W-1:0] head_pair_q;
+  logic [2*RECORD_W-1:0] head_pair;
+  logic [1:0] head_pending;
+
+  assign head_q = {head_pair_q, 1'b0};
+  assign head_pair = {
+    stage_q[head_pair_q[STAGE_PAIR_W-1]][{head_pair_q[STAGE_LANE_W-2:0], 1'b1}],
+    stage_q[head_pair_q[STAGE_PAIR_W-1]][{head_pair_q[STAGE_LANE_W-2:0], 1'b0}]
+  };
+  assign head_pending = pending_q[head_q+:2];
+  assign head_record = head_pair[RECORD_W-1:0];
+  assign next_record = head_pair[2*RECORD_W-1:RECORD_W];
+  assign head_ready = (count_q != '0) && !head_pending[0];
+  assign next_ready = (count_q >= STAGE_COUNT_W'(2)) && !head_pending[1];
   assign stage_count = count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tail_q  <= '0;
-      head_q  <= '0;
+      tail_q <= '0;
+      head_pair_q <= '0;
       count_q <= '0;
-    end else if (flush) begin
-      tail_q  <= '0;
-      head_q  <= '0;
+    end else if (flush || pop_count == 2'd1) begin
+      tail_q <= '0;
+      head_pair_q <= '0;
       count_q <= '0;
     end else begin
-      tail_q  <= tail_q + STAGE_PTR_W'(write_count);
-      head_q  <= head_q + STAGE_PTR_W'(pop_count);
+      tail_q <= tail_q + STAGE_PTR_W'(write_count);
+      head_pair_q <= head_pair_q + STAGE_PAIR_W'(pop_count[1]);
       count_q <= count_q + STAGE_COUNT_W'(write_count) - STAGE_COUNT_W'(pop_count);
     end
   end

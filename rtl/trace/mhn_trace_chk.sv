@@ -74,6 +74,10 @@ module mhn_trace_chk
     !flush |-> stage_count + STAGE_COUNT_W'(write_count) - STAGE_COUNT_W'(pop_count)
         <= STAGE_COUNT_W'(STAGE_DEPTH));
 
+  single_pop_empties :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    pop_count == 2'd1 |-> flush || (stage_count == STAGE_COUNT_W'(1) && write_count == '0));
+
   stage_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) STAGE_COUNT_W'(pop_count) <= stage_count);
 

@@ -67,13 +67,11 @@ module mhn_trace_info
         info_q[accept_index.index] <= '{
             given: 1'b1,
             partition: accept_partition,
-            looked_up: 1'b0,
             state_before: DIR_I,
             state_after: DIR_I
         };
       end
       if (sf_trc_result.valid && sf_trc_result.outcome == LOOKUP_DONE && result_index.known) begin
-        info_q[result_index.index].looked_up <= 1'b1;
         info_q[result_index.index].state_before <= sf_trc_result.decision.state_before;
         info_q[result_index.index].state_after <= sf_trc_result.decision.state_after;
       end
@@ -81,7 +79,6 @@ module mhn_trace_info
         info_q[TRACKERS+32'(sf_trc_evict.slot)] <= '{
             given: 1'b1,
             partition: sf_trc_evict.partition,
-            looked_up: 1'b1,
             state_before: sf_trc_evict.state,
             state_after: DIR_I
         };
@@ -111,10 +108,8 @@ module mhn_trace_info
     note = '0;
     if (note_info.given) begin
       note.partition = note_info.partition;
-      if (note_info.looked_up) begin
-        note.state_before = note_info.state_before;
-        note.state_after = note_info.state_after;
-      end
+      note.state_before = note_info.state_before;
+      note.state_after = note_info.state_after;
     end
   end
 

@@ -78,11 +78,11 @@ package mhn_trace_pkg;
   // the REQ error flag arrives this many cycles after the REQ record is staged
   localparam int unsigned REQ_ERROR_DELAY = 2;
 
-  // per home txn_id: the transaction's partition and states
+  // per home txn_id: the transaction's partition and states, which stay I
+  // until its lookup result
   typedef struct packed {
     logic                   given;
     logic [PARTITION_W-1:0] partition;
-    logic                   looked_up;
     dir_state_e             state_before;
     dir_state_e             state_after;
   } trace_info_t;

@@ -155,10 +155,13 @@ module mhn_trace_snapshot
     end
   end
 
-  // entries, two to a row in taking order
+  // Entries are kept two to a row in taking order. The array is just under
+  // the flop limit, but in flops its write enables and read mux cost far more
+  // than a macro, so it is placed in one.
   mhn_ram_1r1w #(
-      .WIDTH(2 * $bits(snap_entry_t)),
-      .DEPTH(SNAP_ROWS)
+      .WIDTH (2 * $bits(snap_entry_t)),
+      .DEPTH (SNAP_ROWS),
+      .MACROS(1'b1)
   ) u_entries (
       .clk(clk),
       .read_enable(entry_read),
