@@ -98,7 +98,7 @@ module mhn_trace_capture
     end
     tap_fields_s1[TAP_IO_REQ].partition = partitions[IO_REQUESTER];
     tap_fields_s1[TAP_IO_RSP].partition = partitions[IO_REQUESTER];
-    tap_fields_s1[TAP_IO_B].partition = partitions[IO_REQUESTER];
+    tap_fields_s1[TAP_IO_B].partition   = partitions[IO_REQUESTER];
 
     for (int unsigned tap = 0; tap < TAPS; tap++) begin
       tap_pass_s1[tap] = capture_on && trc_taps[tap].valid &&
@@ -144,7 +144,7 @@ module mhn_trace_capture
   logic [SOURCES-1:0] valid_s2_q;
   logic [SOURCES-1:0][SOURCE_W:0] offset;
   logic [SOURCE_W:0] total;
-  trace_fields_t [SOURCES-1:0] fields_s2_q;
+  stage_fields_t [SOURCES-1:0] fields_s2_q;
   logic [TIMESTAMP_W-1:0] time_s2_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -164,7 +164,8 @@ module mhn_trace_capture
   always_ff @(posedge clk) begin
     fields_s2_q[SOURCE_MARKER] <= '0;
     for (int unsigned order = 0; order < ORDERED_TAPS; order++) begin
-      fields_s2_q[order+1] <= tap_fields_s1[TAP_ORDER[order]];
+      fields_s2_q[order+1] <=
+          stage_fields(tap_fields_s1[TAP_ORDER[order]], TAP_ORDER[order] == tap_index_t'(TAP_SNP));
     end
     time_s2_q <= stamp;
   end
@@ -173,7 +174,7 @@ module mhn_trace_capture
   assign incoming = (valid_s2_q != '0);
 
   // s2: the marker takes the drop count as it stands before this cycle
-  trace_fields_t [SOURCES-1:0] fields_s2;
+  stage_fields_t [SOURCES-1:0] fields_s2;
 
   always_comb begin
     fields_s2 = fields_s2_q;
@@ -215,7 +216,7 @@ module mhn_trace_capture
   typedef struct packed {
     logic                    valid;
     logic [STAGE_LANE_W-1:0] amount;
-    trace_fields_t           fields;
+    stage_fields_t           fields;
   } lane_t;
 
   typedef lane_t [STAGE_LANES-1:0] lanes_t;
@@ -260,7 +261,7 @@ module mhn_trace_capture
   // staging rows, written lane by lane
   // packed, so synthesis keeps the staging rows in flops rather than
   // inferring a memory the layout flow would refuse
-  logic [1:0][STAGE_LANES-1:0][RECORD_W-1:0] stage_q;
+  logic [1:0][STAGE_LANES-1:0][STAGE_RECORD_W-1:0] stage_q;
   logic [STAGE_DEPTH-1:0] pending_q;
   logic [STAGE_LANES-1:0] lane_write;
   logic [STAGE_LANES-1:0] lane_row;
@@ -268,7 +269,7 @@ module mhn_trace_capture
   always_comb begin
     for (int unsigned lane = 0; lane < STAGE_LANES; lane++) begin
       logic [STAGE_LANE_W-1:0] distance;
-      logic [STAGE_PTR_W-1:0] position;
+      logic [ STAGE_PTR_W-1:0] position;
       distance = STAGE_LANE_W'(lane) - STAGE_LANE_W'(tail_q);
       position = tail_q + STAGE_PTR_W'(distance);
       lane_write[lane] = ({1'b0, distance} < (STAGE_LANE_W + 1)'(write_count));
@@ -316,8 +317,7 @@ module mhn_trace_capture
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < STAGE_LANES; lane++) begin
       if (lane_write[lane]) begin
-        stage_q[lane_row[lane]][lane] <=
-            record_pack(lanes_placed[lane].fields, time_s2_q);
+        stage_q[lane_row[lane]][lane] <= stage_pack(lanes_placed[lane].fields, time_s2_q);
       end
     end
     if (req_patch) begin
@@ -332,7 +332,7 @@ module mhn_trace_capture
   localparam int unsigned STAGE_PAIR_W = STAGE_PTR_W - 1;
 
   logic [STAGE_PAIR_W-1:0] head_pair_q;
-  logic [2*RECORD_W-1:0] head_pair;
+  logic [1:0][STAGE_RECORD_W-1:0] head_pair;
   logic [1:0] head_pending;
 
   assign head_q = {head_pair_q, 1'b0};
@@ -341,8 +341,8 @@ module mhn_trace_capture
     stage_q[head_pair_q[STAGE_PAIR_W-1]][{head_pair_q[STAGE_LANE_W-2:0], 1'b0}]
   };
   assign head_pending = pending_q[head_q+:2];
-  assign head_record = head_pair[RECORD_W-1:0];
-  assign next_record = head_pair[2*RECORD_W-1:RECORD_W];
+  assign head_record = stage_unpack(head_pair[0]);
+  assign next_record = stage_unpack(head_pair[1]);
   assign head_ready = (count_q != '0) && !head_pending[0];
   assign next_ready = (count_q >= STAGE_COUNT_W'(2)) && !head_pending[1];
   assign stage_count = count_q;

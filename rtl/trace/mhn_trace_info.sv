@@ -73,7 +73,7 @@ module mhn_trace_info
       end
       if (sf_trc_result.valid && sf_trc_result.outcome == LOOKUP_DONE && result_index.known) begin
         info_q[result_index.index].state_before <= sf_trc_result.decision.state_before;
-        info_q[result_index.index].state_after <= sf_trc_result.decision.state_after;
+        info_q[result_index.index].state_after  <= sf_trc_result.decision.state_after;
       end
       if (sf_trc_evict.valid) begin
         info_q[TRACKERS+32'(sf_trc_evict.slot)] <= '{
@@ -91,7 +91,7 @@ module mhn_trace_info
       /* verilator lint_off UNUSEDSIGNAL */
       info_index_t key_index;
       /* verilator lint_on UNUSEDSIGNAL */
-      key_index = info_index(keys[tap]);
+      key_index  = info_index(keys[tap]);
       infos[tap] = key_index.known ? info_q[key_index.index] : '0;
     end
   end

@@ -32,6 +32,16 @@ package mhn_trace_pkg;
   localparam int unsigned REC_HASH_W = TRACE_HASH_FIELD ? HASH_W : 0;
   localparam int unsigned RECORD_W = REC_BASE_W + REC_STATE_W + REC_HASH_W;
 
+  // A snoop carries no data, so in staging its targets ride in the hash bits
+  // and every other record drops its targets, which are 0. A staged record is
+  // the record without its targets field, ending in this payload and a bit
+  // that marks a snoop's.
+  localparam int unsigned PAYLOAD_W = TRACE_HASH_FIELD ? HASH_W : CLUSTERS;
+  localparam int unsigned STAGE_STATE_LSB = REC_TARGETS_LSB;
+  localparam int unsigned STAGE_PAYLOAD_LSB = STAGE_STATE_LSB + REC_STATE_W;
+  localparam int unsigned STAGE_SNOOP_BIT = STAGE_PAYLOAD_LSB + PAYLOAD_W;
+  localparam int unsigned STAGE_RECORD_W = STAGE_SNOOP_BIT + 1;
+
   // each record is padded to whole 2048x39 macro columns, two to a row
   localparam int unsigned MACRO_W = 39;
   localparam int unsigned RECORD_SLOT_W = ((RECORD_W + MACRO_W - 1) / MACRO_W) * MACRO_W;
@@ -165,6 +175,22 @@ package mhn_trace_pkg;
     logic [HASH_W-1:0]       hash;
   } trace_fields_t;
 
+  // record fields as staged, after the filters
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0]  line_addr;
+    logic [TRACE_TYPE_W-1:0] msg_type;
+    trace_point_e            point;
+    logic [AGENT_W-1:0]      src;
+    logic [AGENT_W-1:0]      dst;
+    logic [TXN_W-1:0]        txn_id;
+    logic [PARTITION_W-1:0]  partition;
+    logic                    error;
+    dir_state_e              state_before;
+    dir_state_e              state_after;
+    logic                    snoop;
+    logic [PAYLOAD_W-1:0]    payload;
+  } stage_fields_t;
+
   function automatic logic [SNAP_INDEX_W-1:0] snap_match_index(input logic [TXN_W-1:0] hid);
     return hid_is_slot(hid) ? SNAP_INDEX_W'(TRACKERS) + SNAP_INDEX_W'(hid[BI_SLOT_W-1:0]) :
         SNAP_INDEX_W'(hid);
@@ -215,6 +241,84 @@ package mhn_trace_pkg;
     return record[RECORD_W-1:0];
   endfunction
 
+  function automatic stage_fields_t stage_fields(input trace_fields_t fields, input logic snoop);
+    logic [PAYLOAD_W-1:0] payload;
+    if (snoop) begin
+      payload = PAYLOAD_W'(fields.targets);
+    end else if (TRACE_HASH_FIELD) begin
+      payload = PAYLOAD_W'(fields.hash);
+    end else begin
+      payload = '0;
+    end
+    return
+    '{
+        line_addr: fields.line_addr,
+        msg_type: fields.msg_type,
+        point: fields.point,
+        src: fields.src,
+        dst: fields.dst,
+        txn_id: fields.txn_id,
+        partition: fields.partition,
+        error: fields.error,
+        state_before: fields.state_before,
+        state_after: fields.state_after,
+        snoop: snoop,
+        payload: payload
+    }
+    ;
+  endfunction
+
+  function automatic logic [STAGE_RECORD_W-1:0] stage_pack(input stage_fields_t fields,
+                                                           input logic [TIMESTAMP_W-1:0] timestamp);
+    trace_fields_t record_fields;
+    logic [RECORD_W-1:0] record;
+    record_fields = '{
+        line_addr: fields.line_addr,
+        msg_type: fields.msg_type,
+        point: fields.point,
+        src: fields.src,
+        dst: fields.dst,
+        txn_id: fields.txn_id,
+        partition: fields.partition,
+        error: fields.error,
+        targets: '0,
+        state_before: DIR_I,
+        state_after: DIR_I,
+        hash: '0
+    };
+    record = record_pack(record_fields, timestamp);
+    if (TRACE_STATE_FIELDS) begin
+      return STAGE_RECORD_W'({
+        fields.snoop,
+        fields.payload,
+        fields.state_after,
+        fields.state_before,
+        record[REC_TARGETS_LSB-1:0]
+      });
+    end
+    return STAGE_RECORD_W'({fields.snoop, fields.payload, record[REC_TARGETS_LSB-1:0]});
+  endfunction
+
+  function automatic logic [RECORD_W-1:0] stage_unpack(input logic [STAGE_RECORD_W-1:0] staged);
+    logic [REC_BASE_W+4+HASH_W-1:0] record;
+    logic [PAYLOAD_W-1:0] payload;
+    logic snoop;
+    payload = staged[STAGE_PAYLOAD_LSB+:PAYLOAD_W];
+    snoop = staged[STAGE_SNOOP_BIT];
+    record = '0;
+    record[REC_TARGETS_LSB-1:0] = staged[REC_TARGETS_LSB-1:0];
+    if (snoop) begin
+      record[REC_TARGETS_LSB+:CLUSTERS] = payload[CLUSTERS-1:0];
+    end
+    if (TRACE_STATE_FIELDS) begin
+      record[REC_STATE_LSB+:4] = staged[STAGE_STATE_LSB+:4];
+    end
+    if (TRACE_HASH_FIELD && !snoop) begin
+      record[REC_HASH_LSB+:HASH_W] = HASH_W'(payload);
+    end
+    return record[RECORD_W-1:0];
+  endfunction
+
   function automatic logic [RECORD_W-1:0] pad_record();
     logic [RECORD_W-1:0] record;
     record = '0;
@@ -223,8 +327,7 @@ package mhn_trace_pkg;
   endfunction
 
   // filters, where a snoop's targets count as destinations
-  function automatic logic filter_pass(input trace_fields_t fields,
-                                       input trace_config_t config_q);
+  function automatic logic filter_pass(input trace_fields_t fields, input trace_config_t config_q);
     logic [LINE_ADDR_W-1:0] difference;
     logic [AGENT_CODES-1:0] agents;
     difference = (fields.line_addr ^ config_q.filter_addr) & config_q.filter_mask;
