@@ -146,13 +146,15 @@ module mhn_trace_regs
   always_ff @(posedge clk) begin
     if (take) begin
       read_half_q <= read_index_q[0];
-      read_held_q <= (read_distance == '0) ? pad_written :
+      read_held_q <= (read_distance == '0) ?
+          (pad_written || record_count == COUNT_W'(TRACE_RECORDS)) :
           (COUNT_W'(read_distance) <= record_count);
     end
   end
 
-  // indices outside the valid records and the pad read as 0, so a buffer
-  // never written since reset cannot be read
+  // Indices outside the valid records and the pad read as 0, so a buffer
+  // never written since reset cannot be read. The write index holds the pad
+  // or, in a full buffer, the oldest record.
   assign read_distance = write_index - read_index_q;
   assign read_record = !read_held_q ? '0 : read_half_q ? buffer_read_data[RECORD_SLOT_W+:RECORD_W] :
       buffer_read_data[RECORD_W-1:0];
