@@ -652,10 +652,13 @@ Records that name a home txn_id are completed from a table kept by the trace.
 The tracker accept record writes the line, the partition and a given bit, the
 lookup result from the filter pipeline writes the states, and a filter
 eviction writes a slot's line, partition and victim state. Partition, states
-and the given bit are flops read in the first trace stage. The lines are kept
-in five 1R1W copies, one for each of RSP in lane 0, lane 1, DAT in, RSP out and
-DAT out, which ask with the home txn_id in the handshake cycle and get the line
-with the tap. An RSP out and a DAT out ask with the tracker that sends them
+and the given bit are flops read in the first trace stage. The accept record
+writes the states as I, so they read as I until the lookup result arrives.
+The lines are kept in five 1R1W copies, one for each of RSP in lane 0, lane 1,
+DAT in, RSP out and DAT out, which ask with the home txn_id in the handshake
+cycle and get the line with the tap. The copies are kept because each macro
+has one read port, and a flop array would need a 128-entry, 42-bit mux for
+every reader. An RSP out and a DAT out ask with the tracker that sends them
 rather than the home txn_id on the port, which is 0xFF for a Nack, a Comp and
 AtomicData. A memory write reads its transaction's partition and states from
 the table when it is handed to the memory master, and keeps them in its write
@@ -682,8 +685,20 @@ Capture then takes two stages.
        are written.
 
 The FIFO has 32 lanes of two rows (64 records) in flops. The drain takes the
-two records at the head, which is always at an even position, and writes them
-as one buffer row. The trigger condition is compared on those two records, so
+two records at the head, which is always at an even position, so the head is
+kept as a pair index and the pair is read through one mux. It writes them as
+one buffer row, and a single record with its pad ends capture and clears the
+pointers.
+
+A staged record is narrower than the record. A snoop carries no data, so its
+targets travel in the hash bits with a flag, and the other records drop their
+targets, which are 0. Only the low 8 bits of the timestamp are kept. The
+drain rebuilds a timestamp from the stamp of the records being written in the
+same cycle, which holds because a record that is not alone at the head leaves
+the FIFO within about 40 cycles (32 pairs ahead of it and the two-cycle wait
+for a REQ flag). The head can wait alone for a partner without bound, so its
+full stamp is kept in a register, loaded when a record is written into an
+empty FIFO and, after a pop, from the record that becomes the head. The trigger condition is compared on those two records, so
 only two comparators are needed and the trigger index is that of a written
 record. A REQ record whose flag has not arrived holds the drain for at most two
 cycles, and only when the FIFO has nearly run dry.
@@ -729,11 +744,13 @@ RAM mapping
        build option.
    * - Trace lines by home txn_id
      - Five copies of ``TRACKERS`` by 42 bits, 1R1W
-     - One ``fakeregfile_128x64`` each at full size, flops for
+     - Four ``fakeregfile_32x46`` each at full size, flops for
        ``MHN_SMALL``. The eight slot lines are flops.
    * - Trace snapshot entries
-     - ``HOME_IDS`` / 2 rows of two entries, 1R1W
-     - Flops.
+     - ``HOME_IDS`` / 2 rows of two 30-bit entries, 1R1W
+     - One ``fakeregfile_128x64`` at full size, two ``fakeregfile_32x46``
+       for ``MHN_SMALL``. The array is just under the flop limit, but its
+       write enables and read mux in flops cost more than a macro.
    * - Memory read contexts
      - 128 by 73 bits (64 with ``MHN_SMALL``), 1R1W
      - Eight ``fakeregfile_32x46`` at full size, four for ``MHN_SMALL``.

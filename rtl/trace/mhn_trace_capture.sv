@@ -317,7 +317,8 @@ module mhn_trace_capture
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < STAGE_LANES; lane++) begin
       if (lane_write[lane]) begin
-        stage_q[lane_row[lane]][lane] <= stage_pack(lanes_placed[lane].fields, time_s2_q);
+        stage_q[lane_row[lane]][lane] <=
+            stage_pack(lanes_placed[lane].fields, time_s2_q[STAMP_LOW_W-1:0]);
       end
     end
     if (req_patch) begin
@@ -334,6 +335,8 @@ module mhn_trace_capture
   logic [STAGE_PAIR_W-1:0] head_pair_q;
   logic [1:0][STAGE_RECORD_W-1:0] head_pair;
   logic [1:0] head_pending;
+  logic [TIMESTAMP_W-1:0] head_stamp_q;
+  logic [TIMESTAMP_W-1:0] next_stamp;
 
   assign head_q = {head_pair_q, 1'b0};
   assign head_pair = {
@@ -341,11 +344,32 @@ module mhn_trace_capture
     stage_q[head_pair_q[STAGE_PAIR_W-1]][{head_pair_q[STAGE_LANE_W-2:0], 1'b0}]
   };
   assign head_pending = pending_q[head_q+:2];
-  assign head_record = stage_unpack(head_pair[0]);
-  assign next_record = stage_unpack(head_pair[1]);
+  assign head_record = stage_unpack(head_pair[0], head_stamp_q);
+  assign next_record = stage_unpack(head_pair[1], next_stamp);
   assign head_ready = (count_q != '0) && !head_pending[0];
   assign next_ready = (count_q >= STAGE_COUNT_W'(2)) && !head_pending[1];
   assign stage_count = count_q;
+
+  // Timestamps are rebuilt from their low bits against the stamp of the
+  // records being written, except the head's, which can wait alone for a
+  // partner without bound. Its full stamp is taken when it becomes the head,
+  // on its write into an empty fifo or from the pair that follows a pop.
+  logic [STAGE_PAIR_W-1:0] after_pair;
+  logic [ STAMP_LOW_W-1:0] after_stamp_low;
+
+  assign after_pair = head_pair_q + 1'b1;
+  assign after_stamp_low = stage_q[after_pair[STAGE_PAIR_W-1]][{
+    after_pair[STAGE_LANE_W-2:0], 1'b0
+  }][REC_TIME_LSB+:STAMP_LOW_W];
+  assign next_stamp = stamp_expand(head_pair[1][REC_TIME_LSB+:STAMP_LOW_W], time_s2_q);
+
+  always_ff @(posedge clk) begin
+    if (count_q == STAGE_COUNT_W'(pop_count)) begin
+      head_stamp_q <= time_s2_q;
+    end else if (pop_count == 2'd2) begin
+      head_stamp_q <= stamp_expand(after_stamp_low, time_s2_q);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

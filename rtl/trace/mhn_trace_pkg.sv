@@ -33,11 +33,14 @@ package mhn_trace_pkg;
   localparam int unsigned RECORD_W = REC_BASE_W + REC_STATE_W + REC_HASH_W;
 
   // A snoop carries no data, so in staging its targets ride in the hash bits
-  // and every other record drops its targets, which are 0. A staged record is
-  // the record without its targets field, ending in this payload and a bit
-  // that marks a snoop's.
+  // and every other record drops its targets, which are 0. A staged record
+  // keeps the low bits of its timestamp only, because every record but a
+  // lone one at the head leaves staging within about 40 cycles. It is the
+  // record up to the timestamp, then the low bits, the states, the payload
+  // and a bit that marks a snoop's payload.
   localparam int unsigned PAYLOAD_W = TRACE_HASH_FIELD ? HASH_W : CLUSTERS;
-  localparam int unsigned STAGE_STATE_LSB = REC_TARGETS_LSB;
+  localparam int unsigned STAMP_LOW_W = 8;
+  localparam int unsigned STAGE_STATE_LSB = REC_TIME_LSB + STAMP_LOW_W;
   localparam int unsigned STAGE_PAYLOAD_LSB = STAGE_STATE_LSB + REC_STATE_W;
   localparam int unsigned STAGE_SNOOP_BIT = STAGE_PAYLOAD_LSB + PAYLOAD_W;
   localparam int unsigned STAGE_RECORD_W = STAGE_SNOOP_BIT + 1;
@@ -269,7 +272,7 @@ package mhn_trace_pkg;
   endfunction
 
   function automatic logic [STAGE_RECORD_W-1:0] stage_pack(input stage_fields_t fields,
-                                                           input logic [TIMESTAMP_W-1:0] timestamp);
+                                                           input logic [STAMP_LOW_W-1:0] stamp_low);
     trace_fields_t record_fields;
     logic [RECORD_W-1:0] record;
     record_fields = '{
@@ -286,27 +289,30 @@ package mhn_trace_pkg;
         state_after: DIR_I,
         hash: '0
     };
-    record = record_pack(record_fields, timestamp);
+    record = record_pack(record_fields, '0);
     if (TRACE_STATE_FIELDS) begin
       return STAGE_RECORD_W'({
         fields.snoop,
         fields.payload,
         fields.state_after,
         fields.state_before,
-        record[REC_TARGETS_LSB-1:0]
+        stamp_low,
+        record[REC_TIME_LSB-1:0]
       });
     end
-    return STAGE_RECORD_W'({fields.snoop, fields.payload, record[REC_TARGETS_LSB-1:0]});
+    return STAGE_RECORD_W'({fields.snoop, fields.payload, stamp_low, record[REC_TIME_LSB-1:0]});
   endfunction
 
-  function automatic logic [RECORD_W-1:0] stage_unpack(input logic [STAGE_RECORD_W-1:0] staged);
+  function automatic logic [RECORD_W-1:0] stage_unpack(input logic [STAGE_RECORD_W-1:0] staged,
+                                                       input logic [TIMESTAMP_W-1:0] timestamp);
     logic [REC_BASE_W+4+HASH_W-1:0] record;
     logic [PAYLOAD_W-1:0] payload;
     logic snoop;
     payload = staged[STAGE_PAYLOAD_LSB+:PAYLOAD_W];
     snoop = staged[STAGE_SNOOP_BIT];
     record = '0;
-    record[REC_TARGETS_LSB-1:0] = staged[REC_TARGETS_LSB-1:0];
+    record[REC_TIME_LSB-1:0] = staged[REC_TIME_LSB-1:0];
+    record[REC_TIME_LSB+:TIMESTAMP_W] = timestamp;
     if (snoop) begin
       record[REC_TARGETS_LSB+:CLUSTERS] = payload[CLUSTERS-1:0];
     end
@@ -317,6 +323,14 @@ package mhn_trace_pkg;
       record[REC_HASH_LSB+:HASH_W] = HASH_W'(payload);
     end
     return record[RECORD_W-1:0];
+  endfunction
+
+  // a staged record's full timestamp from its low bits and a later one
+  function automatic logic [TIMESTAMP_W-1:0] stamp_expand(input logic [STAMP_LOW_W-1:0] stamp_low,
+                                                          input logic [TIMESTAMP_W-1:0] now);
+    logic [STAMP_LOW_W-1:0] age;
+    age = now[STAMP_LOW_W-1:0] - stamp_low;
+    return now - TIMESTAMP_W'(age);
   endfunction
 
   function automatic logic [RECORD_W-1:0] pad_record();

@@ -490,6 +490,24 @@ async def capture_and_readout(dut):
 
 
 @cocotb.test()
+async def lone_record_keeps_time(dut):
+    """A record that waits alone at the head for hundreds of cycles keeps its timestamp."""
+    bench = Bench(dut, cocotb.RANDOM_SEED + 8)
+    await bench.reset()
+    lines = [bench.rng.getrandbits(42) for _ in range(4)]
+    await bench.start()
+    for taps, gap in (((TAP_MEM_AR,), 700), ((TAP_SNP,), 3), ((TAP_DAT_IN,), 300),
+                      ((TAP_MEM_R, TAP_RSP_OUT), 1000), ((TAP_IO_B,), 260), ((TAP_MEM_B,), 2)):
+        for tap in taps:
+            bench.taps[tap] = bench.random_tap(tap, lines)
+        await bench.clocks(1 + gap)
+    await bench.stop()
+    records, pad, count = await bench.read_buffer()
+    check_records(records, expected_values(bench.stream()), "lone")
+    check_pad(pad, count)
+
+
+@cocotb.test()
 async def filters_and_markers(dut):
     """Each filter alone and together, changed while capture runs, with markers in place."""
     bench = Bench(dut, cocotb.RANDOM_SEED + 2)
