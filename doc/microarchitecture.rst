@@ -892,3 +892,11 @@ cells, worst slack 854.4 ps), but with it ``test_random`` RandomMixed seed
 3917 failed in the reference model, a forced WriteBack being classified
 against an Atomic with no Invalidate outstanding to its cluster. The cause
 was not found, so the register is not in the RTL.
+
+The trace alone meets 3.0 ns (``make synth-unit UNIT=mhn_trace``, 106,939
+cells, worst slack 484.8 ps, no failing endpoint). Its worst paths start at
+unit ports, from the write home txn_id of the memory master to the write note
+and from the taps to the S2 position registers, so each carries 900 ps of
+input delay that a flop in the neighbouring unit does not have. On the
+trace RTL as it stood before the head pair read, the snapshot macro and the
+narrower staged record, the same target gave 168,826 cells and 455.3 ps.
