@@ -104,5 +104,15 @@ synth-unit:
 	grep -E 'cells$$' $(UNIT_WORK)/reports/$(UNIT_BASE)/synth_stat.txt | tail -1
 	test -s $(UNIT_WORK)/reports/$(UNIT_BASE)/endpoints.txt
 
-pnr:
-	$(FLOW_MAKE) BUILD=small WORK_HOME=$(CURDIR)/build/syn/small finish
+# The reduced build is far past 40,000 cells after synthesis (make
+# synth-small, figure in the README), so each unit is laid out on its own from
+# the same configuration and SDC.
+PNR_UNITS = mhn_ingress mhn_tracker_table mhn_sf_pipeline mhn_snoop mhn_bi_engine \
+	mhn_data_buffer mhn_mem_master mhn_atomic_alu mhn_io_slave mhn_trace mhn_regs
+
+.PHONY: $(addprefix pnr-,$(PNR_UNITS))
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	$(FLOW_MAKE) BUILD=small WORK_HOME=$(CURDIR)/build/pnr/$* DESIGN_NAME=$* DESIGN_NICKNAME=$* \
+		SYNTH_HIERARCHICAL=0 finish
