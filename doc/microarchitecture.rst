@@ -901,3 +901,11 @@ the unit alone. With the B port registered it has 53,123 cells and a worst
 setup slack of 854.4 ps. Neither has a failing endpoint. The worst path runs
 from ``trk_mem_wr_valid`` to ``mem_trc_wr_hid``, every path from the R port has
 at least 1,434.0 ps of slack, and the B port drives only its register.
+
+The trace alone meets 3.0 ns (``make synth-unit UNIT=mhn_trace``, 106,939
+cells, worst slack 484.8 ps, no failing endpoint). Its worst paths start at
+unit ports, from the write home txn_id of the memory master to the write note
+and from the taps to the S2 position registers, so each carries 900 ps of
+input delay that a flop in the neighbouring unit does not have. On the
+trace RTL as it stood before the head pair read, the snapshot macro and the
+narrower staged record, the same target gave 168,826 cells and 455.3 ps.
