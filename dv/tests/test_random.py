@@ -8,7 +8,7 @@ from mhn_tb.benchtest import BenchTest, busy_config
 from mhn_tb.cluster import RandomWorkload, SetGate
 
 SEEDS = [2203, 3917, 5641, 7723]
-EXTRA_SEEDS = {}
+EXTRA_SEEDS = {"RandomHotLines": [1000007]}
 
 # A seed of this value or above also draws the traffic settings, so that a
 # soak over such seeds varies pacing, latency and mix, and any one of them

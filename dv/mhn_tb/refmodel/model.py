@@ -23,6 +23,10 @@ OKAY = 0
 # (interface, WriteBacks waiting in the chain).
 CROSSING = 4
 
+# A request is accepted, and a WriteBack classified, this many cycles after it
+# moves on REQ (interface, WriteBack classification).
+ACCEPT_DELAY = 3
+
 
 class ModelError(AssertionError):
     pass
@@ -98,6 +102,7 @@ class SliceModel:
         self.protocol_errors = []
         self.injected = []
         self.io_reads = collections.defaultdict(collections.deque)
+        self.last_grant = {}
         self.io_writes = collections.defaultdict(collections.deque)
         self.io_aw_pending = collections.deque()
         self.io_w = []
@@ -701,6 +706,9 @@ class SliceModel:
                     self.replays.append(txn)
                     return
             txn.before = before
+            if getattr(txn, "lookup_floor", None) is None:
+                txn.lookup_floor = max(self.last_grant.get(record.line, 0),
+                                       0 if txn.is_io else txn.cycle + ACCEPT_DELAY)
             self._filter_lookup(record, txn, decision, cycle)
         txn.decision = decision
         if decision.snoop is not None:
@@ -1160,6 +1168,10 @@ class SliceModel:
                 self.fail(f"forced {wb.describe()} answers {target.describe()}, which has no Invalidate outstanding to {c}")
             if not already and not sent:
                 target.forced_unsent = getattr(target, "forced_unsent", 0) | 1 << c
+            floor = getattr(target, "lookup_floor", None)
+            if not target.is_slot and floor is not None and wb.cycle + ACCEPT_DELAY <= floor:
+                self.fail(f"forced {wb.describe()} moved on REQ at {wb.cycle}, before {target.describe()} could look "
+                          f"the line up (not before {floor}), so it was voluntary and had to stand in")
             target.answers[c] = FORCED
             target.touch(wb.cycle)
             wb.forced_for = target
@@ -1576,6 +1588,11 @@ class SliceModel:
         self._retire(record, txn, cycle)
 
     def _retire(self, record, txn, cycle):
+        # A later lookup of the line comes after a grant that its CompAck
+        # answered. Other grants may still wait for RSP out after retirement,
+        # and I/O requests are placed in the line's order late.
+        if txn.compack_wanted and txn.grant_cycle is not None and not txn.is_io:
+            self.last_grant[record.line] = max(self.last_grant.get(record.line, 0), txn.grant_cycle)
         txn.retired = True
         txn.state = "retired"
         txn.retire_cycle = cycle
