@@ -219,19 +219,22 @@ module mhn_tracker_table
   logic [TRACKERS-1:0] wake_grant;
   logic [TRACKERS-1:0] lookup_ready;
   logic [TRACKERS-1:0] issue;
-  lookup_req_t [TRACKERS-1:0] lookup_payload;
+  lookup_req_t alloc_lookup;
   logic release_push;
 
   always_comb begin
     for (int unsigned t = 0; t < TRACKERS; t++) begin
       wake_request[t] = view[t].valid && (view[t].lk_state == LK_WAKE);
       lookup_ready[t] = view[t].valid && (view[t].lk_state == LK_READY);
-      lookup_payload[t].hid = '0;
-      lookup_payload[t].line_addr = '0;
-      lookup_payload[t].requester = view[t].requester;
-      lookup_payload[t].partition = view[t].partition;
-      lookup_payload[t].opcode = view[t].opcode;
     end
+  end
+
+  always_comb begin
+    alloc_lookup = '0;
+    alloc_lookup.line_addr = ing_trk_alloc_i2.addr[ADDR_W-1:LINE_OFFSET_W];
+    alloc_lookup.requester = ing_trk_alloc_i2.requester;
+    alloc_lookup.partition = ing_trk_alloc_i2.partition;
+    alloc_lookup.opcode = ing_trk_alloc_i2.opcode;
   end
 
   assign release_push = release_tracker && (view[release_index].lk_state == LK_WAIT) &&
@@ -247,9 +250,8 @@ module mhn_tracker_table
       .wake_request(wake_request),
       .wake_grant(wake_grant),
       .ready(lookup_ready),
-      .payload(lookup_payload),
       .alloc_valid(ing_trk_alloc_i2.valid),
-      .alloc_line(ing_trk_alloc_i2.addr[ADDR_W-1:LINE_OFFSET_W]),
+      .alloc_request(alloc_lookup),
       .issue(issue),
       .lookup_valid(trk_sf_lookup_valid),
       .lookup(trk_sf_lookup),
@@ -281,6 +283,7 @@ module mhn_tracker_table
   );
 
   // action arbiters
+  logic result_done;
   logic alu_allowed;
   logic [TRACKERS-1:0] line_pick;
   logic [TRACKERS-1:0] snoop_pick;
@@ -309,6 +312,9 @@ module mhn_tracker_table
   alu_req_t alu_out;
   logic alu_out_ready;
 
+  assign result_done = sf_trk_result.valid && (sf_trk_result.outcome == LOOKUP_DONE) &&
+      (sf_trk_result.hid < TXN_W'(TRACKERS));
+
   mhn_trk_actions u_actions (
       .clk(clk),
       .rst_n(rst_n),
@@ -316,6 +322,15 @@ module mhn_tracker_table
       .alloc_valid(ing_trk_alloc_i2.valid),
       .alloc_index(alloc_index),
       .alloc_line(ing_trk_alloc_i2.addr[ADDR_W-1:LINE_OFFSET_W]),
+      .alloc_cluster(ing_trk_alloc_i2.requester[CLUSTER_W-1:0]),
+      .alloc_txn_id(ing_trk_alloc_i2.txn_id),
+      .alloc_io_write(ing_trk_alloc_i2.opcode == REQ_WRITE_UNIQUE),
+      .alloc_io_tag(ing_trk_alloc_i2.io_tag),
+      .decision_write(result_done),
+      .decision_index(sf_trk_result.hid[TRACKER_W-1:0]),
+      .decision_targets(sf_trk_result.decision.snoop_targets),
+      .decision_exclusive(sf_trk_result.decision.state_before == DIR_E),
+      .decision_presence(sf_trk_result.decision.presence_before),
       .alu_allowed(alu_allowed),
       .line_pick(line_pick),
       .snoop_pick(snoop_pick),

@@ -10,6 +10,15 @@ module mhn_trk_actions
     input logic alloc_valid,
     input logic [TRACKER_W-1:0] alloc_index,
     input logic [LINE_ADDR_W-1:0] alloc_line,
+    input logic [CLUSTER_W-1:0] alloc_cluster,
+    input logic [TXN_W-1:0] alloc_txn_id,
+    input logic alloc_io_write,
+    input logic [IO_TAG_W-1:0] alloc_io_tag,
+    input logic decision_write,
+    input logic [TRACKER_W-1:0] decision_index,
+    input logic [CLUSTERS-1:0] decision_targets,
+    input logic decision_exclusive,
+    input logic [CLUSTERS-1:0] decision_presence,
     input logic alu_allowed,
     output logic [TRACKERS-1:0] line_pick,
     output logic [TRACKERS-1:0] snoop_pick,
@@ -78,21 +87,39 @@ module mhn_trk_actions
   endfunction
 
   // Each arbiter that sends a line address reads it from its own copy of the
-  // tracker lines, written at allocation. The copies are macros, because a
+  // request fields, written at allocation. The copies are macros, because a
   // 42-bit mux over every tracker per arbiter costs far more than a RAM read
-  // in the load stage.
+  // in the load stage, and the fields that a command takes from the request
+  // fill the rest of the macro word.
   localparam int unsigned LINE_PORTS = 3;
   localparam int unsigned LINE_SNOOP = 0;
   localparam int unsigned LINE_READ = 1;
   localparam int unsigned LINE_WRITE = 2;
 
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] line_addr;
+    logic [CLUSTER_W-1:0]   cluster;
+    logic [TXN_W-1:0]       txn_id;
+    logic                   io_write;
+    logic [IO_TAG_W-1:0]    io_tag;
+  } request_copy_t;
+
+  request_copy_t alloc_copy;
   logic [LINE_PORTS-1:0] line_load_valid;
   logic [LINE_PORTS-1:0][TRACKER_W-1:0] line_load_index;
-  logic [LINE_PORTS-1:0][LINE_ADDR_W-1:0] line_read;
+  request_copy_t [LINE_PORTS-1:0] line_read;
+
+  assign alloc_copy = '{
+          line_addr: alloc_line,
+          cluster: alloc_cluster,
+          txn_id: alloc_txn_id,
+          io_write: alloc_io_write,
+          io_tag: alloc_io_tag
+      };
 
   for (genvar port = 0; port < LINE_PORTS; port++) begin : g_lines
     mhn_ram_1r1w #(
-        .WIDTH (LINE_ADDR_W),
+        .WIDTH ($bits(request_copy_t)),
         .DEPTH (TRACKERS),
         .MACROS(1'b1)
     ) u_lines (
@@ -102,9 +129,46 @@ module mhn_trk_actions
         .read_data(line_read[port]),
         .write_enable(alloc_valid),
         .write_addr(alloc_index),
-        .write_data(alloc_line)
+        .write_data(alloc_copy)
     );
   end
+
+  // The snoop targets and the E owner are kept from the lookup result in a
+  // RAM that the snoop arbiter reads with its request copy.
+  typedef struct packed {
+    logic [CLUSTERS-1:0]  targets;
+    logic [CLUSTER_W-1:0] owner;
+  } snoop_decision_t;
+
+  snoop_decision_t decision_in;
+  snoop_decision_t decision_read;
+
+  // the owner of an E entry is its only presence bit
+  always_comb begin
+    decision_in = '0;
+    decision_in.targets = decision_targets;
+    if (decision_exclusive) begin
+      for (int unsigned c = 0; c < CLUSTERS; c++) begin
+        if (decision_presence[c]) begin
+          decision_in.owner = decision_in.owner | CLUSTER_W'(c);
+        end
+      end
+    end
+  end
+
+  mhn_ram_1r1w #(
+      .WIDTH ($bits(snoop_decision_t)),
+      .DEPTH (TRACKERS),
+      .MACROS(1'b1)
+  ) u_decisions (
+      .clk(clk),
+      .read_enable(line_load_valid[LINE_SNOOP]),
+      .read_addr(line_load_index[LINE_SNOOP]),
+      .read_data(decision_read),
+      .write_enable(decision_write),
+      .write_addr(decision_index),
+      .write_data(decision_in)
+  );
 
   // action arbiters
   typedef struct packed {
@@ -124,17 +188,13 @@ module mhn_trk_actions
     logic                error;
   } io_payload_t;
 
-  // Only what differs between trackers goes through the payload muxes. The
-  // home id is the winner's index, and the data command of a direct read is
-  // rebuilt from the read payload.
+  // Only what differs between trackers and is not in the request copies goes
+  // through the payload muxes. The home id is the winner's index, and the
+  // data command of a direct read is rebuilt from the read payload.
   typedef struct packed {
-    snp_op_e              opcode;
-    logic [CLUSTERS-1:0]  targets;
-    logic                 fwd_home;
-    logic [CLUSTER_W-1:0] fwd_cluster;
-    logic [TXN_W-1:0]     fwd_txn_id;
-    logic                 owner_valid;
-    logic [CLUSTER_W-1:0] owner;
+    snp_op_e opcode;
+    logic    fwd_home;
+    logic    owner_valid;
   } snoop_payload_t;
 
   typedef struct packed {
@@ -151,13 +211,9 @@ module mhn_trk_actions
     logic [DB_LINE_W-1:0] line;
     logic                 direct;
     dat_out_op_e          data_op;
-    logic [CLUSTER_W-1:0] dst;
-    logic [TXN_W-1:0]     txn_id;
   } read_payload_t;
 
   typedef struct packed {
-    logic                 io_write;
-    logic [IO_TAG_W-1:0]  io_tag;
     logic [DB_LINE_W-1:0] line;
     logic                 partial;
     logic                 release_line;
@@ -198,18 +254,9 @@ module mhn_trk_actions
       line_payload[t].bind_line = view[t].bind_line;
       line_payload[t].line = view[t].bind_target;
 
-      snoop_payload[t] = '0;
       snoop_payload[t].opcode = view[t].snoop_op;
-      snoop_payload[t].targets = view[t].snoop_targets;
+      snoop_payload[t].fwd_home = (view[t].snoop_op != SNP_INVALIDATE) && view[t].fwd_home;
       snoop_payload[t].owner_valid = view[t].owner_valid;
-      snoop_payload[t].owner = view[t].owner;
-      if (view[t].snoop_op != SNP_INVALIDATE) begin
-        snoop_payload[t].fwd_home = view[t].fwd_home;
-        if (!view[t].fwd_home) begin
-          snoop_payload[t].fwd_cluster = view[t].requester[CLUSTER_W-1:0];
-          snoop_payload[t].fwd_txn_id  = view[t].txn_id;
-        end
-      end
 
       data_payload[t].opcode = view[t].data_op;
       data_payload[t].dst = view[t].requester[CLUSTER_W-1:0];
@@ -222,8 +269,6 @@ module mhn_trk_actions
       read_payload[t].line = view[t].line;
       read_payload[t].direct = view[t].read_direct;
       read_payload[t].data_op = view[t].data_op;
-      read_payload[t].dst = view[t].requester[CLUSTER_W-1:0];
-      read_payload[t].txn_id = view[t].txn_id;
 
       rsp_payload[t] = '0;
       rsp_payload[t].opcode = view[t].rsp_op;
@@ -231,8 +276,6 @@ module mhn_trk_actions
       rsp_payload[t].txn_id = view[t].txn_id;
       rsp_payload[t].hid = view[t].rsp_hid;
 
-      write_payload[t].io_write = (view[t].opcode == REQ_WRITE_UNIQUE);
-      write_payload[t].io_tag = view[t].io_tag;
       write_payload[t].line = view[t].line;
       write_payload[t].partial = view[t].write_partial;
       write_payload[t].release_line = view[t].write_release;
@@ -436,13 +479,15 @@ module mhn_trk_actions
     trk_snp_req = '0;
     trk_snp_req.hid = TXN_W'(snoop_out_index);
     trk_snp_req.opcode = snoop_out.opcode;
-    trk_snp_req.targets = snoop_out.targets;
-    trk_snp_req.line_addr = line_read[LINE_SNOOP];
+    trk_snp_req.targets = decision_read.targets;
+    trk_snp_req.line_addr = line_read[LINE_SNOOP].line_addr;
     trk_snp_req.fwd_home = snoop_out.fwd_home;
-    trk_snp_req.fwd_cluster = snoop_out.fwd_cluster;
-    trk_snp_req.fwd_txn_id = snoop_out.fwd_txn_id;
+    if ((snoop_out.opcode != SNP_INVALIDATE) && !snoop_out.fwd_home) begin
+      trk_snp_req.fwd_cluster = line_read[LINE_SNOOP].cluster;
+      trk_snp_req.fwd_txn_id  = line_read[LINE_SNOOP].txn_id;
+    end
     trk_snp_req.owner_valid = snoop_out.owner_valid;
-    trk_snp_req.owner = snoop_out.owner;
+    trk_snp_req.owner = decision_read.owner;
 
     data_out = '0;
     data_out.opcode = data_payload_out.opcode;
@@ -455,24 +500,24 @@ module mhn_trk_actions
     data_out.release_line = data_payload_out.release_line;
 
     trk_mem_wr = '0;
-    trk_mem_wr.io_write = write_out.io_write;
-    trk_mem_wr.io_tag = write_out.io_tag;
+    trk_mem_wr.io_write = line_read[LINE_WRITE].io_write;
+    trk_mem_wr.io_tag = line_read[LINE_WRITE].io_tag;
     trk_mem_wr.hid = TXN_W'(write_out_index);
-    trk_mem_wr.line_addr = line_read[LINE_WRITE];
+    trk_mem_wr.line_addr = line_read[LINE_WRITE].line_addr;
     trk_mem_wr.line = write_out.line;
     trk_mem_wr.partial = write_out.partial;
     trk_mem_wr.release_line = write_out.release_line;
 
     trk_mem_rd = '0;
     trk_mem_rd.hid = TXN_W'(read_out_index);
-    trk_mem_rd.line_addr = line_read[LINE_READ];
+    trk_mem_rd.line_addr = line_read[LINE_READ].line_addr;
     trk_mem_rd.line_valid = read_out.line_valid;
     trk_mem_rd.line = read_out.line;
     trk_mem_rd.direct = read_out.direct;
     if (read_out.direct) begin
       trk_mem_rd.direct_cmd.opcode = read_out.data_op;
-      trk_mem_rd.direct_cmd.dst = read_out.dst;
-      trk_mem_rd.direct_cmd.txn_id = read_out.txn_id;
+      trk_mem_rd.direct_cmd.dst = line_read[LINE_READ].cluster;
+      trk_mem_rd.direct_cmd.txn_id = line_read[LINE_READ].txn_id;
       trk_mem_rd.direct_cmd.hid = TXN_W'(read_out_index);
       trk_mem_rd.direct_cmd.source = DATSRC_LINE;
       trk_mem_rd.direct_cmd.line = read_out.line;

@@ -378,12 +378,17 @@ module mhn_trk_cam
     end
   end
 
+  // trackers take their line only at allocation and slots only at creation
   always_ff @(posedge clk) begin
-    if (alloc_valid) begin
-      line_q[alloc_entry] <= alloc_line;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      if (alloc_valid && (free_index_q == TRACKER_W'(t))) begin
+        line_q[t] <= alloc_line;
+      end
     end
-    if (slot_create.valid) begin
-      line_q[slot_entry(slot_create.slot)] <= slot_create.line_addr;
+    for (int unsigned s = 0; s < BI_SLOTS; s++) begin
+      if (slot_create.valid && (slot_create.slot == BI_SLOT_W'(s))) begin
+        line_q[TRACKERS+s] <= slot_create.line_addr;
+      end
     end
   end
 

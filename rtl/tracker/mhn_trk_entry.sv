@@ -100,7 +100,6 @@ module mhn_trk_entry
   // decision
   logic snoop_valid_q;
   snp_op_e snoop_op_q;
-  logic [CLUSTERS-1:0] targets_q;
   logic fwd_home_q;
   logic need_line_q;
   logic mem_read_q;
@@ -108,7 +107,6 @@ module mhn_trk_entry
   logic wb_to_mem_q;
   grant_e grant_q;
   logic owner_valid_q;
-  logic [CLUSTER_W-1:0] owner_q;
 
   // progress
   logic line_valid_q;
@@ -138,20 +136,6 @@ module mhn_trk_entry
   logic own_armed_q;
   logic owner_pulled_q;
   logic retire_pick_q;
-
-  // the owner of an E entry is its only presence bit
-  function automatic logic [CLUSTER_W-1:0] cluster_of(input logic [CLUSTERS-1:0] onehot);
-    logic [CLUSTER_W-1:0] index;
-    index = '0;
-    for (int unsigned b = 0; b < CLUSTER_W; b++) begin
-      for (int unsigned c = 0; c < CLUSTERS; c++) begin
-        if (((c >> b) & 1) != 0) begin
-          index[b] = index[b] | onehot[c];
-        end
-      end
-    end
-    return index;
-  endfunction
 
   // decoded request and decision
   logic is_io;
@@ -318,7 +302,6 @@ module mhn_trk_entry
     if (!rst_n) begin
       snoop_valid_q <= 1'b0;
       snoop_op_q <= SNP_INVALIDATE;
-      targets_q <= '0;
       fwd_home_q <= 1'b0;
       need_line_q <= 1'b0;
       mem_read_q <= 1'b0;
@@ -326,7 +309,6 @@ module mhn_trk_entry
       wb_to_mem_q <= 1'b0;
       grant_q <= GRANT_NONE;
       owner_valid_q <= 1'b0;
-      owner_q <= '0;
       io_bind_q <= 1'b0;
     end else begin
       if (alloc) begin
@@ -338,7 +320,6 @@ module mhn_trk_entry
       end else if (result_hit && (lk_q == LK_LOOKUP) && (result_outcome == LOOKUP_DONE)) begin
         snoop_valid_q <= result_decision.snoop_valid;
         snoop_op_q <= result_decision.snoop_op;
-        targets_q <= result_decision.snoop_targets;
         fwd_home_q <= result_decision.fwd_home;
         need_line_q <= result_decision.need_db_line;
         mem_read_q <= result_decision.mem_read;
@@ -346,9 +327,6 @@ module mhn_trk_entry
         wb_to_mem_q <= result_decision.wb_data_to_mem;
         grant_q <= result_decision.grant;
         owner_valid_q <= (result_decision.state_before == DIR_E);
-        owner_q <= (result_decision.state_before == DIR_E) ? cluster_of(
-            result_decision.presence_before
-        ) : '0;
       end
     end
   end
@@ -588,10 +566,8 @@ module mhn_trk_entry
     view.bind_line = io_bind_q;
     view.bind_target = io_line_q;
     view.snoop_op = snoop_op_q;
-    view.snoop_targets = targets_q;
     view.fwd_home = fwd_home_q;
     view.owner_valid = owner_valid_q;
-    view.owner = owner_q;
     view.line_valid = line_valid_q;
     view.line = line_q;
     view.read_direct = grant_data && settled;

@@ -15,9 +15,8 @@ module mhn_trk_lookup_arb
 
     // issue to the filter pipeline
     input logic [TRACKERS-1:0] ready,
-    input lookup_req_t [TRACKERS-1:0] payload,
     input logic alloc_valid,
-    input logic [LINE_ADDR_W-1:0] alloc_line,
+    input lookup_req_t alloc_request,
     output logic [TRACKERS-1:0] issue,
     output logic lookup_valid,
     output lookup_req_t lookup,
@@ -148,34 +147,40 @@ module mhn_trk_lookup_arb
     end
   end
 
-  // the line comes from a copy of the tracker lines, as in the action arbiters
-  lookup_req_t lookup_q;
-  logic [LINE_ADDR_W-1:0] lookup_line;
+  // The request is read from a copy of the tracker requests, written at
+  // allocation, in place of a mux over every tracker.
+  lookup_req_t alloc_word;
+  lookup_req_t read_word;
+  logic [TXN_W-1:0] lookup_hid_q;
+
+  always_comb begin
+    alloc_word = alloc_request;
+    alloc_word.hid = '0;
+  end
 
   mhn_ram_1r1w #(
-      .WIDTH (LINE_ADDR_W),
+      .WIDTH ($bits(lookup_req_t)),
       .DEPTH (TRACKERS),
       .MACROS(1'b1)
-  ) u_lines (
+  ) u_requests (
       .clk(clk),
       .read_enable(pop_ready),
       .read_addr(pop_index),
-      .read_data(lookup_line),
+      .read_data(read_word),
       .write_enable(alloc_valid),
       .write_addr(alloc_index),
-      .write_data(alloc_line)
+      .write_data(alloc_word)
   );
 
   always_ff @(posedge clk) begin
     if (pop_ready) begin
-      lookup_q <= payload[pop_index];
-      lookup_q.hid <= TXN_W'(pop_index);
+      lookup_hid_q <= TXN_W'(pop_index);
     end
   end
 
   always_comb begin
-    lookup = lookup_q;
-    lookup.line_addr = lookup_line;
+    lookup = read_word;
+    lookup.hid = lookup_hid_q;
   end
 
 endmodule
