@@ -13,21 +13,38 @@ module mhn_rr_arbiter #(
 
   logic [N-1:0] mask_q;
   logic [N-1:0] masked_request;
-  logic [N-1:0] masked_grant;
-  logic [N-1:0] plain_grant;
+  logic [N-1:0] masked_seen;
+  logic [N-1:0] plain_seen;
+  logic masked_any;
+
+  // Each request looks for an earlier one through a prefix OR, which is
+  // log2(N) gates deep where an increment ripples through every bit.
+  function automatic logic [N-1:0] prefix_or(input logic [N-1:0] vector);
+    logic [N-1:0] result;
+    result = vector;
+    for (int unsigned shift = 1; shift < N; shift = shift * 2) begin
+      result = result | (result << shift);
+    end
+    return result;
+  endfunction
 
   // requests at or above the pointer win first
   assign masked_request = request & mask_q;
-  assign masked_grant = masked_request & (~masked_request + 1'b1);
-  assign plain_grant = request & (~request + 1'b1);
-  assign grant = (masked_request != '0) ? masked_grant : plain_grant;
-  assign grant_valid = (request != '0);
+  assign masked_seen = prefix_or(masked_request);
+  assign plain_seen = prefix_or(request);
+  assign masked_any = masked_seen[N-1];
+  assign grant = masked_any ? (masked_request & ~(masked_seen << 1)) :
+      (request & ~(plain_seen << 1));
+  assign grant_valid = plain_seen[N-1];
 
+  // the grant is one-hot, so each index bit is an OR of grant bits
   always_comb begin
     grant_index = '0;
-    for (int unsigned i = 0; i < N; i++) begin
-      if (grant[i]) begin
-        grant_index = INDEX_W'(i);
+    for (int unsigned b = 0; b < INDEX_W; b++) begin
+      for (int unsigned i = 0; i < N; i++) begin
+        if (((i >> b) & 1) != 0) begin
+          grant_index[b] = grant_index[b] | grant[i];
+        end
       end
     end
   end
@@ -37,7 +54,7 @@ module mhn_rr_arbiter #(
     if (!rst_n) begin
       mask_q <= '1;
     end else if (advance && grant_valid) begin
-      mask_q <= ~((grant << 1) - 1'b1) & ~grant;
+      mask_q <= masked_any ? (masked_seen << 1) : (plain_seen << 1);
     end
   end
 

@@ -39,9 +39,6 @@ module mhn_trk_action_arb #(
   assign stage_free = !stage_valid_q || load_valid;
   assign pick = grant & {N{stage_free}};
 
-  // the arbiter's own index output is a priority loop, so the index is
-  // taken from the one-hot grant as one or-reduction per bit
-  /* verilator lint_off PINCONNECTEMPTY */
   mhn_rr_arbiter #(
       .N(N)
   ) u_arbiter (
@@ -50,21 +47,9 @@ module mhn_trk_action_arb #(
       .request(request),
       .advance(stage_free),
       .grant(grant),
-      .grant_index(),
+      .grant_index(grant_index),
       .grant_valid(grant_valid)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  always_comb begin
-    grant_index = '0;
-    for (int unsigned b = 0; b < INDEX_W; b++) begin
-      for (int unsigned i = 0; i < N; i++) begin
-        if (((i >> b) & 1) != 0) begin
-          grant_index[b] = grant_index[b] | grant[i];
-        end
-      end
-    end
-  end
 
   // pick stage
   always_ff @(posedge clk or negedge rst_n) begin

@@ -138,7 +138,7 @@ module mhn_trk_cam
   assign free_after_alloc = free_next & ~(TRACKERS'(1) << free_index_q);
 
   function automatic logic [TRACKER_W-1:0] lowest(input logic [TRACKERS-1:0] vector);
-    return tracker_index(vector & (~vector + 1'b1));
+    return tracker_index(lowest_tracker(vector));
   endfunction
 
   assign free_next_index = lowest(free_next);

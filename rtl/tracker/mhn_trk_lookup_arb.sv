@@ -61,8 +61,6 @@ module mhn_trk_lookup_arb
   logic [TRACKER_W-1:0] wake_index;
   logic wake_valid;
 
-  // the index comes from the one-hot grant, not the arbiter's priority loop
-  /* verilator lint_off PINCONNECTEMPTY */
   mhn_rr_arbiter #(
       .N(TRACKERS)
   ) u_wake (
@@ -71,12 +69,9 @@ module mhn_trk_lookup_arb
       .request(wake_request),
       .advance(1'b1),
       .grant(wake_grant),
-      .grant_index(),
+      .grant_index(wake_index),
       .grant_valid(wake_valid)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign wake_index = tracker_index(wake_grant);
 
   // an index still queued from an earlier turn keeps its place
   function automatic logic still_queued(input logic [TRACKER_W-1:0] index);

@@ -95,6 +95,25 @@ package mhn_trk_pkg;
     return index;
   endfunction
 
+  // lowest set bit, found through a prefix OR rather than an increment
+  function automatic logic [TRACKERS-1:0] lowest_tracker(input logic [TRACKERS-1:0] vector);
+    logic [TRACKERS-1:0] seen;
+    seen = vector;
+    for (int unsigned shift = 1; shift < TRACKERS; shift = shift * 2) begin
+      seen = seen | (seen << shift);
+    end
+    return vector & ~(seen << 1);
+  endfunction
+
+  function automatic logic [ENTRIES-1:0] lowest_entry(input logic [ENTRIES-1:0] vector);
+    logic [ENTRIES-1:0] seen;
+    seen = vector;
+    for (int unsigned shift = 1; shift < ENTRIES; shift = shift * 2) begin
+      seen = seen | (seen << shift);
+    end
+    return vector & ~(seen << 1);
+  endfunction
+
   function automatic logic [TXN_W-1:0] entry_hid(input logic [ENTRY_W-1:0] entry);
     if (entry < ENTRY_W'(TRACKERS)) begin
       return TXN_W'(entry);

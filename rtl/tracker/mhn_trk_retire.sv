@@ -36,8 +36,6 @@ module mhn_trk_retire
   assign pick_allowed = !slot_done.valid && !slot_create_valid;
   assign retire_pick  = grant & {TRACKERS{pick_allowed}};
 
-  // the index comes from the one-hot grant, not the arbiter's priority loop
-  /* verilator lint_off PINCONNECTEMPTY */
   mhn_rr_arbiter #(
       .N(TRACKERS)
   ) u_arbiter (
@@ -46,12 +44,9 @@ module mhn_trk_retire
       .request(retire_request),
       .advance(pick_allowed),
       .grant(grant),
-      .grant_index(),
+      .grant_index(grant_index),
       .grant_valid(grant_valid)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign grant_index = tracker_index(grant);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

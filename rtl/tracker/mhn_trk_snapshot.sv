@@ -47,9 +47,9 @@ module mhn_trk_snapshot
   logic [ENTRIES-1:0] rest;
   logic [ENTRIES-1:0] second;
 
-  assign first  = remaining_q & (~remaining_q + 1'b1);
+  assign first  = lowest_entry(remaining_q);
   assign rest   = remaining_q & ~first;
-  assign second = rest & (~rest + 1'b1);
+  assign second = lowest_entry(rest);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -59,7 +59,7 @@ module mhn_trk_snapshot
     end else begin
       snap <= '0;
       if (search_done) begin
-        walking_q <= 1'b1;
+        walking_q   <= 1'b1;
         remaining_q <= search_match;
       end else if (walking_q) begin
         remaining_q <= rest & ~second;
