@@ -266,10 +266,11 @@ not on its line.
      - One tracker: request fields, lookup state, decision, progress flags,
        and its request to each action arbiter.
    * - ``mhn_trk_lookup_arb``
-     - Ready-order FIFO of tracker indices and the lookup output register.
+     - Ready-order FIFO of tracker indices, the lookup request copy and the
+       lookup output register.
    * - ``mhn_trk_actions``
-     - The payload of every action, one arbiter per action and the
-       handshakes back to the trackers.
+     - The payload of every action, the request copies and snoop decisions,
+       one arbiter per action and the handshakes back to the trackers.
    * - ``mhn_trk_action_arb``
      - Round-robin arbiter over all trackers with a pick stage and an output
        register.
@@ -332,13 +333,17 @@ stage, and its request is cleared in the same edge, and the payload is read
 from the tracker into the output register in the next cycle. An action moves
 two cycles after its request rises at the earliest.
 
-Only the fields that differ between trackers pass through a payload mux. The
-home id of a command is the winner's index, and the DataS or DataE command
-that rides with a direct memory read is rebuilt from the read payload after
-the output register. The line address, the widest field, is not muxed at all.
-The lookup, snoop, memory read and memory write arbiters each read it from
-their own copy of the tracker lines, a 1R1W RAM that is written at allocation
-and read in the load stage, so the address arrives with the output register.
+Only the fields that change during a transaction pass through a payload mux,
+and the home id of a command is the winner's index. The fields fixed at
+allocation (line address, requester, partition, opcode, txn_id and I/O tag)
+are not muxed. The lookup, snoop, memory read and memory write arbiters each
+read the ones they send from their own copy of the tracker requests, a 1R1W
+RAM that is written at allocation and read in the load stage, so they arrive
+with the output register. The snoop targets and the owner of an E line are
+written into a further RAM at the lookup result and read together with the
+snoop arbiter's copy. The DataS or DataE command that rides with a direct
+memory read is rebuilt after the output register from the read payload and
+the read arbiter's copy.
 
 .. list-table::
    :header-rows: 1
@@ -742,11 +747,15 @@ RAM mapping
      - Two ``fakeregfile_128x64`` at full size. Three ``fakeregfile_32x46``
        for ``MHN_SMALL``, which keeps the reduced layout free of a large flop
        array.
-   * - Tracker line copies
-     - Four copies of ``TRACKERS`` by 42 bits, 1R1W
-     - ``fakeregfile_32x46``, one per copy for ``MHN_SMALL`` and four per copy
-       at full size. The copies are placed in macros although they are small,
-       because each replaces a 42-bit mux over every tracker.
+   * - Tracker request copies
+     - Four copies of ``TRACKERS`` by 60 bits (54 for the lookup copy), 1R1W
+     - One ``fakeregfile_128x64`` per copy at full size, two
+       ``fakeregfile_32x46`` per copy for ``MHN_SMALL``. The copies are placed
+       in macros although they are small, because each replaces a mux of
+       their width over every tracker.
+   * - Snoop decisions
+     - ``TRACKERS`` by 20 bits, 1R1W
+     - Four ``fakeregfile_32x46`` at full size, one for ``MHN_SMALL``.
    * - Tracker entries, CAM, slots, queues
      - small
      - Flops.

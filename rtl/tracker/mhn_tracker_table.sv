@@ -219,7 +219,6 @@ module mhn_tracker_table
   logic [TRACKERS-1:0] wake_grant;
   logic [TRACKERS-1:0] lookup_ready;
   logic [TRACKERS-1:0] issue;
-  lookup_req_t alloc_lookup;
   logic release_push;
 
   always_comb begin
@@ -227,14 +226,6 @@ module mhn_tracker_table
       wake_request[t] = view[t].valid && (view[t].lk_state == LK_WAKE);
       lookup_ready[t] = view[t].valid && (view[t].lk_state == LK_READY);
     end
-  end
-
-  always_comb begin
-    alloc_lookup = '0;
-    alloc_lookup.line_addr = ing_trk_alloc_i2.addr[ADDR_W-1:LINE_OFFSET_W];
-    alloc_lookup.requester = ing_trk_alloc_i2.requester;
-    alloc_lookup.partition = ing_trk_alloc_i2.partition;
-    alloc_lookup.opcode = ing_trk_alloc_i2.opcode;
   end
 
   assign release_push = release_tracker && (view[release_index].lk_state == LK_WAIT) &&
@@ -251,7 +242,10 @@ module mhn_tracker_table
       .wake_grant(wake_grant),
       .ready(lookup_ready),
       .alloc_valid(ing_trk_alloc_i2.valid),
-      .alloc_request(alloc_lookup),
+      .alloc_line(ing_trk_alloc_i2.addr[ADDR_W-1:LINE_OFFSET_W]),
+      .alloc_requester(ing_trk_alloc_i2.requester),
+      .alloc_partition(ing_trk_alloc_i2.partition),
+      .alloc_opcode(ing_trk_alloc_i2.opcode),
       .issue(issue),
       .lookup_valid(trk_sf_lookup_valid),
       .lookup(trk_sf_lookup),

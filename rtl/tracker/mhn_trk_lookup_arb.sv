@@ -16,7 +16,10 @@ module mhn_trk_lookup_arb
     // issue to the filter pipeline
     input logic [TRACKERS-1:0] ready,
     input logic alloc_valid,
-    input lookup_req_t alloc_request,
+    input logic [LINE_ADDR_W-1:0] alloc_line,
+    input logic [REQUESTER_W-1:0] alloc_requester,
+    input logic [PARTITION_W-1:0] alloc_partition,
+    input req_op_e alloc_opcode,
     output logic [TRACKERS-1:0] issue,
     output logic lookup_valid,
     output lookup_req_t lookup,
@@ -144,27 +147,36 @@ module mhn_trk_lookup_arb
 
   // The request is read from a copy of the tracker requests, written at
   // allocation, in place of a mux over every tracker.
-  lookup_req_t alloc_word;
-  lookup_req_t read_word;
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] line_addr;
+    logic [REQUESTER_W-1:0] requester;
+    logic [PARTITION_W-1:0] partition;
+    req_op_e                opcode;
+  } request_copy_t;
+
+  request_copy_t alloc_copy;
+  request_copy_t read_copy;
   logic [TXN_W-1:0] lookup_hid_q;
 
-  always_comb begin
-    alloc_word = alloc_request;
-    alloc_word.hid = '0;
-  end
+  assign alloc_copy = '{
+          line_addr: alloc_line,
+          requester: alloc_requester,
+          partition: alloc_partition,
+          opcode: alloc_opcode
+      };
 
   mhn_ram_1r1w #(
-      .WIDTH ($bits(lookup_req_t)),
+      .WIDTH ($bits(request_copy_t)),
       .DEPTH (TRACKERS),
       .MACROS(1'b1)
   ) u_requests (
       .clk(clk),
       .read_enable(pop_ready),
       .read_addr(pop_index),
-      .read_data(read_word),
+      .read_data(read_copy),
       .write_enable(alloc_valid),
       .write_addr(alloc_index),
-      .write_data(alloc_word)
+      .write_data(alloc_copy)
   );
 
   always_ff @(posedge clk) begin
@@ -173,9 +185,12 @@ module mhn_trk_lookup_arb
     end
   end
 
-  always_comb begin
-    lookup = read_word;
-    lookup.hid = lookup_hid_q;
-  end
+  assign lookup = '{
+          hid: lookup_hid_q,
+          line_addr: read_copy.line_addr,
+          requester: read_copy.requester,
+          partition: read_copy.partition,
+          opcode: read_copy.opcode
+      };
 
 endmodule
