@@ -60,8 +60,8 @@ module mhn_trace_capture
       tap_fields_s1[tap] = tap_fields(trc_taps[tap]);
       if (infos[tap].given) begin
         tap_fields_s1[tap].partition = infos[tap].partition;
-        tap_fields_s1[tap].state_before = infos[tap].looked_up ? infos[tap].state_before : DIR_I;
-        tap_fields_s1[tap].state_after = infos[tap].looked_up ? infos[tap].state_after : DIR_I;
+        tap_fields_s1[tap].state_before = infos[tap].state_before;
+        tap_fields_s1[tap].state_after = infos[tap].state_after;
       end
     end
 
@@ -98,7 +98,7 @@ module mhn_trace_capture
     end
     tap_fields_s1[TAP_IO_REQ].partition = partitions[IO_REQUESTER];
     tap_fields_s1[TAP_IO_RSP].partition = partitions[IO_REQUESTER];
-    tap_fields_s1[TAP_IO_B].partition = partitions[IO_REQUESTER];
+    tap_fields_s1[TAP_IO_B].partition   = partitions[IO_REQUESTER];
 
     for (int unsigned tap = 0; tap < TAPS; tap++) begin
       tap_pass_s1[tap] = capture_on && trc_taps[tap].valid &&
@@ -144,7 +144,7 @@ module mhn_trace_capture
   logic [SOURCES-1:0] valid_s2_q;
   logic [SOURCES-1:0][SOURCE_W:0] offset;
   logic [SOURCE_W:0] total;
-  trace_fields_t [SOURCES-1:0] fields_s2_q;
+  stage_fields_t [SOURCES-1:0] fields_s2_q;
   logic [TIMESTAMP_W-1:0] time_s2_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -164,7 +164,8 @@ module mhn_trace_capture
   always_ff @(posedge clk) begin
     fields_s2_q[SOURCE_MARKER] <= '0;
     for (int unsigned order = 0; order < ORDERED_TAPS; order++) begin
-      fields_s2_q[order+1] <= tap_fields_s1[TAP_ORDER[order]];
+      fields_s2_q[order+1] <=
+          stage_fields(tap_fields_s1[TAP_ORDER[order]], TAP_ORDER[order] == tap_index_t'(TAP_SNP));
     end
     time_s2_q <= stamp;
   end
@@ -173,7 +174,7 @@ module mhn_trace_capture
   assign incoming = (valid_s2_q != '0);
 
   // s2: the marker takes the drop count as it stands before this cycle
-  trace_fields_t [SOURCES-1:0] fields_s2;
+  stage_fields_t [SOURCES-1:0] fields_s2;
 
   always_comb begin
     fields_s2 = fields_s2_q;
@@ -215,7 +216,7 @@ module mhn_trace_capture
   typedef struct packed {
     logic                    valid;
     logic [STAGE_LANE_W-1:0] amount;
-    trace_fields_t           fields;
+    stage_fields_t           fields;
   } lane_t;
 
   typedef lane_t [STAGE_LANES-1:0] lanes_t;
@@ -260,7 +261,7 @@ module mhn_trace_capture
   // staging rows, written lane by lane
   // packed, so synthesis keeps the staging rows in flops rather than
   // inferring a memory the layout flow would refuse
-  logic [1:0][STAGE_LANES-1:0][RECORD_W-1:0] stage_q;
+  logic [1:0][STAGE_LANES-1:0][STAGE_RECORD_W-1:0] stage_q;
   logic [STAGE_DEPTH-1:0] pending_q;
   logic [STAGE_LANES-1:0] lane_write;
   logic [STAGE_LANES-1:0] lane_row;
@@ -268,7 +269,7 @@ module mhn_trace_capture
   always_comb begin
     for (int unsigned lane = 0; lane < STAGE_LANES; lane++) begin
       logic [STAGE_LANE_W-1:0] distance;
-      logic [STAGE_PTR_W-1:0] position;
+      logic [ STAGE_PTR_W-1:0] position;
       distance = STAGE_LANE_W'(lane) - STAGE_LANE_W'(tail_q);
       position = tail_q + STAGE_PTR_W'(distance);
       lane_write[lane] = ({1'b0, distance} < (STAGE_LANE_W + 1)'(write_count));
@@ -317,7 +318,7 @@ module mhn_trace_capture
     for (int unsigned lane = 0; lane < STAGE_LANES; lane++) begin
       if (lane_write[lane]) begin
         stage_q[lane_row[lane]][lane] <=
-            record_pack(lanes_placed[lane].fields, time_s2_q);
+            stage_pack(lanes_placed[lane].fields, time_s2_q[STAMP_LOW_W-1:0]);
       end
     end
     if (req_patch) begin
@@ -326,28 +327,62 @@ module mhn_trace_capture
     end
   end
 
-  // head pair, always at an even position
-  logic [STAGE_PTR_W-1:0] next_head;
+  // The head is always at an even position, so it is kept as a pair index
+  // and the pair is read with one mux. A single pop ends capture and leaves
+  // the fifo empty, so it clears the pointers like a flush.
+  localparam int unsigned STAGE_PAIR_W = STAGE_PTR_W - 1;
 
-  assign next_head = head_q + 1'b1;
-  assign head_record = stage_q[head_q[STAGE_PTR_W-1]][head_q[STAGE_LANE_W-1:0]];
-  assign next_record = stage_q[next_head[STAGE_PTR_W-1]][next_head[STAGE_LANE_W-1:0]];
-  assign head_ready = (count_q != '0) && !pending_q[head_q];
-  assign next_ready = (count_q >= STAGE_COUNT_W'(2)) && !pending_q[next_head];
+  logic [STAGE_PAIR_W-1:0] head_pair_q;
+  logic [1:0][STAGE_RECORD_W-1:0] head_pair;
+  logic [1:0] head_pending;
+  logic [TIMESTAMP_W-1:0] head_stamp_q;
+  logic [TIMESTAMP_W-1:0] next_stamp;
+
+  assign head_q = {head_pair_q, 1'b0};
+  assign head_pair = {
+    stage_q[head_pair_q[STAGE_PAIR_W-1]][{head_pair_q[STAGE_LANE_W-2:0], 1'b1}],
+    stage_q[head_pair_q[STAGE_PAIR_W-1]][{head_pair_q[STAGE_LANE_W-2:0], 1'b0}]
+  };
+  assign head_pending = pending_q[head_q+:2];
+  assign head_record = stage_unpack(head_pair[0], head_stamp_q);
+  assign next_record = stage_unpack(head_pair[1], next_stamp);
+  assign head_ready = (count_q != '0) && !head_pending[0];
+  assign next_ready = (count_q >= STAGE_COUNT_W'(2)) && !head_pending[1];
   assign stage_count = count_q;
+
+  // Timestamps are rebuilt from their low bits against the stamp of the
+  // records being written, except the head's, which can wait alone for a
+  // partner without bound. Its full stamp is taken when it becomes the head,
+  // on its write into an empty fifo or from the pair that follows a pop.
+  logic [STAGE_PAIR_W-1:0] after_pair;
+  logic [ STAMP_LOW_W-1:0] after_stamp_low;
+
+  assign after_pair = head_pair_q + 1'b1;
+  assign after_stamp_low = stage_q[after_pair[STAGE_PAIR_W-1]][{
+    after_pair[STAGE_LANE_W-2:0], 1'b0
+  }][REC_TIME_LSB+:STAMP_LOW_W];
+  assign next_stamp = stamp_expand(head_pair[1][REC_TIME_LSB+:STAMP_LOW_W], time_s2_q);
+
+  always_ff @(posedge clk) begin
+    if (count_q == STAGE_COUNT_W'(pop_count)) begin
+      head_stamp_q <= time_s2_q;
+    end else if (pop_count == 2'd2) begin
+      head_stamp_q <= stamp_expand(after_stamp_low, time_s2_q);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tail_q  <= '0;
-      head_q  <= '0;
+      tail_q <= '0;
+      head_pair_q <= '0;
       count_q <= '0;
-    end else if (flush) begin
-      tail_q  <= '0;
-      head_q  <= '0;
+    end else if (flush || pop_count == 2'd1) begin
+      tail_q <= '0;
+      head_pair_q <= '0;
       count_q <= '0;
     end else begin
-      tail_q  <= tail_q + STAGE_PTR_W'(write_count);
-      head_q  <= head_q + STAGE_PTR_W'(pop_count);
+      tail_q <= tail_q + STAGE_PTR_W'(write_count);
+      head_pair_q <= head_pair_q + STAGE_PAIR_W'(pop_count[1]);
       count_q <= count_q + STAGE_COUNT_W'(write_count) - STAGE_COUNT_W'(pop_count);
     end
   end
