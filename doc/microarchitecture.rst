@@ -918,3 +918,14 @@ and from the taps to the S2 position registers, so each carries 900 ps of
 input delay that a flop in the neighbouring unit does not have. On the
 trace RTL as it stood before the head pair read, the snapshot macro and the
 narrower staged record, the same target gave 168,826 cells and 455.3 ps.
+
+The tracker table alone meets 3.0 ns (``make synth-unit UNIT=mhn_tracker_table``,
+218,568 cells, worst slack 886.5 ps, no failing endpoint). Its worst paths
+start at ``snp_trk_status``, which carries 900 ps of input delay although the
+snoop unit drives it from flops, and end in the pick stage of the memory write
+and I/O completion arbiters. It holds 24,543 flops, six ``fakeregfile_128x64``
+(operand store and request copies) and four ``fakeregfile_32x46`` (snoop
+decisions). On the tracker RTL as it stood before the request copies, the
+snoop decision RAM and the prefix-OR arbiters, the same target gave 245,293
+cells, 27,169 flops and 735.5 ps, with the worst paths from ``snp_trk_status``
+to the pointer of the retirement arbiter.
