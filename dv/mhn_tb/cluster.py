@@ -269,6 +269,7 @@ class ClusterModel:
         self.port.send_req(msg)
 
     def _free(self, request):
+        request.state = "answered"
         self.requests.pop(request.txn_id, None)
         self.free_ids.append(request.txn_id)
 
@@ -384,6 +385,8 @@ class ClusterModel:
                 self.fail(f"Retry for credited txn {msg.txn_id:#x}")
             self.retries += 1
             request.state = "refused"
+            # the Retry answers a crossing request, even if it goes out again as a forced WriteBack
+            self.crossing = [r for r in self.crossing if r is not request]
             # every uncredited request sent since this one will be refused as well
             self.crossing += [r for r in self.requests.values()
                               if r.state == "sent" and not r.credited and not r.forced
