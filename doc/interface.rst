@@ -1208,21 +1208,24 @@ class of weight w is STEP[w] = floor(4096 / w), with a weight of 0 used as 1.
      -
      -
 
-A requester is active while it has had a message on REQ (accepted or
-refused) in the last 32 cycles, or while it is waiting for a credit, unless it
-is held by its cap. A requester is held by its cap while it uses all its
-reserved trackers and its partition uses SHARED_CAP shared trackers, where
-SHARED_CAP is less than SHARED. Such a requester cannot be accepted until its
-own partition frees a tracker, so it must not hold back the others. A
-partition whose cap is SHARED or more is limited only by the pool, which all
-partitions share, and its requesters are never held by their cap. The window is about twice the time a cluster waits for its turn when
-REQ is served round-robin over 16 clusters, so a cluster that always has a
-request ready stays active, and a cluster that had nothing to send for 32
-cycles stops holding the others back. The system virtual
-time follows the slowest active requester: in every cycle in which at least
-one requester is active, vt_sys becomes max(vt_sys, m), where m is the
-smallest vt[r] over the active requesters as registered in the previous
-cycle. vt_sys never decreases, and it holds while no requester is active.
+A requester is active while it has had a message on REQ (accepted or refused)
+in the last 32 cycles, while it is waiting for a credit, or while a credit
+granted to it has not yet been sent, unless it is held by its cap. A credit
+counts as sent from the cycle after its CreditGrant leaves RSP out, or for the
+I/O port, after the cycle in which the grant is signalled. A requester is held
+by its cap while it uses all its reserved trackers and its partition uses
+SHARED_CAP shared trackers, where SHARED_CAP is less than SHARED. Such a
+requester cannot be accepted until its own partition frees a tracker, so it
+must not hold back the others. A partition whose cap is SHARED or more is
+limited only by the pool, which all partitions share, and its requesters are
+never held by their cap. The window is about twice the time a cluster waits
+for its turn when REQ is served round-robin over 16 clusters, so a cluster
+that always has a request ready stays active, and a cluster that had nothing
+to send for 32 cycles stops holding the others back. The system virtual time
+follows the slowest active requester: in every cycle in which at least one
+requester is active, vt_sys becomes max(vt_sys, m), where m is the smallest
+vt[r] over the active requesters as registered in the previous cycle. vt_sys
+never decreases, and it holds while no requester is active.
 
 On every acceptance of a request from r, credited or not, with w the weight of
 r's class at that time:
@@ -1244,11 +1247,12 @@ and the acceptances of busy requesters settle in proportion to their weights.
 Admission of a request
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A requester is waiting while some Retry it was given has not yet been
-answered by a CreditGrant. A waiting requester is eligible when its oldest
-unanswered Retry has left RSP out (for the I/O port, has been signalled), a
-tracker is available to it, and it is not ahead. An uncredited request from r
-is decided as follows, in this order.
+A requester is waiting while some Retry it was given has not yet been answered
+by a grant. A grant answers one Retry in the cycle the credit arbiter makes
+it, which can be some cycles before its CreditGrant leaves RSP out. A waiting
+requester is eligible when its oldest unanswered Retry has left RSP out (for
+the I/O port, has been signalled), a tracker is available to it, and it is not
+ahead. An uncredited request from r is decided as follows, in this order.
 
 1. If r is waiting, or holds a credit it has not spent, the request is
    refused. Under rule 10 of the cluster obligations such a request was sent

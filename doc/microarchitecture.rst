@@ -164,8 +164,10 @@ comparison. A write to SHARED_CAP or BURST_ALLOWANCE reaches admission one
 cycle after the register changes.
 
 A requester is active for 32 cycles after any message of its own enters I0
-from REQ or from the I/O port, and while it has unanswered Retries, unless it
-is held by its cap. A 6-bit count per requester is reloaded at entry and
+from REQ or from the I/O port, while it has unanswered Retries, and while a
+credit granted to it waits in the RSP out grant counts or output register (or
+for the I/O port, in the cycle its credit is signalled), unless it is held by
+its cap. A 6-bit count per requester is reloaded at entry and
 counts down. The cap flag is taken from the registered free flag of the
 partition, a registered flag that its cap is below SHARED, and the reserved
 count, and it also selects

@@ -114,6 +114,8 @@ module mhn_ingress
   logic [REQUESTERS-1:0] pool_available;
   logic [REQUESTERS-1:0] pool_cap_held;
   requester_event_t rsp_retry_left;
+  logic [CLUSTERS-1:0] rsp_grant_unsent;
+  logic [REQUESTERS-1:0] grant_unsent;
   logic io_credit_q;
 
   // ras
@@ -342,6 +344,7 @@ module mhn_ingress
       .reg_ing_weight(reg_ing_cfg.weight),
       .ing_vt_entry_i0(entry_i0),
       .pool_unanswered(pool_unanswered),
+      .grant_unsent(grant_unsent),
       .pool_cap_held(pool_cap_held),
       .acceptance_i2(acceptance_i2),
       .vt_ahead(vt_ahead)
@@ -382,6 +385,7 @@ module mhn_ingress
       .rsp_out_ready(rsp_out_ready),
       .rsp_out_msg(rsp_out_msg),
       .rsp_retry_left(rsp_retry_left),
+      .rsp_grant_unsent(rsp_grant_unsent),
       .ing_trc_tap_rsp_out(ing_trc_tap_rsp_out),
       .ing_trc_query_rsp_out(ing_trc_query_rsp_out)
   );
@@ -396,6 +400,9 @@ module mhn_ingress
   end
 
   assign ing_io_credit = io_credit_q;
+
+  // a granted requester stays active until its credit has been sent
+  assign grant_unsent  = {io_credit_q, rsp_grant_unsent};
 
   // REQ tap, registered at the handshake
   always_ff @(posedge clk or negedge rst_n) begin

@@ -30,6 +30,7 @@ module mhn_ingress_rsp
     output rsp_out_msg_t rsp_out_msg,
 
     output requester_event_t rsp_retry_left,
+    output logic [CLUSTERS-1:0] rsp_grant_unsent,
     output trace_tap_t ing_trc_tap_rsp_out,
     output trace_query_t ing_trc_query_rsp_out
 );
@@ -256,6 +257,14 @@ module mhn_ingress_rsp
 
   assign rsp_retry_left.valid = rsp_out_valid && rsp_out_ready && out_q.msg.opcode == RSPO_RETRY;
   assign rsp_retry_left.requester = {1'b0, out_q.msg.dst};
+
+  // credit grants queued or in the output register, up to the cycle they leave
+  always_comb begin
+    for (int unsigned c = 0; c < CLUSTERS; c++) begin
+      rsp_grant_unsent[c] = grant_pending[c] || (out_valid_q && out_q.msg.opcode == RSPO_CREDIT_GRANT
+                                                 && out_q.msg.dst == CLUSTER_W'(c));
+    end
+  end
 
   // rsp out tap, one cycle after the handshake
   logic rsp_out_fire;

@@ -11,6 +11,7 @@ module mhn_ingress_vtime
 
     input requester_event_t ing_vt_entry_i0,
     input logic [REQUESTERS-1:0] pool_unanswered,
+    input logic [REQUESTERS-1:0] grant_unsent,
     input logic [REQUESTERS-1:0] pool_cap_held,
     input requester_event_t acceptance_i2,
 
@@ -72,7 +73,8 @@ module mhn_ingress_vtime
   // below is exact and its sign is the comparison.
   always_comb begin
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
-      active[r] = (active_count_q[r] != '0 || pool_unanswered[r]) && !pool_cap_held[r];
+      active[r] = (active_count_q[r] != '0 || pool_unanswered[r] || grant_unsent[r])
+          && !pool_cap_held[r];
       step[r] = vt_step(reg_ing_weight[reg_ing_class[r]]);
       lead_sys[r] = vt_q[r] - vt_sys_q;
       lagging[r] = lead_sys[r][VT_W-1] && !lead_sys[r][VT_W-2];

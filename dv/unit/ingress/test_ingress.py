@@ -271,12 +271,13 @@ class AdmissionModel:
             self.events.append("grant_ahead")
         return g, keep, chosen_class
 
-    def step(self, msg, free, retries_left, req_valid, entered=()):
-        """Advance one cycle. Returns the decision and the grant."""
+    def step(self, msg, free, retries_left, req_valid, entered=(), unsent=()):
+        """Advance one cycle. Returns the decision and the grant. A requester
+        in unsent has a credit granted that has not yet been sent."""
         held = [self.cap_held(r) for r in range(REQUESTERS)]
-        active = [(self.active_left[r] > 0 or self.wait_total[r] > 0) and not held[r]
-                  for r in range(REQUESTERS)]
-        if any((self.active_left[r] > 0 or self.wait_total[r] > 0) and self.cap_held(r) for r in range(REQUESTERS)):
+        busy = [self.active_left[r] > 0 or self.wait_total[r] > 0 or r in unsent for r in range(REQUESTERS)]
+        active = [busy[r] and not held[r] for r in range(REQUESTERS)]
+        if any(busy[r] and held[r] for r in range(REQUESTERS)):
             self.events.append("cap_held")
         decision = self.decide(msg) if msg else None
         grant = self.choose_grant(decision)
@@ -699,6 +700,11 @@ class Bench:
                 self.check(tap["valid"] and tap["msg_type"] == want_tap["msg_type"], f"RSP out tap {tap}")
         self.expected_rsp_tap = None
 
+        # credits granted and not yet sent, counting the one that leaves in this cycle
+        unsent = [c for c in range(CLUSTERS) if self.expected_grants[c] > 0]
+        if self.expected_io_credit:
+            unsent.append(IO)
+
         # retries leaving rsp out
         retries_left = []
         if int(dut.rsp_out_valid.value) and int(dut.rsp_out_ready.value):
@@ -729,7 +735,7 @@ class Bench:
             self.free_trackers.add(self.free)
             free = (requester, info["pool"])
             self.count("free")
-        decision, granted = model.step(msg, free, retries_left, req_valid, entered)
+        decision, granted = model.step(msg, free, retries_left, req_valid, entered, unsent)
         for event in model.events:
             self.count(event)
         model.events.clear()
