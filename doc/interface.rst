@@ -1466,6 +1466,12 @@ Other shared resources
      - Applied in the order they enter the pipeline, each on the row that the
        previous one left. The order among lines is free, and it decides the
        pseudo-LRU state and so the victims.
+   * - A WAY_MASK write and an allocation of its partition
+     - The allocation uses the mask in effect in the cycle of its lookup. The
+       lookup comes after the request is accepted and before its first
+       message on SNP, RSP out, DAT out or the memory read channel, so a
+       request accepted before the write takes effect whose first such
+       message comes after it can allocate, and evict, under either mask.
    * - One data buffer line
      - A buffer line serves one transaction or one I/O line request at a
        time, from its reservation until its data has left. The data sources

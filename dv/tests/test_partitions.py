@@ -1,3 +1,4 @@
+import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
@@ -284,4 +285,56 @@ class EightBackInvalidations(PartitionTest):
             assert bench.cluster(1).state(line) == I
             data = await bench.load(3, line)
             assert data & 0xFFFF_FFFF == 0xC0DE_0000 + (line & 0xFFFF), f"line {line:#x} lost its dirty data"
+        await self.finish()
+
+
+@pyuvm.test()
+class WayMaskWriteMeetsLookups(PartitionTest):
+    """Two clusters hold the lines of partition 0's two ways in one set, and
+    two ReadShared misses of that set follow each other through the filter
+    pipeline while WAY_MASK[0] moves to two empty ways. The write is swept
+    over the cycles around the lookups, so each miss either evicts a held line
+    under the old mask or allocates a free way under the new one, and the
+    reference model must follow whichever the slice did. A third ReadShared of
+    every held line then checks that the filter and the model agree on which
+    lines are still recorded."""
+
+    offsets = range(0, 18)
+
+    def prepare(self):
+        super().prepare()
+        self.passes = [self.same_set(4, set_index=60 + 2 * k, first_tag=9) for k in range(len(self.offsets))]
+        self.bench.init_lines([line for lines in self.passes for line in lines])
+
+    async def body(self):
+        bench = self.bench
+        clock = self.env.dut.clk
+
+        async def write_mask(delay, value):
+            await ClockCycles(clock, delay)
+            await bench.write_register(WAY_MASK, value)
+
+        evicted = 0
+        for offset, (first, second, x, y) in zip(self.offsets, self.passes):
+            await bench.write_register(WAY_MASK, 0x0003)
+            await bench.load(1, first)
+            await bench.load(2, second)
+            mark = self.cycle
+
+            writer = cocotb.start_soon(write_mask(offset, 0x000C))
+            misses = [bench.start(3, Op("load", x)), bench.start(4, Op("load", y))]
+            for done in misses:
+                await done.wait()
+            await writer
+            await bench.quiesce()
+            evicted += len(self.slot_victims(mark))
+
+            # every line is read once more, which forwards to a recorded holder
+            await bench.load(5, first)
+            await bench.load(5, second)
+            await bench.quiesce()
+
+        self.logger.info("%d evictions over %d passes", evicted, len(self.offsets))
+        assert evicted, "no pass evicted a line, so the old mask never met a lookup"
+        assert evicted < 2 * len(self.offsets), "every miss evicted a line, so the new mask never met a lookup"
         await self.finish()
