@@ -53,10 +53,8 @@ package mhn_trk_pkg;
     logic                     bind_line;
     logic [DB_LINE_W-1:0]     bind_target;
     snp_op_e                  snoop_op;
-    logic [CLUSTERS-1:0]      snoop_targets;
     logic                     fwd_home;
     logic                     owner_valid;
-    logic [CLUSTER_W-1:0]     owner;
     logic                     line_valid;
     logic [DB_LINE_W-1:0]     line;
     logic                     read_direct;
@@ -95,6 +93,25 @@ package mhn_trk_pkg;
       end
     end
     return index;
+  endfunction
+
+  // lowest set bit, found through a prefix OR rather than an increment
+  function automatic logic [TRACKERS-1:0] lowest_tracker(input logic [TRACKERS-1:0] vector);
+    logic [TRACKERS-1:0] seen;
+    seen = vector;
+    for (int unsigned shift = 1; shift < TRACKERS; shift = shift * 2) begin
+      seen = seen | (seen << shift);
+    end
+    return vector & ~(seen << 1);
+  endfunction
+
+  function automatic logic [ENTRIES-1:0] lowest_entry(input logic [ENTRIES-1:0] vector);
+    logic [ENTRIES-1:0] seen;
+    seen = vector;
+    for (int unsigned shift = 1; shift < ENTRIES; shift = shift * 2) begin
+      seen = seen | (seen << shift);
+    end
+    return vector & ~(seen << 1);
   endfunction
 
   function automatic logic [TXN_W-1:0] entry_hid(input logic [ENTRY_W-1:0] entry);
