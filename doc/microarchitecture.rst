@@ -451,15 +451,26 @@ Snoop-filter pipeline
      - Tag match, partition way mask, victim choice, back-invalidation CAM
        check, decision and next row.
    * - S3
-     - SECDED encode, row into the write queue, result to the tracker.
+     - SECDED encode, row into its bank or the write queue, result to the
+       tracker.
 
 Every lookup writes its whole row, because the macros have no write mask and
-the pseudo-LRU bits change on every hit. Writes wait in the write queue and
-drain into any bank that is not being read in that cycle. A lookup whose set
-is in the write queue reads it from there, which frees its bank for a drain.
-S0 stops issuing only when the write queue is full. The init walk writes one
-row in each of the four banks per cycle. The debug read for the trace
-snapshot enters at S0 like a lookup and is dropped after S1.
+the pseudo-LRU bits change on every hit. The banks take one row write per
+cycle, into a bank that S0 does not read in that cycle. The row of S3 is
+written directly when its bank is free. Otherwise it waits in the write queue
+(four entries), and a queued row drains in a later cycle in which its bank is
+free and S3 does not write. A lookup whose set is in the write queue takes the
+row from there and skips the read. That entry drains in the same cycle, so
+the row is read out through the one mux of the drain. A direct write drops an
+older queued row of the same set, and a queued row of the set that S3 writes
+is replaced by the newer one.
+
+Only the S3 row can enter the queue, and only in a cycle in which S0 issues,
+so S0 issues while the queue has a free entry. The init walk writes one row in
+each of the four banks per cycle. The debug read for the trace snapshot
+enters at S0 like a lookup and is dropped after S1. An uncorrectable way is
+dropped by clearing its state, and its tag and presence are written back as
+they were read.
 
 Data buffer
 -----------

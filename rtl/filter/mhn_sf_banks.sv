@@ -14,37 +14,34 @@ module mhn_sf_banks
     input  logic    [SF_ROW_ADDR_W-1:0] read_row_addr,
     output sf_row_t [     SF_BANKS-1:0] read_row,
 
-    // write queue drain
-    input logic                        drain_valid,
-    input logic    [    SF_BANK_W-1:0] drain_bank,
-    input logic    [SF_ROW_ADDR_W-1:0] drain_row_addr,
-    input sf_row_t                     drain_row
+    // row write from the write queue
+    input logic                        write_valid,
+    input logic    [    SF_BANK_W-1:0] write_bank,
+    input logic    [SF_ROW_ADDR_W-1:0] write_row_addr,
+    input sf_row_t                     write_row
 );
 
+  // Every bank takes the same write row. It is all zero during the init walk,
+  // and the all-zero word is a valid codeword, so an empty row needs no encoder.
   for (genvar bank = 0; bank < SF_BANKS; bank++) begin : g_bank
     logic read_here;
-    logic drain_here;
+    logic write_here;
     logic enable;
     logic write;
     logic [SF_ROW_ADDR_W-1:0] addr;
-    sf_row_t wdata;
 
     assign read_here = read_valid && (read_bank == SF_BANK_W'(bank));
-    assign drain_here = drain_valid && (drain_bank == SF_BANK_W'(bank));
-    assign enable = init_valid || read_here || drain_here;
+    assign write_here = write_valid && (write_bank == SF_BANK_W'(bank));
+    assign enable = init_valid || read_here || write_here;
     assign write = !read_here;
 
-    // the all-zero word is a valid codeword, so an empty row needs no encoder
     always_comb begin
       if (init_valid) begin
-        addr  = init_row_addr;
-        wdata = '0;
+        addr = init_row_addr;
       end else if (read_here) begin
-        addr  = read_row_addr;
-        wdata = '0;
+        addr = read_row_addr;
       end else begin
-        addr  = drain_row_addr;
-        wdata = drain_row;
+        addr = write_row_addr;
       end
     end
 
@@ -56,7 +53,7 @@ module mhn_sf_banks
         .enable(enable),
         .write (write),
         .addr  (addr),
-        .wdata (wdata),
+        .wdata (write_row),
         .rdata (read_row[bank])
     );
   end

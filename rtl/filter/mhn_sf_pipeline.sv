@@ -70,8 +70,10 @@ module mhn_sf_pipeline
   logic s3_row_write_q;
   sf_row_errors_t s3_errors_q;
 
-  // S0 arbitration: every op in S1 to S3 may still add a write queue entry
-  // and a ras record, so room is kept for all of them
+  // S0 arbitration
+  // Only the op in S3 can add a write queue entry in this cycle, and only when
+  // this cycle's S0 op takes its bank, so one free entry is enough. Every op in
+  // S1 to S3 may still add a ras record, so room is kept for all of them.
   logic [1:0] inflight_s0;
   logic wq_room_s0;
   logic ras_room_s0;
@@ -82,7 +84,7 @@ module mhn_sf_pipeline
   logic [SF_RAS_COUNT_W-1:0] ras_count;
 
   assign inflight_s0 = 2'(s1_op_q.valid) + 2'(s2_op_q.valid) + 2'(s3_op_q.valid);
-  assign wq_room_s0 = (32'(wq_count) + 32'(inflight_s0)) < SF_WQ_DEPTH;
+  assign wq_room_s0 = (32'(wq_count) < SF_WQ_DEPTH);
   assign ras_room_s0 = (32'(ras_count) + 32'(inflight_s0)) < SF_RAS_DEPTH;
   assign issue_open_s0 = init_done_q && wq_room_s0 && ras_room_s0;
 
@@ -105,7 +107,8 @@ module mhn_sf_pipeline
   // S0 row source, newest first: an op in S1 (taken from S3 when this op is
   // in S2), an op in S2 (taken from S3 in S1), the op in S3 or the write
   // queue (captured now), else the bank. An op in S3 that writes nothing left
-  // the row as the queue or the bank holds it, so the row is read there.
+  // the row as the queue or the bank holds it, so the row is read there. A
+  // write queue entry that is found drains in the same cycle.
   logic [SF_SET_W-1:0] s0_set;
   logic s0_match_s1;
   logic s0_match_s2;
@@ -153,11 +156,10 @@ module mhn_sf_pipeline
   // banks and write queue
   sf_row_t [SF_BANKS-1:0] bank_rows;
   logic [SF_BANKS-1:0] bank_read_s0;
-  logic drain_valid;
-  logic [SF_BANK_W-1:0] drain_bank;
-  logic [SF_ROW_ADDR_W-1:0] drain_row_addr;
-  sf_row_t drain_row;
-  logic wq_push;
+  logic write_valid;
+  logic [SF_BANK_W-1:0] write_bank;
+  logic [SF_ROW_ADDR_W-1:0] write_row_addr;
+  sf_row_t write_row;
 
   assign bank_read_s0 = s0_read ? (SF_BANKS'(1) << set_bank(s0_set)) : '0;
 
@@ -169,26 +171,27 @@ module mhn_sf_pipeline
       .read_bank     (set_bank(s0_set)),
       .read_row_addr (set_row(s0_set)),
       .read_row      (bank_rows),
-      .drain_valid   (drain_valid),
-      .drain_bank    (drain_bank),
-      .drain_row_addr(drain_row_addr),
-      .drain_row     (drain_row)
+      .write_valid   (write_valid),
+      .write_bank    (write_bank),
+      .write_row_addr(write_row_addr),
+      .write_row     (write_row)
   );
 
   mhn_sf_write_queue u_write_queue (
       .clk           (clk),
       .rst_n         (rst_n),
-      .push_valid    (wq_push),
-      .push_set      (line_set(s3_op_q.req.line_addr)),
-      .push_row      (s3_row_encoded),
+      .s3_write_valid(s3_row_write_q),
+      .s3_write_set  (line_set(s3_op_q.req.line_addr)),
+      .s3_write_row  (s3_row_encoded),
+      .search_valid  (s0_op.valid),
       .search_set    (s0_set),
       .search_hit    (s0_wq_hit),
       .search_row    (s0_wq_row),
       .bank_busy     (bank_read_s0),
-      .drain_valid   (drain_valid),
-      .drain_bank    (drain_bank),
-      .drain_row_addr(drain_row_addr),
-      .drain_row     (drain_row),
+      .write_valid   (write_valid),
+      .write_bank    (write_bank),
+      .write_row_addr(write_row_addr),
+      .write_row     (write_row),
       .count         (wq_count)
   );
 
@@ -318,13 +321,11 @@ module mhn_sf_pipeline
     end
   end
 
-  // S3 encode, write queue and results
+  // S3 encode, row write and results
   mhn_sf_row_encode u_row_encode (
       .plain(s3_row_q),
       .row  (s3_row_encoded)
   );
-
-  assign wq_push = s3_row_write_q;
 
   always_comb begin
     sf_trk_result = '0;

@@ -28,8 +28,9 @@ module mhn_sf_pipeline_chk
     input logic s0_lookup_issue,
     input logic s0_debug_issue,
     input logic [SF_BANKS-1:0] bank_read_s0,
-    input logic drain_valid,
-    input logic [SF_BANK_W-1:0] drain_bank,
+    input logic write_valid,
+    input logic [SF_BANK_W-1:0] write_bank,
+    input sf_row_t write_row,
     input logic wq_push,
     input logic [SF_WQ_COUNT_W-1:0] wq_count,
     input logic [SF_WQ_DEPTH-1:0] wq_valid,
@@ -83,7 +84,7 @@ module mhn_sf_pipeline_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(s0_lookup_issue && s0_debug_issue));
 
   // banks are single-port
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) drain_valid |-> !bank_read_s0[drain_bank]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) write_valid |-> !bank_read_s0[write_bank]);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(bank_read_s0));
 
@@ -110,6 +111,9 @@ module mhn_sf_pipeline_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 32'(wq_count) <= SF_WQ_DEPTH);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !sf_init_done |-> (wq_valid == '0));
+
+  // the init walk writes empty rows
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !sf_init_done |-> (write_row == '0));
 
   // error records never overflow their queue
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s3_error_q |-> ras_push_ready);
@@ -170,9 +174,10 @@ bind mhn_sf_pipeline mhn_sf_pipeline_chk u_sf_pipeline_chk (
     .s0_lookup_issue(s0_lookup_issue),
     .s0_debug_issue(s0_debug_issue),
     .bank_read_s0(bank_read_s0),
-    .drain_valid(drain_valid),
-    .drain_bank(drain_bank),
-    .wq_push(wq_push),
+    .write_valid(write_valid),
+    .write_bank(write_bank),
+    .write_row(write_row),
+    .wq_push(u_write_queue.push),
     .wq_count(wq_count),
     .wq_valid(u_write_queue.valid_q),
     .wq_set(u_write_queue.set_q),

@@ -4,7 +4,7 @@ package mhn_sf_pkg;
 
   localparam int unsigned SF_CODE_W = SF_ECC_W + SF_ENTRY_W;
   localparam int unsigned SF_ROW_ADDR_W = SF_SET_W - SF_BANK_W;
-  localparam int unsigned SF_WQ_DEPTH = 8;
+  localparam int unsigned SF_WQ_DEPTH = 4;
   localparam int unsigned SF_WQ_COUNT_W = $clog2(SF_WQ_DEPTH + 1);
   localparam int unsigned SF_RAS_DEPTH = 4;
   localparam int unsigned SF_RAS_COUNT_W = $clog2(SF_RAS_DEPTH + 1);

@@ -23,8 +23,14 @@ module mhn_sf_row_decode
         .uncorrected   (errors.uncorrected[way])
     );
 
-    // an uncorrectable way is dropped
-    assign plain.entries[way] = errors.uncorrected[way] ? '0 : corrected_entry;
+    // An uncorrectable way is dropped by clearing its state alone, because
+    // nothing reads the tag or presence of an invalid way.
+    always_comb begin
+      plain.entries[way] = corrected_entry;
+      if (errors.uncorrected[way]) begin
+        plain.entries[way].state = DIR_I;
+      end
+    end
   end
 
 endmodule
