@@ -133,17 +133,6 @@ module mhn_snoop_acks
     end
   end
 
-  // cluster bits the lanes and a forced writeback clear, decoded once for every entry
-  logic [1:0][CLUSTERS-1:0] lane_clear;
-  logic [CLUSTERS-1:0] forced_clear;
-
-  always_comb begin
-    for (int lane = 0; lane < 2; lane++) begin
-      lane_clear[lane] = CLUSTERS'(1) << lane_src_q[lane];
-    end
-    forced_clear = CLUSTERS'(1) << ing_snp_forced_wb_i2.cluster;
-  end
-
   // acknowledgment table
   for (genvar index = 0; index < ACK_ENTRIES; index++) begin : g_entry
     localparam logic [ACK_INDEX_W-1:0] INDEX = ACK_INDEX_W'(index);
@@ -159,13 +148,10 @@ module mhn_snoop_acks
     always_comb begin
       base = entry_q[index];
 
-      // A new request marks the entry in flight until its search has answered.
-      // Its pending bits are already clear, and the other fields are read only
-      // once the commit has set snooped and loaded them all, so they are kept.
+      // a new request resets the flags until its search has answered
       if (accept_valid && accept_index.known && (accept_index.index == INDEX)) begin
+        base = '0;
         base.in_flight = 1'b1;
-        base.snooped = 1'b0;
-        base.data_pending = 1'b0;
       end
       if (commit.valid && commit_index.known && (commit_index.index == INDEX)) begin
         base = '0;
@@ -187,7 +173,7 @@ module mhn_snoop_acks
       entry_next = base;
       for (int lane = 0; lane < 2; lane++) begin
         if (lane_ack[lane] && (lane_index[lane].index == INDEX)) begin
-          clear |= lane_clear[lane];
+          clear[lane_src_q[lane]] = 1'b1;
           if (lane_opcode_q[lane] == RSPI_FWD_ACK_MISS) begin
             entry_next.fwd_miss = 1'b1;
           end
@@ -198,7 +184,7 @@ module mhn_snoop_acks
         end
       end
       if (forced_hit) begin
-        clear |= forced_clear;
+        clear[ing_snp_forced_wb_i2.cluster] = 1'b1;
       end
       entry_next.pending = base.pending & ~clear;
 
