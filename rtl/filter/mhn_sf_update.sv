@@ -44,7 +44,6 @@ module mhn_sf_update
   logic done;
   logic [SF_WAY_W-1:0] target_way;
   logic target_found;
-  sf_entry_t target_entry;
   logic [SF_PLRU_W-1:0] plru_next;
   dir_decision_t table_decision;
 
@@ -145,21 +144,20 @@ module mhn_sf_update
       .plru_next  (plru_next)
   );
 
-  // next row, with the target way rewritten
+  // next row
   always_comb begin
-    target_entry = '0;
-    if (table_decision.state_after != DIR_I) begin
-      target_entry.tag = tag;
-      target_entry.state = table_decision.state_after;
-      target_entry.presence = table_decision.presence_after;
+    row_next = row;
+    if (done) begin
+      row_next.plru = plru_next;
+      if (hit || allocate) begin
+        row_next.entries[target_way] = '0;
+        if (table_decision.state_after != DIR_I) begin
+          row_next.entries[target_way].tag = tag;
+          row_next.entries[target_way].state = table_decision.state_after;
+          row_next.entries[target_way].presence = table_decision.presence_after;
+        end
+      end
     end
-  end
-
-  assign row_next.plru = done ? plru_next : row.plru;
-
-  for (genvar way = 0; way < SF_WAYS; way++) begin : g_next
-    assign row_next.entries[way] = (done && target_found && (target_way == SF_WAY_W'(way))) ?
-        target_entry : row.entries[way];
   end
 
   // a lookup that changes nothing still writes back a row it corrected, and a
