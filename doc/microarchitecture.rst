@@ -886,3 +886,34 @@ cells, worst slack 854.4 ps), but with it ``test_random`` RandomMixed seed
 3917 failed in the reference model, a forced WriteBack being classified
 against an Atomic with no Invalidate outstanding to its cluster. The cause
 was not found, so the register is not in the RTL.
+
+``make synth-unit UNIT=<module>`` synthesizes one unit alone and flat, from the
+same configuration and constraints, so every port of the unit carries 0.9 ns
+of input or output delay. The filter pipeline and the snoop unit measure as
+follows on the current RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Unit
+     - Cells
+     - Worst setup slack (ps)
+     - Failing endpoints
+   * - ``mhn_sf_pipeline``
+     - 78,214
+     - 226.6
+     - 0
+   * - ``mhn_snoop``
+     - 40,111
+     - 414.3
+     - 0
+
+The worst path of the filter pipeline runs from the ``reg_sf_way_masks``
+input through the victim choice to the ``sf_bi_evict`` output. In the slice
+the way masks come straight from register flops and the back-invalidation
+engine registers the eviction after a slot decode, so most of the 1.8 ns of
+port delay is returned to this path there. The worst
+path of the snoop unit runs from ``ing_snp_inv_query_i2`` through the
+acknowledgment table to ``snp_ing_inv_pending_i2``, the Invalidate check that
+ingress makes in I2 and that the ingress timing above covers.
