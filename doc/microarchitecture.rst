@@ -553,6 +553,13 @@ its context is read from the RAM, and then enters a three-entry queue to the
 buffer. ``m_axi_rready`` is low while that queue has no place for the beat
 and the one registered before it, or while the error queue is full.
 
+The B port is registered before the per-ID tables, so ``m_axi_bvalid`` drives
+one flop and ``m_axi_bready`` stays high. A write completes in the cycle after
+its B handshake. In that cycle its ID is freed, the writes and reads that wait
+for it are released, the poison table is updated, and the B of a WriteUnique
+is passed on. An R beat's ID is decoded in the cycle it arrives, because that
+path has slack left in the unit synthesis below.
+
 The poison table is a CAM of eight lines. A failed write enters it unless
 its line is already there, and a successful write whose strobes cover the
 line removes it. A failed write that finds the table full is logged as
@@ -663,10 +670,13 @@ Records that name a home txn_id are completed from a table kept by the trace.
 The tracker accept record writes the line, the partition and a given bit, the
 lookup result from the filter pipeline writes the states, and a filter
 eviction writes a slot's line, partition and victim state. Partition, states
-and the given bit are flops read in the first trace stage. The lines are kept
-in five 1R1W copies, one for each of RSP in lane 0, lane 1, DAT in, RSP out and
-DAT out, which ask with the home txn_id in the handshake cycle and get the line
-with the tap. An RSP out and a DAT out ask with the tracker that sends them
+and the given bit are flops read in the first trace stage. The accept record
+writes the states as I, so they read as I until the lookup result arrives.
+The lines are kept in five 1R1W copies, one for each of RSP in lane 0, lane 1,
+DAT in, RSP out and DAT out, which ask with the home txn_id in the handshake
+cycle and get the line with the tap. The copies are kept because each macro
+has one read port, and a flop array would need a 128-entry, 42-bit mux for
+every reader. An RSP out and a DAT out ask with the tracker that sends them
 rather than the home txn_id on the port, which is 0xFF for a Nack, a Comp and
 AtomicData. A memory write reads its transaction's partition and states from
 the table when it is handed to the memory master, and keeps them in its write
@@ -693,8 +703,20 @@ Capture then takes two stages.
        are written.
 
 The FIFO has 32 lanes of two rows (64 records) in flops. The drain takes the
-two records at the head, which is always at an even position, and writes them
-as one buffer row. The trigger condition is compared on those two records, so
+two records at the head, which is always at an even position, so the head is
+kept as a pair index and the pair is read through one mux. It writes them as
+one buffer row, and a single record with its pad ends capture and clears the
+pointers.
+
+A staged record is narrower than the record. A snoop carries no data, so its
+targets travel in the hash bits with a flag, and the other records drop their
+targets, which are 0. Only the low 8 bits of the timestamp are kept. The
+drain rebuilds a timestamp from the stamp of the records being written in the
+same cycle, which holds because a record that is not alone at the head leaves
+the FIFO within about 40 cycles (32 pairs ahead of it and the two-cycle wait
+for a REQ flag). The head can wait alone for a partner without bound, so its
+full stamp is kept in a register, loaded when a record is written into an
+empty FIFO and, after a pop, from the record that becomes the head. The trigger condition is compared on those two records, so
 only two comparators are needed and the trigger index is that of a written
 record. A REQ record whose flag has not arrived holds the drain for at most two
 cycles, and only when the FIFO has nearly run dry.
@@ -740,11 +762,13 @@ RAM mapping
        build option.
    * - Trace lines by home txn_id
      - Five copies of ``TRACKERS`` by 42 bits, 1R1W
-     - One ``fakeregfile_128x64`` each at full size, flops for
+     - Four ``fakeregfile_32x46`` each at full size, flops for
        ``MHN_SMALL``. The eight slot lines are flops.
    * - Trace snapshot entries
-     - ``HOME_IDS`` / 2 rows of two entries, 1R1W
-     - Flops.
+     - ``HOME_IDS`` / 2 rows of two 30-bit entries, 1R1W
+     - One ``fakeregfile_128x64`` at full size, two ``fakeregfile_32x46``
+       for ``MHN_SMALL``. The array is just under the flop limit, but its
+       write enables and read mux in flops cost more than a macro.
    * - Memory read contexts
      - 128 by 73 bits (64 with ``MHN_SMALL``), 1R1W
      - Eight ``fakeregfile_32x46`` at full size, four for ``MHN_SMALL``.
@@ -880,17 +904,26 @@ arrives. Most of the flops sat in the memory master's 128 read contexts
 (19,840), the tracker entries (15,744), the filter bank wrappers (14,968) and
 the trace staging array (8,960).
 
-The B port must be registered before the tables. A memory master with that
-register met 3.0 ns alone (``make synth-unit UNIT=mhn_mem_master``, 53,123
-cells, worst slack 854.4 ps), but with it ``test_random`` RandomMixed seed
-3917 failed in the reference model, a forced WriteBack being classified
-against an Atomic with no Invalidate outstanding to its cluster. The cause
-was not found, so the register is not in the RTL.
+The memory master was synthesized alone after its read contexts were reduced
+(``make synth-unit UNIT=mhn_mem_master``, flat, with the port delays of the
+SDC on every port of the unit). With the B port used unregistered it had 55,209
+cells and a worst setup slack of 830.8 ps, so the failure above is not seen in
+the unit alone. With the B port registered it has 53,123 cells and a worst
+setup slack of 854.4 ps. Neither has a failing endpoint. The worst path runs
+from ``trk_mem_wr_valid`` to ``mem_trc_wr_hid``, every path from the R port has
+at least 1,434.0 ps of slack, and the B port drives only its register.
 
-``make synth-unit UNIT=<module>`` synthesizes one unit alone and flat, from the
-same configuration and constraints, so every port of the unit carries 0.9 ns
-of input or output delay. The filter pipeline and the snoop unit measure as
-follows on the current RTL.
+The trace alone meets 3.0 ns (``make synth-unit UNIT=mhn_trace``, 106,939
+cells, worst slack 484.8 ps, no failing endpoint). Its worst paths start at
+unit ports, from the write home txn_id of the memory master to the write note
+and from the taps to the S2 position registers, so each carries 900 ps of
+input delay that a flop in the neighbouring unit does not have. On the
+trace RTL as it stood before the head pair read, the snapshot macro and the
+narrower staged record, the same target gave 168,826 cells and 455.3 ps.
+
+The filter pipeline and the snoop unit alone (``make synth-unit
+UNIT=mhn_sf_pipeline`` and ``make synth-unit UNIT=mhn_snoop``) measure as
+follows.
 
 .. list-table::
    :header-rows: 1
@@ -913,7 +946,7 @@ The worst path of the filter pipeline runs from the ``reg_sf_way_masks``
 input through the victim choice to the ``sf_bi_evict`` output. In the slice
 the way masks come straight from register flops and the back-invalidation
 engine registers the eviction after a slot decode, so most of the 1.8 ns of
-port delay is returned to this path there. The worst
-path of the snoop unit runs from ``ing_snp_inv_query_i2`` through the
-acknowledgment table to ``snp_ing_inv_pending_i2``, the Invalidate check that
-ingress makes in I2 and that the ingress timing above covers.
+port delay is returned to this path there. The worst path of the snoop unit
+runs from ``ing_snp_inv_query_i2`` through the acknowledgment table to
+``snp_ing_inv_pending_i2``, the Invalidate check that ingress makes in I2 and
+that the ingress timing above covers.

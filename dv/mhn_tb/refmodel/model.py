@@ -1,8 +1,10 @@
 import collections
+import copy
+import itertools
 import logging
 
 from .admission import Admission, IO_REQUESTER
-from .directory import DirState, SnoopFilter, bits
+from .directory import ALL_WAYS, DirState, SnoopFilter, bits
 from .iosplit import apply_write, beats, split
 from .protocol import Grant, Kind, MEM_NOW, Snoop, atomic_apply, back_invalidation, decide
 from .transaction import (FORCED, FWD_CLEAN, FWD_DIRTY, FWD_MISS, INV_ACK, NO_HID, PENDING, SLOT_BASE,
@@ -16,9 +18,9 @@ REQ_OPCODES = 7
 AMO_OPS = 10
 OKAY = 0
 
-# A WriteBack and the Invalidate it may answer can cross inside ingress. Over
-# this many cycles between the REQ handshake and the snoop being presented
-# both the forced and the chained outcome are legal.
+# A WriteBack that moves on REQ at most this many cycles before a snoop is
+# first presented is too late for that snoop's search of the chain
+# (interface, WriteBacks waiting in the chain).
 CROSSING = 4
 
 
@@ -104,6 +106,8 @@ class SliceModel:
         self.counts = collections.Counter()
         self.credited_seen = collections.Counter()
         self.presented = {}
+        self.mask_changes = []
+        self.unsettled = {}
 
     def fail(self, text):
         message = f"model @{self.cycle}: {text}"
@@ -138,7 +142,8 @@ class SliceModel:
     def set_allowance(self, allowance):
         self.admission.allowance = allowance
 
-    def set_way_mask(self, partition, mask):
+    def set_way_mask(self, partition, mask, cycle=None):
+        self.mask_changes.append((self.cycle if cycle is None else cycle, partition, self.filter.way_masks[partition]))
         self.filter.way_masks[partition] = mask
 
     def set_cap(self, partition, cap):
@@ -472,8 +477,9 @@ class SliceModel:
         if fate == "refused" and getattr(txn, "assumed_forced", None) is not None:
             self.fail(f"{txn.assumed_forced.describe()} was granted before the answer of cluster "
                       f"{txn.requester}, whose WriteBack {txn.txn_id:#x} was refused")
-        if fate == "accepted" and getattr(txn, "crossed_late", False):
-            self.fail(f"{txn.describe()} was accepted before the Invalidate to its source, so it should have stood in")
+        if fate == "accepted" and getattr(txn, "maybe_forced", None) is not None:
+            self.fail(f"{txn.describe()} was taken as voluntary although the Invalidate of "
+                      f"{txn.maybe_forced.describe()} named its source")
         record = self._line(txn.line)
         if fate in ("refused", "forced") and txn in record.chain:
             record.chain.remove(txn)
@@ -695,9 +701,7 @@ class SliceModel:
                     self.replays.append(txn)
                     return
             txn.before = before
-            way, evicted = self.filter.lookup(record.line, txn.partition, decision.after, decision.allocate)
-            if evicted is not None:
-                self._evict(txn, evicted, cycle)
+            self._filter_lookup(record, txn, decision, cycle)
         txn.decision = decision
         if decision.snoop is not None:
             txn.answers = {c: PENDING for c in bits(decision.targets)}
@@ -707,7 +711,7 @@ class SliceModel:
         self._emit("active", cycle, txn)
         self._try_retire(record, txn, cycle)
 
-    def _evict(self, txn, evicted, cycle):
+    def _evict(self, txn, evicted, cycle, run=True):
         victim_line, victim_entry = evicted
         slot = Txn(self.seq, Kind.BACK_INVALIDATE, 17, NO_HID, victim_line << 6, cycle)
         self.seq += 1
@@ -728,7 +732,111 @@ class SliceModel:
         victim.chain.appendleft(slot)
         self.note(f"eviction of line {victim_line:#x} ({victim_entry}) by {txn.describe()}")
         self._emit("evict", cycle, slot)
-        self._run(victim)
+        if run:
+            self._run(victim)
+        else:
+            self._advance(victim, cycle)
+        return slot
+
+    # way mask writes that meet a lookup
+
+    def _masks_for(self, txn):
+        """Way masks that the lookup of an allocating request may have used:
+        the one in effect now and the one before every write of its
+        partition's mask since the request moved on REQ (interface, Other
+        shared resources, a WAY_MASK write and an allocation)."""
+        masks = [self.filter.mask(txn.partition)]
+        for cycle, partition, old in reversed(self.mask_changes):
+            if cycle <= txn.cycle:
+                break
+            if partition == txn.partition and (old or ALL_WAYS) not in masks:
+                masks.append(old or ALL_WAYS)
+        return masks
+
+    def _filter_lookup(self, record, txn, decision, cycle):
+        """Apply the lookup to the filter. When the mask it used is not known
+        and the masks give different victims, the set's row before it is kept
+        so that a later slot event can settle the choice."""
+        index = self.filter.set_index(record.line)
+        row = self.filter.row(record.line)
+        masks = self._masks_for(txn) if decision.allocate else [None]
+        outcomes = [copy.deepcopy(row).apply(record.line, decision.after, decision.allocate, mask)[1]
+                    for mask in masks if mask is not None]
+        pending = self.unsettled.get(index)
+        if pending is None and len({victim[0] if victim else None for victim in outcomes}) > 1:
+            pending = self.unsettled[index] = {"row": copy.deepcopy(row), "steps": []}
+        # no eviction first, because a slot that the slice made shows itself on SNP
+        choice = next((k for k, victim in enumerate(outcomes) if victim is None), 0)
+        mask = masks[choice] if masks[choice] is not None else self.filter.mask(txn.partition)
+        _, evicted = row.apply(record.line, decision.after, decision.allocate, mask)
+        slot = self._evict(txn, evicted, cycle) if evicted is not None else None
+        if pending is not None:
+            pending["steps"].append({"txn": txn, "line": record.line, "after": decision.after,
+                                     "allocate": decision.allocate, "masks": masks, "choice": choice, "slot": slot})
+
+    def _settle_masks(self, line, cycle):
+        """A slot event names a line that no slot holds: take the mask choices,
+        and the order of the set's lookups (free among lines, Other shared
+        resources), under which one of them evicts it, keeping every slot that
+        has already acted. Returns whether anything changed."""
+        index = self.filter.set_index(line)
+        pending = self.unsettled.get(index)
+        if pending is None or len(pending["steps"]) > 5:
+            return False
+        current = [(step, step["choice"]) for step in pending["steps"]]
+        for order in itertools.permutations(pending["steps"]):
+            for choices in itertools.product(*[range(len(step["masks"])) for step in order]):
+                trial = list(zip(order, choices))
+                if trial == current:
+                    continue
+                row = copy.deepcopy(pending["row"])
+                victims = []
+                for step, choice in trial:
+                    mask = step["masks"][choice]
+                    if mask is None:
+                        mask = self.filter.mask(step["txn"].partition)
+                    victims.append(row.apply(step["line"], step["after"], step["allocate"], mask)[1])
+                if not any(victim is not None and victim[0] == line for victim in victims):
+                    continue
+                if any(self._slot_acted(step["slot"]) and (victim is None or victim[0] != step["slot"].line)
+                       for (step, _), victim in zip(trial, victims)):
+                    continue
+                self.note(f"lookups of set {index:#x} taken in another order or under another way mask")
+                self.filter.sets[index] = row
+                pending["steps"] = list(order)
+                for (step, choice), victim in zip(trial, victims):
+                    step["choice"] = choice
+                    old = step["slot"]
+                    if old is not None and victim is not None and old.line == victim[0]:
+                        continue
+                    if old is not None:
+                        self._drop_slot(old, run=old.line != line)
+                    if victim is not None:
+                        step["slot"] = self._evict(step["txn"], victim, cycle, run=victim[0] != line)
+                    else:
+                        step["slot"] = None
+                return True
+        return False
+
+    @staticmethod
+    def _slot_acted(slot):
+        return slot is not None and (slot.hid is not None or slot.outputs > 0)
+
+    def _drop_slot(self, slot, run=True):
+        record = self._line(slot.line)
+        if record.active is slot:
+            record.active = None
+        if slot in record.chain:
+            record.chain.remove(slot)
+        if slot in self.serial[slot.line]:
+            self.serial[slot.line].remove(slot)
+        slot.retired = True
+        self.slots_busy -= 1
+        self.note(f"slot for line {slot.line:#x} was not made")
+        if run:
+            self._run(record)
+        else:
+            self._advance(record, self.cycle)
 
     def _slot_event(self, record, hid, cycle):
         """The slot that an event with a slot home txn_id belongs to, or None to hold it."""
@@ -742,6 +850,8 @@ class SliceModel:
             return active
         slot = next((txn for txn in record.chain if txn.is_slot), None)
         if slot is None:
+            if self._settle_masks(record.line, cycle):
+                return self._slot_event(record, hid, cycle)
             return None
         if active is not None and not active.retired and slot.ambiguous_with is active:
             self._replay_behind(record, slot)
@@ -906,9 +1016,16 @@ class SliceModel:
                 self.fail(f"forward for {txn.describe()} with fwd_home {msg.fwd_home}")
             if not msg.fwd_home and (msg.fwd_cluster != txn.requester or msg.fwd_txn_id != txn.txn_id):
                 self.fail(f"forward for {txn.describe()} names cluster {msg.fwd_cluster} txn {msg.fwd_txn_id:#x}")
+        unsent = getattr(txn, "forced_unsent", 0) & ~msg.targets
+        if unsent:
+            self.fail(f"SNP {msg.targets:#06x} of {txn.describe()} leaves out {unsent:#06x}, "
+                      f"whose WriteBack was pulled as forced")
+        txn.forced_unsent = 0
         txn.snooped |= msg.targets
         txn.snoop_cycle = cycle
         txn.snoop_presented = presented
+        if txn.first_presented is None:
+            txn.first_presented = presented
         txn.outputs += 1
         if txn.first_output is None:
             txn.first_output = cycle
@@ -921,12 +1038,26 @@ class SliceModel:
         return True
 
     def _crossed_presented(self, txn, cluster, presented):
-        """A WriteBack that arrived while this Invalidate waited on SNP is
-        already its forced answer, and the cluster drops the Invalidate."""
+        """A WriteBack that arrived while this Invalidate waited on SNP, or
+        that crossed its dispatch, is already its forced answer, and the
+        cluster drops the Invalidate."""
         if txn.answers.get(cluster) != FORCED:
             return False
-        return any(wb.kind == Kind.WRITE_BACK and wb.line == txn.line and wb.cycle >= presented
-                   and wb.fate != "refused" for wb in self.by_key_all(cluster))
+        return any(wb.kind == Kind.WRITE_BACK and wb.line == txn.line and wb.fate != "refused"
+                   and (wb.cycle >= presented or wb.forced_for is txn)
+                   for wb in self.by_key_all(cluster))
+
+    @staticmethod
+    def _first_presented(record, txn):
+        if txn.first_presented is not None:
+            return txn.first_presented
+        cycles = [cycle for cycle, msg in record.presented if txn.hid is not None and msg.txn_id == txn.hid]
+        return min(cycles, default=None)
+
+    @staticmethod
+    def _invalidate_presented(record, txn, cluster):
+        return any(msg.opcode == Snoop.INVALIDATE and msg.targets >> cluster & 1 and msg.txn_id == txn.hid
+                   for _, msg in record.presented)
 
     def _settle_slot_behind(self, record, txn):
         for other in record.chain:
@@ -934,19 +1065,19 @@ class SliceModel:
                 other.ambiguous_with = None
 
     def _forced_by_snoop(self, record, cluster, presented):
-        """A WriteBack waiting for the Invalidate now sent to its source was
-        either refused (its re-send will answer) or crossed the dispatch and is
-        the forced answer; a WriteBack accepted well before would have stood in."""
+        """A WriteBack waiting for the Invalidate now presented to its source
+        was either refused (its re-send will answer) or is the forced answer,
+        however long before the presentation it moved on REQ (interface,
+        WriteBack classification)."""
         for wb in list(record.chain):
             target = getattr(wb, "crossing", None)
             if wb.kind != Kind.WRITE_BACK or wb.requester != cluster or target is None:
                 continue
             record.chain.remove(wb)
             wb.maybe_forced = target
-            wb.crossed_late = wb.cycle + CROSSING < presented
-            if wb.fate == "accepted" and wb.crossed_late:
-                self.fail(f"{wb.describe()} was accepted before the Invalidate of {target.describe()} "
-                          f"went to {cluster}, so it should have stood in")
+            if wb.fate == "accepted":
+                self.fail(f"{wb.describe()} was taken as voluntary although the Invalidate of "
+                          f"{target.describe()} presented at {presented} names {cluster}")
 
     def _bind(self, txn, hid, cycle=None):
         if hid == NO_HID:
@@ -1022,10 +1153,16 @@ class SliceModel:
                           f"held by {target.describe()}")
             already = target.answers.get(c, 0) == FORCED and (
                 getattr(wb, "forced_for", None) is target or getattr(wb, "assumed_forced", None) is target)
-            if not already and (target.answers.get(c, 0) is not PENDING or not target.snooped >> c & 1):
+            sent = target.snooped >> c & 1 or self._invalidate_presented(record, target, c)
+            d = target.decision
+            queued = d is not None and d.snoop == Snoop.INVALIDATE and d.targets >> c & 1
+            if not already and (target.answers.get(c, 0) is not PENDING or not (sent or queued)):
                 self.fail(f"forced {wb.describe()} answers {target.describe()}, which has no Invalidate outstanding to {c}")
+            if not already and not sent:
+                target.forced_unsent = getattr(target, "forced_unsent", 0) | 1 << c
             target.answers[c] = FORCED
             target.touch(wb.cycle)
+            wb.forced_for = target
             if wb in record.chain:
                 record.chain.remove(wb)
             self._expect_wb_data(target, c, msg.home_txn_id, True, cycle)
@@ -1057,8 +1194,10 @@ class SliceModel:
             if slot is None:
                 self.fail(f"WbPull for {wb.describe()} while {target.describe()} needs no answer from {c}")
             target = slot
-        if wb.cycle > (target.snoop_presented if target.snoop_presented is not None else cycle) + CROSSING:
-            self.fail(f"{wb.describe()} arrived after the snoop and stood in for it")
+        presented = self._first_presented(record, target)
+        if presented is not None and wb.cycle + CROSSING >= presented:
+            self.fail(f"{wb.describe()} moved on REQ {presented - wb.cycle} cycles before the snoop of "
+                      f"{target.describe()} was presented and stood in for it")
         target.answers[c] = STAND_IN
         wb.pulled_by = target
         self._emit("standin", cycle, (wb, target))
