@@ -15,9 +15,11 @@ module mhn_trk_lookup_arb
 
     // issue to the filter pipeline
     input logic [TRACKERS-1:0] ready,
-    input lookup_req_t [TRACKERS-1:0] payload,
     input logic alloc_valid,
     input logic [LINE_ADDR_W-1:0] alloc_line,
+    input logic [REQUESTER_W-1:0] alloc_requester,
+    input logic [PARTITION_W-1:0] alloc_partition,
+    input req_op_e alloc_opcode,
     output logic [TRACKERS-1:0] issue,
     output logic lookup_valid,
     output lookup_req_t lookup,
@@ -62,8 +64,6 @@ module mhn_trk_lookup_arb
   logic [TRACKER_W-1:0] wake_index;
   logic wake_valid;
 
-  // the index comes from the one-hot grant, not the arbiter's priority loop
-  /* verilator lint_off PINCONNECTEMPTY */
   mhn_rr_arbiter #(
       .N(TRACKERS)
   ) u_wake (
@@ -72,12 +72,9 @@ module mhn_trk_lookup_arb
       .request(wake_request),
       .advance(1'b1),
       .grant(wake_grant),
-      .grant_index(),
+      .grant_index(wake_index),
       .grant_valid(wake_valid)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign wake_index = tracker_index(wake_grant);
 
   // an index still queued from an earlier turn keeps its place
   function automatic logic still_queued(input logic [TRACKER_W-1:0] index);
@@ -148,34 +145,52 @@ module mhn_trk_lookup_arb
     end
   end
 
-  // the line comes from a copy of the tracker lines, as in the action arbiters
-  lookup_req_t lookup_q;
-  logic [LINE_ADDR_W-1:0] lookup_line;
+  // The request is read from a copy of the tracker requests, written at
+  // allocation, in place of a mux over every tracker.
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] line_addr;
+    logic [REQUESTER_W-1:0] requester;
+    logic [PARTITION_W-1:0] partition;
+    req_op_e                opcode;
+  } request_copy_t;
+
+  request_copy_t alloc_copy;
+  request_copy_t read_copy;
+  logic [TXN_W-1:0] lookup_hid_q;
+
+  assign alloc_copy = '{
+          line_addr: alloc_line,
+          requester: alloc_requester,
+          partition: alloc_partition,
+          opcode: alloc_opcode
+      };
 
   mhn_ram_1r1w #(
-      .WIDTH (LINE_ADDR_W),
+      .WIDTH ($bits(request_copy_t)),
       .DEPTH (TRACKERS),
       .MACROS(1'b1)
-  ) u_lines (
+  ) u_requests (
       .clk(clk),
       .read_enable(pop_ready),
       .read_addr(pop_index),
-      .read_data(lookup_line),
+      .read_data(read_copy),
       .write_enable(alloc_valid),
       .write_addr(alloc_index),
-      .write_data(alloc_line)
+      .write_data(alloc_copy)
   );
 
   always_ff @(posedge clk) begin
     if (pop_ready) begin
-      lookup_q <= payload[pop_index];
-      lookup_q.hid <= TXN_W'(pop_index);
+      lookup_hid_q <= TXN_W'(pop_index);
     end
   end
 
-  always_comb begin
-    lookup = lookup_q;
-    lookup.line_addr = lookup_line;
-  end
+  assign lookup = '{
+          hid: lookup_hid_q,
+          line_addr: read_copy.line_addr,
+          requester: read_copy.requester,
+          partition: read_copy.partition,
+          opcode: read_copy.opcode
+      };
 
 endmodule
