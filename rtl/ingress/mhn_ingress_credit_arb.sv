@@ -23,12 +23,20 @@ module mhn_ingress_credit_arb
 );
 
   localparam int unsigned CLASS_COUNT_W = WEIGHT_W;
+  localparam int unsigned PAIRS = REQUESTERS * (REQUESTERS - 1) / 2;
+
+  // bit of the pair i < j in the wait order
+  function automatic int unsigned pair_index(input int unsigned i, input int unsigned j);
+    return i * REQUESTERS - i * (i + 1) / 2 + j - i - 1;
+  endfunction
 
   logic req_idle_q;
   logic [QOS_W-1:0] turn_q;
   logic [CLASS_COUNT_W-1:0] turn_grants_q;
-  // older_q[i][j]: requester i has waited longer than requester j
-  logic [REQUESTERS-1:0][REQUESTERS-1:0] older_q;
+  // Only the pairs i < j are stored, because the order of j and i is the
+  // inverse. older[i][j]: requester i has waited longer than requester j.
+  logic [PAIRS-1:0] first_older_q;
+  logic [REQUESTERS-1:0][REQUESTERS-1:0] older;
 
   logic [REQUESTERS-1:0] eligible;
   logic [REQUESTERS-1:0] candidate;
@@ -63,7 +71,7 @@ module mhn_ingress_credit_arb
       beaten = 1'b0;
       for (int unsigned j = 0; j < REQUESTERS; j++) begin
         if (reg_ing_class[j] == reg_ing_class[r]) begin
-          beaten |= candidate[j] && older_q[j][r];
+          beaten |= candidate[j] && older[j][r];
         end
       end
       oldest[r] = candidate[r] && !beaten;
@@ -126,24 +134,30 @@ module mhn_ingress_credit_arb
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned i = 0; i < REQUESTERS; i++) begin
-        for (int unsigned j = 0; j < REQUESTERS; j++) begin
-          older_q[i][j] <= i < j;
+  always_comb begin
+    for (int unsigned i = 0; i < REQUESTERS; i++) begin
+      for (int unsigned j = 0; j < REQUESTERS; j++) begin
+        if (i < j) begin
+          older[i][j] = first_older_q[pair_index(i, j)];
+        end else if (i > j) begin
+          older[i][j] = !first_older_q[pair_index(j, i)];
+        end else begin
+          older[i][j] = 1'b0;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_older_q <= '1;
     end else if (|youngest) begin
       for (int unsigned i = 0; i < REQUESTERS; i++) begin
-        for (int unsigned j = 0; j < REQUESTERS; j++) begin
-          if (i == j) begin
-            older_q[i][j] <= 1'b0;
-          end else begin
-            if (youngest[i] && youngest[j]) begin
-              older_q[i][j] <= rewait[i];
-            end else if (youngest[i] || youngest[j]) begin
-              older_q[i][j] <= youngest[j];
-            end
+        for (int unsigned j = i + 1; j < REQUESTERS; j++) begin
+          if (youngest[i] && youngest[j]) begin
+            first_older_q[pair_index(i, j)] <= rewait[i];
+          end else if (youngest[i] || youngest[j]) begin
+            first_older_q[pair_index(i, j)] <= youngest[j];
           end
         end
       end

@@ -34,8 +34,13 @@ module mhn_ingress_vtime
   logic [REQUESTERS-1:0] lagging;
   logic [REQUESTERS-1:0][VT_W-1:0] vt_idle;
   logic [REQUESTERS-1:0][VT_W-1:0] vt_accepted;
+  logic [REQUESTERS-1:0][VT_W-1:0] over_own;
   logic [REQUESTERS-1:0][VT_W-1:0] over_idle;
   logic [REQUESTERS-1:0][VT_W-1:0] over_accepted;
+  logic [QOS_CLASSES-1:0][VT_STEP_W-1:0] class_step;
+  logic [VT_W-1:0] bound;
+  logic [VT_W-1:0] over_sys;
+  logic [VT_W-1:0] over_lag;
   logic [REQUESTERS-1:0] ahead_idle;
   logic [REQUESTERS-1:0] ahead_accepted;
   logic [REQUESTERS-1:0] accepted_here;
@@ -68,12 +73,18 @@ module mhn_ingress_vtime
     end
   end
 
+  always_comb begin
+    for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
+      class_step[c] = vt_step(reg_ing_weight[c]);
+    end
+  end
+
   // Leads stay well inside half the range of 24 bits, so every difference
   // below is exact and its sign is the comparison.
   always_comb begin
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
       active[r] = (active_count_q[r] != '0 || pool_unanswered[r]) && !pool_cap_held[r];
-      step[r] = vt_step(reg_ing_weight[reg_ing_class[r]]);
+      step[r] = class_step[reg_ing_class[r]];
       lead_sys[r] = vt_q[r] - vt_sys_q;
       lagging[r] = lead_sys[r][VT_W-1] && !lead_sys[r][VT_W-2];
     end
@@ -136,19 +147,29 @@ module mhn_ingress_vtime
   assign vt_sys_next  = sys_advance ? min_vt_q : vt_sys_q;
 
   // next time and ahead flag, for an acceptance and for none
+  // Each candidate time is taken against one shared bound, and the step is
+  // added after the subtraction, which is exact modulo 2^24.
+  assign bound = sys_advance ? min_vt_q + VT_W'(threshold_q) : vt_sys_q + VT_W'(threshold_q);
+  assign over_sys = vt_sys_q - bound;
+  assign over_lag = vt_sys_q - VT_LAG_LIMIT - bound;
+
   always_comb begin
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      over_own[r] = vt_q[r] - bound;
+
       // A requester held by its cap follows vt_sys, so it banks nothing while kept out.
       if (pool_cap_held[r] && lead_sys[r][VT_W-1]) begin
         vt_idle[r] = vt_sys_q;
+        over_idle[r] = over_sys;
       end else if (lagging[r]) begin
         vt_idle[r] = vt_sys_q - VT_LAG_LIMIT;
+        over_idle[r] = over_lag;
       end else begin
         vt_idle[r] = vt_q[r];
+        over_idle[r] = over_own[r];
       end
       vt_accepted[r] = (lead_sys[r][VT_W-1] ? vt_sys_q : vt_q[r]) + VT_W'(step[r]);
-      over_idle[r] = vt_idle[r] - VT_W'(threshold_q) - vt_sys_next;
-      over_accepted[r] = vt_accepted[r] - VT_W'(threshold_q) - vt_sys_next;
+      over_accepted[r] = (lead_sys[r][VT_W-1] ? over_sys : over_own[r]) + VT_W'(step[r]);
       ahead_idle[r] = !over_idle[r][VT_W-1];
       ahead_accepted[r] = !over_accepted[r][VT_W-1];
       accepted_here[r] = acceptance_i2.valid && acceptance_i2.requester == REQUESTER_W'(r);
