@@ -1208,9 +1208,14 @@ class of weight w is STEP[w] = floor(4096 / w), with a weight of 0 used as 1.
      -
      -
 
-A requester is active while it has had a message on REQ (accepted or
-refused) in the last 32 cycles, or while it is waiting for a credit, unless it
-is held by its cap. A requester is held by its cap while it uses all its
+A requester is active while it has sent a request in the last 32 cycles, or
+while it is waiting for a credit, unless it is held by its cap. A request is a
+REQ message with the opcode ReadShared, ReadExclusive, Upgrade, WriteBack,
+CleanEvict, or Atomic with a known operation, whatever its outcome, and every
+line request of the I/O port. A CreditReturn and a message with an unknown
+opcode do not count, so a requester whose messages are all dropped holds back
+no one. A request that moves on REQ in cycle t counts from cycle t + 1 to
+cycle t + 32. A requester is held by its cap while it uses all its
 reserved trackers and its partition uses SHARED_CAP shared trackers, where
 SHARED_CAP is less than SHARED. Such a requester cannot be accepted until its
 own partition frees a tracker, so it must not hold back the others. A
@@ -1235,7 +1240,7 @@ up to vt_sys minus 2^22, so that wrapping never turns a lag into a lead. A
 requester held by its cap whose vt lags vt_sys is pulled up to vt_sys in every
 cycle, so that it banks no credit while its partition keeps it out. An
 idle requester is brought up to vt_sys by its next acceptance, so it banks no
-credit while idle, and it leaves the minimum 32 cycles after its last message,
+credit while idle, and it leaves the minimum 32 cycles after its last request,
 so it holds back no one for longer. A requester r is ahead when vt[r] minus vt_sys is
 greater than BURST_ALLOWANCE. With every requester busy, a requester of weight
 w can therefore lead the slowest one by at most BURST_ALLOWANCE plus one step,

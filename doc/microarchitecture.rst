@@ -163,10 +163,11 @@ change of that cycle, so the arbiter starts from a flag rather than from a
 comparison. A write to SHARED_CAP or BURST_ALLOWANCE reaches admission one
 cycle after the register changes.
 
-A requester is active for 32 cycles after any message of its own enters I0
+A requester is active for 32 cycles after a request of its own enters I0
 from REQ or from the I/O port, and while it has unanswered Retries, unless it
 is held by its cap. A 6-bit count per requester is reloaded at entry and
-counts down. The cap flag is taken from the registered free flag of the
+counts down. The opcode is decoded at the REQ handshake for this, so a
+CreditReturn or an unknown opcode reloads nothing. The cap flag is taken from the registered free flag of the
 partition, a registered flag that its cap is below SHARED, and the reserved
 count, and it also selects
 ``vt_sys`` as the held value of a lagging requester, beside the lag clamp. The smallest ``vt``

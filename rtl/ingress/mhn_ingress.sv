@@ -66,6 +66,7 @@ module mhn_ingress
   // i0 entry
   logic io_turn_q;
   logic req_fire;
+  logic req_request;
   logic io_fire;
   logic queues_ready;
   logic [STAGE_COUNT_W-1:0] req_in_flight;
@@ -197,8 +198,13 @@ module mhn_ingress
     end
   end
 
-  // every message entering i0 makes its requester active for virtual time
-  assign entry_i0.valid = req_fire || io_fire;
+  // A request makes its requester active for virtual time, whatever its
+  // outcome. A CreditReturn or an unknown opcode does not, so a requester
+  // whose messages are all dropped holds back no one.
+  assign req_request = req_msg.opcode inside {REQ_READ_SHARED, REQ_READ_EXCLUSIVE, REQ_UPGRADE,
+                                              REQ_WRITE_BACK, REQ_CLEAN_EVICT}
+      || (req_msg.opcode == REQ_ATOMIC && req_msg.amo_op <= AMO_CAS);
+  assign entry_i0.valid = (req_fire && req_request) || io_fire;
   assign entry_i0.requester = entry_msg.requester;
 
   // i0 decode

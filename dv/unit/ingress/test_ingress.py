@@ -660,7 +660,9 @@ class Bench:
         self.check(not (req_valid and req_ready and io_valid and io_ready), "REQ and I/O entered together")
         entered = []
         if req_valid and req_ready:
-            entered.append(self.req_msg.requester)
+            # a CreditReturn or an unknown opcode does not make its requester active
+            if model.known(self.req_msg) and self.req_msg.opcode != CREDIT_RETURN:
+                entered.append(self.req_msg.requester)
             self.pipeline[self.cycle + DECISION_LATENCY] = self.req_msg
             self.clusters[self.req_msg.requester].sent[self.req_msg.txn_id] = self.req_msg
             self.req_msg = None
