@@ -698,13 +698,17 @@ package mhn_pkg;
     logic [RAS_INFO_W-1:0]  info;
   } ras_event_t;
 
-  localparam int unsigned RAS_SOURCES = 6;
+  // the snoop unit and the tracker table report each rsp in lane separately
+  localparam int unsigned RSP_IN_LANES = 2;
+  localparam int unsigned RAS_SOURCES = 8;
   localparam int unsigned RAS_SRC_INGRESS = 0;
   localparam int unsigned RAS_SRC_FILTER = 1;
   localparam int unsigned RAS_SRC_SNOOP = 2;
   localparam int unsigned RAS_SRC_DATA = 3;
   localparam int unsigned RAS_SRC_MEMORY = 4;
   localparam int unsigned RAS_SRC_TRACKER = 5;
+  localparam int unsigned RAS_SRC_SNOOP_LANE1 = 6;
+  localparam int unsigned RAS_SRC_TRACKER_LANE1 = 7;
 
   // helpers
   function automatic logic [TXN_W-1:0] slot_hid(input logic [BI_SLOT_W-1:0] slot);

@@ -91,9 +91,11 @@ package mhn_regs_pkg;
     unique case (slot)
       0: return RAS_SRC_INGRESS;
       1: return RAS_SRC_SNOOP;
-      2: return RAS_SRC_DATA;
-      3: return RAS_SRC_TRACKER;
-      4: return RAS_SRC_FILTER;
+      2: return RAS_SRC_TRACKER;
+      3: return RAS_SRC_SNOOP_LANE1;
+      4: return RAS_SRC_TRACKER_LANE1;
+      5: return RAS_SRC_DATA;
+      6: return RAS_SRC_FILTER;
       default: return RAS_SRC_MEMORY;
     endcase
   endfunction

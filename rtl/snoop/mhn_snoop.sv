@@ -43,7 +43,7 @@ module mhn_snoop
     // trace and ras
     output trace_tap_t snp_trc_tap_snp,
     output trace_tap_t [1:0] snp_trc_tap_rsp_in,
-    output ras_event_t snp_reg_ras
+    output ras_event_t [RSP_IN_LANES-1:0] snp_reg_ras
 );
 
   localparam int unsigned QUEUE_COUNT_W = $clog2(SNP_QUEUE_DEPTH + 1);

@@ -29,11 +29,8 @@ module mhn_snoop_acks
 
     // trace and ras
     output trace_tap_t [1:0] snp_trc_tap_rsp_in,
-    output ras_event_t snp_reg_ras
+    output ras_event_t [RSP_IN_LANES-1:0] snp_reg_ras
 );
-
-  localparam int unsigned RAS_PTR_W = $clog2(SNP_RAS_DEPTH);
-  localparam int unsigned RAS_COUNT_W = $clog2(SNP_RAS_DEPTH + 1);
 
   ack_entry_t [ACK_ENTRIES-1:0] entry_q;
 
@@ -66,13 +63,7 @@ module mhn_snoop_acks
   logic query_owner_valid;
   logic [CLUSTER_W-1:0] query_owner;
 
-  ras_event_t [SNP_RAS_DEPTH-1:0] ras_slot_q;
-  logic [RAS_PTR_W-1:0] ras_head_q;
-  logic [RAS_PTR_W-1:0] ras_tail_q;
-  logic [RAS_COUNT_W-1:0] ras_count_q;
-  ras_event_t [1:0] lane_ras;
-  logic [1:0] ras_push;
-  ras_event_t ras_q;
+  ras_event_t [RSP_IN_LANES-1:0] lane_ras;
 
   // home id decode
   assign accept_index = ack_index(accept_hid);
@@ -295,63 +286,13 @@ module mhn_snoop_acks
     end
   end
 
-  // Errors that find the queue full are kept as a count with the newest
-  // details and reported one per cycle once the queue has drained, because
-  // the log counts every error and takes one event per cycle.
-  localparam int unsigned RAS_EXCESS_W = 16;
-
-  logic [1:0] ras_excess;
-  logic [RAS_EXCESS_W-1:0] ras_excess_q;
-  logic [RAS_EXCESS_W+1:0] ras_excess_sum;
-  logic ras_excess_pop;
-  ras_event_t ras_excess_event_q;
-
-  always_comb begin
-    ras_push[0] = lane_error[0] && (ras_count_q < RAS_COUNT_W'(SNP_RAS_DEPTH));
-    ras_push[1] = lane_error[1] &&
-        ((ras_count_q + RAS_COUNT_W'(ras_push[0])) < RAS_COUNT_W'(SNP_RAS_DEPTH));
-    ras_excess[0] = lane_error[0] && !ras_push[0];
-    ras_excess[1] = lane_error[1] && !ras_push[1];
-    ras_excess_pop = (ras_count_q == '0) && (ras_excess_q != '0);
-    ras_excess_sum = (RAS_EXCESS_W + 2)'(ras_excess_q) + (RAS_EXCESS_W + 2)'(ras_excess[0]) +
-        (RAS_EXCESS_W + 2)'(ras_excess[1]) - (RAS_EXCESS_W + 2)'(ras_excess_pop);
-  end
-
+  // each lane has its own event, so both are counted in the cycle they arrive
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ras_head_q <= '0;
-      ras_tail_q <= '0;
-      ras_count_q <= '0;
-      ras_q <= '0;
-      ras_excess_q <= '0;
+      snp_reg_ras <= '0;
     end else begin
-      ras_tail_q <= ras_tail_q + RAS_PTR_W'(ras_push[0]) + RAS_PTR_W'(ras_push[1]);
-      if (ras_count_q != '0) begin
-        ras_head_q <= ras_head_q + 1'b1;
-      end
-      ras_count_q <= ras_count_q + RAS_COUNT_W'(ras_push[0]) + RAS_COUNT_W'(ras_push[1]) -
-          RAS_COUNT_W'(ras_count_q != '0);
-      ras_q <= (ras_count_q != '0) ? ras_slot_q[ras_head_q] :
-          ras_excess_pop ? ras_excess_event_q : '0;
-      ras_excess_q <= (ras_excess_sum > (RAS_EXCESS_W + 2)'({RAS_EXCESS_W{1'b1}})) ?
-          '1 : RAS_EXCESS_W'(ras_excess_sum);
+      snp_reg_ras <= lane_ras;
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (ras_push[0]) begin
-      ras_slot_q[ras_tail_q] <= lane_ras[0];
-    end
-    if (ras_push[1]) begin
-      ras_slot_q[ras_tail_q+RAS_PTR_W'(ras_push[0])] <= lane_ras[1];
-    end
-    if (ras_excess[1]) begin
-      ras_excess_event_q <= lane_ras[1];
-    end else if (ras_excess[0]) begin
-      ras_excess_event_q <= lane_ras[0];
-    end
-  end
-
-  assign snp_reg_ras = ras_q;
 
 endmodule

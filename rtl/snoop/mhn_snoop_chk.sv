@@ -22,7 +22,7 @@ module mhn_snoop_chk
     input hid_event_t [1:0] snp_trk_compack,
     input inv_query_t ing_snp_forced_wb_i2,
     input logic snp_ing_inv_pending_i2,
-    input ras_event_t snp_reg_ras,
+    input ras_event_t [RSP_IN_LANES-1:0] snp_reg_ras,
     input logic accept_s0,
     input snoop_req_t request_s0,
     input logic s1_valid_q,
@@ -37,8 +37,7 @@ module mhn_snoop_chk
     input ack_entry_t [ACK_ENTRIES-1:0] entry_q,
     input logic [1:0] lane_ack,
     input ack_index_t [1:0] lane_index,
-    input logic [1:0][CLUSTER_W-1:0] lane_src_q,
-    input logic [$clog2(SNP_RAS_DEPTH+1)-1:0] ras_count_q
+    input logic [1:0][CLUSTER_W-1:0] lane_src_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -166,10 +165,8 @@ module mhn_snoop_chk
 
   ras_protocol_only :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    snp_reg_ras.valid |-> (snp_reg_ras.kind == RAS_PROTOCOL));
-
-  ras_queue_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 32'(ras_count_q) <= SNP_RAS_DEPTH);
+    (!snp_reg_ras[0].valid || (snp_reg_ras[0].kind == RAS_PROTOCOL))
+    && (!snp_reg_ras[1].valid || (snp_reg_ras[1].kind == RAS_PROTOCOL)));
 
   // pending bits are set only by the commit of a snoop, and none while the
   // search is still running
@@ -237,8 +234,7 @@ bind mhn_snoop mhn_snoop_chk u_snoop_chk (
     .entry_q(u_acks.entry_q),
     .lane_ack(u_acks.lane_ack),
     .lane_index(u_acks.lane_index),
-    .lane_src_q(u_acks.lane_src_q),
-    .ras_count_q(u_acks.ras_count_q)
+    .lane_src_q(u_acks.lane_src_q)
 );
 
 `endif

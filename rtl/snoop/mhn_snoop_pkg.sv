@@ -6,7 +6,6 @@ package mhn_snoop_pkg;
   localparam int unsigned ACK_ENTRIES = HOME_IDS;
   localparam int unsigned ACK_INDEX_W = $clog2(ACK_ENTRIES);
   localparam int unsigned SNP_QUEUE_DEPTH = 4;
-  localparam int unsigned SNP_RAS_DEPTH = 4;
 
   // rsp in channel code in the protocol error info
   localparam logic [1:0] PROTO_CHANNEL_RSP_IN = 2'd1;

@@ -227,7 +227,7 @@ module mhn_slice
   trace_tap_t trk_trc_tap_bi_accept;
   line_req_t trc_trk_snap_req;
   snap_stream_t trk_trc_snap;
-  ras_event_t trk_reg_ras;
+  ras_event_t [RSP_IN_LANES-1:0] trk_reg_ras;
   way_masks_t reg_sf_way_masks;
   evict_t sf_bi_evict;
   logic [BI_SLOTS-1:0] bi_sf_slot_valid;
@@ -253,7 +253,7 @@ module mhn_slice
   hid_event_t db_snp_dat_in;
   trace_tap_t snp_trc_tap_snp;
   trace_tap_t [1:0] snp_trc_tap_rsp_in;
-  ras_event_t snp_reg_ras;
+  ras_event_t [RSP_IN_LANES-1:0] snp_reg_ras;
   db_alloc_req_t io_db_alloc;
   logic db_io_alloc_ready;
   logic [DB_LINE_W-1:0] db_io_alloc_line;
@@ -379,10 +379,12 @@ module mhn_slice
   // error sources
   assign ras_events[RAS_SRC_INGRESS] = ing_reg_ras;
   assign ras_events[RAS_SRC_FILTER] = sf_reg_ras;
-  assign ras_events[RAS_SRC_SNOOP] = snp_reg_ras;
+  assign ras_events[RAS_SRC_SNOOP] = snp_reg_ras[0];
+  assign ras_events[RAS_SRC_SNOOP_LANE1] = snp_reg_ras[1];
   assign ras_events[RAS_SRC_DATA] = db_reg_ras;
   assign ras_events[RAS_SRC_MEMORY] = mem_reg_ras;
-  assign ras_events[RAS_SRC_TRACKER] = trk_reg_ras;
+  assign ras_events[RAS_SRC_TRACKER] = trk_reg_ras[0];
+  assign ras_events[RAS_SRC_TRACKER_LANE1] = trk_reg_ras[1];
 
   mhn_ingress u_ingress (
       .clk(clk),

@@ -75,7 +75,7 @@ module mhn_tracker_table
     output snap_stream_t trk_trc_snap,
 
     // ras
-    output ras_event_t trk_reg_ras
+    output ras_event_t [RSP_IN_LANES-1:0] trk_reg_ras
 );
 
   localparam logic [TRACE_TYPE_W-1:0] TRACE_TRACKER_ACCEPT = 6'h30;
@@ -524,104 +524,42 @@ module mhn_tracker_table
     end
   end
 
-  // a CompAck for a tracker that waits for none is a protocol error
-  // Both lanes can report in one cycle, so the reports pass through a short
-  // queue. Reports that find it full are kept as a count with the newest
-  // details and sent one per cycle once the queue has drained, because the
-  // log counts every error.
-  localparam int unsigned RAS_DEPTH = 4;
-  localparam int unsigned RAS_PTR_W = $clog2(RAS_DEPTH);
-  localparam int unsigned RAS_COUNT_W = $clog2(RAS_DEPTH + 1);
+  // A CompAck for a tracker that waits for none is a protocol error. Each
+  // lane has its own event, so both are counted in the cycle they arrive.
   localparam int unsigned PROTO_INFO_BITS = 24;
-  localparam int unsigned RAS_EXCESS_W = 16;
 
-  logic [1:0] compack_unexpected;
-  logic [1:0] ras_push;
-  logic [RAS_DEPTH-1:0][TXN_W-1:0] ras_hid_q;
-  logic [RAS_DEPTH-1:0][CLUSTER_W-1:0] ras_src_q;
-  logic [RAS_PTR_W-1:0] ras_head_q;
-  logic [RAS_PTR_W-1:0] ras_tail_q;
-  logic [RAS_COUNT_W-1:0] ras_count_q;
-  logic [PROTO_INFO_BITS-1:0] ras_info;
-  logic [1:0] ras_excess;
-  logic [RAS_EXCESS_W-1:0] ras_excess_q;
-  logic [RAS_EXCESS_W+1:0] ras_excess_sum;
-  logic ras_excess_pop;
-  logic [TXN_W-1:0] ras_excess_hid_q;
-  logic [CLUSTER_W-1:0] ras_excess_src_q;
-  logic [TXN_W-1:0] ras_report_hid;
-  logic [CLUSTER_W-1:0] ras_report_src;
+  logic [RSP_IN_LANES-1:0] compack_unexpected;
+  logic [RSP_IN_LANES-1:0][PROTO_INFO_BITS-1:0] ras_info;
 
   always_comb begin
-    for (int unsigned lane = 0; lane < 2; lane++) begin
+    for (int unsigned lane = 0; lane < RSP_IN_LANES; lane++) begin
       compack_unexpected[lane] = snp_trk_compack[lane].valid &&
           ((snp_trk_compack[lane].hid >= TXN_W'(TRACKERS)) ||
            !view[snp_trk_compack[lane].hid[TRACKER_W-1:0]].compack_expected);
+      ras_info[lane] = {
+        snp_trk_compack[lane].hid,
+        4'(RSPI_COMP_ACK),
+        snp_trk_compack_src[lane],
+        2'd0,
+        PROTO_CHANNEL_RSP_IN,
+        1'b0,
+        PROTO_UNEXPECTED_RSP
+      };
     end
-    ras_push[0] = compack_unexpected[0] && (ras_count_q < RAS_COUNT_W'(RAS_DEPTH));
-    ras_push[1] = compack_unexpected[1] &&
-        ((ras_count_q + RAS_COUNT_W'(ras_push[0])) < RAS_COUNT_W'(RAS_DEPTH));
-    ras_excess[0] = compack_unexpected[0] && !ras_push[0];
-    ras_excess[1] = compack_unexpected[1] && !ras_push[1];
-    ras_excess_pop = (ras_count_q == '0) && (ras_excess_q != '0);
-    ras_excess_sum = (RAS_EXCESS_W + 2)'(ras_excess_q) + (RAS_EXCESS_W + 2)'(ras_excess[0]) +
-        (RAS_EXCESS_W + 2)'(ras_excess[1]) - (RAS_EXCESS_W + 2)'(ras_excess_pop);
   end
-
-  assign ras_report_hid = (ras_count_q != '0) ? ras_hid_q[ras_head_q] : ras_excess_hid_q;
-  assign ras_report_src = (ras_count_q != '0) ? ras_src_q[ras_head_q] : ras_excess_src_q;
-
-  // protocol error detail: kind, channel, source, opcode, txn_id
-  assign ras_info = {
-    ras_report_hid,
-    4'(RSPI_COMP_ACK),
-    ras_report_src,
-    2'd0,
-    PROTO_CHANNEL_RSP_IN,
-    1'b0,
-    PROTO_UNEXPECTED_RSP
-  };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ras_head_q   <= '0;
-      ras_tail_q   <= '0;
-      ras_count_q  <= '0;
-      ras_excess_q <= '0;
-      trk_reg_ras  <= '0;
-    end else begin
-      ras_tail_q <= ras_tail_q + RAS_PTR_W'(ras_push[0]) + RAS_PTR_W'(ras_push[1]);
-      if (ras_count_q != '0) begin
-        ras_head_q <= ras_head_q + 1'b1;
-      end
-      ras_count_q <= ras_count_q + RAS_COUNT_W'(ras_push[0]) + RAS_COUNT_W'(ras_push[1]) -
-          RAS_COUNT_W'(ras_count_q != '0);
-      ras_excess_q <= (ras_excess_sum > (RAS_EXCESS_W + 2)'({RAS_EXCESS_W{1'b1}})) ?
-          '1 : RAS_EXCESS_W'(ras_excess_sum);
       trk_reg_ras <= '0;
-      if ((ras_count_q != '0) || ras_excess_pop) begin
-        trk_reg_ras.valid <= 1'b1;
-        trk_reg_ras.kind  <= RAS_PROTOCOL;
-        trk_reg_ras.info  <= $bits(trk_reg_ras.info)'(ras_info);
+    end else begin
+      for (int unsigned lane = 0; lane < RSP_IN_LANES; lane++) begin
+        trk_reg_ras[lane] <= '0;
+        if (compack_unexpected[lane]) begin
+          trk_reg_ras[lane].valid <= 1'b1;
+          trk_reg_ras[lane].kind  <= RAS_PROTOCOL;
+          trk_reg_ras[lane].info  <= $bits(trk_reg_ras[lane].info)'(ras_info[lane]);
+        end
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ras_push[0]) begin
-      ras_hid_q[ras_tail_q] <= snp_trk_compack[0].hid;
-      ras_src_q[ras_tail_q] <= snp_trk_compack_src[0];
-    end
-    if (ras_push[1]) begin
-      ras_hid_q[ras_tail_q+RAS_PTR_W'(ras_push[0])] <= snp_trk_compack[1].hid;
-      ras_src_q[ras_tail_q+RAS_PTR_W'(ras_push[0])] <= snp_trk_compack_src[1];
-    end
-    if (ras_excess[1]) begin
-      ras_excess_hid_q <= snp_trk_compack[1].hid;
-      ras_excess_src_q <= snp_trk_compack_src[1];
-    end else if (ras_excess[0]) begin
-      ras_excess_hid_q <= snp_trk_compack[0].hid;
-      ras_excess_src_q <= snp_trk_compack_src[0];
     end
   end
 

@@ -24,7 +24,7 @@ HEADER = ROOT / "sw" / "include" / "mhn_regs.h"
 REQUESTERS = 17
 PARTITIONS = 8
 CLASSES = 4
-RAS_SOURCES = 6
+RAS_SOURCES = 8
 TRACE_BLOCK = range(0x1000, 0x2000)
 STRAP = 2
 
@@ -33,7 +33,8 @@ RAS_EVENT = [("valid", 1), ("kind", 3), ("line_addr", 42), ("info", 24)]
 RAS_EVENT_W = sum(width for _, width in RAS_EVENT)
 RAS_SF_CORRECTED, RAS_SF_UNCORRECTED, RAS_MEM_READ, RAS_MEM_WRITE, RAS_POISON_FULL, RAS_PROTOCOL, RAS_CONFIG = \
     range(7)
-RAS_SRC_INGRESS, RAS_SRC_FILTER, RAS_SRC_SNOOP, RAS_SRC_DATA, RAS_SRC_MEMORY, RAS_SRC_TRACKER = range(6)
+RAS_SRC_INGRESS, RAS_SRC_FILTER, RAS_SRC_SNOOP, RAS_SRC_DATA, RAS_SRC_MEMORY, RAS_SRC_TRACKER, \
+    RAS_SRC_SNOOP_LANE1, RAS_SRC_TRACKER_LANE1 = range(8)
 TRACE_REQ = [("valid", 1), ("write", 1), ("addr", 12), ("wdata", 32), ("strobe", 4)]
 TRACE_RSP = [("ack", 1), ("rdata", 32), ("error", 1)]
 
@@ -495,6 +496,14 @@ async def ras_log(dut):
                      (RAS_SRC_SNOOP, RAS_PROTOCOL, 0, 0 | (1 << 4) | (3 << 8) | (4 << 12))])
     assert await bench.read(header["MHN_PROTO_INFO"]) == 0 | (1 << 4) | (3 << 8) | (4 << 12), "RSP in before DAT in"
     assert await bench.read(header["MHN_PROTO_ADDR_LO"]) == 0
+
+    # both RSP in lanes of one cycle are counted in that cycle, lane 0 first
+    await bench.write(header["MHN_PROTO_STATUS"], 3)
+    await bench.ras([(RAS_SRC_TRACKER_LANE1, RAS_PROTOCOL, 0, 0 | (1 << 4) | (9 << 8) | (4 << 12)),
+                     (RAS_SRC_SNOOP_LANE1, RAS_PROTOCOL, 0, 0 | (1 << 4) | (8 << 8) | (1 << 12)),
+                     (RAS_SRC_TRACKER, RAS_PROTOCOL, 0, 0 | (1 << 4) | (6 << 8) | (4 << 12))])
+    assert await bench.read(header["MHN_PROTO_STATUS"]) == (3 << 16) | 2 | 1
+    assert await bench.read(header["MHN_PROTO_INFO"]) == 0 | (1 << 4) | (6 << 8) | (4 << 12), "lane 0 first"
 
     # filter errors keep set, way and syndrome
     await bench.ras([(RAS_SRC_FILTER, RAS_SF_CORRECTED, 0xABC, 0x5 | (0x13 << 4))])

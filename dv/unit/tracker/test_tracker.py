@@ -282,7 +282,9 @@ class Bench:
         self.trackers = 1 << free_width
         self.cam_result = [("hit", 1), ("head_hid", 8), ("tail_hid", 8), ("duplicate", 1), ("free_valid", 1),
                            ("free_index", free_width)]
-        self.ras_fields = [("valid", 1), ("kind", 3), ("line", 42), ("info", len(dut.trk_reg_ras) - 46)]
+        # one RAS event per RSP in lane, lane 0 in the low bits
+        self.ras_width = len(dut.trk_reg_ras) // 2
+        self.ras_fields = [("valid", 1), ("kind", 3), ("line", 42), ("info", self.ras_width - 46)]
         self.cycle = 0
         self.ready = {name: ready for name in ("lookup", "snoop", "line", "data", "read", "write", "alu", "rsp")}
         self.errors = []
@@ -479,7 +481,8 @@ class Bench:
             "rsp": self.read("trk_ing_rsp", RSP),
             "tap": self.read("trk_trc_tap_accept", TAP),
             "bi_tap": self.read("trk_trc_tap_bi_accept", TAP),
-            "ras": self.read("trk_reg_ras", self.ras_fields),
+            "ras": [unpack(self.ras_fields, self.read("trk_reg_ras") >> (lane * self.ras_width)
+                           & ((1 << self.ras_width) - 1)) for lane in range(2)],
             "snap": int(dut.trk_trc_snap.value),
         }
         if outputs["free"]["valid"]:
@@ -1336,10 +1339,10 @@ class Bench:
             else:
                 self.check(txn.handed and io["error"] == 0, f"WriteUnique {txn.name} completes early")
             txn.io_done = True
-        ras = outputs["ras"]
-        if ras["valid"]:
-            self.ras_log.append(ras)
-            self.check(getattr(self, "expect_ras", False), f"unexpected ras event {ras}")
+        for ras in outputs["ras"]:
+            if ras["valid"]:
+                self.ras_log.append(ras)
+                self.check(getattr(self, "expect_ras", False), f"unexpected ras event {ras}")
 
     # ------------------------------------------------------------------ running
 
@@ -1746,7 +1749,7 @@ async def unexpected_compack(dut):
 
 @cocotb.test()
 async def unexpected_compack_burst(dut):
-    """Two unexpected CompAcks per cycle for longer than the report queue holds are all reported."""
+    """Two unexpected CompAcks per cycle over several cycles are all reported."""
     bench = await start(dut)
     bench.expect_ras = True
     errors = [(5 + n % 3, n % 16) for n in range(12)]
