@@ -417,12 +417,10 @@ chain in the next cycle, and ``trk_ing_free`` is pulsed in that cycle.
 Protocol errors
 ~~~~~~~~~~~~~~~
 
-RSP in can bring two protocol errors per cycle, while the register block
-takes one event per unit and cycle. The snoop unit (bad RSP in messages) and
-the tracker table (unexpected CompAcks) therefore queue their errors in four
-entries. Errors that find the queue full are kept as a 16-bit count with the
-details of the newest one, and are sent one per cycle once the queue has
-drained, so COUNT includes every error.
+RSP in can bring two protocol errors per cycle. The snoop unit (bad RSP in
+messages) and the tracker table (unexpected CompAcks) each register one event
+per lane in the cycle after the error is found, and the register block logs
+lane 0 before lane 1, so COUNT includes every error of a cycle at once.
 
 Snapshot
 ~~~~~~~~
@@ -555,8 +553,10 @@ Registers
 
 The register block answers every access outside the trace block in the cycle
 after its setup phase. Trace accesses are forwarded to the trace unit and
-wait for its answer. The RAS inputs are one event per unit and cycle, and each
-unit with several events in one cycle queues them. Each log part sorts the
+wait for its answer. The RAS inputs are one event per unit and cycle, except
+that the snoop unit and the tracker table each report the two RSP in lanes as
+two events, so every protocol error on RSP in is counted in the cycle it is
+found. Each log part sorts the
 events of a cycle into its slot order, keeps the details of the first one
 while VALID is clear, and adds them all to COUNT. ``irq`` is registered from
 IRQ_STATUS AND IRQ_ENABLE.
