@@ -30,17 +30,13 @@ module mhn_atomic_alu
   localparam int unsigned HALF_W = 32;
   localparam int unsigned WORDS = DATA_W / WORD_W;
   localparam int unsigned WORD_INDEX_W = $clog2(WORDS);
-  localparam int unsigned WORD_BYTES = WORD_W / 8;
 
-  // Only the changed word is kept, and the data buffer merges it into the
-  // line under its byte mask.
   typedef struct packed {
-    logic [TXN_W-1:0]        hid;
-    logic [DB_LINE_W-1:0]    line;
-    logic [WORD_INDEX_W-1:0] word_index;
-    logic [WORD_W-1:0]       new_word;
-    logic [WORD_W-1:0]       old_value;
-    logic                    error;
+    logic [TXN_W-1:0]     hid;
+    logic [DB_LINE_W-1:0] line;
+    logic [DATA_W-1:0]    data;
+    logic [WORD_W-1:0]    old_value;
+    logic                 error;
   } alu_result_t;
 
   localparam int unsigned RESULT_W = $bits(alu_result_t);
@@ -114,9 +110,10 @@ module mhn_atomic_alu
       .count(context_count)
   );
 
-  // s1: old word
+  // s1: line and old word
   logic s1_valid_q;
   alu_req_t s1_context_q;
+  logic [DATA_W-1:0] s1_data_q;
   logic [WORD_W-1:0] s1_word_q;
   logic s1_error_q;
   logic [WORD_INDEX_W-1:0] read_word_index;
@@ -134,12 +131,13 @@ module mhn_atomic_alu
   always_ff @(posedge clk) begin
     if (db_alu_rd_data.valid) begin
       s1_context_q <= read_context;
+      s1_data_q <= db_alu_rd_data.data;
       s1_word_q <= db_alu_rd_data.data[read_word_index*WORD_W+:WORD_W];
       s1_error_q <= db_alu_rd_data.error;
     end
   end
 
-  // s2: operation
+  // s2: operation and merge
   logic [WORD_W-1:0] old_value;
   logic [WORD_W-1:0] operand_value;
   logic [WORD_W-1:0] compare_value;
@@ -149,6 +147,7 @@ module mhn_atomic_alu
   logic unsigned_less;
   logic [WORD_W-1:0] new_value;
   logic [WORD_W-1:0] new_word;
+  logic [DATA_W-1:0] new_line;
   logic [WORD_INDEX_W-1:0] word_index;
   logic upper_half;
 
@@ -206,6 +205,8 @@ module mhn_atomic_alu
     end else begin
       new_word[HALF_W-1:0] = new_value[HALF_W-1:0];
     end
+    new_line = s1_data_q;
+    new_line[word_index*WORD_W+:WORD_W] = new_word;
   end
 
   // result queue
@@ -223,8 +224,7 @@ module mhn_atomic_alu
   assign s2_result = '{
           hid: s1_context_q.hid,
           line: s1_context_q.line,
-          word_index: word_index,
-          new_word: new_word,
+          data: new_line,
           old_value: s1_error_q ? '0 : old_value,
           error: s1_error_q
       };
@@ -247,8 +247,8 @@ module mhn_atomic_alu
   // write back, skipped for an errored line
   assign alu_db_wr.valid = result_valid && !result.error;
   assign alu_db_wr.line = result.line;
-  assign alu_db_wr.data = {WORDS{result.new_word}};
-  assign alu_db_wr.mask = MASK_W'({WORD_BYTES{1'b1}}) << (result.word_index * WORD_BYTES);
+  assign alu_db_wr.data = result.data;
+  assign alu_db_wr.mask = '1;
   assign alu_db_wr.error = 1'b0;
   assign result_ready = result.error || db_alu_wr_ready;
   assign retire = result_valid && result_ready;

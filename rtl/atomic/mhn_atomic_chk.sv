@@ -102,18 +102,9 @@ module mhn_atomic_chk
       alu_db_wr
   ));
 
-  function automatic logic one_word(input logic [MASK_W-1:0] mask);
-    for (int unsigned word = 0; word < MASK_W / 8; word++) begin
-      if (mask == (MASK_W'(8'hFF) << (8 * word))) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
-  write_one_word :
+  write_full_mask :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    alu_db_wr.valid |-> one_word(alu_db_wr.mask) && !alu_db_wr.error);
+    alu_db_wr.valid |-> alu_db_wr.mask == '1 && !alu_db_wr.error);
 
   // queues and credits
   context_no_overflow :

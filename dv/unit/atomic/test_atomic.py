@@ -40,8 +40,6 @@ DONE = [("valid", 1), ("hid", 8), ("old_value", 64), ("error", 1)]
 READ_REQ = [("valid", 1), ("line", 6)]
 READ_DATA = [("valid", 1), ("data", 512), ("mask", 64), ("error", 1)]
 WRITE = [("valid", 1), ("line", 6), ("data", 512), ("mask", 64), ("error", 1)]
-# the ALU writes back one aligned 64-bit word of the line
-WORD_MASKS = [0xFF << (8 * word) for word in range(8)]
 
 
 def signed(value, bits):
@@ -113,10 +111,9 @@ class DataBuffer:
                 last_return = due
                 self.pending.append((due, read["line"]))
             if write["valid"] and write_ready:
-                assert write["mask"] in WORD_MASKS, "atomic write of other than one 64-bit word"
+                assert write["mask"] == (1 << 64) - 1, "atomic write without a full mask"
                 assert not write["error"]
-                bits = sum(0xFF << (8 * byte) for byte in range(64) if write["mask"] >> byte & 1)
-                self.lines[write["line"]] = (self.lines[write["line"]] & ~bits) | (write["data"] & bits)
+                self.lines[write["line"]] = write["data"]
                 self.writes.append(write["line"])
             await RisingEdge(dut.clk)
             cycle += 1
