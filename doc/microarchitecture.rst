@@ -148,10 +148,11 @@ tracker free pulsed on ``trk_ing_free`` in cycle t.
      - Per requester, all of them and those whose Retry has left RSP out (for
        the I/O port, has been signalled).
    * - Wait order
-     - A 17 by 17 age matrix. A requester becomes the youngest when it is
-       first refused and when a grant leaves it with unanswered Retries. A
-       requester granted with Retries left counts as older than one refused
-       in the same cycle.
+     - A 17 by 17 age matrix, of which only the 136 pairs i < j are
+       stored, because the order of j and i is the inverse. A requester
+       becomes the youngest when it is first refused and when a grant leaves
+       it with unanswered Retries. A requester granted with Retries left
+       counts as older than one refused in the same cycle.
    * - Virtual time
      - ``vt`` per requester and ``vt_sys``, 24 bits each, a registered
        ahead flag and an activity count per requester, and the registered
@@ -180,11 +181,15 @@ acceptance does not move ``vt_sys``.
 
 The ahead flags are computed at the end of the cycle for both outcomes of the
 decision in I2 and selected by it, so the flags are exact at the start of the
-next cycle. The next ``vt_sys`` depends only on registers, so each
-requester's next ``vt`` is taken against it twice, once as stepped from the
-larger of ``vt[r]`` and ``vt_sys`` and once as held or pulled up by the lag
-clamp. The step of each requester is looked up from its class weight for the
-stepped value.
+next cycle. The next ``vt_sys`` depends only on registers, so one bound, the
+next ``vt_sys`` plus the burst allowance plus one, is formed for all
+requesters. Each requester's next ``vt`` is taken against it twice, once as
+stepped from the larger of ``vt[r]`` and ``vt_sys`` and once as held or pulled
+up by the lag clamp. The differences of ``vt_sys`` and of ``vt_sys`` minus
+the lag limit from the bound are shared, so each requester needs one
+subtraction of its own, and the step is added after it, which gives the same
+sign modulo 2^24. The step is looked up once per class and selected by the
+requester's class.
 
 A requester that keeps being accepted on credits while it is ahead can lead
 the slowest active requester by more than the burst allowance plus one step.
@@ -876,3 +881,50 @@ cells, worst slack 854.4 ps), but with it ``test_random`` RandomMixed seed
 3917 failed in the reference model, a forced WriteBack being classified
 against an Atomic with no Invalidate outstanding to its cluster. The cause
 was not found, so the register is not in the RTL.
+
+Units synthesized alone
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-unit UNIT=<module>`` synthesizes one unit of the full-size build
+flat and times it like ``make synth``, with 900 ps of input and output delay
+on every port of the unit. These figures were measured on the current RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Module
+     - Cells
+     - Worst setup slack (ps)
+     - Failing endpoints
+   * - ``mhn_data_buffer``
+     - 72,477
+     - 484.6
+     - 0
+   * - ``mhn_io_slave``
+     - 46,600
+     - 1,075.1
+     - 0
+   * - ``mhn_ingress``
+     - 40,828
+     - -93.0
+     - 144
+   * - ``mhn_atomic_alu``
+     - 32,633
+     - 1,602.9
+     - 0
+   * - ``mhn_regs``
+     - 6,100
+     - 1,068.9
+     - 0
+   * - ``mhn_bi_engine``
+     - 4,809
+     - 1,313.9
+     - 0
+
+Every failing path of ``mhn_ingress`` alone starts at the input
+``reg_ing_cfg`` (partition, class, weight and cap of the requester chosen by
+the credit arbiter or decided in I2) and ends in the pool counts, the wait
+counts or the age matrix. In the slice that input is driven straight from the
+configuration flops of ``mhn_regs``, so the 900 ps input delay stands for
+about 850 ps that the path does not have, and no register is added for it.
