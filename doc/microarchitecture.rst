@@ -919,9 +919,8 @@ narrower staged record, the same target gave 168,826 cells and 455.3 ps.
 Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth-unit UNIT=<module>`` synthesizes one unit of the full-size build
-flat and times it like ``make synth``, with 900 ps of input and output delay
-on every port of the unit. These figures were measured on the current RTL.
+The units below were synthesized alone by the same target
+(``make synth-unit UNIT=<module>``) on the current RTL.
 
 .. list-table::
    :header-rows: 1
