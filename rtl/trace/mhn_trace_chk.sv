@@ -29,6 +29,7 @@ module mhn_trace_chk
     input logic frozen,
     input logic [COUNT_W-1:0] record_count,
     input logic buffer_write,
+    input logic [ROW_W-1:0] buffer_data,
     input logic buffer_read,
     input logic snap_waiting,
     input logic [TIMESTAMP_W-1:0] timestamp_q,
@@ -90,6 +91,29 @@ module mhn_trace_chk
   staging_only_while_running :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     !stage_on |-> write_count == '0 && drop_count == '0 && pop_count == '0);
+
+  // buffer writes in timestamp order
+  logic [TIMESTAMP_W-1:0] last_stamp_q;
+  logic [TIMESTAMP_W-1:0] first_stamp;
+  logic [TIMESTAMP_W-1:0] second_stamp;
+  logic second_pad;
+
+  assign first_stamp  = buffer_data[REC_TIME_LSB+:TIMESTAMP_W];
+  assign second_stamp = buffer_data[RECORD_SLOT_W+REC_TIME_LSB+:TIMESTAMP_W];
+  assign second_pad   = buffer_data[RECORD_SLOT_W+REC_TYPE_LSB+:TRACE_TYPE_W] == TRC_PAD;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_stamp_q <= '0;
+    end else if (buffer_write) begin
+      last_stamp_q <= second_pad ? first_stamp : second_stamp;
+    end
+  end
+
+  buffer_time_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    buffer_write |-> first_stamp >= last_stamp_q && first_stamp < timestamp_q &&
+        (second_pad || (second_stamp >= first_stamp && second_stamp < timestamp_q)));
 
   // buffer port
   buffer_one_access :
@@ -176,6 +200,7 @@ bind mhn_trace mhn_trace_chk u_trace_chk (
     .frozen(frozen),
     .record_count(record_count),
     .buffer_write(buffer_write),
+    .buffer_data(buffer_data),
     .buffer_read(buffer_read),
     .snap_waiting(u_snapshot.state_q == u_snapshot.SNAP_WAIT),
     .timestamp_q(timestamp_q),
