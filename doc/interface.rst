@@ -889,12 +889,13 @@ The slice tells forced from voluntary WriteBacks by its outstanding-Invalidate
 state, never by txn_id (PicoLink Glossary, Forced WriteBack). A WriteBack
 always carries a txn_id from the cluster's own pool.
 
-A WriteBack is classified when it arrives on REQ. It is forced when the line's
-active transaction or back-invalidation slot has an Invalidate to the
-WriteBack's source whose acknowledgment has not arrived. A forced WriteBack
-is that acknowledgment. It takes no tracker, is never refused, and is not
-an acceptance for admission. If it was sent credited, the credit is returned
-and the tracker that was set aside for it is freed. The home answers it with a
+A WriteBack is classified three cycles after it moves on REQ, in the cycle in
+which a request would be accepted. It is forced when the line's active
+transaction or back-invalidation slot has an Invalidate to the WriteBack's
+source whose acknowledgment has not arrived. A forced WriteBack is that
+acknowledgment. It takes no tracker, is never refused, and is not an
+acceptance for admission. If it was sent credited, the credit is returned and
+the tracker that was set aside for it is freed. The home answers it with a
 WbPull whose ``rsp_out_inv_txn_id`` names the Invalidate, and whose
 ``rsp_out_home_txn_id`` names the transaction (data used) or 0xFF (data
 discarded).
@@ -902,6 +903,20 @@ discarded).
 Every other WriteBack is voluntary and is admitted like any request. An
 outstanding Forward does not make a WriteBack forced, because the owner
 answers a Forward with FwdAck.
+
+An Invalidate counts as outstanding from the cycle in which its targets are
+fixed, which follows the search of the chain described in WriteBacks waiting
+in the chain. That cycle comes before the Invalidate is presented on SNP, and
+any number of cycles before it while older snoops wait for ``snp_ready``, so a
+WriteBack can be forced although it moved on REQ before its Invalidate was
+presented. At the ports the outcome follows from the Invalidate's targets. A
+WriteBack that is not refused is forced when its source is a target whose
+answer has not arrived, whether the Invalidate is presented before or after the
+WriteBack moves on REQ, and it stands in when the Invalidate leaves its source
+out. The WbPull's
+``rsp_out_inv_valid`` shows which. The WbPull of a forced WriteBack may leave
+RSP out before its Invalidate moves on SNP, and the cluster then drops the
+Invalidate when it arrives (rule 8 of Cluster obligations).
 
 WriteBacks waiting in the chain
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -928,6 +943,11 @@ When the WriteBack is later released from the chain it retires without a
 lookup, makes no change to the entry and sends no second WbPull. Every
 WriteBack message gets exactly one WbPull. The same check is made before a
 back-invalidation slot sends its Invalidates.
+
+The chain is searched two cycles before the snoop can first be presented on
+SNP, and a WriteBack is found there from the third cycle after it moves on
+REQ. A WriteBack that moves on REQ at most four cycles before the snoop is
+first presented therefore does not stand in for it.
 
 Data buffer reservation
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1208,21 +1228,24 @@ class of weight w is STEP[w] = floor(4096 / w), with a weight of 0 used as 1.
      -
      -
 
-A requester is active while it has had a message on REQ (accepted or
-refused) in the last 32 cycles, or while it is waiting for a credit, unless it
-is held by its cap. A requester is held by its cap while it uses all its
-reserved trackers and its partition uses SHARED_CAP shared trackers, where
-SHARED_CAP is less than SHARED. Such a requester cannot be accepted until its
-own partition frees a tracker, so it must not hold back the others. A
-partition whose cap is SHARED or more is limited only by the pool, which all
-partitions share, and its requesters are never held by their cap. The window is about twice the time a cluster waits for its turn when
-REQ is served round-robin over 16 clusters, so a cluster that always has a
-request ready stays active, and a cluster that had nothing to send for 32
-cycles stops holding the others back. The system virtual
-time follows the slowest active requester: in every cycle in which at least
-one requester is active, vt_sys becomes max(vt_sys, m), where m is the
-smallest vt[r] over the active requesters as registered in the previous
-cycle. vt_sys never decreases, and it holds while no requester is active.
+A requester is active while it has had a message on REQ (accepted or refused)
+in the last 32 cycles, while it is waiting for a credit, or while a credit
+granted to it has not yet been sent, unless it is held by its cap. A credit
+counts as sent from the cycle after its CreditGrant leaves RSP out, or for the
+I/O port, after the cycle in which the grant is signalled. A requester is held
+by its cap while it uses all its reserved trackers and its partition uses
+SHARED_CAP shared trackers, where SHARED_CAP is less than SHARED. Such a
+requester cannot be accepted until its own partition frees a tracker, so it
+must not hold back the others. A partition whose cap is SHARED or more is
+limited only by the pool, which all partitions share, and its requesters are
+never held by their cap. The window is about twice the time a cluster waits
+for its turn when REQ is served round-robin over 16 clusters, so a cluster
+that always has a request ready stays active, and a cluster that had nothing
+to send for 32 cycles stops holding the others back. The system virtual time
+follows the slowest active requester: in every cycle in which at least one
+requester is active, vt_sys becomes max(vt_sys, m), where m is the smallest
+vt[r] over the active requesters as registered in the previous cycle. vt_sys
+never decreases, and it holds while no requester is active.
 
 On every acceptance of a request from r, credited or not, with w the weight of
 r's class at that time:
@@ -1244,11 +1267,12 @@ and the acceptances of busy requesters settle in proportion to their weights.
 Admission of a request
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A requester is waiting while some Retry it was given has not yet been
-answered by a CreditGrant. A waiting requester is eligible when its oldest
-unanswered Retry has left RSP out (for the I/O port, has been signalled), a
-tracker is available to it, and it is not ahead. An uncredited request from r
-is decided as follows, in this order.
+A requester is waiting while some Retry it was given has not yet been answered
+by a grant. A grant answers one Retry in the cycle the credit arbiter makes
+it, which can be some cycles before its CreditGrant leaves RSP out. A waiting
+requester is eligible when its oldest unanswered Retry has left RSP out (for
+the I/O port, has been signalled), a tracker is available to it, and it is not
+ahead. An uncredited request from r is decided as follows, in this order.
 
 1. If r is waiting, or holds a credit it has not spent, the request is
    refused. Under rule 10 of the cluster obligations such a request was sent
@@ -1462,6 +1486,12 @@ Other shared resources
      - Applied in the order they enter the pipeline, each on the row that the
        previous one left. The order among lines is free, and it decides the
        pseudo-LRU state and so the victims.
+   * - A WAY_MASK write and an allocation of its partition
+     - The allocation uses the mask in effect in the cycle of its lookup. The
+       lookup comes after the request is accepted and before its first
+       message on SNP, RSP out, DAT out or the memory read channel, so a
+       request accepted before the write takes effect whose first such
+       message comes after it can allocate, and evict, under either mask.
    * - One data buffer line
      - A buffer line serves one transaction or one I/O line request at a
        time, from its reservation until its data has left. The data sources

@@ -164,8 +164,10 @@ comparison. A write to SHARED_CAP or BURST_ALLOWANCE reaches admission one
 cycle after the register changes.
 
 A requester is active for 32 cycles after any message of its own enters I0
-from REQ or from the I/O port, and while it has unanswered Retries, unless it
-is held by its cap. A 6-bit count per requester is reloaded at entry and
+from REQ or from the I/O port, while it has unanswered Retries, and while a
+credit granted to it waits in the RSP out grant counts or output register (or
+for the I/O port, in the cycle its credit is signalled), unless it is held by
+its cap. A 6-bit count per requester is reloaded at entry and
 counts down. The cap flag is taken from the registered free flag of the
 partition, a registered flag that its cap is below SHARED, and the reserved
 count, and it also selects
@@ -266,10 +268,11 @@ not on its line.
      - One tracker: request fields, lookup state, decision, progress flags,
        and its request to each action arbiter.
    * - ``mhn_trk_lookup_arb``
-     - Ready-order FIFO of tracker indices and the lookup output register.
+     - Ready-order FIFO of tracker indices, the lookup request copy and the
+       lookup output register.
    * - ``mhn_trk_actions``
-     - The payload of every action, one arbiter per action and the
-       handshakes back to the trackers.
+     - The payload of every action, the request copies and snoop decisions,
+       one arbiter per action and the handshakes back to the trackers.
    * - ``mhn_trk_action_arb``
      - Round-robin arbiter over all trackers with a pick stage and an output
        register.
@@ -332,13 +335,17 @@ stage, and its request is cleared in the same edge, and the payload is read
 from the tracker into the output register in the next cycle. An action moves
 two cycles after its request rises at the earliest.
 
-Only the fields that differ between trackers pass through a payload mux. The
-home id of a command is the winner's index, and the DataS or DataE command
-that rides with a direct memory read is rebuilt from the read payload after
-the output register. The line address, the widest field, is not muxed at all.
-The lookup, snoop, memory read and memory write arbiters each read it from
-their own copy of the tracker lines, a 1R1W RAM that is written at allocation
-and read in the load stage, so the address arrives with the output register.
+Only the fields that change during a transaction pass through a payload mux,
+and the home id of a command is the winner's index. The fields fixed at
+allocation (line address, requester, partition, opcode, txn_id and I/O tag)
+are not muxed. The lookup, snoop, memory read and memory write arbiters each
+read the ones they send from their own copy of the tracker requests, a 1R1W
+RAM that is written at allocation and read in the load stage, so they arrive
+with the output register. The snoop targets and the owner of an E line are
+written into a further RAM at the lookup result and read together with the
+snoop arbiter's copy. The DataS or DataE command that rides with a direct
+memory read is rebuilt after the output register from the read payload and
+the read arbiter's copy.
 
 .. list-table::
    :header-rows: 1
@@ -541,6 +548,13 @@ waited for has updated the table. An R beat is registered for one cycle while
 its context is read from the RAM, and then enters a three-entry queue to the
 buffer. ``m_axi_rready`` is low while that queue has no place for the beat
 and the one registered before it, or while the error queue is full.
+
+The B port is registered before the per-ID tables, so ``m_axi_bvalid`` drives
+one flop and ``m_axi_bready`` stays high. A write completes in the cycle after
+its B handshake. In that cycle its ID is freed, the writes and reads that wait
+for it are released, the poison table is updated, and the B of a WriteUnique
+is passed on. An R beat's ID is decoded in the cycle it arrives, because that
+path has slack left in the unit synthesis below.
 
 The poison table is a CAM of eight lines. A failed write enters it unless
 its line is already there, and a successful write whose strobes cover the
@@ -759,11 +773,15 @@ RAM mapping
      - Two ``fakeregfile_128x64`` at full size. Three ``fakeregfile_32x46``
        for ``MHN_SMALL``, which keeps the reduced layout free of a large flop
        array.
-   * - Tracker line copies
-     - Four copies of ``TRACKERS`` by 42 bits, 1R1W
-     - ``fakeregfile_32x46``, one per copy for ``MHN_SMALL`` and four per copy
-       at full size. The copies are placed in macros although they are small,
-       because each replaces a 42-bit mux over every tracker.
+   * - Tracker request copies
+     - Four copies of ``TRACKERS`` by 60 bits (54 for the lookup copy), 1R1W
+     - One ``fakeregfile_128x64`` per copy at full size, two
+       ``fakeregfile_32x46`` per copy for ``MHN_SMALL``. The copies are placed
+       in macros although they are small, because each replaces a mux of
+       their width over every tracker.
+   * - Snoop decisions
+     - ``TRACKERS`` by 20 bits, 1R1W
+     - Four ``fakeregfile_32x46`` at full size, one for ``MHN_SMALL``.
    * - Tracker entries, CAM, slots, queues
      - small
      - Flops.
@@ -886,12 +904,14 @@ arrives. Most of the flops sat in the memory master's 128 read contexts
 (19,840), the tracker entries (15,744), the filter bank wrappers (14,968) and
 the trace staging array (8,960).
 
-The B port must be registered before the tables. A memory master with that
-register met 3.0 ns alone (``make synth-unit UNIT=mhn_mem_master``, 53,123
-cells, worst slack 854.4 ps), but with it ``test_random`` RandomMixed seed
-3917 failed in the reference model, a forced WriteBack being classified
-against an Atomic with no Invalidate outstanding to its cluster. The cause
-was not found, so the register is not in the RTL.
+The memory master was synthesized alone after its read contexts were reduced
+(``make synth-unit UNIT=mhn_mem_master``, flat, with the port delays of the
+SDC on every port of the unit). With the B port used unregistered it had 55,209
+cells and a worst setup slack of 830.8 ps, so the failure above is not seen in
+the unit alone. With the B port registered it has 53,123 cells and a worst
+setup slack of 854.4 ps. Neither has a failing endpoint. The worst path runs
+from ``trk_mem_wr_valid`` to ``mem_trc_wr_hid``, every path from the R port has
+at least 1,434.0 ps of slack, and the B port drives only its register.
 
 The trace alone meets 3.0 ns (``make synth-unit UNIT=mhn_trace``, 106,939
 cells, worst slack 484.8 ps, no failing endpoint). Its worst paths start at
@@ -900,3 +920,14 @@ and from the taps to the S2 position registers, so each carries 900 ps of
 input delay that a flop in the neighbouring unit does not have. On the
 trace RTL as it stood before the head pair read, the snapshot macro and the
 narrower staged record, the same target gave 168,826 cells and 455.3 ps.
+
+The tracker table alone meets 3.0 ns (``make synth-unit UNIT=mhn_tracker_table``,
+218,568 cells, worst slack 886.5 ps, no failing endpoint). Its worst paths
+start at ``snp_trk_status``, which carries 900 ps of input delay although the
+snoop unit drives it from flops, and end in the pick stage of the memory write
+and I/O completion arbiters. It holds 24,543 flops, six ``fakeregfile_128x64``
+(operand store and request copies) and four ``fakeregfile_32x46`` (snoop
+decisions). On the tracker RTL as it stood before the request copies, the
+snoop decision RAM and the prefix-OR arbiters, the same target gave 245,293
+cells, 27,169 flops and 735.5 ps, with the worst paths from ``snp_trk_status``
+to the pointer of the retirement arbiter.
