@@ -981,5 +981,7 @@ Every failing path of ``mhn_ingress`` alone starts at the input
 ``reg_ing_cfg`` (partition, class, weight and cap of the requester chosen by
 the credit arbiter or decided in I2) and ends in the pool counts, the wait
 counts or the age matrix. In the slice that input is driven straight from the
-configuration flops of ``mhn_regs``, so the 900 ps input delay stands for
-about 850 ps that the path does not have, and no register is added for it.
+configuration flops of ``mhn_regs``, so no register is added for it. In
+``make synth`` of the whole slice, run on the RTL before the shared bound and
+the half age matrix, the worst path of ``u_ingress`` runs from those flops to
+the age matrix with a slack of 283.5 ps.
