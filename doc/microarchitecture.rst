@@ -148,10 +148,11 @@ tracker free pulsed on ``trk_ing_free`` in cycle t.
      - Per requester, all of them and those whose Retry has left RSP out (for
        the I/O port, has been signalled).
    * - Wait order
-     - A 17 by 17 age matrix. A requester becomes the youngest when it is
-       first refused and when a grant leaves it with unanswered Retries. A
-       requester granted with Retries left counts as older than one refused
-       in the same cycle.
+     - A 17 by 17 age matrix, of which only the 136 pairs i < j are
+       stored, because the order of j and i is the inverse. A requester
+       becomes the youngest when it is first refused and when a grant leaves
+       it with unanswered Retries. A requester granted with Retries left
+       counts as older than one refused in the same cycle.
    * - Virtual time
      - ``vt`` per requester and ``vt_sys``, 24 bits each, a registered
        ahead flag and an activity count per requester, and the registered
@@ -163,12 +164,13 @@ change of that cycle, so the arbiter starts from a flag rather than from a
 comparison. A write to SHARED_CAP or BURST_ALLOWANCE reaches admission one
 cycle after the register changes.
 
-A requester is active for 32 cycles after any message of its own enters I0
+A requester is active for 32 cycles after a request of its own enters I0
 from REQ or from the I/O port, while it has unanswered Retries, and while a
 credit granted to it waits in the RSP out grant counts or output register (or
 for the I/O port, in the cycle its credit is signalled), unless it is held by
-its cap. A 6-bit count per requester is reloaded at entry and
-counts down. The cap flag is taken from the registered free flag of the
+its cap. A 6-bit count per requester is reloaded at entry and counts down.
+The opcode is decoded at the REQ handshake for this, so a CreditReturn or an
+unknown opcode reloads nothing. The cap flag is taken from the registered free flag of the
 partition, a registered flag that its cap is below SHARED, and the reserved
 count, and it also selects
 ``vt_sys`` as the held value of a lagging requester, beside the lag clamp. The smallest ``vt``
@@ -181,11 +183,15 @@ acceptance does not move ``vt_sys``.
 
 The ahead flags are computed at the end of the cycle for both outcomes of the
 decision in I2 and selected by it, so the flags are exact at the start of the
-next cycle. The next ``vt_sys`` depends only on registers, so each
-requester's next ``vt`` is taken against it twice, once as stepped from the
-larger of ``vt[r]`` and ``vt_sys`` and once as held or pulled up by the lag
-clamp. The step of each requester is looked up from its class weight for the
-stepped value.
+next cycle. The next ``vt_sys`` depends only on registers, so one bound, the
+next ``vt_sys`` plus the burst allowance plus one, is formed for all
+requesters. Each requester's next ``vt`` is taken against it twice, once as
+stepped from the larger of ``vt[r]`` and ``vt_sys`` and once as held or pulled
+up by the lag clamp. The differences of ``vt_sys`` and of ``vt_sys`` minus
+the lag limit from the bound are shared, so each requester needs one
+subtraction of its own, and the step is added after it, which gives the same
+sign modulo 2^24. The step is looked up once per class and selected by the
+requester's class.
 
 A requester that keeps being accepted on credits while it is ahead can lead
 the slowest active requester by more than the burst allowance plus one step.
@@ -423,12 +429,10 @@ chain in the next cycle, and ``trk_ing_free`` is pulsed in that cycle.
 Protocol errors
 ~~~~~~~~~~~~~~~
 
-RSP in can bring two protocol errors per cycle, while the register block
-takes one event per unit and cycle. The snoop unit (bad RSP in messages) and
-the tracker table (unexpected CompAcks) therefore queue their errors in four
-entries. Errors that find the queue full are kept as a 16-bit count with the
-details of the newest one, and are sent one per cycle once the queue has
-drained, so COUNT includes every error.
+RSP in can bring two protocol errors per cycle. The snoop unit (bad RSP in
+messages) and the tracker table (unexpected CompAcks) each register one event
+per lane in the cycle after the error is found, and the register block logs
+lane 0 before lane 1, so COUNT includes every error of a cycle at once.
 
 Snapshot
 ~~~~~~~~
@@ -579,8 +583,10 @@ Registers
 
 The register block answers every access outside the trace block in the cycle
 after its setup phase. Trace accesses are forwarded to the trace unit and
-wait for its answer. The RAS inputs are one event per unit and cycle, and each
-unit with several events in one cycle queues them. Each log part sorts the
+wait for its answer. The RAS inputs are one event per unit and cycle, except
+that the snoop unit and the tracker table each report the two RSP in lanes as
+two events, so every protocol error on RSP in is counted in the cycle it is
+found. Each log part sorts the
 events of a cycle into its slot order, keeps the details of the first one
 while VALID is clear, and adds them all to COUNT. ``irq`` is registered from
 IRQ_STATUS AND IRQ_ENABLE.
@@ -943,32 +949,60 @@ snoop decision RAM and the prefix-OR arbiters, the same target gave 245,293
 cells, 27,169 flops and 735.5 ps, with the worst paths from ``snp_trk_status``
 to the pointer of the retirement arbiter.
 
-The filter pipeline and the snoop unit alone (``make synth-unit
-UNIT=mhn_sf_pipeline`` and ``make synth-unit UNIT=mhn_snoop``) measure as
-follows.
+Units synthesized alone
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The units below were synthesized alone by the same target
+(``make synth-unit UNIT=<module>``) on the current RTL.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 20 20 30
 
-   * - Unit
+   * - Module
      - Cells
      - Worst setup slack (ps)
      - Failing endpoints
+   * - ``mhn_data_buffer``
+     - 72,477
+     - 484.6
+     - 0
    * - ``mhn_sf_pipeline``
      - 78,214
      - 226.6
      - 0
-   * - ``mhn_snoop``
-     - 40,111
-     - 414.3
+   * - ``mhn_io_slave``
+     - 46,600
+     - 1,075.1
+     - 0
+   * - ``mhn_ingress``
+     - 40,828
+     - -93.0
+     - 144
+   * - ``mhn_atomic_alu``
+     - 32,633
+     - 1,602.9
+     - 0
+   * - ``mhn_regs``
+     - 6,100
+     - 1,068.9
+     - 0
+   * - ``mhn_bi_engine``
+     - 4,809
+     - 1,313.9
      - 0
 
-The worst path of the filter pipeline runs from the ``reg_sf_way_masks``
+Every failing path of ``mhn_ingress`` alone starts at the input
+``reg_ing_cfg`` (partition, class, weight and cap of the requester chosen by
+the credit arbiter or decided in I2) and ends in the pool counts, the wait
+counts or the age matrix. In the slice that input is driven straight from the
+configuration flops of ``mhn_regs``, so no register is added for it. In
+``make synth`` of the whole slice, run on the RTL before the shared bound and
+the half age matrix, the worst path of ``u_ingress`` runs from those flops to
+the age matrix with a slack of 283.5 ps.
+
+The worst path of ``mhn_sf_pipeline`` alone runs from the ``reg_sf_way_masks``
 input through the victim choice to the ``sf_bi_evict`` output. In the slice
 the way masks come straight from register flops and the back-invalidation
 engine registers the eviction after a slot decode, so most of the 1.8 ns of
-port delay is returned to this path there. The worst path of the snoop unit
-runs from ``ing_snp_inv_query_i2`` through the acknowledgment table to
-``snp_ing_inv_pending_i2``, the Invalidate check that ingress makes in I2 and
-that the ingress timing above covers.
+port delay is returned to this path there.
