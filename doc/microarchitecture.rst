@@ -963,13 +963,13 @@ The units below were synthesized alone by the same target
      - Cells
      - Worst setup slack (ps)
      - Failing endpoints
-   * - ``mhn_data_buffer``
-     - 72,477
-     - 484.6
-     - 0
    * - ``mhn_sf_pipeline``
      - 78,214
      - 226.6
+     - 0
+   * - ``mhn_data_buffer``
+     - 72,477
+     - 484.6
      - 0
    * - ``mhn_io_slave``
      - 46,600
