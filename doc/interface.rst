@@ -1228,24 +1228,29 @@ class of weight w is STEP[w] = floor(4096 / w), with a weight of 0 used as 1.
      -
      -
 
-A requester is active while it has had a message on REQ (accepted or refused)
-in the last 32 cycles, while it is waiting for a credit, or while a credit
-granted to it has not yet been sent, unless it is held by its cap. A credit
-counts as sent from the cycle after its CreditGrant leaves RSP out, or for the
-I/O port, after the cycle in which the grant is signalled. A requester is held
-by its cap while it uses all its reserved trackers and its partition uses
-SHARED_CAP shared trackers, where SHARED_CAP is less than SHARED. Such a
-requester cannot be accepted until its own partition frees a tracker, so it
-must not hold back the others. A partition whose cap is SHARED or more is
-limited only by the pool, which all partitions share, and its requesters are
-never held by their cap. The window is about twice the time a cluster waits
-for its turn when REQ is served round-robin over 16 clusters, so a cluster
-that always has a request ready stays active, and a cluster that had nothing
-to send for 32 cycles stops holding the others back. The system virtual time
-follows the slowest active requester: in every cycle in which at least one
-requester is active, vt_sys becomes max(vt_sys, m), where m is the smallest
-vt[r] over the active requesters as registered in the previous cycle. vt_sys
-never decreases, and it holds while no requester is active.
+A requester is active while it has sent a request in the last 32 cycles,
+while it is waiting for a credit, or while a credit granted to it has not yet
+been sent, unless it is held by its cap. A request is a REQ message with the
+opcode ReadShared, ReadExclusive, Upgrade, WriteBack, CleanEvict, or Atomic
+with a known operation, whatever its outcome, and every line request of the
+I/O port. A CreditReturn and a message with an unknown opcode do not count,
+so a requester whose messages are all dropped holds back no one. A request
+that moves on REQ in cycle t counts from cycle t + 1 to cycle t + 32. A
+credit counts as sent from the cycle after its CreditGrant leaves RSP out, or
+for the I/O port, after the cycle in which the grant is signalled. A
+requester is held by its cap while it uses all its reserved trackers and its
+partition uses SHARED_CAP shared trackers, where SHARED_CAP is less than
+SHARED. Such a requester cannot be accepted until its own partition frees a
+tracker, so it must not hold back the others. A partition whose cap is SHARED
+or more is limited only by the pool, which all partitions share, and its
+requesters are never held by their cap. The window is about twice the time a
+cluster waits for its turn when REQ is served round-robin over 16 clusters,
+so a cluster that always has a request ready stays active, and a cluster that
+had nothing to send for 32 cycles stops holding the others back. The system
+virtual time follows the slowest active requester: in every cycle in which at
+least one requester is active, vt_sys becomes max(vt_sys, m), where m is the
+smallest vt[r] over the active requesters as registered in the previous
+cycle. vt_sys never decreases, and it holds while no requester is active.
 
 On every acceptance of a request from r, credited or not, with w the weight of
 r's class at that time:
@@ -1258,7 +1263,7 @@ up to vt_sys minus 2^22, so that wrapping never turns a lag into a lead. A
 requester held by its cap whose vt lags vt_sys is pulled up to vt_sys in every
 cycle, so that it banks no credit while its partition keeps it out. An
 idle requester is brought up to vt_sys by its next acceptance, so it banks no
-credit while idle, and it leaves the minimum 32 cycles after its last message,
+credit while idle, and it leaves the minimum 32 cycles after its last request,
 so it holds back no one for longer. A requester r is ahead when vt[r] minus vt_sys is
 greater than BURST_ALLOWANCE. With every requester busy, a requester of weight
 w can therefore lead the slowest one by at most BURST_ALLOWANCE plus one step,
