@@ -192,8 +192,8 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Minor
      - The operand store maps onto ``fakeregfile_32x46``, and the cell count
        is measured at the first synthesis.
-     - ``make synth`` and ``make pnr``, not yet completed (see the README's
-       known issues).
+     - ``make synth-small`` measured 604,573 cells, so ``make pnr`` runs unit
+       by unit. ``make pnr`` has not been run.
    * - SR-1
      - A WriteBack refused with Retry is not at the home, so it cannot answer
        an Invalidate of its line. The cluster waits for the WbPull that never

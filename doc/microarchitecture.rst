@@ -845,10 +845,11 @@ timed. Paths from the reset synchronizer are left out because the reset net is
 not buffered before placement. ``syn/units.sh`` prints the tables below from
 the flow's reports, which stay in ``build/``.
 
-The figures below were measured on the RTL as it stood before the trace
-capture was rebuilt to one record per message, before the tracker payloads
-and the memory master's read contexts were reduced. The whole slice has not been
-synthesized again since those changes.
+The figures below were measured on the RTL as it stood before the tracker
+request copies, the trace head-pair read and narrower staged record, the
+ingress shared bound and the per-lane RAS events, with the memory B port
+already registered. The units changed since then were synthesized alone
+afterwards (below). Every endpoint meets 3.0 ns.
 
 .. list-table::
    :header-rows: 1
@@ -859,73 +860,116 @@ synthesized again since those changes.
      - Worst setup slack (ps)
      - Failing endpoints
    * - ``u_tracker_table``
-     - 365,336
-     - 680.5
+     - 276,549
+     - 565.6
      - 0
-   * - ``u_mem_master``
-     - 150,154
-     - -8,757.6
-     - 781
    * - ``u_trace``
-     - 131,064
-     - 770.3
+     - 186,423
+     - 701.6
      - 0
    * - ``u_sf_pipeline``
-     - 116,011
+     - 115,924
      - 727.2
      - 0
    * - ``u_data_buffer``
-     - 75,710
-     - 208.4
+     - 74,702
+     - 145.7
+     - 0
+   * - ``u_mem_master``
+     - 52,299
+     - 1,214.4
      - 0
    * - ``u_io_slave``
-     - 46,106
-     - 952.4
+     - 47,372
+     - 978.4
      - 0
    * - ``u_snoop``
-     - 45,750
-     - 1,481.4
+     - 42,996
+     - 1,513.9
      - 0
    * - ``u_ingress``
-     - 41,881
-     - 325.2
+     - 42,676
+     - 283.5
      - 0
    * - ``u_atomic_alu``
      - 32,796
-     - 1,058.3
+     - 1,080.3
      - 0
    * - ``u_regs``
-     - 5,395
-     - 1,251.2
+     - 5,355
+     - 1,227.3
      - 0
    * - ``u_bi_engine``
-     - 4,484
-     - 1,408.7
+     - 4,601
+     - 1,431.3
+     - 0
+   * - Output ports
+     -
+     - 1,132.5
      - 0
    * - Whole slice
-     - 1,016,053
-     - -8,757.6
-     - 781
+     - 883,205
+     - 145.7
+     - 0
 
 The macros are 64 ``fakeram7_256x256`` (filter rows), 8 ``fakeram7_2048x39``
 (trace buffer), 8 ``fakeregfile_64x64`` (data buffer), 2
-``fakeregfile_128x64`` (operand store) and 10 ``fakeregfile_32x46`` (line
-copies of the acknowledgment collector).
+``fakeregfile_128x64`` (operand store) and 44 ``fakeregfile_32x46`` (line
+copies of the tracker, the trace and the acknowledgment collector, and the
+memory read contexts).
 
-The 20 worst paths all start at the input port ``m_axi_bvalid`` and end in the
-memory master, at ``write_successor_q`` (15 endpoints) and
-``u_read_hold/wait_id_q`` (5 endpoints), with slacks from -8,757.6 to
--8,738.7 ps. The B valid input drives a single inverter that fans out to
-thousands of loads in the per-ID write and read-hold tables in the cycle it
-arrives. Most of the flops sat in the memory master's 128 read contexts
-(19,840), the tracker entries (15,744), the filter bank wrappers (14,968) and
-the trace staging array (8,960).
+The 20 worst paths:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 45 15
+
+   * - Start point
+     - End point
+     - Slack (ps)
+   * - ``u_data_buffer/u_write/match_hid[4]``
+     - ``u_data_buffer/u_lines/free_count_q[5]``
+     - 145.7
+   * - ``u_data_buffer/u_write/match_hid[4]``
+     - ``u_data_buffer/u_lines/free_count_q[4]``
+     - 163.5
+   * - ``u_data_buffer/u_write/match_hid[4]``
+     - ``u_data_buffer/u_lines/free_count_q[6]``
+     - 179.0
+   * - ``u_data_buffer/u_write/match_hid[4]``
+     - ``u_data_buffer/u_lines/free_count_q[3]``
+     - 235.4
+   * - ``u_regs/reg_ing_cfg[136]``
+     - ``u_ingress/u_credit_arb/older_q[19]``, ``[20]``
+     - 283.5
+   * - ``u_regs/reg_ing_cfg[136]``
+     - ``u_ingress/u_credit_arb/older_q[21]`` to ``[24]``, ``[29]`` to ``[32]``
+       (eight paths)
+     - 289.3
+   * - ``u_regs/reg_ing_cfg[136]``
+     - ``u_ingress/u_credit_arb/older_q[60]``
+     - 294.9
+   * - ``u_regs/reg_ing_cfg[136]``
+     - ``u_ingress/u_credit_arb/older_q[59]``, ``[61]``
+     - 295.0
+   * - ``u_regs/reg_ing_cfg[136]``
+     - ``u_ingress/u_credit_arb/older_q[163]``, ``[164]``
+     - 296.0
+   * - ``u_regs/reg_ing_cfg[136]``
+     - ``u_ingress/u_credit_arb/older_q[189]``
+     - 299.7
+
+The data buffer's worst path counts free lines after the write path's
+buffer-line match, and the ingress paths run from the configuration
+flops of the requester through the credit arbiter's age update. The memory
+B port, which failed by 8,757.6 ps in the first whole-slice run, now drives
+only its register.
 
 The memory master was synthesized alone after its read contexts were reduced
 (``make synth-unit UNIT=mhn_mem_master``, flat, with the port delays of the
 SDC on every port of the unit). With the B port used unregistered it had 55,209
-cells and a worst setup slack of 830.8 ps, so the failure above is not seen in
-the unit alone. With the B port registered it has 53,123 cells and a worst
+cells and a worst setup slack of 830.8 ps, so the failure of the first
+whole-slice run is not seen in the unit alone. With the B port registered it has 53,123 cells and a worst
 setup slack of 854.4 ps. Neither has a failing endpoint. The worst path runs
 from ``trk_mem_wr_valid`` to ``mem_trc_wr_hid``, every path from the R port has
 at least 1,434.0 ps of slack, and the B port drives only its register.
@@ -1006,3 +1050,59 @@ input through the victim choice to the ``sf_bi_evict`` output. In the slice
 the way masks come straight from register flops and the back-invalidation
 engine registers the eviction after a slot decode, so most of the 1.8 ns of
 port delay is returned to this path there.
+
+Reduced build
+~~~~~~~~~~~~~
+
+``make synth-small`` takes the reduced build (256 sets, 32 trackers) through
+the same synthesis and timing, on the same RTL as the whole-slice run above.
+It has 604,573 cells, because the trace, the data buffer, the atomics ALU and
+the I/O slave do not shrink with the sets and trackers. Every endpoint meets
+3.0 ns (worst slack 189.4 ps in ``u_data_buffer``). The macros are 16
+``fakeram7_64x256``, 8 ``fakeram7_2048x39``, 8 ``fakeregfile_64x64`` and 11
+``fakeregfile_32x46``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit
+     - Cells
+     - Worst setup slack (ps)
+   * - ``u_trace``
+     - 174,873
+     - 644.7
+   * - ``u_sf_pipeline``
+     - 81,622
+     - 990.1
+   * - ``u_data_buffer``
+     - 75,631
+     - 189.4
+   * - ``u_tracker_table``
+     - 71,879
+     - 859.6
+   * - ``u_mem_master``
+     - 51,238
+     - 1,199.6
+   * - ``u_io_slave``
+     - 47,508
+     - 963.4
+   * - ``u_ingress``
+     - 41,522
+     - 521.6
+   * - ``u_atomic_alu``
+     - 32,796
+     - 1,065.6
+   * - ``u_snoop``
+     - 15,979
+     - 1,749.5
+   * - ``u_regs``
+     - 5,366
+     - 1,215.5
+   * - ``u_bi_engine``
+     - 4,647
+     - 1,488.5
+
+The reduced build is far past the 40,000 cells that the layout flow takes
+whole, so ``make pnr`` lays out each of the eleven units on its own
+(``make pnr-<module>``) from the same configuration and SDC.
