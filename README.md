@@ -60,8 +60,11 @@ slang and Yosys with read_slang must be on PATH.
 | `make elab` | Yosys read_slang of both builds, failing on a latch, a loop, an undriven or a multiply driven net |
 | `make mutants` | the due rows of the mutation table; CI runs it after the three above |
 | `make model` | both rumur models, outside CI (installs rumur) |
+| `make soak` | `test_random` over many more seeds, outside CI (seed ranges in `dv/README.rst`) |
 | `make synth` | ASAP7 synthesis of the full size with the OpenROAD flow (`$FLOW_HOME`), then OpenSTA (`sta`) times data pins at the slow corner and `syn/units.sh` prints cells, macros and worst slack per unit, outside CI |
-| `make pnr` | layout of the reduced build, outside CI |
+| `make synth-small` | the same for the reduced build |
+| `make synth-unit UNIT=<module>` | one unit of the full size alone, flat, from the same configuration and SDC |
+| `make pnr` | layout of the reduced build unit by unit (`make pnr-<module>`), because it is past 40,000 cells, outside CI |
 
 ## Status
 
@@ -72,23 +75,29 @@ registers run at the top level. What is measured:
 | Result | Figure | Measured by |
 |---|---|---|
 | Decision-table rows of every cluster request (ReadShared, ReadExclusive, Upgrade won and lost, WriteBack voluntary, stale, forced, refused and standing in, CleanEvict, every atomic operation at 32 and 64 bits in four line states), direct transfer and the corner cases | pass on both builds | `make test`, `test_readshared`, `test_exclusive`, `test_writeback`, `test_atomic`, `test_forward`, `test_corner`, `test_cases` |
-| Random loads, stores and atomics with clean and silent evictions, hot and evicting sets, partitions, values checked against the golden history and the four invariants checked every cycle | pass on both builds, four seeds each | `make test`, `test_random` |
+| Random loads, stores and atomics with clean and silent evictions, hot and evicting sets, partitions, values checked against the golden history and the four invariants checked every cycle | pass on both builds, four or five fixed seeds each; 44 to 50 further seeds per test and build, half with drawn pacing, latency and mix, found no design fault | `make test`, `test_random`; `make soak` |
+| Cycle counts the interface states (reset release and assertion, APB wait states, irq, RAS COUNT saturation and clearing, W beats without strobes, REQ hold for I/O, Retry queue, acceptance and trace timestamps, activity window, credit for a requester ahead, RSP out shares, trace markers, drops, wrap-around and snapshot, memory ID limits) | pass on both builds | `make test`, `test_cycles` |
 | Partitions, memory errors and the poison table, SECDED single and double errors | pass on both builds | `make test`, `test_partitions`, `test_memory`, `test_secded` |
 | I/O port (WriteUnique merges, bursts, per-ID order, B after the memory B, errors, backpressure), registers and header, RAS log and interrupt, reset on every port | pass on both builds except the tests listed in `dv/known_issues.txt` | `make test`, `test_io_port`, `test_registers`, `test_ras`, `test_ras_filter`, `test_reset`, `test_review_directed` |
 | Trace filters, trigger and freeze, snapshot, markers and drops, and each line's serialization rebuilt by the three passes against the model | pass on both builds | `make test`, `test_trace`, `test_trace_controls`, `test_trace_drops` |
-| Throughput, full request mix, 16 clusters, 50-cycle memory (target 0.9) | 0.978 accepted requests per cycle on the default build, 0.453 on the reduced build | `make test`, `test_perf_throughput.Throughput` |
-| Throughput with clusters 8 to 15 in a capped partition (target 0.9) | 0.588 on the default build, 0.455 on the reduced build | `make test`, `test_perf_throughput.ThroughputCappedPartition` |
-| Flood, worst victim request from its first Retry to its acceptance (target 64 cycles) | 22 cycles on the default build; on the reduced build the reference model stops the run at cycle 1,737 (a request accepted while it finds the requester ahead) | `make test`, `test_perf_admission.Flood` |
-| Shares under weights 8, 4, 2 and 1 (target within 10%) | within 10% on the default build (worst cluster 6.9% under its share), a weight-1 cluster at 1.87/60 against 1/60 on the reduced build | `make test`, `test_second_review.SharesUnderWeights` |
+| Throughput, full request mix, 16 clusters, 50-cycle memory (target 0.9) | 0.953 accepted requests per cycle on the default build, 0.456 on the reduced build | `make test`, `test_perf_throughput.Throughput` |
+| Throughput with clusters 8 to 15 in a capped partition (target 0.9) | 0.591 on the default build, 0.453 on the reduced build | `make test`, `test_perf_throughput.ThroughputCappedPartition` |
+| Flood, worst victim request from its first Retry to its acceptance (target 64 cycles) | 15 cycles on the default build, 161 on the reduced build | `make test`, `test_perf_admission.Flood` |
+| Shares under weights 8, 4, 2 and 1 (target within 10%) | within 10% on the default build (worst cluster 4.0% under its share), a weight-1 cluster at 1.87/60 against 1/60 on the reduced build | `make test`, `test_second_review.SharesUnderWeights` |
 | Dropped trace records, single-line filter on a hot line at full load, 20,000 cycles (target 0) | 0 on both builds | `make test`, `test_trace_drops.TraceZeroDropHotLine` |
-| Protocol models, run again after the cluster hold-off rule changed | no error in the three configurations, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
+| Protocol models, run after the cluster hold-off rule changed and before the filter's direct S3 write | no error in the three configurations, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
 | Mutants of the due units | 26 of 28 killed, M18 waived as equivalent, M22 listed as a survivor | `make mutants` |
-| Full-size synthesis at 3.0 ns, slow corner, data pins | 1,016,053 cells; worst slack -8,757.6 ps, 781 failing endpoints, all in the memory master (table in `doc/microarchitecture.rst`) | `make synth` |
+| Full-size synthesis at 3.0 ns, slow corner, data pins | 883,205 cells, every endpoint met, worst slack 145.7 ps (data buffer); units changed later each meet 3.0 ns alone (table in `doc/microarchitecture.rst`) | `make synth`, `make synth-unit` |
+| Reduced build after synthesis | 604,573 cells, every endpoint met, so `make pnr` runs unit by unit | `make synth-small` |
 
 The figures of the performance tests are also written to `build/results/`.
-`make synth` was run once, on the RTL before the trace capture was rebuilt
-and before the tracker and memory master were reduced, so its figures are
-older than the RTL.
+`make synth` and `make synth-small` ran on the RTL before the last size
+reductions of the tracker, the trace, the filter pipeline and ingress, and
+before the per-lane RAS events. Those units were synthesized alone afterwards
+with `make synth-unit`, and each meets 3.0 ns there, except that `mhn_ingress`
+alone fails by 93.0 ps on paths that start at its `reg_ing_cfg` input, which
+carries the SDC's 900 ps of input delay although `mhn_regs` drives it straight
+from flops (the same paths have 283.5 ps of slack in the whole slice).
 
 ## Known issues
 
@@ -96,28 +105,21 @@ Tests listed in `dv/known_issues.txt` run in `make test` and are reported as
 `KNOWN FAIL` without failing it. Each line there gives the reason. Beyond
 those tests:
 
-- The memory master fails timing at full size (-8,757.6 ps from
-  `m_axi_bvalid` into the per-ID write and read-hold tables). With its B port
-  registered it met 3.0 ns alone (`make synth-unit UNIT=mhn_mem_master`,
-  worst slack 854.4 ps), but that version made `test_random.RandomMixed`
-  seed 3917 fail in the reference model, and the cause was not found, so the
-  register is not in the RTL. The whole slice has not been synthesized again,
-  so the other units' figures predate the trace rebuild and the tracker
-  reductions. The reduced build's cell count has not been measured, and
-  `make pnr` has not been run.
-- `small/test_cases.Sr1RefusedWritebackInvalidate` hangs until the watchdog
-  on the reduced build. It is listed in `dv/known_issues.txt` and not
-  analysed.
-- `test_registers.ConfigUnderTraffic` failed on the default build before the
-  last admission and register changes: a ReadShared was forwarded to the
-  holder of a line whose back-invalidation slot had been made before it. It
-  passes now, but the cause was not found, so the fault may only be hidden.
-- The reduced build misses the throughput and share targets. Its 32
+- `make pnr` has not been run, and no whole-slice synthesis has been run on
+  the RTL after the last unit reductions (see Status).
+- The reference model takes the lookups of different lines in one set in
+  one order, and tries another only after a WAY_MASK write. The interface
+  leaves that order free, so `test_registers.ConfigUnderTraffic` seed 7301
+  stops in the model where the slice evicted another line of the set than the
+  model predicted (listed in `dv/known_issues.txt`). A model change that
+  accepts any order was tried and not finished.
+- The reference model still counts every REQ message as activity for
+  virtual time, while the interface leaves out CreditReturn and unknown
+  opcodes. No test runs into the difference yet.
+- The reduced build misses the throughput, flood and share targets. Its 32
   trackers are each held about 70 cycles with 50-cycle memory, so it can
-  accept at most about 0.46 requests per cycle. Its flood test stops in the
-  reference model, which finds a request accepted while its requester is
-  ahead of the system time. An earlier run of the same test that completed
-  measured a worst victim latency of 154 cycles.
+  accept at most about 0.46 requests per cycle, and its flood victims wait up
+  to 161 cycles because the flooder holds all 15 shared trackers.
 - Throughput with one partition capped misses 0.9 on the default build, and
   the reference model cannot tell for some refusals whether a lead or an
   eligible waiter of the capped partition caused them.
@@ -130,10 +132,17 @@ those tests:
   throughput is at most 16 lines per memory write latency.
 - The reference model does not order I/O and cluster requests that race on
   one line, so the I/O tests keep cluster traffic off the I/O port's lines.
-- The timing of the rebuilt trace capture, of the tracker's 136-entry CAM,
-  its action arbiters and the SECDED decode has not been measured since the
-  changes. The tracker's CAM and snapshot logic were not reduced, and the
-  trace keeps five copies of its line table.
+- The tracker's rule-5 WriteBack search still compares 42 bits over every
+  tracker, and the trace keeps five copies of its line table, because each
+  macro has one read port. The snoop unit's 136-entry acknowledgment table
+  with its three read multiplexers was not reduced.
+- The rumur pipeline model still queues every S3 row, while the filter now
+  writes an S3 row straight into its bank when S0 does not read that bank.
+  `make model` was not run again after that change.
+- The interface states no bound for the time from a REQ handshake to its
+  Retry, from eligibility to the CreditGrant, from an error to IRQ_STATUS,
+  for the WbPull queue depth, for RUNNING falling after a stop, or for memory,
+  retirement and I/O burst latency under load, so no test measures them.
 - The trace checker cannot tell that an I/O B record was deleted, because
   the record names only its burst's first line, nor that a CreditReturn was
   deleted, because nothing answers it. The mutation check of
