@@ -845,11 +845,10 @@ timed. Paths from the reset synchronizer are left out because the reset net is
 not buffered before placement. ``syn/units.sh`` prints the tables below from
 the flow's reports, which stay in ``build/``.
 
-The figures below were measured on the RTL as it stood before the tracker
-request copies, the trace head-pair read and narrower staged record, the
-ingress shared bound and the per-lane RAS events, with the memory B port
-already registered. The units changed since then were synthesized alone
-afterwards (below). Every endpoint meets 3.0 ns.
+The figures below were measured on the RTL with the registered memory B
+port, the reduced tracker table and the reduced trace, before the filter's
+direct S3 write, the ingress shared bound and the per-lane RAS events, which
+were synthesized alone afterwards (below). Every endpoint meets 3.0 ns.
 
 .. list-table::
    :header-rows: 1
@@ -860,63 +859,63 @@ afterwards (below). Every endpoint meets 3.0 ns.
      - Worst setup slack (ps)
      - Failing endpoints
    * - ``u_tracker_table``
-     - 276,549
-     - 565.6
+     - 240,652
+     - 696.9
      - 0
    * - ``u_trace``
-     - 186,423
-     - 701.6
+     - 125,035
+     - 394.9
      - 0
    * - ``u_sf_pipeline``
      - 115,924
      - 727.2
      - 0
    * - ``u_data_buffer``
-     - 74,702
-     - 145.7
+     - 78,146
+     - 160.0
      - 0
    * - ``u_mem_master``
-     - 52,299
-     - 1,214.4
+     - 52,185
+     - 1,205.9
      - 0
    * - ``u_io_slave``
-     - 47,372
-     - 978.4
-     - 0
-   * - ``u_snoop``
-     - 42,996
-     - 1,513.9
+     - 47,224
+     - 1,017.9
      - 0
    * - ``u_ingress``
-     - 42,676
-     - 283.5
+     - 42,629
+     - 456.5
+     - 0
+   * - ``u_snoop``
+     - 41,614
+     - 1,543.5
      - 0
    * - ``u_atomic_alu``
      - 32,796
-     - 1,080.3
+     - 1,099.4
      - 0
    * - ``u_regs``
      - 5,355
      - 1,227.3
      - 0
    * - ``u_bi_engine``
-     - 4,601
-     - 1,431.3
+     - 4,649
+     - 1,460.9
      - 0
    * - Output ports
      -
      - 1,132.5
      - 0
    * - Whole slice
-     - 883,205
-     - 145.7
+     - 787,713
+     - 160.0
      - 0
 
 The macros are 64 ``fakeram7_256x256`` (filter rows), 8 ``fakeram7_2048x39``
-(trace buffer), 8 ``fakeregfile_64x64`` (data buffer), 2
-``fakeregfile_128x64`` (operand store) and 44 ``fakeregfile_32x46`` (line
-copies of the tracker, the trace and the acknowledgment collector, and the
-memory read contexts).
+(trace buffer), 8 ``fakeregfile_64x64`` (data buffer), 7
+``fakeregfile_128x64`` (operand store, tracker request copies, trace
+snapshot) and 32 ``fakeregfile_32x46`` (line copies of the trace and the
+acknowledgment collector, tracker snoop decisions, memory read contexts).
 
 The 20 worst paths:
 
@@ -927,43 +926,39 @@ The 20 worst paths:
    * - Start point
      - End point
      - Slack (ps)
-   * - ``u_data_buffer/u_write/match_hid[4]``
+   * - ``u_data_buffer/u_write/match_hid[3]``
      - ``u_data_buffer/u_lines/free_count_q[5]``
-     - 145.7
-   * - ``u_data_buffer/u_write/match_hid[4]``
+     - 160.0
+   * - ``u_data_buffer/u_write/match_hid[3]``
      - ``u_data_buffer/u_lines/free_count_q[4]``
-     - 163.5
-   * - ``u_data_buffer/u_write/match_hid[4]``
+     - 189.8
+   * - ``u_data_buffer/u_write/match_hid[3]``
      - ``u_data_buffer/u_lines/free_count_q[6]``
-     - 179.0
-   * - ``u_data_buffer/u_write/match_hid[4]``
+     - 193.0
+   * - ``u_data_buffer/u_write/match_hid[3]``
      - ``u_data_buffer/u_lines/free_count_q[3]``
-     - 235.4
-   * - ``u_regs/reg_ing_cfg[136]``
-     - ``u_ingress/u_credit_arb/older_q[19]``, ``[20]``
-     - 283.5
-   * - ``u_regs/reg_ing_cfg[136]``
-     - ``u_ingress/u_credit_arb/older_q[21]`` to ``[24]``, ``[29]`` to ``[32]``
-       (eight paths)
-     - 289.3
-   * - ``u_regs/reg_ing_cfg[136]``
-     - ``u_ingress/u_credit_arb/older_q[60]``
-     - 294.9
-   * - ``u_regs/reg_ing_cfg[136]``
-     - ``u_ingress/u_credit_arb/older_q[59]``, ``[61]``
-     - 295.0
-   * - ``u_regs/reg_ing_cfg[136]``
-     - ``u_ingress/u_credit_arb/older_q[163]``, ``[164]``
-     - 296.0
-   * - ``u_regs/reg_ing_cfg[136]``
-     - ``u_ingress/u_credit_arb/older_q[189]``
-     - 299.7
+     - 244.6
+   * - ``u_data_buffer/u_write/match_hid[3]``
+     - ``u_data_buffer/u_lines/free_count_q[2]``
+     - 324.6
+   * - ``u_trace/u_capture/head_pair_q[4]``
+     - address pins of the eight ``u_trace/u_buffer`` macros of row 0, one
+       path each
+     - 394.9
+   * - ``u_trace/u_capture/head_pair_q[4]``
+     - further address pins of ``u_trace/u_buffer`` row 0, column 0 (seven
+       paths)
+     - 397.5
 
 The data buffer's worst path counts free lines after the write path's
-buffer-line match, and the ingress paths run from the configuration
-flops of the requester through the credit arbiter's age update. The memory
-B port, which failed by 8,757.6 ps in the first whole-slice run, now drives
-only its register.
+buffer-line match, and the trace's runs from the staging head through the
+record select into the buffer macros. The memory B port, which failed by
+8,757.6 ps in the first whole-slice run, now drives only its register.
+
+An earlier run of the same target, on the RTL before the tracker and trace
+reductions, gave 883,205 cells (tracker table 276,549, trace 186,423) and a
+worst slack of 145.7 ps on the same data buffer path, also with no failing
+endpoint.
 
 The memory master was synthesized alone after its read contexts were reduced
 (``make synth-unit UNIT=mhn_mem_master``, flat, with the port delays of the
@@ -1041,9 +1036,10 @@ Every failing path of ``mhn_ingress`` alone starts at the input
 the credit arbiter or decided in I2) and ends in the pool counts, the wait
 counts or the age matrix. In the slice that input is driven straight from the
 configuration flops of ``mhn_regs``, so no register is added for it. In
-``make synth`` of the whole slice, run on the RTL before the shared bound and
-the half age matrix, the worst path of ``u_ingress`` runs from those flops to
-the age matrix with a slack of 283.5 ps.
+the two runs of ``make synth`` of the whole slice, both on the RTL before the
+shared bound and the half age matrix, ``u_ingress`` has no failing endpoint.
+Its worst path in the earlier run runs from those flops to the age matrix
+with a slack of 283.5 ps, and its worst slack in the later run is 456.5 ps.
 
 The worst path of ``mhn_sf_pipeline`` alone runs from the ``reg_sf_way_masks``
 input through the victim choice to the ``sf_bi_evict`` output. In the slice
@@ -1055,7 +1051,8 @@ Reduced build
 ~~~~~~~~~~~~~
 
 ``make synth-small`` takes the reduced build (256 sets, 32 trackers) through
-the same synthesis and timing, on the same RTL as the whole-slice run above.
+the same synthesis and timing, on the RTL of the earlier whole-slice run
+above.
 It has 604,573 cells, because the trace, the data buffer, the atomics ALU and
 the I/O slave do not shrink with the sets and trackers. Every endpoint meets
 3.0 ns (worst slack 189.4 ps in ``u_data_buffer``). The macros are 16

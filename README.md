@@ -87,17 +87,18 @@ registers run at the top level. What is measured:
 | Dropped trace records, single-line filter on a hot line at full load, 20,000 cycles (target 0) | 0 on both builds | `make test`, `test_trace_drops.TraceZeroDropHotLine` |
 | Protocol models, run after the cluster hold-off rule changed and before the filter's direct S3 write | no error in the three configurations, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
 | Mutants of the due units | 26 of 28 killed, M18 waived as equivalent, M22 listed as a survivor | `make mutants` |
-| Full-size synthesis at 3.0 ns, slow corner, data pins | 883,205 cells, every endpoint met, worst slack 145.7 ps (data buffer); units changed later each meet 3.0 ns alone (table in `doc/microarchitecture.rst`) | `make synth`, `make synth-unit` |
+| Full-size synthesis at 3.0 ns, slow corner, data pins | 787,713 cells, every endpoint met, worst slack 160.0 ps (data buffer); units changed later each meet 3.0 ns alone (table in `doc/microarchitecture.rst`) | `make synth`, `make synth-unit` |
 | Reduced build after synthesis | 604,573 cells, every endpoint met, so `make pnr` runs unit by unit | `make synth-small` |
 
 The figures of the performance tests are also written to `build/results/`.
-`make synth` and `make synth-small` ran on the RTL before the last size
-reductions of the tracker, the trace, the filter pipeline and ingress, and
-before the per-lane RAS events. Those units were synthesized alone afterwards
-with `make synth-unit`, and each meets 3.0 ns there, except that `mhn_ingress`
+`make synth` ran on the RTL with the reduced tracker table and trace, before
+the filter's direct S3 write, the ingress shared bound and the per-lane RAS
+events, and `make synth-small` on the RTL before the tracker and trace
+reductions. The units changed later were synthesized alone with
+`make synth-unit`, and each meets 3.0 ns there, except that `mhn_ingress`
 alone fails by 93.0 ps on paths that start at its `reg_ing_cfg` input, which
 carries the SDC's 900 ps of input delay although `mhn_regs` drives it straight
-from flops (the same paths have 283.5 ps of slack in the whole slice).
+from flops (the same paths have 456.5 ps of slack in the whole slice).
 
 ## Known issues
 
@@ -105,8 +106,8 @@ Tests listed in `dv/known_issues.txt` run in `make test` and are reported as
 `KNOWN FAIL` without failing it. Each line there gives the reason. Beyond
 those tests:
 
-- `make pnr` has not been run, and no whole-slice synthesis has been run on
-  the RTL after the last unit reductions (see Status).
+- `make pnr` has not been run, and the whole slice has not been synthesized
+  with the last filter and ingress changes (see Status).
 - The reference model takes the lookups of different lines in one set in
   one order, and tries another only after a WAY_MASK write. The interface
   leaves that order free, so `test_registers.ConfigUnderTraffic` seed 7301
