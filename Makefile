@@ -110,8 +110,13 @@ synth-unit:
 PNR_UNITS = mhn_ingress mhn_tracker_table mhn_sf_pipeline mhn_snoop mhn_bi_engine \
 	mhn_data_buffer mhn_mem_master mhn_atomic_alu mhn_io_slave mhn_trace mhn_regs
 
-.PHONY: $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: $(addprefix pnr-,$(PNR_UNITS)) pnr-table
 pnr: $(addprefix pnr-,$(PNR_UNITS))
+	$(MAKE) pnr-table
+
+# area, slack of both corners after routing, DRC and power of each laid-out unit
+pnr-table:
+	python3 syn/pnr_table.py $(PNR_UNITS)
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	$(FLOW_MAKE) BUILD=small WORK_HOME=$(CURDIR)/build/pnr/$* DESIGN_NAME=$* DESIGN_NICKNAME=$* \
