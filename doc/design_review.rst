@@ -356,14 +356,19 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Minor
      - The snoop record carries the 16-bit target vector, one record per
        message.
-     - Planned: trace checker in ``perf_trace_hot_line``.
+     - ``test_trace_drops`` PerfTraceHotLine, which checks the target vector
+       of every Invalidate record of a hot traced line against the reference
+       model and rebuilds the line with the trace checker.
    * - SP-10
      - Up to 136 trackers and slots can hold one line, more than the
        snapshot registers can describe.
      - Minor
      - The snapshot shows every holder in a match vector and describes each
        of them in SNAP_ENTRY.
-     - Planned: directed test ``sp10_snapshot_many_waiters``.
+     - ``test_trace_controls`` Sp10SnapshotManyWaiters (trackers of 15
+       clusters and the I/O port on one line, SNAP_MATCH and every
+       SNAP_ENTRY against the reference model), and ``test_cycles``
+       SnapshotLongChain (the longest chain, counts only).
    * - SP-11
      - The cluster matches a late Invalidate against a WbPull, and a
        CreditGrant against its Retry, by order. A channel that reordered the
@@ -435,3 +440,32 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - ``test_perf_throughput`` Throughput (full request mix, 0.978 accepted
        requests per cycle on the default build), ``test_admission``, and
        ``ingress/test_ingress`` capped_requester_holds_back_no_one.
+   * - SP-14
+     - Under full cluster load an I/O port that sent more than an equal
+       share ran ahead of vt_sys. Its line requests were refused as ahead,
+       its credit waited until the clusters caught up, and the I/O slave
+       held every later line behind the refused one, so a burst of two
+       lines took up to 2,003 cycles on the default build and 2,665 on the
+       reduced build.
+     - Serious
+     - The I/O port takes no part in virtual time, it is granted ahead of
+       the clusters, and it takes a shared tracker even when the grant of
+       the cycle needs the last one. Its demand stays bounded by its 16
+       data buffer lines. An I/O line request is accepted within 14 cycles
+       of entering ingress while a tracker is available to the I/O port.
+     - ``test_review_directed`` Sp7IoUnderFullLoad (longest burst 131
+       cycles on the default build, 117 on the reduced build).
+   * - SP-15
+     - Rule 4 of admission refused a cluster's request whenever any
+       requester was eligible for a credit, although the grant takes at
+       most one shared tracker per cycle, so shared trackers stayed idle
+       while requests were refused and each refusal held its cluster until
+       a CreditGrant.
+     - Serious
+     - A cluster's request leaves a shared tracker only to the grant of the
+       same cycle, and only when that grant takes the last one of the pool
+       or of the request's partition.
+     - The ingress checker's a_no_idle_shared_refusal, which fired in
+       ``test_second_review`` SharesUnderWeights and ``test_perf_throughput``
+       Throughput under the old rule, and ``ingress/test_ingress``
+       grant_yields_to_admission.

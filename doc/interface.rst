@@ -229,12 +229,18 @@ walk. After the walk it is low only in these cases:
 * For one cycle to let an I/O line request into admission, in the cycle after
   a cycle in which an I/O line request waited and REQ moved a message, so REQ
   is never held two cycles in a row for the I/O port.
-* While the Retry queue (16 Retries) is full.
-* While the queue of WbPulls that answer forced WriteBacks is full.
+* In a cycle c in which the Retries decided and not yet presented on RSP out,
+  plus the REQ messages that moved in cycles c - 1 to c - 3, number 16 or
+  more. The Retry queue holds 16, so every REQ message that may still be
+  refused has room in it.
+* In a cycle c in which the WbPulls of forced WriteBacks decided and not yet
+  presented on RSP out, plus the WriteBacks that moved on REQ in cycles c - 1
+  to c - 3, number 8 or more. The queue of these WbPulls holds 8.
 
-Both queues drain onto RSP out, so with ``rsp_out_ready`` held high they fill
-only when refusals or forced WriteBacks arrive faster than RSP out carries
-them.
+Both queues drain onto RSP out (see Admission latencies), so with
+``rsp_out_ready`` held high they fill only when refusals or forced
+WriteBacks arrive faster than RSP out carries them. While REQ is held for
+them, I/O line requests still enter admission.
 
 SNP (home to cluster)
 ~~~~~~~~~~~~~~~~~~~~~
@@ -678,10 +684,21 @@ in the meantime. A transaction retires when all of these have happened:
 * Its memory write, if any, has been handed to the memory master.
 
 Retirement releases the next request of the chain, which then looks the line
-up. A cluster's copy of a line is recorded when the line's entry names the
+up.
+
+Transactions retire one per cycle, taken round-robin over the trackers, and
+the creation or completion of a back-invalidation slot takes the place of one
+retirement. A transaction whose last condition is its CompAck retires 3 cycles
+after the CompAck moves on RSP in, when no other transaction is ready to
+retire and no slot is created or completes in those cycles. Each other
+transaction that is ready to retire at the same time, and each slot creation
+or completion, can add one cycle. The tracker is freed in the cycle of
+retirement and is available to admission from the next cycle.
+
+A cluster's copy of a line is recorded when the line's entry names the
 cluster, when the pending acknowledgments of the line's active transaction
-include it, or when a back-invalidation slot for the line names it. Every
-copy held by a cluster is recorded in one of these ways.
+include it, or when a back-invalidation slot for the line names it. Every copy
+held by a cluster is recorded in one of these ways.
 
 No grant leaves before every acknowledgment of its transaction has arrived.
 The grants are DataS, DataE, GrantM and AtomicData, and the release of I/O
@@ -1228,29 +1245,34 @@ class of weight w is STEP[w] = floor(4096 / w), with a weight of 0 used as 1.
      -
      -
 
-A requester is active while it has sent a request in the last 32 cycles,
-while it is waiting for a credit, or while a credit granted to it has not yet
-been sent, unless it is held by its cap. A request is a REQ message with the
-opcode ReadShared, ReadExclusive, Upgrade, WriteBack, CleanEvict, or Atomic
-with a known operation, whatever its outcome, and every line request of the
-I/O port. A CreditReturn and a message with an unknown opcode do not count,
-so a requester whose messages are all dropped holds back no one. A request
-that moves on REQ in cycle t counts from cycle t + 1 to cycle t + 32. A
-credit counts as sent from the cycle after its CreditGrant leaves RSP out, or
-for the I/O port, after the cycle in which the grant is signalled. A
-requester is held by its cap while it uses all its reserved trackers and its
-partition uses SHARED_CAP shared trackers, where SHARED_CAP is less than
-SHARED. Such a requester cannot be accepted until its own partition frees a
-tracker, so it must not hold back the others. A partition whose cap is SHARED
-or more is limited only by the pool, which all partitions share, and its
-requesters are never held by their cap. The window is about twice the time a
-cluster waits for its turn when REQ is served round-robin over 16 clusters,
-so a cluster that always has a request ready stays active, and a cluster that
-had nothing to send for 32 cycles stops holding the others back. The system
-virtual time follows the slowest active requester: in every cycle in which at
-least one requester is active, vt_sys becomes max(vt_sys, m), where m is the
-smallest vt[r] over the active requesters as registered in the previous
-cycle. vt_sys never decreases, and it holds while no requester is active.
+The I/O port takes no part in virtual time. It is never active and never
+ahead, and its vt is held at vt_sys. Its line requests are limited instead by
+the 16 data buffer lines that they hold (see I/O port), and they must not wait
+for the clusters to fall back to the I/O port's share. The rest of this
+section applies to the clusters.
+
+A cluster is active while it has sent a request in the last 32 cycles, while
+it is waiting for a credit, or while a credit granted to it has not yet been
+sent, unless it is held by its cap. A request is a REQ message with the opcode
+ReadShared, ReadExclusive, Upgrade, WriteBack, CleanEvict, or Atomic with a
+known operation, whatever its outcome. A CreditReturn and a message with an
+unknown opcode do not count, so a cluster whose messages are all dropped holds
+back no one. A request that moves on REQ in cycle t counts from cycle t + 1 to
+cycle t + 32. A credit counts as sent from the cycle after its CreditGrant
+leaves RSP out. A requester is held by its cap while it uses all its reserved
+trackers and its partition uses SHARED_CAP shared trackers, where SHARED_CAP
+is less than SHARED. Such a requester cannot be accepted until its own
+partition frees a tracker, so it must not hold back the others. A partition
+whose cap is SHARED or more is limited only by the pool, which all partitions
+share, and its requesters are never held by their cap. The window is about
+twice the time a cluster waits for its turn when REQ is served round-robin
+over 16 clusters, so a cluster that always has a request ready stays active,
+and a cluster that had nothing to send for 32 cycles stops holding the others
+back. The system virtual time follows the slowest active requester: in every
+cycle in which at least one requester is active, vt_sys becomes max(vt_sys,
+m), where m is the smallest vt[r] over the active requesters as registered in
+the previous cycle. vt_sys never decreases, and it holds while no requester is
+active.
 
 On every acceptance of a request from r, credited or not, with w the weight of
 r's class at that time:
@@ -1286,8 +1308,9 @@ ahead. An uncredited request from r is decided as follows, in this order.
 2. If r is ahead, the request is refused.
 3. If r uses fewer than RESERVED_PER_REQUESTER reserved trackers, the request
    is accepted on a reserved tracker.
-4. If a shared tracker is available to r and no requester is eligible, the
-   request is accepted on a shared tracker.
+4. If a shared tracker is available to r, the request is accepted on a
+   shared tracker, unless r is a cluster and the grant of the same cycle
+   takes the last shared tracker of the pool or of r's partition.
 5. Otherwise the request is refused.
 
 A refused request gets a Retry that echoes its txn_id, and r's count of
@@ -1303,11 +1326,14 @@ the credit and gets no answer.
 Credit arbiter
 ~~~~~~~~~~~~~~
 
-The credit arbiter grants at most one credit per cycle. A grant goes to an
-eligible requester, or, when REQ carried no message (``req_valid`` low) in the
-previous cycle, to a waiting requester that would be eligible but for being
-ahead. This keeps the arbiter work-conserving while the credit of a requester
-that runs ahead is otherwise withheld until it is back within its allowance.
+The credit arbiter grants at most one credit per cycle. When the I/O port is
+eligible, the grant goes to it, ahead of every cluster and outside the
+weighted round-robin below, whose turn and count it leaves unchanged.
+Otherwise a grant goes to an eligible cluster, or, when REQ carried no
+message (``req_valid`` low) in the previous cycle, to a waiting cluster that
+would be eligible but for being ahead. This keeps the arbiter
+work-conserving while the credit of a cluster that runs ahead is otherwise
+withheld until it is back within its allowance.
 
 The class is chosen by weighted round-robin. The classes take turns in the
 order 0, 1, 2, 3. A class keeps the turn while it has a candidate and has had
@@ -1329,14 +1355,106 @@ held request as credited.
 
 Within one cycle, the admission decision and the credit arbiter both use the
 counts and virtual times as they stood at the start of the cycle. When both
-would take the last shared tracker of the pool or of a partition, the
-admission decision takes it and the grant waits. A tracker freed in a cycle
-is available from the next cycle.
+would take the last shared tracker of the pool or of a partition, the grant
+takes it and a cluster's request is refused, so a waiting requester is not
+passed by a new request. An I/O line request takes it instead, and the grant
+waits. A cluster's request is therefore never refused for want of a tracker
+while a shared tracker within its partition's cap is neither used nor set
+aside by the end of the cycle. A tracker freed in a cycle is available from
+the next cycle.
 
 RSP out is shared round-robin among three sources: completions (GrantM,
 Nack, WbPull, Comp), Retries and CreditGrants. Each therefore gets at least a
 third of the port, and a requester's Retry always leaves before its
 CreditGrant.
+
+Admission latencies
+~~~~~~~~~~~~~~~~~~~
+
+A REQ message that moves in cycle t is decided in cycle t + 3. A grant is
+made in the first cycle in which its requester is eligible and is the
+arbiter's choice. A waiting cluster becomes eligible at the earliest in the
+cycle after its Retry moves on RSP out, and it is then the arbiter's choice
+when no other requester is eligible. The I/O port is eligible from the cycle
+after the refusal is decided, when a tracker is available to it.
+
+The messages that admission puts on RSP out queue behind the other messages
+of their source, and the sources share the port as described above. The
+table gives the cycle in which each moves on RSP out, counted from the event
+named, when RSP out carries nothing else (Alone), and the latest cycle with
+``rsp_out_ready`` held high whatever the other sources send (Bound). Each
+cycle in which ``rsp_out_ready`` is low while ``rsp_out_valid`` is high adds
+one cycle to the bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 42 12 20
+
+   * - Message
+     - Counted from
+     - Alone
+     - Bound
+   * - Retry
+     - REQ handshake of the refused message
+     - 5
+     - 52
+   * - WbPull of a forced WriteBack
+     - REQ handshake of the WriteBack
+     - 5
+     - 52
+   * - CreditGrant
+     - The grant
+     - 2
+     - 49
+   * - CreditGrant
+     - The Retry it answers, when the cluster is eligible from the next cycle
+       and no other requester is
+     - 3
+     - 50
+
+The bounds follow from the queues. Up to 15 Retries can wait ahead of a new
+one, and the Retry source is served in at least every third cycle. Up to 7
+WbPulls can wait ahead of a new one, and they share the completion source
+with the tracker table's messages, so they are served in at least every sixth
+cycle. CreditGrants wait as a count per cluster and are taken round-robin
+over the clusters, so a grant waits for at most one CreditGrant to each other
+cluster. The CreditGrant bound holds for a grant to a cluster that has no
+earlier CreditGrant waiting, and each earlier one adds up to 48 cycles.
+
+A grant to the I/O port is signalled to the I/O slave in the cycle after the
+grant.
+
+I/O line requests
+~~~~~~~~~~~~~~~~~
+
+An I/O line request enters ingress in the cycle of its I/O request record
+(capture point in) and is decided three cycles later, like a REQ message. It
+is presented to ingress by the I/O slave and enters at once when REQ moves
+no message, else in the next cycle, because REQ is then held for a cycle
+(see REQ).
+
+The I/O port is never ahead, it takes a shared tracker even when the grant of
+the cycle needs the last one (rule 4), and it is granted ahead of every
+cluster. An I/O line request is therefore refused only when no tracker is
+available to the I/O port or when the port already waits for a credit. After a
+refusal the I/O slave presents nothing new until every refused line request
+has been presented again with its credit, in the order of the refusals. The
+line requests that entered ingress before the refusal was decided, at most
+three, are refused in turn.
+
+An I/O line request is accepted at most 14 cycles after it first enters
+ingress, counted between its first I/O request record and its tracker accept
+record, when a tracker is available to the I/O port in every one of those
+cycles. This bound holds whatever the clusters send, so it is the latency
+bound of an I/O line request under full cluster load. While no tracker is
+available to the I/O port, its grants wait, and each is made in the first
+cycle in which one is. A tracker is available to the I/O port in every cycle
+when the 16 line requests it can hold fit in its reserved trackers and in
+shared trackers that the clusters cannot take. That is the case when the I/O
+port has a partition of its own with a SHARED_CAP of at least 16 minus
+RESERVED_PER_REQUESTER, and the SHARED_CAP values of the clusters'
+partitions add up to at most SHARED minus that figure (80 in the full-size
+build).
 
 I/O port
 --------
@@ -1350,7 +1468,8 @@ for that line. Each request is served on its own, so the beats of the second
 visit may observe a write that was served between the two. A read gives ReadOnce requests. A write gives WriteUnique
 requests, each with the union of its strobed bytes in that line. For a FIXED
 write, later beats overwrite earlier ones. A line with no strobed byte makes
-no request. The line requests are presented to admission as requester 16.
+no request. The line requests are presented to admission as requester 16,
+and their admission and its latency are given under I/O line requests.
 ReadOnce requests are presented in AR order. WriteUnique requests keep AW
 order only per AWID, by the commit rule below. The lines of one burst, and
 the bursts of different AWIDs, are presented in no fixed order, so a line
@@ -1515,8 +1634,9 @@ Other shared resources
    * - I/O read and write, or different IDs
      - The order is free.
    * - Credit grant and admission in one cycle
-     - The admission decision takes the last shared tracker and the grant
-       waits (see Credit arbiter).
+     - The grant takes the last shared tracker and a cluster's request is
+       refused. An I/O line request takes it and the grant waits (see Credit
+       arbiter).
    * - Tracker free and credit grant or admission in one cycle
      - The freed tracker is available from the next cycle.
    * - A forced, credited WriteBack
@@ -1692,9 +1812,11 @@ plus TRACE_POST exceeds 4,096, the oldest pre-trigger records are
 overwritten.
 
 Writing ENABLE to 0 stops capture at once. Records in the FIFO are written
-(with a pad when needed), and RUNNING falls when the FIFO is empty. Writing
-ENABLE to 1 while it is 1 has no effect, so a frozen trace is restarted by
-writing 0 and then 1.
+(with a pad when needed), and RUNNING falls when the FIFO is empty. The FIFO
+drains two records per cycle, so RUNNING reads 0 at most 34 cycles after the
+cycle in which the write takes effect, and at the earliest 2 cycles after it.
+Writing ENABLE to 1 while it is 1 has no effect, so a frozen trace is
+restarted by writing 0 and then 1.
 
 Snapshot
 ~~~~~~~~
@@ -2159,6 +2281,32 @@ A status bit is set by every event of its class, whether or not it is
 enabled. ``irq`` is a registered output that is high in the cycle after any
 bit of IRQ_STATUS AND IRQ_ENABLE is 1, and stays high until that AND is zero.
 
+The table gives the first cycle in which the status bit is 1 and in which
+``irq`` is high (with the bit enabled), counted from the handshake that
+carries the error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Error
+     - IRQ_STATUS
+     - ``irq``
+   * - Protocol error of a REQ message (unknown opcode or operation, credit
+       error, duplicate request)
+     - 5
+     - 6
+   * - Protocol error of an RSP in or DAT in message
+     - 3
+     - 4
+   * - Memory R or B response with SLVERR or DECERR
+     - 4
+     - 5
+
+Memory errors pass through a queue of four events in the memory master, which
+hands one per cycle to the log. Each memory error event still queued ahead of
+an event adds one cycle to its figures, so at most three cycles are added.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 25 65
@@ -2261,6 +2409,10 @@ Admission
      - 65535
      - How far, in virtual time, a requester may run ahead of the
        system before its requests are refused.
+
+The CLASS field of the I/O port (REQUESTER_CFG[16]) has no effect, because
+the I/O port takes no part in virtual time and is granted ahead of the
+classes. Its PARTITION field sets the cap it is counted against.
 
 A weight of 0 is used as 1. A write that leaves any weight field at 0 logs
 one configuration error (kind 1, index of the lowest-numbered class whose

@@ -158,17 +158,21 @@ tracker free pulsed on ``trk_ing_free`` in cycle t.
        ahead flag and an activity count per requester, and the registered
        minimum over the active requesters.
 
-The free flags of the shared pool and of each partition are registers too.
-They are compared at the end of the cycle from the room left and the small
-change of that cycle, so the arbiter starts from a flag rather than from a
-comparison. A write to SHARED_CAP or BURST_ALLOWANCE reaches admission one
+The free flags of the shared pool and of each partition are registers too,
+and so are spare flags that at least two shared trackers are left. They are
+compared at the end of the cycle from the room left and the small change of
+that cycle, so the arbiter starts from a flag rather than from a comparison.
+A cluster's request in I2 takes a shared tracker only when the free flags
+allow it and, if the arbiter's choice of the cycle needs a shared tracker,
+the spare flag of the pool and, for a choice in the same partition, of the
+partition. A write to SHARED_CAP or BURST_ALLOWANCE reaches admission one
 cycle after the register changes.
 
-A requester is active for 32 cycles after a request of its own enters I0
-from REQ or from the I/O port, while it has unanswered Retries, and while a
-credit granted to it waits in the RSP out grant counts or output register (or
-for the I/O port, in the cycle its credit is signalled), unless it is held by
-its cap. A 6-bit count per requester is reloaded at entry and counts down.
+A cluster is active for 32 cycles after a request of its own enters I0
+from REQ, while it has unanswered Retries, and while a credit granted to it
+waits in the RSP out grant counts or output register, unless it is held by
+its cap. The I/O port is never active, its ahead flag stays 0 and its ``vt``
+is loaded with ``vt_sys`` in every cycle. A 6-bit count per requester is reloaded at entry and counts down.
 The opcode is decoded at the REQ handshake for this, so a CreditReturn or an
 unknown opcode reloads nothing. The cap flag is taken from the registered free flag of the
 partition, a registered flag that its cap is below SHARED, and the reserved
@@ -219,8 +223,10 @@ Retry that has left RSP out and a tracker available, not ahead, or ahead when
 ``req_valid`` was low in the previous cycle. The longest waiter of each class
 is found for all four classes at once from the age matrix, in parallel with
 the weighted round-robin choice of the class, and the two are combined at the
-end. The grant then yields to an acceptance in I2 that takes the last shared
-tracker of the pool or of the grant's partition. A grant to a cluster is added
+end. When the I/O port is a candidate it is chosen instead, and the turn and
+its count are left alone. The grant yields only to an I/O line request in I2
+that takes the last shared tracker of the pool or of the grant's partition,
+because a cluster's request leaves that tracker to the grant. A grant to a cluster is added
 to that cluster's count of CreditGrants to send, so a grant never waits for
 room on RSP out. A grant to the I/O port is registered and reaches
 ``ing_io_credit`` one cycle after the grant.
@@ -245,8 +251,14 @@ Timing
 The longest path of ingress starts at the I2 registers and the registered CAM
 result, goes through the snoop unit's Invalidate check and back, and ends at
 the allocation pulse and the admission counts. The decision itself is taken
-from registered counts, flags and the credit arbiter's result, so only the
-forced-WriteBack gate follows the snoop unit's answer. The virtual time update
+from registered counts, flags and the credit arbiter's choice, so only the
+forced-WriteBack gate follows the snoop unit's answer. The arbiter's choice
+reaches a cluster's shared take through the spare check, which adds a
+17-way select of the choice's reserved flag and partition to the path from
+the age matrix and the class round-robin to the allocation pulse, the
+admission counts and, through a refusal that starts a wait, back to the age
+matrix. The grant yield is taken from the I/O line request alone, so the
+grant does not follow the decision. The virtual time update
 adds the step to the start time in I2, and the leads for the next cycle are
 taken from the same registers in parallel. The minimum over the active
 requesters takes one subtraction and five signed comparisons, and its result

@@ -584,8 +584,9 @@ class TraceCheck:
     def _check_states(self, line, step, before, after):
         """Records of the transaction carry its partition and, once its
         lookup result is in, the entry's state before and after the lookup.
-        The request and the tracker accept carry 0, a slot's accept the
-        victim's states, and an AR may leave before the result."""
+        The request, the tracker accept and the I/O responses carry 0, a
+        slot's accept the victim's states, and an AR may leave before the
+        result."""
         partition = step.accept.partition
         for record in step.records:
             if record.partition != partition and not is_request(record):
@@ -594,7 +595,8 @@ class TraceCheck:
             if record.before is None:
                 continue
             states = (record.before, record.after)
-            if is_request(record) or (record is step.accept and not step.is_slot):
+            if is_request(record) or (record is step.accept and not step.is_slot) \
+                    or record.type in (T_IO_DATA, T_IO_BRESP):
                 if states != (0, 0):
                     self.problem(f"line {line:#x}: {record} carries states {states}, made before the lookup")
                 continue

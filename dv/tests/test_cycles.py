@@ -3,12 +3,13 @@ import collections
 import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotbext.axi import AxiResp
 
 from mhn_tb.benchtest import BenchTest
 from mhn_tb.cluster import Op, RandomWorkload
 from mhn_tb.env import MhnEnv, MhnTest, TbConfig
 from mhn_tb.memory import MemoryConfig
-from mhn_tb.messages import DatInMsg, DatOp, ReqMsg, ReqOp, RspInMsg, RspInOp, RspOutOp
+from mhn_tb.messages import DatInMsg, DatOp, ReqMsg, ReqOp, RspInMsg, RspInOp, RspOutOp, SnpOp
 from mhn_tb.pacing import Pacing
 from mhn_tb.refmodel.trace import (FILTER_PARTITION, FILTER_TYPE_LO, T_ACCEPT, T_DAT_IN, T_IO_READ, T_IO_REFUSAL,
                                    T_IO_WRITE, T_MARKER, T_PAD, TRACE_CTRL, TRACE_DROPS, TRACE_STATUS, TRACE_TIME,
@@ -20,6 +21,7 @@ SEEDS = [7301]
 TIMEOUT = 2400
 
 PROTO_STATUS, PROTO_INFO, PROTO_ADDR_LO, PROTO_ADDR_HI = 0x0430, 0x0434, 0x0438, 0x043C
+MEM_STATUS = 0x0420
 REQUESTER_CFG, SHARED_CAP = 0x0100, 0x0220
 VALID, OVERFLOW = 1 << 0, 1 << 1
 COUNT_LIMIT = 0xFFFF
@@ -832,9 +834,10 @@ class IoBesideDroppedRequests(IoBesideRequests):
 class RetryQueueDepth(CycleTest):
     """With RSP out stalled, a cluster whose partition has a shared cap of 0
     and whose reserved trackers are busy is refused request after request.
-    REQ keeps taking them until 16 Retries wait and then holds req_ready low
-    until RSP out moves again. Every refused request gets its Retry and,
-    once the trackers free, its CreditGrant."""
+    REQ keeps taking them until 16 Retries wait, with one more when a Retry
+    is already presented, and then holds req_ready low until RSP out moves
+    again. Every refused request gets its Retry and, once the trackers
+    free, its CreditGrant."""
 
     BUDGET = 20000
 
@@ -877,7 +880,8 @@ class RetryQueueDepth(CycleTest):
         last_move = moved[-1][0]
         held = [cycle for cycle in range(last_move + 1, count.ended) if count.samples[cycle]["req_ready"]]
         self.logger.info("REQ took %d refused requests with RSP out stalled", len(taken))
-        assert len(taken) >= 16, f"REQ held after {len(taken)} refused requests, the Retry queue holds 16"
+        assert len(taken) in (16, 17), f"REQ held after {len(taken)} refused requests, the Retry queue holds 16 " \
+            "and one more Retry can be presented"
         assert not held, f"req_ready high in cycle {held[0]} with the Retry queue full and nothing taken"
         assert not retries, "a Retry moved while RSP out was stalled"
 
@@ -1472,3 +1476,686 @@ class AheadCreditWaits(CycleTest):
         assert idle <= 32 - self.MARGIN, f"grant {idle} cycles after, REQ was idle"
         assert busy >= 32, f"grant {busy} cycles after, while REQ was busy and the cluster ahead"
         await env.apb.write(0x0184, 0xFFFF)
+
+
+RETRY_ALONE = 5
+RETRY_BOUND = 52
+WBPULL_ALONE = 5
+WBPULL_BOUND = 52
+CREDIT_AFTER_RETRY = 3
+CREDIT_AFTER_RETRY_BOUND = 50
+
+
+class CappedRequesterTest(CycleTest):
+    """Cluster 1 sits in partition 1 with a shared cap of 0, so once its
+    reserved trackers are held by ReadShareds whose CompAck is kept back,
+    each further request of it is refused."""
+
+    CAPPED = 1
+
+    def watch(self):
+        env = self.env
+        count = self.count
+        self.moved, self.answers, self.granted = [], [], []
+        env.monitors["req"].listeners.append(lambda cycle, msg: self.moved.append((count.at(cycle), msg)))
+        env.monitors["rsp_out"].listeners.append(lambda cycle, msg: self.answers.append((count.at(cycle), msg)))
+        env.monitors["dat_out"].listeners.append(lambda cycle, msg: self.granted.append(msg))
+
+    async def cap(self):
+        await self.env.apb.write(REQUESTER_CFG + 4 * self.CAPPED, 1)
+        await self.env.apb.write(SHARED_CAP + 4 * 1, 0)
+
+    async def hold_reserved(self, lines):
+        """ReadShareds that take every reserved tracker of the capped cluster.
+        Returns the CompAcks that free them."""
+        env = self.env
+        before = len(self.granted)
+        for index, line in enumerate(lines):
+            env.req.put(ReqMsg(ReqOp.READ_SHARED, self.CAPPED, 0x80 + index, line << 6))
+        for _ in range(400):
+            if len(self.granted) - before == len(lines):
+                break
+            await RisingEdge(env.dut.clk)
+        grants = self.granted[before:]
+        assert len(grants) == len(lines), f"{len(grants)} grants for {len(lines)} ReadShareds"
+        return [RspInMsg(RspInOp.COMP_ACK, msg.dst, msg.home_txn_id) for msg in grants]
+
+    def moved_cycle(self, msg):
+        return next(cycle for cycle, other in self.moved if other == msg)
+
+    def answer_to(self, msg, opcode, after=None):
+        found = [cycle for cycle, other in self.answers if other.opcode == opcode and other.dst == msg.src
+                 and (opcode == RspOutOp.CREDIT_GRANT or other.txn_id == msg.txn_id)
+                 and (after is None or cycle > after)]
+        return found[0] if found else None
+
+    async def until_answer(self, msg, opcode, after=None, limit=2000):
+        for _ in range(limit):
+            if self.answer_to(msg, opcode, after) is not None:
+                return self.answer_to(msg, opcode, after)
+            await RisingEdge(self.env.dut.clk)
+        raise AssertionError(f"no {opcode.name} for {msg} within {limit} cycles")
+
+    async def spend(self, msg):
+        """Sends the refused request again with its credit and frees what it takes."""
+        env = self.env
+        before = len(self.granted)
+        env.req.put(ReqMsg(msg.opcode, msg.src, msg.txn_id, msg.addr, credited=1))
+        for _ in range(400):
+            if len(self.granted) > before:
+                break
+            await RisingEdge(env.dut.clk)
+        assert len(self.granted) > before, f"no grant for the credited re-send of {msg}"
+        grant = self.granted[before]
+        env.rsp_in.put(RspInMsg(RspInOp.COMP_ACK, grant.dst, grant.home_txn_id))
+
+
+@pyuvm.test()
+class RetryAndCreditCycles(CappedRequesterTest):
+    """The Retry of a refused ReadShared moves on RSP out five cycles after
+    the REQ handshake when RSP out carries nothing else. A Retry held on a
+    stalled RSP out, for a cluster whose reserved tracker freed meanwhile,
+    makes the cluster eligible from the next cycle, and its CreditGrant
+    moves three cycles after the Retry."""
+
+    async def body(self):
+        env = self.env
+        reserved = env.build_config.reserved_per_requester
+        self.watch()
+        await self.cap()
+
+        # a Retry alone on RSP out
+        compacks = await self.hold_reserved([0x4F000 + k for k in range(reserved)])
+        await env.cycles(20)
+        refused = ReqMsg(ReqOp.READ_SHARED, self.CAPPED, 0x10, 0x4F100 << 6)
+        env.req.put(refused)
+        retry = await self.until_answer(refused, RspOutOp.RETRY)
+        sent = self.moved_cycle(refused)
+        self.logger.info("Retry %d cycles after its ReadShared", retry - sent)
+        assert retry - sent == RETRY_ALONE, \
+            f"Retry in cycle {retry}, {retry - sent} cycles after the ReadShared moved in cycle {sent}"
+        for msg in compacks:
+            env.rsp_in.put(msg)
+        await self.until_answer(refused, RspOutOp.CREDIT_GRANT, after=retry)
+        await self.spend(refused)
+        await env.cycles(60)
+
+        # the CreditGrant after a Retry that was held back
+        compacks = await self.hold_reserved([0x4F200 + k for k in range(reserved)])
+        await env.cycles(20)
+        env.rsp_out.pacing = Pacing(stall=1.0)
+        refused = ReqMsg(ReqOp.READ_SHARED, self.CAPPED, 0x11, 0x4F300 << 6)
+        env.req.put(refused)
+        await env.cycles(30)
+        for msg in compacks:
+            env.rsp_in.put(msg)
+        await env.cycles(100)
+        assert self.answer_to(refused, RspOutOp.RETRY) is None, "a Retry moved while RSP out was stalled"
+        env.rsp_out.pacing = Pacing()
+        retry = await self.until_answer(refused, RspOutOp.RETRY)
+        grant = await self.until_answer(refused, RspOutOp.CREDIT_GRANT, after=retry)
+        self.logger.info("CreditGrant %d cycles after the Retry", grant - retry)
+        assert grant - retry == CREDIT_AFTER_RETRY, \
+            f"CreditGrant in cycle {grant}, {grant - retry} cycles after the Retry in cycle {retry}"
+        await self.spend(refused)
+        await env.cycles(60)
+        await env.apb.write(REQUESTER_CFG + 4 * self.CAPPED, 0)
+
+
+@pyuvm.test()
+class ForcedWbPullCycles(CycleTest):
+    """Forced WriteBacks answer the Invalidates of I/O writes to lines that
+    clusters hold in E. The WbPull of a lone one moves on RSP out five
+    cycles after the WriteBack. With RSP out stalled, REQ takes WriteBacks
+    until the WbPull queue of eight is full, plus one whose WbPull is
+    already presented, and then holds req_ready low, while an I/O read still
+    enters admission and completes. Once RSP out moves, every WbPull leaves
+    within 52 cycles of its WriteBack, plus one cycle for each cycle in which
+    RSP out was valid and not ready."""
+
+    WATCHED = ("req_ready", "irq", "rsp_out_valid", "rsp_out_ready")
+    QUEUE = 8
+    OWNERS = 12
+    BASE = 0x4F400
+
+    async def body(self):
+        env = self.env
+        count = self.count
+        moved, pulls, snoops, grants = [], [], [], []
+        env.monitors["req"].listeners.append(lambda cycle, msg: moved.append((count.at(cycle), msg)))
+        env.monitors["snp"].listeners.append(lambda cycle, msg: snoops.append(msg))
+        env.monitors["dat_out"].listeners.append(lambda cycle, msg: grants.append(msg))
+
+        def on_rsp_out(cycle, msg):
+            if msg.opcode == RspOutOp.WB_PULL:
+                pulls.append((count.at(cycle), msg))
+                env.dat_in.put(DatInMsg(msg.dst, msg.home_txn_id, 0x5A5A0000 + msg.dst))
+
+        env.monitors["rsp_out"].listeners.append(on_rsp_out)
+
+        async def own(lines):
+            """Cluster 2 + k takes line k in E."""
+            before = len(grants)
+            for k, line in enumerate(lines):
+                env.req.put(ReqMsg(ReqOp.READ_SHARED, 2 + k, 0x01, line << 6))
+            for _ in range(600):
+                if len(grants) - before == len(lines):
+                    break
+                await RisingEdge(env.dut.clk)
+            assert len(grants) - before == len(lines), "ReadShareds of the owners not granted"
+            for msg in grants[before:]:
+                assert msg.opcode == DatOp.DATA_E, f"grant {msg} on a line that was I"
+                env.rsp_in.put(RspInMsg(RspInOp.COMP_ACK, msg.dst, msg.home_txn_id))
+            await env.cycles(40)
+
+        async def invalidated(lines):
+            before = len(snoops)
+            write = cocotb.start_soon(env.io.write(lines[0] << 6, bytes(range(64)) * len(lines), awid=3))
+            for _ in range(600):
+                if len(snoops) - before == len(lines):
+                    break
+                await RisingEdge(env.dut.clk)
+            sent = [(msg.opcode, msg.targets, msg.addr >> 6) for msg in snoops[before:]]
+            wanted = [(SnpOp.INVALIDATE, 1 << (2 + k), line) for k, line in enumerate(lines)]
+            assert sorted(sent) == sorted(wanted), f"snoops {sent}, expected {wanted}"
+            return write
+
+        def writeback(k, line):
+            return ReqMsg(ReqOp.WRITE_BACK, 2 + k, 0x40 + k, line << 6)
+
+        # a lone forced WriteBack
+        line = self.BASE
+        await own([line])
+        write = await invalidated([line])
+        lone = writeback(0, line)
+        env.req.put(lone)
+        await env.cycles(60)
+        sent = next(cycle for cycle, msg in moved if msg == lone)
+        assert len(pulls) == 1 and pulls[0][1].inv_valid, f"WbPulls {pulls}"
+        self.logger.info("WbPull %d cycles after its forced WriteBack", pulls[0][0] - sent)
+        assert pulls[0][0] - sent == WBPULL_ALONE, \
+            f"WbPull in cycle {pulls[0][0]}, {pulls[0][0] - sent} cycles after the WriteBack in cycle {sent}"
+        response = await write
+        assert response.resp == 0, f"I/O write ended with BRESP {response.resp}"
+
+        # a full WbPull queue
+        lines = [self.BASE + 0x40 + k for k in range(self.OWNERS)]
+        await own(lines)
+        write = await invalidated(lines)
+        pulls.clear()
+        env.rsp_out.pacing = Pacing(stall=1.0)
+        await env.cycles(4)
+        backs = [writeback(k, line) for k, line in enumerate(lines)]
+        for msg in backs:
+            env.req.put(msg)
+        await env.cycles(100)
+        taken = [(cycle, msg) for cycle, msg in moved if msg in backs]
+        last = taken[-1][0]
+        held = [cycle for cycle in range(last + 1, count.ended) if count.samples[cycle]["req_ready"]]
+        self.logger.info("REQ took %d forced WriteBacks with RSP out stalled", len(taken))
+        assert not pulls, "a WbPull moved while RSP out was stalled"
+        assert len(taken) in (self.QUEUE, self.QUEUE + 1), \
+            f"REQ took {len(taken)} forced WriteBacks with RSP out stalled, the WbPull queue holds {self.QUEUE}"
+        assert not held, f"req_ready high in cycle {held[0]} with the WbPull queue full"
+        env.memory.write_line((self.BASE + 0x80) << 6, 0x77)
+        read = cocotb.start_soon(env.io.read((self.BASE + 0x80) << 6, 8, arid=5))
+        for _ in range(400):
+            if read.done():
+                break
+            await RisingEdge(env.dut.clk)
+        assert read.done(), "an I/O read did not enter admission while REQ was held for the WbPull queue"
+        assert bytes(read.result().data) == (0x77).to_bytes(8, "little"), "I/O read data"
+        assert not pulls and not [c for c in range(last + 1, count.ended) if count.samples[c]["req_ready"]], \
+            "RSP out or REQ moved during the I/O read"
+
+        env.rsp_out.pacing = Pacing()
+        for _ in range(600):
+            if len(pulls) == len(backs):
+                break
+            await RisingEdge(env.dut.clk)
+        await env.cycles(4)
+        assert len(pulls) == len(backs), f"{len(pulls)} WbPulls for {len(backs)} forced WriteBacks"
+        for msg in backs:
+            sent = next(cycle for cycle, other in moved if other == msg)
+            pulled = next(cycle for cycle, pull in pulls if pull.dst == msg.src and pull.txn_id == msg.txn_id)
+            stalled = sum(1 for cycle in range(sent, pulled)
+                          if count.samples[cycle]["rsp_out_valid"] and not count.samples[cycle]["rsp_out_ready"])
+            assert pulled - sent <= WBPULL_BOUND + stalled, \
+                f"WbPull of cluster {msg.src} {pulled - sent} cycles after its WriteBack, {stalled} of them stalled"
+        response = await write
+        assert response.resp == 0, f"I/O write ended with BRESP {response.resp}"
+
+
+@pyuvm.test()
+class RetryBoundUnderLoad(CycleTest):
+    """Clusters 1 to 3 sit in a partition with a shared cap of 0 and their
+    reserved trackers wait for CompAcks that are kept back, so each of their
+    requests is refused, while clusters 4 to 15 send CleanEvicts whose Comps
+    compete for RSP out. RSP out is stalled for a while so that the Retry
+    queue fills. Every Retry moves within 52 cycles of its REQ handshake,
+    plus one cycle for each cycle in which RSP out was valid and not ready,
+    and every REQ message gets exactly one answer. Cluster 0, alone in a
+    capped partition of its own, is refused once during the stall and its
+    reserved tracker is freed before RSP out moves again, so it is the only
+    eligible requester from the cycle after its Retry, and its CreditGrant
+    moves within 50 cycles of the Retry."""
+
+    WATCHED = ("req_ready", "irq", "rsp_out_valid", "rsp_out_ready")
+    CAPPED = (1, 2, 3)
+    MEASURED = 0
+    MESSAGES = 600
+
+    async def body(self):
+        env = self.env
+        apb = env.apb
+        count = self.count
+        reserved = env.build_config.reserved_per_requester
+        moved, answers, grants = [], [], []
+        env.monitors["req"].listeners.append(lambda cycle, msg: moved.append((count.at(cycle), msg)))
+        env.monitors["rsp_out"].listeners.append(lambda cycle, msg: answers.append((count.at(cycle), msg)))
+        env.monitors["dat_out"].listeners.append(lambda cycle, msg: grants.append(msg))
+        env.monitors["rsp_out"].listeners.append(
+            lambda cycle, msg: env.req.put(ReqMsg(ReqOp.CREDIT_RETURN, msg.dst, 0, 0, credited=1))
+            if msg.opcode == RspOutOp.CREDIT_GRANT else None)
+        for cluster in self.CAPPED:
+            await apb.write(REQUESTER_CFG + 4 * cluster, 1)
+        await apb.write(SHARED_CAP + 4 * 1, 0)
+        await apb.write(REQUESTER_CFG + 4 * self.MEASURED, 2)
+        await apb.write(SHARED_CAP + 4 * 2, 0)
+        for cluster in self.CAPPED + (self.MEASURED,):
+            for index in range(reserved):
+                env.req.put(ReqMsg(ReqOp.READ_SHARED, cluster, 0xF0 + index, (0x4F800 + 4 * cluster + index) << 6))
+        await env.cycles(200)
+        assert len(grants) == (len(self.CAPPED) + 1) * reserved, f"{len(grants)} grants to the capped clusters"
+        held = [RspInMsg(RspInOp.COMP_ACK, msg.dst, msg.home_txn_id) for msg in grants if msg.dst != self.MEASURED]
+        freed = [RspInMsg(RspInOp.COMP_ACK, msg.dst, msg.home_txn_id) for msg in grants if msg.dst == self.MEASURED]
+        start = len(moved)
+
+        def make(index):
+            if index % 2:
+                return ReqMsg(ReqOp.CLEAN_EVICT, 4 + (index // 2) % 12, (index // 24) & 0x7F, (0x50000 + index) << 6)
+            cluster = self.CAPPED[(index // 2) % len(self.CAPPED)]
+            return ReqMsg(ReqOp.READ_SHARED, cluster, (index // 6) & 0x7F, (0x51000 + index) << 6)
+
+        env.rsp_out.pacing = Pacing(stall=1.0)
+        self.stream(env.req, make, self.MESSAGES)
+        await env.cycles(20)
+        measured = ReqMsg(ReqOp.READ_SHARED, self.MEASURED, 0x10, 0x4FA00 << 6)
+        env.req.put(measured)
+        await env.cycles(20)
+        for msg in freed:
+            env.rsp_in.put(msg)
+        await env.cycles(80)
+        env.rsp_out.pacing = Pacing()
+        for _ in range(4000):
+            if len(moved) - start == self.MESSAGES + 2 and len(answers) >= self.MESSAGES + 2:
+                break
+            await RisingEdge(env.dut.clk)
+        await env.cycles(60)
+        self.quiet_inputs()
+
+        sent = [(cycle, msg) for cycle, msg in moved[start:] if msg.opcode != ReqOp.CREDIT_RETURN]
+        assert len(sent) == self.MESSAGES + 1, f"{len(sent)} of {self.MESSAGES + 1} REQ messages moved"
+        retry = [cycle for cycle, msg in answers if msg.dst == self.MEASURED and msg.opcode == RspOutOp.RETRY]
+        credit = [cycle for cycle, msg in answers if msg.dst == self.MEASURED and msg.opcode == RspOutOp.CREDIT_GRANT]
+        assert len(retry) == 1 and len(credit) == 1, f"cluster {self.MEASURED}: Retries {retry}, CreditGrants {credit}"
+        self.logger.info("CreditGrant of cluster %d %d cycles after its Retry", self.MEASURED, credit[0] - retry[0])
+        assert 0 < credit[0] - retry[0] <= CREDIT_AFTER_RETRY_BOUND, \
+            f"CreditGrant {credit[0] - retry[0]} cycles after its Retry"
+        pending = collections.defaultdict(collections.deque)
+        for cycle, msg in sent:
+            pending[(msg.src, msg.txn_id)].append((cycle, msg))
+        worst = 0
+        for cycle, answer in answers:
+            if answer.opcode not in (RspOutOp.RETRY, RspOutOp.COMP):
+                continue
+            queue = pending.get((answer.dst, answer.txn_id))
+            assert queue, f"answer {answer} in cycle {cycle} to no REQ message"
+            request_cycle, request = queue.popleft()
+            wanted = (RspOutOp.RETRY,) if request.opcode == ReqOp.READ_SHARED else (RspOutOp.RETRY, RspOutOp.COMP)
+            assert answer.opcode in wanted, f"{answer} for {request}"
+            if answer.opcode == RspOutOp.RETRY:
+                stalled = sum(1 for c in range(request_cycle, cycle)
+                              if count.samples[c]["rsp_out_valid"] and not count.samples[c]["rsp_out_ready"])
+                worst = max(worst, cycle - request_cycle - stalled)
+                assert cycle - request_cycle <= RETRY_BOUND + stalled, \
+                    f"Retry in cycle {cycle} for the REQ message of cycle {request_cycle}, {stalled} cycles stalled"
+        left = [queue[0][1] for queue in pending.values() if queue]
+        assert not left, f"{len(left)} REQ messages without an answer, first {left[0]}"
+        self.logger.info("worst Retry %d cycles after its REQ message, not counting stalled cycles", worst)
+        for msg in held:
+            env.rsp_in.put(msg)
+        await env.cycles(300)
+        for cluster in self.CAPPED + (self.MEASURED,):
+            await apb.write(REQUESTER_CFG + 4 * cluster, 0)
+
+
+IRQ_REQ_ERROR = 6
+IRQ_RSP_ERROR = 4
+IRQ_MEMORY_ERROR = 5
+MEMORY_QUEUE_EXTRA = 3
+
+
+@pyuvm.test()
+class IrqErrorCycles(CycleTest):
+    """irq with every error bit enabled rises a fixed number of cycles after
+    the handshake that carries the error: six after a REQ message with an
+    unknown opcode or a credit it does not hold, four after an RSP in or DAT
+    in message that nothing awaits, and five after a memory R or B response
+    with SLVERR, or at most three more when other memory errors are queued
+    ahead of it. IRQ_STATUS, read back to back meanwhile, shows the bit from
+    one cycle earlier. Each error is cleared before the next."""
+
+    WATCHED = ("req_ready", "irq", "m_axi_rvalid", "m_axi_rready", "m_axi_bvalid", "m_axi_bready")
+    ERRORS = Irq.MEM_READ_ERROR | Irq.MEM_WRITE_ERROR | Irq.PROTOCOL
+
+    async def body(self):
+        env = self.env
+        apb = env.apb
+        count = self.count
+        moved = {name: [] for name in ("req", "rsp_in", "dat_in")}
+        for name, cycles in moved.items():
+            env.monitors[name].listeners.append(lambda cycle, msg, cycles=cycles: cycles.append(count.at(cycle)))
+        env.monitors["dat_out"].listeners.append(
+            lambda cycle, msg: env.rsp_in.put(RspInMsg(RspInOp.COMP_ACK, msg.dst, msg.home_txn_id)))
+        await apb.write(IRQ_ENABLE, self.ERRORS)
+        results = []
+
+        async def measure(name, handshakes, send, wanted, extra=0):
+            await self.clear()
+            before = count.ended
+            polls, polling = [], [True]
+
+            async def poll():
+                while polling[0]:
+                    value = await apb.read(IRQ_STATUS)
+                    polls.append((count.apb[-1]["setup"], count.apb[-1]["done"], bool(value & self.ERRORS)))
+
+            poller = cocotb.start_soon(poll())
+            await send()
+            for _ in range(300):
+                if [c for c in handshakes() if c > before]:
+                    break
+                await RisingEdge(env.dut.clk)
+            await env.cycles(30)
+            polling[0] = False
+            await poller
+            handshake = [c for c in handshakes() if c > before][0]
+            rise = next((c for c in range(before, count.ended) if count.samples[c]["irq"]), None)
+            assert rise is not None, f"{name}: irq never rose"
+            results.append(f"{name} {rise - handshake}")
+            assert wanted <= rise - handshake <= wanted + extra, \
+                f"{name}: irq rose in cycle {rise}, {rise - handshake} cycles after the handshake in cycle " \
+                f"{handshake}, expected {wanted}" + (f" to {wanted + extra}" if extra else "")
+
+            # IRQ_STATUS is set one cycle ahead of irq. The interface does not
+            # say in which cycle of its access a read samples the register, so
+            # any cycle from setup to completion is allowed.
+            status = wanted - 1
+            early = [done - handshake for setup, done, value in polls if value and done < handshake + status]
+            late = [setup - handshake for setup, done, value in polls
+                    if not value and setup >= handshake + status + extra]
+            assert not early and not late, f"{name}: IRQ_STATUS read 1 at offsets {early} and 0 at offsets {late} " \
+                f"from the handshake, expected 1 from offset {status}"
+
+        def port(name):
+            return lambda: moved[name]
+
+        def memory(channel):
+            return lambda: [c for c, sample in count.samples.items()
+                            if sample[f"m_axi_{channel}valid"] and sample[f"m_axi_{channel}ready"]]
+
+        async def put(source, msg):
+            source.put(msg)
+
+        await measure("unknown opcode", port("req"), lambda: put(env.req, unknown_request(4, 1)), IRQ_REQ_ERROR)
+        await measure("credit not held", port("req"),
+                      lambda: put(env.req, ReqMsg(ReqOp.CLEAN_EVICT, 5, 0x11, 0x52000 << 6, credited=1)),
+                      IRQ_REQ_ERROR)
+        await measure("stray RSP in", port("rsp_in"), lambda: put(env.rsp_in, stray_response(1)), IRQ_RSP_ERROR)
+        await measure("stray DAT in", port("dat_in"), lambda: put(env.dat_in, stray_data(2)), IRQ_RSP_ERROR)
+
+        line = 0x52100
+        env.memory.inject_error("r", line << 6, AxiResp.SLVERR)
+        await measure("memory R error", memory("r"),
+                      lambda: put(env.req, ReqMsg(ReqOp.READ_SHARED, 6, 0x12, line << 6)), IRQ_MEMORY_ERROR)
+        env.memory.inject_error("b", (line + 1) << 6, AxiResp.SLVERR)
+
+        async def io_write():
+            self.write = cocotb.start_soon(env.io.write((line + 1) << 6, bytes(64), awid=2))
+
+        await measure("memory B error", memory("b"), io_write, IRQ_MEMORY_ERROR)
+        response = await self.write
+        assert response.resp == AxiResp.SLVERR, f"I/O write over a failed memory write ended with {response.resp}"
+        self.logger.info("irq rise after the handshake: %s", ", ".join(results))
+        await self.clear()
+        await apb.write(IRQ_ENABLE, 0)
+
+    async def clear(self):
+        env = self.env
+        for offset in (PROTO_STATUS, MEM_STATUS):
+            await env.apb.write(offset, VALID | OVERFLOW)
+        await env.apb.write(IRQ_STATUS, self.ERRORS)
+        for _ in range(20):
+            if not high(env.dut.irq):
+                break
+            await RisingEdge(env.dut.clk)
+        assert not high(env.dut.irq), "irq still high after IRQ_STATUS was cleared"
+        await env.cycles(4)
+
+
+RETIRE_AFTER_COMPACK = 3
+
+
+@pyuvm.test()
+class RetirementCycles(CappedRequesterTest):
+    """A transaction whose last condition is its CompAck retires three
+    cycles after the CompAck moves on RSP in, and its tracker is available
+    to admission from the next cycle. A REQ message is decided three cycles
+    after it moves, so a request of the capped cluster, whose reserved
+    trackers wait for their CompAcks, is refused when it moves in the cycle
+    of a CompAck or earlier and accepted from the cycle after. The offset
+    between the two handshakes is swept from three cycles before to three
+    after."""
+
+    async def body(self):
+        env = self.env
+        reserved = env.build_config.reserved_per_requester
+        self.watch()
+        await self.cap()
+        seen = {}
+        line = iter(range(0x52200, 0x53000))
+        for index, lead in enumerate(range(-4, 5)):
+            compacks = await self.hold_reserved([next(line) for _ in range(reserved)])
+            await env.cycles(20)
+            request = ReqMsg(ReqOp.READ_SHARED, self.CAPPED, 0x20 + index, next(line) << 6)
+            before = len(self.granted)
+            if lead >= 0:
+                env.rsp_in.put(compacks[0])
+                await env.cycles(lead)
+                env.req.put(request)
+            else:
+                env.req.put(request)
+                await env.cycles(-lead)
+                env.rsp_in.put(compacks[0])
+            for _ in range(1000):
+                accepted = any(msg.dst == request.src and msg.txn_id == request.txn_id
+                               for msg in self.granted[before:])
+                refused = self.answer_to(request, RspOutOp.RETRY) is not None
+                if accepted or refused:
+                    break
+                await RisingEdge(env.dut.clk)
+            await env.cycles(10)
+            freed = self.compack_cycle(compacks[0])
+            offset = self.moved_cycle(request) - freed
+            assert accepted != refused, f"ReadShared {offset} cycles after the CompAck: accepted {accepted}, " \
+                f"refused {refused}"
+            seen[offset] = accepted
+            for msg in compacks[1:]:
+                env.rsp_in.put(msg)
+            if refused:
+                await self.until_answer(request, RspOutOp.CREDIT_GRANT)
+                await self.spend(request)
+            else:
+                grant = [msg for msg in self.granted[before:] if msg.dst == request.src][0]
+                env.rsp_in.put(RspInMsg(RspInOp.COMP_ACK, grant.dst, grant.home_txn_id))
+            await env.cycles(60)
+        self.logger.info("accepted by offset from the CompAck: %s", dict(sorted(seen.items())))
+        wrong = {offset: accepted for offset, accepted in seen.items()
+                 if accepted != (offset + ACCEPT_DELAY > RETIRE_AFTER_COMPACK)}
+        assert not wrong, f"ReadShareds accepted (True) or refused (False) at these offsets from the CompAck: {wrong}"
+        assert any(seen.get(offset) is not None for offset in (0, 1)), f"offsets 0 and 1 not reached: {seen}"
+        await env.apb.write(REQUESTER_CFG + 4 * self.CAPPED, 0)
+
+    def compack_cycle(self, msg):
+        return [cycle for cycle, other in self.rsp_in_moved if other == msg][-1]
+
+    def watch(self):
+        super().watch()
+        self.rsp_in_moved = []
+        self.env.monitors["rsp_in"].listeners.append(
+            lambda cycle, msg: self.rsp_in_moved.append((self.count.at(cycle), msg)))
+
+
+RUNNING_AFTER_STOP = 34
+RUNNING_EARLIEST = 2
+
+
+@pyuvm.test()
+class TraceStopRunning(BenchTest):
+    """Capture with every record passing the filters under random traffic
+    from all 16 clusters keeps the staging FIFO full. ENABLE is then written
+    0, and TRACE_STATUS is read back to back: every read whose access starts
+    34 cycles or more after the write takes effect shows RUNNING 0, and
+    every read that completes within 2 cycles of it shows RUNNING 1. The
+    stop is repeated on several restarts of the capture."""
+
+    STOPS = 6
+
+    def prepare(self):
+        self.count = CycleCount(self.env)
+        self.reader = TraceReader(self.env.apb)
+        self.env.watchdog.add_progress(lambda: self.reader.accesses)
+
+    async def body(self):
+        env = self.env
+        bench = self.bench
+        count = self.count
+        guard = cocotb.start_soon(budget(env.dut.clk, 40000, "TraceStopRunning"))
+        lines = self.lines(64, base=0x53000)
+        bench.init_lines(lines)
+        running = [True]
+        for cluster in bench.clusters:
+            cluster.workload = RandomWorkload(cluster.rng, lines, depth=4, rate=0.8, stop=lambda: not running[0])
+        await self.reader.set_filter(TraceFilter())
+        falls = []
+        for _ in range(self.STOPS):
+            await self.reader.start()
+            await env.cycles(300)
+            await self.reader.write(TRACE_CTRL, 0)
+            effect = count.last_access(TRACE_CTRL)["done"] + 1
+            polls = []
+            while True:
+                value = await self.reader.read(TRACE_STATUS)
+                access = count.apb[-1]
+                polls.append((access["setup"] - effect, access["done"] - effect, bool(value & 1)))
+                if not value & 1 or access["setup"] > effect + 2 * RUNNING_AFTER_STOP:
+                    break
+            drops = await self.reader.read(TRACE_DROPS)
+            late = [poll for poll in polls if poll[0] >= RUNNING_AFTER_STOP and poll[2]]
+            early = [poll for poll in polls if poll[1] < RUNNING_EARLIEST and not poll[2]]
+            first = next(poll for poll in polls if not poll[2]) if not polls[-1][2] else None
+            falls.append((first[0], first[1]) if first else None)
+            assert drops, "no record was dropped, so the FIFO was not full at the stop"
+            assert not late, f"RUNNING 1 in a read from {late[0][0]} cycles after the stop took effect"
+            assert not early, f"RUNNING 0 in a read done {early[0][1]} cycles after the stop took effect"
+        running[0] = False
+        self.logger.info("RUNNING first read 0 by reads from (setup, done) cycles after the stop: %s", falls)
+        await self.finish()
+        guard.cancel()
+
+
+@pyuvm.test()
+class IoRefusalOrder(CycleTest):
+    """The I/O port sits in a partition with a shared cap of 0, and its
+    reserved trackers hold ReadOnce requests that wait behind a ReadShared
+    forwarded to an owner that does not answer yet. Further I/O reads are
+    refused: the first refusal and at most three line requests that entered
+    ingress before it was decided. Nothing new is presented until every
+    refused line request has been presented again with its credit, in the
+    order of the refusals, and each of those is accepted."""
+
+    LINE = 0x53800
+    IO_PARTITION = 7
+    READS = 6
+
+    async def body(self):
+        env = self.env
+        apb = env.apb
+        reserved = env.build_config.reserved_per_requester
+        snoops = []
+        env.monitors["snp"].listeners.append(lambda cycle, msg: snoops.append(msg))
+        env.monitors["dat_out"].listeners.append(
+            lambda cycle, msg: env.rsp_in.put(RspInMsg(RspInOp.COMP_ACK, msg.dst, msg.home_txn_id)))
+        await apb.write(REQUESTER_CFG + 4 * 16, self.IO_PARTITION)
+        await apb.write(SHARED_CAP + 4 * self.IO_PARTITION, 0)
+        env.req.put(ReqMsg(ReqOp.READ_SHARED, 1, 1, self.LINE << 6))
+        await env.cycles(100)
+        env.req.put(ReqMsg(ReqOp.READ_SHARED, 2, 1, self.LINE << 6))
+        await env.cycles(60)
+        assert [(msg.opcode, msg.targets) for msg in snoops] == [(SnpOp.FWD_SHARED, 1 << 1)], f"snoops {snoops}"
+        forward = snoops[0]
+
+        reader = TraceReader(apb)
+        await reader.set_filter(TraceFilter(agents=1 << 16))
+        await reader.start()
+        blocked = [cocotb.start_soon(env.io.read(self.LINE << 6, 8, arid=k)) for k in range(reserved)]
+        await env.cycles(60)
+        others = [0x53900 + 2 * k for k in range(self.READS)]
+        for line in others:
+            env.memory.write_line(line << 6, line)
+        reads = [cocotb.start_soon(env.io.read(line << 6, 8, arid=0x10 + k)) for k, line in enumerate(others)]
+        await env.cycles(200)
+        assert not any(task.done() for task in reads), "an I/O read completed while no tracker was available"
+
+        env.rsp_in.put(RspInMsg(RspInOp.FWD_ACK_CLEAN, 1, forward.txn_id))
+        env.rsp_in.put(RspInMsg(RspInOp.COMP_ACK, 2, forward.txn_id))
+        for task in blocked + reads:
+            await task
+        await env.cycles(40)
+        await reader.write(TRACE_CTRL, 0)
+        await env.cycles(40)
+        status, records = await reader.read_all()
+        for k, line in enumerate(others):
+            data = bytes(reads[k].result().data)
+            assert data == line.to_bytes(8, "little"), f"I/O read of line {line:#x} returned {data.hex()}"
+
+        presented = [r for r in records if r.type in (T_IO_READ, T_IO_WRITE)]
+        outcomes = [r for r in records if (r.type == T_ACCEPT and r.src == 16) or r.type == T_IO_REFUSAL]
+        assert len(presented) == len(outcomes), f"{len(presented)} presentations, {len(outcomes)} outcomes"
+        sequence = [(request.txn_id, request.line, outcome.type == T_IO_REFUSAL, request.time, outcome.time)
+                    for request, outcome in zip(presented, outcomes)]
+        self.logger.info("I/O presentations (ID, line, refused, entry, decision): %s",
+                         [(i, hex(line), r, t, d) for i, line, r, t, d in sequence])
+        episodes = 0
+        index = 0
+        while index < len(sequence):
+            if not sequence[index][2]:
+                index += 1
+                continue
+            decided = sequence[index][4]
+            end = index + 1
+            while end < len(sequence) and sequence[end][3] <= decided:
+                assert sequence[end][2], f"presentation {end} entered at {sequence[end][3]}, before the refusal " \
+                    f"decided at {decided}, and was not refused"
+                end += 1
+            refused = sequence[index:end]
+            assert len(refused) <= 4, f"{len(refused) - 1} line requests refused in turn after the refusal at {decided}"
+            again = sequence[end:end + len(refused)]
+            assert [item[:2] for item in again] == [item[:2] for item in refused], \
+                f"presented after the refusals {[item[:2] for item in refused]}: {[item[:2] for item in again]}"
+            assert not any(item[2] for item in again), "a credited re-send was refused"
+            episodes += 1
+            index = end + len(refused)
+        assert episodes, "no I/O line request was refused"
+        await apb.write(REQUESTER_CFG + 4 * 16, 0)

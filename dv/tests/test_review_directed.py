@@ -1,3 +1,4 @@
+import collections
 import random
 
 import cocotb
@@ -12,7 +13,9 @@ from mhn_tb.flows import REQUESTER_CFG, FlowTest
 from mhn_tb.interconnect import InterconnectConfig
 from mhn_tb.memory import MemoryConfig
 from mhn_tb.refmodel import Kind
+from mhn_tb.refmodel.trace import AGENT_IO, T_ACCEPT, T_IO_READ, T_IO_REFUSAL, T_IO_WRITE, TraceFilter
 from mhn_tb.regs import Irq
+from mhn_tb.tracereader import TraceReader
 
 SEEDS = [4417]
 
@@ -24,6 +27,8 @@ LOG_PARTS = [0x0400, 0x0410, 0x0420, PROTO_STATUS, CFG_STATUS]
 LOG_VALID = 1
 LOG_CLEAR = 0x7
 CONFIG_WEIGHT = 1
+SHARED_CAP = 0x0220
+ACCEPT_DELAY = 3
 
 
 def merge(base, offset, data):
@@ -210,6 +215,9 @@ class Sp7IoUnderFullLoad(IoTest):
 
     LIMIT = 4000
 
+    def busy_floor(self):
+        return 0.7
+
     def configure(self):
         config = TbConfig(memory=MemoryConfig(read_latency=(50, 50), write_latency=(50, 50)),
                           watchdog_cycles=self.LIMIT)
@@ -273,7 +281,8 @@ class Sp7IoUnderFullLoad(IoTest):
                          window, busy, longest[0])
         assert not late, f"I/O bursts past {self.LIMIT} cycles: {late[:6]}"
         # refused clusters must hold off until their credit, so REQ is not busy in every cycle of the small build
-        assert busy >= 0.7, f"REQ moved a message in only {busy:.2f} of the cycles, so the load was not full"
+        floor = self.busy_floor()
+        assert busy >= floor, f"REQ moved a message in only {busy:.2f} of the cycles, so the load was not full"
 
         await bench.quiesce()
         for line, data in written.items():
@@ -281,6 +290,87 @@ class Sp7IoUnderFullLoad(IoTest):
             got = env.memory.read_line(line << 6) | env.memory.read_line((line + 1) << 6) << 512
             assert got == want, f"write of line {line:#x} and the next did not land"
         await self.finish()
+
+
+@pyuvm.test()
+class Sp7IoAcceptLatency(Sp7IoUnderFullLoad):
+    """SP-7 with the latency of each I/O line request. The I/O port has a
+    partition of its own with a cap of 16 less its reserved trackers, and
+    the clusters share partition 0 with the rest of the shared trackers, so
+    a tracker is available to the I/O port in every cycle. Under the same
+    load of all 16 clusters, a trace of the I/O port's records gives the
+    cycle in which each line request first enters ingress and the cycle of
+    its tracker accept record, after any refusals and credited re-sends.
+    Every line request must be accepted within 14 cycles, none may be
+    refused, and each is accepted three cycles after it enters ingress."""
+
+    BOUND = 14
+    IO_PARTITION = 7
+
+    def busy_floor(self):
+        # the reduced build leaves the clusters no shared tracker in this setting
+        return 0.7 if self.env.build_config.name == "default" else 0.35
+
+    async def body(self):
+        bench = self.bench
+        build = self.env.build_config
+        reserved = build.reserved_per_requester
+        shared = build.trackers - 17 * reserved
+        io_cap = 16 - reserved
+        await bench.write_register(REQUESTER_CFG + 4 * AGENT_IO, self.IO_PARTITION)
+        await bench.write_register(SHARED_CAP + 4 * self.IO_PARTITION, io_cap)
+        await bench.write_register(SHARED_CAP, shared - io_cap)
+        reader = TraceReader(self.env.apb)
+        self.env.watchdog.add_progress(lambda: reader.accesses)
+        await reader.set_filter(TraceFilter(agents=1 << AGENT_IO))
+        await reader.start()
+        await super().body()
+        await reader.stop()
+        status, records = await reader.read_all()
+        assert status["count"] < 4096 and status["drops"] == 0, f"trace status {status}"
+        waits, refused = io_accept_waits(records)
+        presented = sum(1 for r in records if r.type in (T_IO_READ, T_IO_WRITE))
+        assert waits, "no I/O line request was accepted"
+        worst = max(waits, key=lambda item: item[1])
+        self.logger.info("I/O waits from first entry to acceptance (cycles: count): %s",
+                         dict(sorted(collections.Counter(wait for _, wait, _ in waits).items())))
+        over = [item for item in waits if item[1] > self.BOUND]
+        self.logger.info("%d I/O line requests accepted, %d presentations, %d refused; worst wait %d cycles "
+                         "(first presented at trace time %d), %d over %d", len(waits), presented, refused, worst[1],
+                         worst[0], len(over), self.BOUND)
+        assert not over, f"{len(over)} I/O line requests accepted more than {self.BOUND} cycles after they first " \
+            f"entered ingress, worst {worst[1]} cycles, first presented at trace time {worst[0]}"
+        assert not refused, f"{refused} I/O line requests refused although a tracker was available to the I/O port"
+        direct = collections.Counter(wait for _, wait, first_time in waits if first_time)
+        assert set(direct) <= {ACCEPT_DELAY}, f"I/O line requests accepted at their first presentation after " \
+            f"{dict(direct)} cycles (cycles: count), decided {ACCEPT_DELAY} cycles after they enter ingress"
+
+
+def io_accept_waits(records):
+    """Pairs every presentation of an I/O line request with its outcome (a
+    tracker accept record of the I/O port or an I/O refusal), in the order
+    ingress decides them, and follows a refused request to its credited
+    re-send. Returns [(first presentation time, cycles to acceptance,
+    whether accepted at the first presentation)] and the number of
+    refusals."""
+    presentations = [r for r in records if r.type in (T_IO_READ, T_IO_WRITE)]
+    outcomes = [r for r in records if (r.type == T_ACCEPT and r.src == AGENT_IO) or r.type == T_IO_REFUSAL]
+    assert len(presentations) == len(outcomes), \
+        f"{len(presentations)} I/O presentations and {len(outcomes)} accepts and refusals"
+    first_seen = {}
+    waits, refused = [], 0
+    for request, outcome in zip(presentations, outcomes):
+        key = (request.type, request.txn_id, request.line)
+        first = first_seen.pop(key, request.time)
+        assert outcome.time >= request.time, f"outcome {outcome} before its presentation {request}"
+        if outcome.type == T_IO_REFUSAL:
+            assert outcome.txn_id == request.txn_id, f"refusal {outcome} for presentation {request}"
+            first_seen[key] = first
+            refused += 1
+            continue
+        waits.append((first, outcome.time - first, first == request.time))
+    assert not first_seen, f"refused I/O line requests never accepted: {sorted(first_seen)[:4]}"
+    return waits, refused
 
 
 @pyuvm.test()

@@ -1,10 +1,12 @@
+import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from mhn_tb.benchtest import BenchTest, busy_config
 from mhn_tb.cluster import Op, RandomWorkload
-from mhn_tb.refmodel.trace import (FILTER_AGENT, FILTER_PARTITION, T_ACCEPT, T_MARKER, TraceFilter,
+from mhn_tb.refmodel.trace import (AGENT_IO, FILTER_AGENT, FILTER_PARTITION, T_ACCEPT, T_MARKER, TraceFilter,
                                    compare_with_ports)
+from mhn_tb.tracecheck import TraceCheck
 from mhn_tb.tracereader import TraceReader
 
 SEEDS = [5503]
@@ -267,3 +269,130 @@ class TraceSnapshot(ControlTest):
                       "active": int(c == 4), "looked_up": int(c == 4), "granted": 0}
             assert all(got[k] == v for k, v in wanted.items()), f"SNAP_ENTRY {got}, expected {wanted}"
         await self.finish()
+
+
+@pyuvm.test()
+class Sp10SnapshotManyWaiters(ControlTest):
+    """A register trigger while a ReadExclusive waits for an InvAck, a
+    ReadShared from every other cluster that lacks the line waits behind it,
+    and 16 I/O reads and writes of the line with different IDs wait as well,
+    so more trackers hold the line than there are clusters. MATCHES,
+    SNAP_MATCH and every SNAP_ENTRY agree with the reference model's active
+    transaction and waiters in the cycle of the trigger. The model cannot
+    see which I/O line requests were refused, so those come from the trace,
+    and each must be one that the model has not yet placed."""
+
+    IO_WRITES = 16
+
+    def prepare(self):
+        super().prepare()
+        self.bench.io_enabled = True
+    STEADY = 100
+
+    async def body(self):
+        bench = self.bench
+        env = self.env
+        line = 0x40E00
+        bench.init_lines([line])
+        for c in (1, 2, 3):
+            await bench.load(c, line)
+        await bench.quiesce()
+        initial = {line: bench.model.entry(line).copy()}
+        await self.reader.set_filter(TraceFilter.line(line))
+        await self.reader.set_trigger(line, match=False)
+        await self.reader.start()
+        await RisingEdge(env.dut.clk)
+
+        # cluster 1 keeps its copy, so the store waits for its InvAck
+        released = [False]
+        env.interconnect.hold("snp", 1, lambda: released[0])
+        store = bench.start(4, Op("store", line, 0, value=0xC3C3))
+        await ClockCycles(env.dut.clk, 40)
+        waiters = [c for c in range(16) if c not in (1, 4)]
+        loads = [bench.start(c, Op("load", line, 8)) for c in waiters]
+        accesses = []
+        for k in range(self.IO_WRITES):
+            access = env.io.write((line << 6) + 4 * k, (0x5100 + k).to_bytes(4, "little"), awid=k)
+            accesses.append(cocotb.start_soon(access))
+
+        # wait until the waiters stop changing
+        record = bench.model.lines[line]
+        last, steady = None, 0
+        for _ in range(3000):
+            shape = self.model_state(record)
+            steady = steady + 1 if shape == last else 0
+            last = shape
+            if steady >= self.STEADY and not env.req.busy():
+                break
+            await RisingEdge(env.dut.clk)
+        assert steady >= self.STEADY, "the waiters of the line kept changing"
+        holders, io_pending = self.model_state(record)
+        trigger_time = await self.reader.time()
+        await self.reader.trigger()
+        assert self.model_state(record) == (holders, io_pending), "the model's holders changed at the trigger"
+        entry = bench.model.entry(line).copy()
+        way = bench.model.filter.way_of(line)
+        for _ in range(50):
+            if (await self.reader.status())["snap_valid"]:
+                break
+        snapshot = await self.reader.snapshot()
+
+        released[0] = True
+        await store.wait()
+        for done in loads:
+            await done.wait()
+        for task in accesses:
+            await task
+        await bench.quiesce()
+        await self.reader.stop()
+        status, records = await self.reader.read_all()
+        check = TraceCheck(records, status, initial=initial).run()
+        assert not check.problems, "trace rebuild: " + "; ".join(check.problems[:6])
+
+        # home txn_ids of the trackers accepted before the trigger
+        accepted = {}
+        for step in check.order[line]:
+            if not step.is_slot and step.accept.time <= trigger_time:
+                accepted[(step.requester, step.txn_id)] = step
+        expected = []
+        for txn in holders:
+            step = accepted.get((txn.requester, txn.txn_id))
+            assert step is not None, f"no accept record for the model's waiter {txn.describe()}"
+            expected.append((step.home_id, txn.requester, int(txn.kind), txn.txn_id, txn is holders[0]))
+        known = [home_id for home_id, *_ in expected]
+        io_accepted = [step for step in accepted.values() if step.requester == AGENT_IO and step.home_id not in known]
+        for step in io_accepted:
+            assert step.txn_id in io_pending, \
+                f"I/O line request of AXI ID {step.txn_id} accepted at {step.accept.time}, which the model has placed"
+            expected.append((step.home_id, AGENT_IO, step.opcode, step.txn_id, False))
+        expected.sort()
+
+        self.logger.info("snapshot of %d holders (%d in the model's chain, %d I/O of %d unplaced), %d matches, "
+                         "%d entries", len(expected), len(holders), len(io_accepted), len(io_pending),
+                         snapshot["matches"], snapshot["entries"])
+        assert snapshot["valid"] and snapshot["line"] == line, "snapshot not valid or of another line"
+        assert snapshot["dir_hit"] and snapshot["state"] == int(entry.state) and \
+            snapshot["presence"] == entry.presence, f"SNAP_DIR state {snapshot['state']} presence " \
+            f"{snapshot['presence']:#x}, the model has {entry}"
+        assert snapshot["way"] == way, f"SNAP_DIR way {snapshot['way']}, the model has way {way}"
+        assert len(expected) > 16, f"only {len(expected)} holders, so the case did not run"
+        assert snapshot["matches"] == len(expected), f"MATCHES {snapshot['matches']}, expected {len(expected)}"
+        expected_match = sum(1 << home_id for home_id, *_ in expected)
+        assert snapshot["match"] == expected_match, f"SNAP_MATCH {snapshot['match']:#x}, expected {expected_match:#x}"
+        assert snapshot["entries"] == len(expected), f"ENTRIES {snapshot['entries']}, expected {len(expected)}"
+        for index, (got, (home_id, requester, opcode, txn_id, active)) in \
+                enumerate(zip(snapshot["entry_list"], expected)):
+            wanted = {"home_id": home_id, "requester": requester, "opcode": opcode, "txn_id": txn_id,
+                      "active": int(active), "looked_up": int(active), "granted": 0}
+            assert all(got[k] == v for k, v in wanted.items()), f"SNAP_ENTRY[{index}] {got}, expected {wanted}"
+        await self.finish()
+
+    @staticmethod
+    def model_state(record):
+        """The line's active transaction and its cluster waiters in accept
+        order, and the AXI IDs of its unserved I/O line requests."""
+        active = [record.active] if record.active is not None and not record.active.retired else []
+        slots = [txn for txn in record.chain if txn.is_slot]
+        assert not slots, "a back-invalidation slot holds the line"
+        waiting = [txn for txn in record.chain if txn.fate != "refused"]
+        return active + waiting, sorted(request.axi_id for request in record.io_pending)

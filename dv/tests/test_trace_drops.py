@@ -1,3 +1,5 @@
+import collections
+
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
@@ -5,8 +7,13 @@ from mhn_tb.benchtest import BenchTest, results_dir
 from mhn_tb.env import TbConfig
 from mhn_tb.interconnect import InterconnectConfig
 from mhn_tb.memory import MemoryConfig
+from mhn_tb.refmodel.directory import bits
+from mhn_tb.refmodel.protocol import Snoop
 from mhn_tb.refmodel.trace import (FILTER_ADDR_HI, FILTER_ADDR_LO, FILTER_MASK_HI, FILTER_MASK_LO, T_ACCEPT,
-                                   T_BI_ACCEPT, T_MARKER, TraceFilter, find_offset, records_of)
+                                   T_BI_ACCEPT, T_MARKER, TraceFilter, compare_with_ports, find_offset, records_of,
+                                   reference_records)
+from mhn_tb.refmodel.transaction import STAND_IN
+from mhn_tb.tracecheck import TraceCheck
 from mhn_tb.tracereader import TraceReader
 from mhn_tb.tracetraffic import HotLineWorkload, background
 
@@ -35,11 +42,11 @@ class HotLineTest(BenchTest):
         self.working_set = [line for line in self.working_set if line != self.hot]
         self.bench.init_lines([self.hot] + self.working_set)
 
-    def start_traffic(self, running, depth=6):
+    def start_traffic(self, running, depth=6, store_share=0.06):
         self.workloads = []
         for cluster in self.bench.clusters:
             stop = lambda: not running[0]
-            workload = HotLineWorkload(cluster.rng, self.hot, stop=stop,
+            workload = HotLineWorkload(cluster.rng, self.hot, stop=stop, store_share=store_share,
                                        background=background(cluster.rng, self.working_set, stop, depth))
             cluster.workload = workload
             self.workloads.append(workload)
@@ -181,4 +188,95 @@ class TraceOverflowFilterChange(HotLineTest):
         restarted = await self.reader.status()
         await self.reader.stop()
         assert restarted["drops"] == 0 and not restarted["overflow"], f"after a restart: {restarted}"
+        bench.final_checks()
+
+
+@pyuvm.test()
+class PerfTraceHotLine(HotLineTest):
+    """The hot line of the zero-drop target, with more stores, traced by a
+    single-line filter from an idle slice until the traffic drains. Each
+    transaction that invalidates sends one Invalidate, whose record carries
+    the target vector that the reference model's directory gives the
+    transaction, less the clusters whose waiting WriteBack stood in, with
+    the lowest target as destination.
+    The three-pass rebuild of the readout, and of the records that the model
+    expects, give the model's serialization of the line."""
+
+    RUN = 12000
+    STORE_SHARE = 0.08
+    WIDE = 8
+    WIDE_COUNT = 3
+
+    async def body(self):
+        bench = self.bench
+        trace_filter = TraceFilter.line(self.hot)
+        await self.start_capture(trace_filter)
+        start = self.env.clock_reset.cycle
+        writes = []
+        bench.listeners.append(lambda kind, cycle, payload: writes.append(payload[0])
+                               if kind == "write" and bench.port_log is not None else None)
+        running = [True]
+        self.start_traffic(running, store_share=self.STORE_SHARE)
+        await ClockCycles(self.env.dut.clk, self.RUN)
+        running[0] = False
+        await bench.quiesce()
+        end = self.env.clock_reset.cycle
+        log = bench.port_log
+        bench.port_log = None
+        await self.reader.stop()
+        status, records = await self.reader.read_all()
+        serial = bench.model.serial.get(self.hot, [])
+        modelled = [(txn.requester, int(txn.kind), 0xFF if txn.is_slot else txn.txn_id) for txn in serial]
+        self.logger.info("trace: %d records, %d dropped, %d transactions on the hot line", status["count"],
+                         status["drops"], len(serial))
+        assert status["count"] < 4096, "the capture wrapped, so the rebuild has no start"
+        assert status["drops"] == 0 and not status["overflow"], f"{status['drops']} trace records dropped"
+
+        # the model's own records rebuild to its order
+        reference = [r for r in reference_records(log, bench.model, start, writes) if trace_filter.passes_record(r)]
+        own = TraceCheck(reference, line_zero=False).run()
+        assert not own.problems, "rebuild of the reference model's records: " + "; ".join(own.problems[:6])
+        assert own.serialization(self.hot) == modelled, \
+            f"the reference records rebuild as {own.serialization(self.hot)[:8]}"
+
+        # the readout
+        check = TraceCheck(records, status, line_zero=False).run()
+        assert not check.problems, "trace rebuild: " + "; ".join(check.problems[:6])
+        offset, problems = compare_with_ports(records, log, (start, end), trace_filter)
+        assert not problems, f"trace against the ports (offset {offset}): " + "; ".join(problems[:6])
+        traced = check.serialization(self.hot)
+        mismatch = next((i for i, (a, b) in enumerate(zip(traced, modelled)) if a != b), None)
+        assert traced == modelled, f"trace order differs from the model's at step {mismatch}: " \
+            f"{traced[mismatch:mismatch + 4] if mismatch is not None else traced[len(modelled):][:4]}"
+
+        # target vectors
+        invalidations, wide, messages = 0, 0, 0
+        widths = collections.Counter()
+        for step, txn in zip(check.order[self.hot], serial):
+            sent = [r for r in step.records if r.type == 0x10 + Snoop.INVALIDATE]
+            decision = txn.decision
+            if decision is None or decision.snoop != Snoop.INVALIDATE:
+                assert not sent, f"{step}: Invalidate {sent[0]} where the model sends {decision}"
+                continue
+            expected = 0
+            for cluster in bits(decision.targets):
+                if txn.answers.get(cluster) != STAND_IN:
+                    expected |= 1 << cluster
+            union = 0
+            for record in sent:
+                lowest = (record.targets & -record.targets).bit_length() - 1
+                assert record.dst == lowest, f"{step}: Invalidate {record} names {record.dst}, lowest target {lowest}"
+                assert not record.targets & union, f"{step}: Invalidate {record} repeats targets"
+                union |= record.targets
+            assert union == expected, f"{step}: Invalidate targets {union:#06x}, the model's directory gives " \
+                f"{expected:#06x} ({decision.targets:#06x} less stand-ins)"
+            assert len(sent) == (1 if expected else 0), f"{step}: {len(sent)} Invalidate messages"
+            invalidations += 1
+            messages += len(sent)
+            wide += bin(expected).count("1") >= self.WIDE
+            widths[bin(expected).count("1")] += 1
+        self.logger.info("%d Invalidates of the hot line in %d messages, by number of targets %s", invalidations,
+                         messages, dict(sorted(widths.items())))
+        assert wide >= self.WIDE_COUNT, \
+            f"only {wide} Invalidates reached {self.WIDE} or more clusters, so the case did not run"
         bench.final_checks()

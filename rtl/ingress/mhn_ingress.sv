@@ -83,7 +83,7 @@ module mhn_ingress
   logic pool_holdoff_i2;
   logic pool_has_credit_i2;
   logic pool_first_wait_i2;
-  logic arb_eligible_any;
+  logic pool_shared_spare_i2;
   logic [REQUESTERS-1:0] vt_ahead;
   logic unknown_i2;
   logic credit_error_i2;
@@ -93,6 +93,7 @@ module mhn_ingress
   logic forced_i2;
   logic admissible_i2;
   logic take_reserved_i2;
+  logic shared_open_i2;
   logic take_shared_i2;
   logic credited_take_i2;
   logic refuse_i2;
@@ -256,8 +257,11 @@ module mhn_ingress
       && trk_ing_cam_i2.free_valid;
   assign take_reserved_i2 = request_i2 && !i2_msg_q.credited && !forced_i2
       && admissible_i2 && pool_reserved_free_i2;
-  assign take_shared_i2 = request_i2 && !i2_msg_q.credited && !forced_i2
-      && admissible_i2 && !pool_reserved_free_i2 && pool_shared_free_i2 && !arb_eligible_any;
+  // A cluster leaves the last shared tracker to the grant of the cycle. The
+  // i/o port would be granted ahead of any cluster, so it takes it.
+  assign shared_open_i2 = request_i2 && !i2_msg_q.credited && !forced_i2
+      && admissible_i2 && !pool_reserved_free_i2 && pool_shared_free_i2;
+  assign take_shared_i2 = shared_open_i2 && (i2_msg_q.from_io || pool_shared_spare_i2);
   assign refuse_i2 = request_i2 && !i2_msg_q.credited && !forced_i2
       && !take_reserved_i2 && !take_shared_i2;
   assign credited_take_i2 = request_i2 && i2_msg_q.credited && !forced_i2;
@@ -274,6 +278,7 @@ module mhn_ingress
   assign admit_i2.partition = partition_i2;
   assign admit_i2.take_reserved = take_reserved_i2;
   assign admit_i2.take_shared = take_shared_i2;
+  assign admit_i2.io_shared = shared_open_i2 && i2_msg_q.from_io;
   assign admit_i2.spend_credit = credited_take_i2;
   assign admit_i2.return_credit = return_credit_i2;
   assign admit_i2.refuse = refuse_i2;
@@ -329,6 +334,7 @@ module mhn_ingress
       .pool_holdoff_i2(pool_holdoff_i2),
       .pool_has_credit_i2(pool_has_credit_i2),
       .pool_first_wait_i2(pool_first_wait_i2),
+      .pool_shared_spare_i2(pool_shared_spare_i2),
       .admit_i2(admit_i2),
       .pool_alloc_index_i2(trk_ing_cam_i2.free_index),
       .arb_choice(arb_choice),
@@ -366,7 +372,6 @@ module mhn_ingress
       .pool_available(pool_available),
       .vt_ahead(vt_ahead),
       .arb_choice(arb_choice),
-      .arb_eligible_any(arb_eligible_any),
       .pool_grant(pool_grant),
       .pool_grant_rewait(pool_grant_rewait),
       .ing_new_wait_i2(new_wait_i2)

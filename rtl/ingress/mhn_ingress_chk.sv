@@ -175,10 +175,13 @@ module mhn_ingress_chk
     a_lead_no_wrap :
     assert property (settled_q |-> lead[VT_W-1] || !lead[VT_W-2]);
     a_ahead_exact :
-    assert property (settled_q |-> vt_ahead[r] == !over[VT_W-1]);
-    a_active_after_entry :
-    assert property (u_vtime.ing_vt_entry_i0.valid && u_vtime.ing_vt_entry_i0.requester == REQUESTER_W'(r)
-                     |=> (u_vtime.active[r] || u_pool.pool_cap_held[r]) [* ACTIVE_CYCLES]);
+    assert property (settled_q |-> vt_ahead[r] == (r != IO_REQUESTER && !over[VT_W-1]));
+    if (r != IO_REQUESTER) begin : g_cluster
+      a_active_after_entry :
+      assert property (u_vtime.ing_vt_entry_i0.valid
+                       && u_vtime.ing_vt_entry_i0.requester == REQUESTER_W'(r)
+                       |=> (u_vtime.active[r] || u_pool.pool_cap_held[r]) [* ACTIVE_CYCLES]);
+    end
   end
 
   // system virtual time
@@ -227,6 +230,54 @@ module mhn_ingress_chk
   cover property (pool_grant.valid);
   c_io_turn :
   cover property (io_turn_q);
+
+  // no refusal for want of a tracker while a shared one stays idle
+  // A shared tracker is idle when it is neither held nor earmarked, counting
+  // the grant of this cycle, and the refused requester's partition has room
+  // under its cap as registered for this cycle. A refusal because the
+  // tracker table has no free entry is left out, as the pool counts cannot
+  // show room then unless the table is driven alone, as in the unit tests.
+  localparam int unsigned ROOM_W = CAP_W + 2;
+
+  logic tracker_refusal_i2;
+  logic grant_takes_shared;
+  logic [ROOM_W-1:0] pool_room_left;
+  logic [ROOM_W-1:0] partition_room_left;
+  logic [PARTITIONS-1:0][CAP_W-1:0] cap_q;
+  logic [31:0] idle_refusals_q;
+
+  always_ff @(posedge clk) begin
+    cap_q <= reg_ing_cfg.cap;
+  end
+
+  assign tracker_refusal_i2 = refuse_i2 && !u_pool.pool_holdoff_i2 && !vt_ahead[i2_msg_q.requester]
+      && trk_ing_cam_i2.free_valid;
+  assign grant_takes_shared = pool_grant.valid && u_pool.grant_shared;
+  assign pool_room_left = ROOM_W'(SHARED_TRACKERS) - ROOM_W'(u_pool.shared_used_q)
+      - ROOM_W'(grant_takes_shared);
+  assign partition_room_left = ROOM_W'(cap_q[admit_i2.partition])
+      - ROOM_W'(u_pool.partition_used_q[admit_i2.partition])
+      - ROOM_W'(grant_takes_shared && u_pool.grant_partition == admit_i2.partition);
+
+  logic idle_refusal;
+  assign idle_refusal = tracker_refusal_i2 && !pool_room_left[ROOM_W-1] && pool_room_left != '0
+      && !partition_room_left[ROOM_W-1] && partition_room_left != '0;
+
+  a_no_idle_shared_refusal :
+  assert property (settled_q |-> !idle_refusal);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_refusals_q <= '0;
+    end else if (reset_seen && settled_q && idle_refusal) begin
+      idle_refusals_q <= idle_refusals_q + 1'b1;
+    end
+  end
+
+  final begin
+    $display("mhn_ingress_chk: %0d refusals for want of a tracker with a shared tracker idle",
+             idle_refusals_q);
+  end
 
 endmodule
 

@@ -14,7 +14,6 @@ module mhn_ingress_credit_arb
     input logic [REQUESTERS-1:0] vt_ahead,
 
     output requester_event_t arb_choice,
-    output logic arb_eligible_any,
 
     // events that start a wait
     input requester_event_t pool_grant,
@@ -38,12 +37,12 @@ module mhn_ingress_credit_arb
   logic [PAIRS-1:0] first_older_q;
   logic [REQUESTERS-1:0][REQUESTERS-1:0] older;
 
-  logic [REQUESTERS-1:0] eligible;
   logic [REQUESTERS-1:0] candidate;
   logic [REQUESTERS-1:0] oldest;
   logic [QOS_CLASSES-1:0][REQUESTERS-1:0] class_member;
   logic [QOS_CLASSES-1:0] class_has_candidate;
   logic keep_turn;
+  logic io_first;
   logic [QOS_W-1:0] chosen_class;
   logic [REQUESTERS-1:0] chosen;
 
@@ -51,9 +50,7 @@ module mhn_ingress_credit_arb
   logic [REQUESTERS-1:0] rewait;
 
   // candidates at the start of the cycle
-  assign eligible = pool_waiting & pool_available & ~vt_ahead;
   assign candidate = pool_waiting & pool_available & (~vt_ahead | {REQUESTERS{req_idle_q}});
-  assign arb_eligible_any = |eligible;
 
   always_comb begin
     for (int unsigned c = 0; c < QOS_CLASSES; c++) begin
@@ -94,7 +91,10 @@ module mhn_ingress_credit_arb
     end
   end
 
-  assign chosen = oldest & class_member[chosen_class];
+  // The i/o port is granted ahead of the classes, so that a refused line
+  // request waits only for a tracker. It holds at most IO_DB_LINES of them.
+  assign io_first = candidate[IO_REQUESTER];
+  assign chosen = io_first ? REQUESTERS'(1) << IO_REQUESTER : oldest & class_member[chosen_class];
   assign arb_choice.valid = |chosen;
 
   always_comb begin
@@ -118,7 +118,7 @@ module mhn_ingress_credit_arb
     if (!rst_n) begin
       turn_q <= '0;
       turn_grants_q <= '0;
-    end else if (pool_grant.valid) begin
+    end else if (pool_grant.valid && !io_first) begin
       turn_q <= chosen_class;
       turn_grants_q <= keep_turn ? turn_grants_q + 1'b1 : CLASS_COUNT_W'(1);
     end

@@ -59,6 +59,7 @@ package mhn_ingress_pkg;
     logic [PARTITION_W-1:0] partition;
     logic                   take_reserved;
     logic                   take_shared;
+    logic                   io_shared;
     logic                   spend_credit;
     logic                   return_credit;
     logic                   refuse;

@@ -16,6 +16,7 @@ module mhn_ingress_pool
     output logic pool_holdoff_i2,
     output logic pool_has_credit_i2,
     output logic pool_first_wait_i2,
+    output logic pool_shared_spare_i2,
     input admit_event_t admit_i2,
     input logic [TRACKER_W-1:0] pool_alloc_index_i2,
 
@@ -61,10 +62,14 @@ module mhn_ingress_pool
 
   // shared trackers left, as flags registered for the start of the cycle
   logic [PARTITIONS-1:0] partition_free_q;
+  logic [PARTITIONS-1:0] partition_spare_q;
   logic [PARTITIONS-1:0] cap_below_pool_q;
   logic pool_free_q;
+  logic pool_spare_q;
   logic [PARTITIONS-1:0] partition_free_next;
+  logic [PARTITIONS-1:0] partition_spare_next;
   logic pool_free_next;
+  logic pool_spare_next;
   logic [PARTITIONS-1:0][ROOM_W-1:0] partition_room;
   logic [ROOM_W-1:0] shared_room;
   logic [PARTITIONS-1:0][CHANGE_W-1:0] partition_increment;
@@ -75,6 +80,7 @@ module mhn_ingress_pool
   logic [REQUESTERS-1:0][PARTITION_W-1:0] requester_partition;
   logic [PARTITION_W-1:0] grant_partition;
   logic grant_shared;
+  logic choice_shared;
   logic grant_conflict;
   logic credit_shared_i2;
   logic [PARTITION_W-1:0] credit_partition_i2;
@@ -107,13 +113,18 @@ module mhn_ingress_pool
   assign pool_has_credit_i2 = credit_held[pool_requester_i2];
   assign pool_first_wait_i2 = wait_total_q[pool_requester_i2] == '0;
 
+  // a shared tracker is left for the message in i2 after the grant of the cycle
+  assign choice_shared = arb_choice.valid && grant_shared;
+  assign pool_shared_spare_i2 = !choice_shared
+      || (pool_spare_q && (partition_spare_q[pool_partition_i2] || grant_partition != pool_partition_i2));
+
   assign credit_shared_i2 = credit_from_shared[admit_i2.requester];
   assign credit_partition_i2 = credit_partition_q[admit_i2.requester];
 
-  // grant, which yields the last shared tracker to admission
+  // grant, which yields the last shared tracker to an i/o line request only
   assign grant_partition = requester_partition[arb_choice.requester];
   assign grant_shared = !reserved_free[arb_choice.requester];
-  assign grant_conflict = grant_shared && admit_i2.valid && admit_i2.take_shared
+  assign grant_conflict = grant_shared && admit_i2.valid && admit_i2.io_shared
       && (shared_used_q == SHARED_W'(SHARED_TRACKERS - 1)
           || (admit_i2.partition == grant_partition
               && CAP_W'(partition_used_q[grant_partition]) + 1'b1 >= reg_ing_cap[grant_partition]));
@@ -233,10 +244,14 @@ module mhn_ingress_pool
       partition_room[p] = ROOM_W'(reg_ing_cap[p]) - ROOM_W'(partition_used_q[p]);
       partition_free_next[p] = $signed(partition_room[p] + ROOM_W'(partition_decrement[p])) >
           $signed(ROOM_W'(partition_increment[p]));
+      partition_spare_next[p] = $signed(partition_room[p] + ROOM_W'(partition_decrement[p])) >
+          $signed(ROOM_W'(partition_increment[p]) + ROOM_W'(1));
     end
     shared_room = ROOM_W'(SHARED_TRACKERS) - ROOM_W'(shared_used_q);
     pool_free_next = $signed(shared_room + ROOM_W'(shared_decrement)) >
         $signed(ROOM_W'(shared_increment));
+    pool_spare_next = $signed(shared_room + ROOM_W'(shared_decrement)) >
+        $signed(ROOM_W'(shared_increment) + ROOM_W'(1));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -244,8 +259,10 @@ module mhn_ingress_pool
       partition_used_q <= '0;
       shared_used_q <= '0;
       partition_free_q <= '1;
+      partition_spare_q <= '1;
       cap_below_pool_q <= '0;
       pool_free_q <= 1'b1;
+      pool_spare_q <= 1'b1;
     end else begin
       for (int unsigned p = 0; p < PARTITIONS; p++) begin
         if (partition_increment[p] != partition_decrement[p]) begin
@@ -257,7 +274,9 @@ module mhn_ingress_pool
         shared_used_q <= shared_used_q + SHARED_W'(shared_increment) - SHARED_W'(shared_decrement);
       end
       partition_free_q <= partition_free_next;
+      partition_spare_q <= partition_spare_next;
       pool_free_q <= pool_free_next;
+      pool_spare_q <= pool_spare_next;
       for (int unsigned p = 0; p < PARTITIONS; p++) begin
         cap_below_pool_q[p] <= ROOM_W'(reg_ing_cap[p]) < ROOM_W'(SHARED_TRACKERS);
       end

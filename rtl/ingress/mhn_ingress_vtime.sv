@@ -85,7 +85,7 @@ module mhn_ingress_vtime
   always_comb begin
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
       active[r] = (active_count_q[r] != '0 || pool_unanswered[r] || grant_unsent[r])
-          && !pool_cap_held[r];
+          && !pool_cap_held[r] && r != IO_REQUESTER;
       step[r] = class_step[reg_ing_class[r]];
       lead_sys[r] = vt_q[r] - vt_sys_q;
       lagging[r] = lead_sys[r][VT_W-1] && !lead_sys[r][VT_W-2];
@@ -188,6 +188,10 @@ module mhn_ingress_vtime
         vt_q[r] <= accepted_here[r] ? vt_accepted[r] : vt_idle[r];
         ahead_q[r] <= accepted_here[r] ? ahead_accepted[r] : ahead_idle[r];
       end
+      // The i/o port is paced by its data buffer lines, not by virtual time,
+      // so it is never ahead and its time only follows vt_sys.
+      vt_q[IO_REQUESTER] <= vt_sys_q;
+      ahead_q[IO_REQUESTER] <= 1'b0;
       if (sys_advance) begin
         vt_sys_q <= vt_sys_next;
       end

@@ -333,6 +333,15 @@ def timing_summary(records, expected):
     return "; ".join(parts)
 
 
+def answered_by(model, msg):
+    """The transaction that an RSP out or DAT out message answers. A cluster
+    may reuse a txn_id once it has its grant or its forwarded data, while the
+    home still waits for the CompAck of the older request, so a transaction
+    that still waits for its answer is taken first."""
+    txn = model._by_key(msg.dst, msg.txn_id, lambda t: not t.granted and model._awaits_response(t))
+    return txn if txn is not None else model._by_key(msg.dst, msg.txn_id, lambda t: True)
+
+
 def port_events(cycle, model, messages, memory_ids=None):
     """The in, out and memory records that the handshakes of one cycle must
     leave."""
@@ -361,12 +370,12 @@ def port_events(cycle, model, messages, memory_ids=None):
         events.append(PortEvent(cycle, 0x10 + msg.opcode, OUT, AGENT_HOME, min(msg.target_list(), default=0),
                                 msg.txn_id, msg.addr >> 6, 0, targets=targets))
     for msg in messages.get("rsp_out", ()):
-        txn = model._by_key(msg.dst, msg.txn_id, lambda t: True)
+        txn = answered_by(model, msg)
         line = 0 if msg.opcode == 1 else (txn.line if txn is not None else None)
         part = partition[msg.dst] if msg.opcode in (0, 1) else (txn.partition if txn is not None else None)
         events.append(PortEvent(cycle, T_RSP_OUT + msg.opcode, OUT, AGENT_HOME, msg.dst, msg.txn_id, line, 0, part))
     for msg in messages.get("dat_out", ()):
-        txn = model._by_key(msg.dst, msg.txn_id, lambda t: True)
+        txn = answered_by(model, msg)
         events.append(PortEvent(cycle, T_DAT_OUT + msg.opcode, OUT, AGENT_HOME, msg.dst, msg.txn_id,
                                 txn.line if txn is not None else None, payload_hash(msg.data),
                                 txn.partition if txn is not None else None))

@@ -191,7 +191,7 @@ class AdmissionModel:
         self.events = []
 
     def ahead(self, r):
-        return signed24(self.vt[r] - self.vt_sys) > self.cfg.allowance
+        return r != IO and signed24(self.vt[r] - self.vt_sys) > self.cfg.allowance
 
     def available(self, r):
         p = self.cfg.partition[r]
@@ -213,8 +213,9 @@ class AdmissionModel:
             return msg.amo_op <= 9
         return msg.opcode <= CREDIT_RETURN
 
-    def decide(self, msg):
-        """Outcome of one message, from the state at the start of the cycle."""
+    def decide(self, msg, choice=None):
+        """Outcome of one message, from the state at the start of the cycle.
+        choice is the credit arbiter's choice of the cycle, if any."""
         r = msg.requester
         holds_credit = bool(self.credits[r])
         if not self.known(msg):
@@ -238,10 +239,19 @@ class AdmissionModel:
         if self.reserved_used[r] < RESERVED:
             return Decision("accept", pool=("reserved",), error=duplicate, query=query)
         p = self.cfg.partition[r]
-        if (self.shared_used < SHARED and self.partition_used[p] < self.cfg.cap[p]
-                and not any(self.eligible(x) for x in range(REQUESTERS))):
-            return Decision("accept", pool=("shared", p), error=duplicate, query=query)
+        if self.shared_used < SHARED and self.partition_used[p] < self.cfg.cap[p]:
+            if r == IO or self.spare_after(choice, p):
+                return Decision("accept", pool=("shared", p), error=duplicate, query=query)
+            return Decision("refuse", error=duplicate, query=query, reason="left")
         return Decision("refuse", error=duplicate, query=query, reason="full")
+
+    def spare_after(self, choice, p):
+        """Whether a shared tracker of partition p is left after the grant of the cycle."""
+        if choice is None or self.reserved_used[choice[0]] < RESERVED:
+            return True
+        g = choice[0]
+        return (SHARED - self.shared_used >= 2
+                and (self.cfg.cap[p] - self.partition_used[p] >= 2 or self.cfg.partition[g] != p))
 
     def choose_grant(self, admission):
         """The credit arbiter's grant for this cycle, or None."""
@@ -250,6 +260,10 @@ class AdmissionModel:
                       and (not self.ahead(r) or self.req_idle_previous)]
         if not candidates:
             return None
+        if IO in candidates:
+            if admission is not None and len(candidates) > 1:
+                self.events.append("grant_io_first")
+            return None if self.yield_shared(IO, admission) else (IO, None, None)
         has = [any(self.cfg.qos_class[r] == c for r in candidates) for c in range(CLASSES)]
         weight = max(self.cfg.weight[self.turn], 1)
         keep = has[self.turn] and self.turn_grants < weight
@@ -260,26 +274,33 @@ class AdmissionModel:
                                 if has[(self.turn + k) % CLASSES])
         members = [r for r in candidates if self.cfg.qos_class[r] == chosen_class]
         g = min(members, key=self.order.index)
+        if self.yield_shared(g, admission):
+            return None
+        if self.ahead(g):
+            self.events.append("grant_ahead")
+        return g, keep, chosen_class
+
+    def yield_shared(self, g, admission):
+        """Whether the grant to g yields the last shared tracker to admission."""
         shared = self.reserved_used[g] >= RESERVED
         if shared and admission is not None and admission.kind == "accept" and admission.pool[0] == "shared":
             p = self.cfg.partition[g]
             if self.shared_used == SHARED - 1 or (admission.pool[1] == p
                                                   and self.partition_used[p] + 1 >= self.cfg.cap[p]):
                 self.events.append("grant_yields")
-                return None
-        if self.ahead(g):
-            self.events.append("grant_ahead")
-        return g, keep, chosen_class
+                return True
+        return False
 
     def step(self, msg, free, retries_left, req_valid, entered=(), unsent=()):
         """Advance one cycle. Returns the decision and the grant. A requester
         in unsent has a credit granted that has not yet been sent."""
         held = [self.cap_held(r) for r in range(REQUESTERS)]
         busy = [self.active_left[r] > 0 or self.wait_total[r] > 0 or r in unsent for r in range(REQUESTERS)]
-        active = [busy[r] and not held[r] for r in range(REQUESTERS)]
+        active = [busy[r] and not held[r] and r != IO for r in range(REQUESTERS)]
         if any(busy[r] and held[r] for r in range(REQUESTERS)):
             self.events.append("cap_held")
-        decision = self.decide(msg) if msg else None
+        choice = self.choose_grant(None)
+        decision = self.decide(msg, choice) if msg else None
         grant = self.choose_grant(decision)
         new_wait = []
 
@@ -325,8 +346,9 @@ class AdmissionModel:
                 self.shared_used += 1
             self.wait_total[g] -= 1
             self.wait_ready[g] -= 1
-            self.turn_grants = self.turn_grants + 1 if keep else 1
-            self.turn = chosen_class
+            if chosen_class is not None:
+                self.turn_grants = self.turn_grants + 1 if keep else 1
+                self.turn = chosen_class
             self.order.remove(g)
             if self.wait_total[g] > 0:
                 self.order.append(g)
@@ -357,6 +379,7 @@ class AdmissionModel:
             self.vt[accepted] = (start + STEP[weight]) % (1 << VT_BITS)
         if self.minimum is not None and signed24(self.minimum - vt_sys) > 0:
             self.vt_sys = self.minimum
+        self.vt[IO] = vt_sys
         leads = [(signed24(vt[r] - vt_sys), vt[r]) for r in range(REQUESTERS) if active[r]]
         self.minimum = min(leads)[1] if leads else None
         for r in range(REQUESTERS):
@@ -929,7 +952,7 @@ async def grant_yields_to_admission(dut):
     bench = Bench(dut, 16, cfg, cycles=8000, lifetime=(5, 40), idle_chance=0.5, error_chance=0.0,
                   credit_return_chance=0.0)
     await bench.run()
-    require(bench, "grant_ahead", "grant_yields", "accept_shared")
+    require(bench, "grant_ahead", "grant_yields", "refuse_left", "accept_shared")
 
 
 @cocotb.test()
@@ -954,7 +977,7 @@ async def admission_io_and_backpressure(dut):
                   io_rate=0.4, rsp_ready_chance=0.3, lifetime=(50, 300), idle_chance=0.0,
                   completion_chance=0.2)
     await bench.run()
-    require(bench, "io", "refuse", "grant", "accept_credit")
+    require(bench, "io", "refuse", "grant", "accept_credit", "grant_io_first")
 
 
 @cocotb.test()

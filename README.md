@@ -80,10 +80,10 @@ registers run at the top level. What is measured:
 | Partitions, memory errors and the poison table, SECDED single and double errors | pass on both builds | `make test`, `test_partitions`, `test_memory`, `test_secded` |
 | I/O port (WriteUnique merges, bursts, per-ID order, B after the memory B, errors, backpressure), registers and header, RAS log and interrupt, reset on every port | pass on both builds except the tests listed in `dv/known_issues.txt` | `make test`, `test_io_port`, `test_registers`, `test_ras`, `test_ras_filter`, `test_reset`, `test_review_directed` |
 | Trace filters, trigger and freeze, snapshot, markers and drops, and each line's serialization rebuilt by the three passes against the model | pass on both builds | `make test`, `test_trace`, `test_trace_controls`, `test_trace_drops` |
-| Throughput, full request mix, 16 clusters, 50-cycle memory (target 0.9) | 0.953 accepted requests per cycle on the default build, 0.456 on the reduced build | `make test`, `test_perf_throughput.Throughput` |
-| Throughput with clusters 8 to 15 in a capped partition (target 0.9) | 0.591 on the default build, 0.453 on the reduced build | `make test`, `test_perf_throughput.ThroughputCappedPartition` |
+| Throughput, full request mix, 16 clusters, 50-cycle memory (target 0.9) | 0.951 accepted requests per cycle on the default build, 0.456 on the reduced build | `make test`, `test_perf_throughput.Throughput` |
+| Throughput with clusters 8 to 15 in a capped partition (target 0.9) | 0.801 on the default build, 0.453 on the reduced build | `make test`, `test_perf_throughput.ThroughputCappedPartition` |
 | Flood, worst victim request from its first Retry to its acceptance (target 64 cycles) | 15 cycles on the default build, 161 on the reduced build | `make test`, `test_perf_admission.Flood` |
-| Shares under weights 8, 4, 2 and 1 (target within 10%) | within 10% on the default build (worst cluster 4.0% under its share), a weight-1 cluster at 1.87/60 against 1/60 on the reduced build | `make test`, `test_second_review.SharesUnderWeights` |
+| Shares under weights 8, 4, 2 and 1 (target within 10%) | within 10% on the default build (worst cluster 2.2% over its share), a weight-1 cluster at 1.87/60 against 1/60 on the reduced build | `make test`, `test_second_review.SharesUnderWeights` |
 | Dropped trace records, single-line filter on a hot line at full load, 20,000 cycles (target 0) | 0 on both builds | `make test`, `test_trace_drops.TraceZeroDropHotLine` |
 | Protocol models, run after the cluster hold-off rule changed and before the filter's direct S3 write | no error in the three configurations, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
 | Mutants of the due units | 26 of 28 killed, M18 waived as equivalent, M22 listed as a survivor | `make mutants` |
@@ -126,9 +126,12 @@ those tests:
   eligible waiter of the capped partition caused them.
 - The throughput traffic reaches about 1% WriteBacks instead of 10%, because
   a cluster sends a WriteBack only for a line it holds in M.
-- Under full cluster load an I/O burst of two lines took up to 2,003 cycles on
-  the default build (`test_review_directed.Sp7IoUnderFullLoad`). The
-  interface gives no bound for it.
+- The I/O port takes no part in virtual time and is granted ahead of the
+  clusters, so its share of the acceptances is not weighted. Its demand is
+  bounded by the 16 data buffer lines its line requests hold. Under full
+  cluster load the longest I/O burst of two lines took 131 cycles on the
+  default build and 117 on the reduced build
+  (`test_review_directed.Sp7IoUnderFullLoad`).
 - A WriteUnique holds its I/O entry until its memory B, so I/O write
   throughput is at most 16 lines per memory write latency.
 - The reference model does not order I/O and cluster requests that race on
