@@ -99,9 +99,13 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - ``make model`` replay, ``test_cases`` Dr5WbpullOvertakesInvalidateTimed
        (the WriteBack is held until the Invalidate has left SNP), and
        ``test_corner`` CrossingWritebackWbPullFirst.
-       ``test_cases`` Dr5WbpullOvertakesInvalidate is listed as a known
-       issue, because its WriteBack reaches the home before the Invalidate
-       is sent.
+       ``test_cases`` Dr5WbpullOvertakesInvalidate expects a forced
+       WriteBack, which the specification no longer gives for its timing.
+       Its WriteBack reaches the home before the Atomic's Invalidate is
+       dispatched, so by WriteBack classification it waits in the chain and
+       stands in (WbPull with ``rsp_out_inv_valid`` low), and the reference
+       model accepts that. The case stays listed as a known issue, and the
+       timed variant covers the finding.
    * - DR-6
      - Reserved trackers gave every cluster a throughput floor and the
        weights acted only on credits, while the REQ port is the bottleneck,
@@ -120,8 +124,9 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Only eligible waiters hold back first-time requests, and a refused
        requester sends nothing new until its credit.
      - ``test_perf_throughput`` ThroughputCappedPartition (clusters 8 to 15
-       in a partition capped below the shared pool). It misses 0.9 on both
-       builds and is listed as a known issue.
+       in a partition capped below the shared pool). Partition 0 keeps 42%
+       of its rate alone on the default build and 70% on the reduced build
+       against 95%, so it is listed as a known issue.
    * - DR-8
      - Retry had the lowest priority on RSP out and one shared queue, and REQ
        went not-ready when it filled, so a victim's Retry could wait over 64
@@ -129,8 +134,8 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Serious
      - RSP out is round-robin among completions, Retries and CreditGrants,
        and a requester's Retry leaves before its CreditGrant.
-     - ``test_perf_admission`` Flood: passes on the default build, listed
-       as a known issue on the reduced build.
+     - ``test_perf_admission`` Flood and FloodBurst: pass on the default
+       build, listed as known issues on the reduced build.
    * - DR-9
      - Only four records per cycle entered staging, while one line can fire
        five or more taps in a cycle and a 15-sharer invalidation keeps three

@@ -210,7 +210,10 @@ class Bench:
         self.port_log.extend(port_events(cycle, self.model, pending, self.memory_ids))
 
     def _model_event(self, kind, cycle, payload):
-        if kind == "retire" and payload.io is not None and payload.kind == 9 and self.golden.known(payload.line):
+        if kind == "io_write" and self.golden.known(payload.line):
+            self.golden.write(payload.line, payload.data, payload.mask, "I/O write")
+        elif kind == "retire" and payload.io is not None and payload.kind == 9 and self.golden.known(payload.line) \
+                and not getattr(payload.io, "seen", False):
             request = payload.io
             self.golden.write(payload.line, request.data, request.mask, "I/O write")
         for listener in self.listeners:

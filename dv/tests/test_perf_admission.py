@@ -1,12 +1,16 @@
+import collections
+import os
+
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from mhn_tb import perf
 from mhn_tb.benchtest import BenchTest
-from mhn_tb.cluster import MixWorkload, Op
+from mhn_tb.cluster import Op
 from mhn_tb.refmodel.admission import credit_order
 
 SEEDS = [6403]
+EXTRA_SEEDS = {"FloodBurst": [6404, 6405, 6406, 6407]}
 TIMEOUT = 2400
 FLOOD_BOUND = 64
 VICTIM_RATE = 1 / 160
@@ -20,6 +24,8 @@ class Flood(BenchTest):
     of its first refusal, both counted at the REQ handshake. The worst case
     of the run is reported, one request at a time."""
 
+    burst = 1
+
     def configure(self):
         return perf.perf_config(200, watchdog=8000)
 
@@ -31,12 +37,14 @@ class Flood(BenchTest):
         bench = self.bench
         build = self.env.build_config
         running = [True]
+        tally = perf.MixTally()
         for cluster in bench.clusters:
             flooder = cluster.index == 0
-            cluster.workload = MixWorkload(cluster.rng, self.working_set, perf.MIX,
-                                           depth=128 if flooder else 8,
-                                           rate=1.0 if flooder else VICTIM_RATE,
-                                           stop=lambda: not running[0])
+            cluster.workload = perf.MixTraffic(cluster.rng, self.working_set, tally,
+                                               depth=128 if flooder else 8,
+                                               rate=1.0 if flooder else VICTIM_RATE,
+                                               burst=1 if flooder else self.burst,
+                                               stop=lambda: not running[0])
         start = self.env.clock_reset.cycle
         await ClockCycles(self.env.dut.clk, perf.WARM_UP + perf.MEASURED)
         running[0] = False
@@ -46,19 +54,36 @@ class Flood(BenchTest):
         victims = range(1, 16)
         delays, unanswered = perf.refusal_delays(admission, victims, start + perf.WARM_UP)
         flooder = sum(1 for _, r, _, reason in admission.decisions if r == 0 and reason is not None)
+        sent = sum(1 for cycle, r, _, _ in admission.decisions
+                   if r in victims and cycle >= start + perf.WARM_UP)
+        per_cluster = collections.Counter(r for _, r, _, _ in delays)
         self.logger.info("flooder refused %d times; refusals by reason %s", flooder, dict(admission.refusal_reasons))
+        self.logger.info("%d victim requests refused after the warm-up out of %d victim REQ messages, by cluster %s",
+                         len(delays), sent, dict(sorted(per_cluster.items())))
         assert not unanswered, f"victim requests refused and never accepted: {list(unanswered)[:5]}"
         assert delays, "no victim request was refused after the warm-up, so the bound was not exercised"
         worst = max(delays)
         late = [d for d in delays if d[0] > FLOOD_BOUND]
+        name = type(self).__name__
+        seed = os.environ.get("COCOTB_RANDOM_SEED", "unknown")
         text = (f"worst victim request accepted {worst[0]} cycles after its first refusal "
                 f"(cluster {worst[1]}, txn {worst[2]:#x}, refused at cycle {worst[3]}), "
                 f"{len(delays)} victim requests refused, bound {FLOOD_BOUND}; "
-                f"make test, test_perf_admission.Flood, {build.name} build")
-        perf.report("flood", build.name, text)
+                f"make test, test_perf_admission.{name}, {build.name} build, seed {seed}")
+        perf.report(f"{name.lower()}_s{seed}", build.name, text)
         self.logger.info(text)
         bench.final_checks()
         assert not late, f"{len(late)} victim requests over {FLOOD_BOUND} cycles, worst {worst}"
+
+
+@pyuvm.test()
+class FloodBurst(Flood):
+    """As Flood, with each victim sending its requests in bursts of four on
+    consecutive cycles at the same average rate, so that a burst needs
+    shared trackers beyond the victim's two reserved ones and is refused
+    while the flooder holds them."""
+
+    burst = 4
 
 
 @pyuvm.test()

@@ -203,6 +203,74 @@ class SharesUnderWeights(ReviewTest):
                 f"make test, test_second_review.SharesUnderWeights, {env.build_config.name} build")
         perf.report("shares", env.build_config.name, text)
         self.logger.info(text)
+        self.capacity(start + perf.WARM_UP, end, total)
         wrong = {c: round(shares[c] * 60, 2) for c in range(16) if abs(errors[c]) > 0.1}
         assert not wrong, f"clusters outside 10% of their weight (share x 60): {wrong}"
         bench.final_checks()
+
+    def capacity(self, start, end, accepted):
+        """Where the acceptance rate goes, from the port messages and the
+        model: trackers in use per cycle (accepted and not yet past their last
+        port event), their hold time split into the wait behind an earlier
+        request for the same line and the rest, credits set aside before
+        their request arrives, and refusals by reason. A tracker frees some
+        cycles after its last port event, so the counts are lower bounds."""
+        model = self.bench.model
+        admission = model.admission
+        trackers = self.env.build_config.trackers
+        window = end - start
+        in_use = [0] * (window + 2)
+        holds = []
+        chain_waits = []
+        for line, serial in model.serial.items():
+            previous = None
+            for txn in serial:
+                if txn.is_slot or txn.is_io or not txn.retired:
+                    previous = txn
+                    continue
+                first, last = max(txn.cycle, start), min(txn.last_event, end + 1)
+                if first < last:
+                    in_use[first - start] += 1
+                    in_use[last - start] -= 1
+                if start <= txn.cycle <= end:
+                    holds.append(txn.last_event - txn.cycle)
+                    behind = previous.last_event - txn.cycle if previous is not None else 0
+                    chain_waits.append(min(max(behind, 0), holds[-1]))
+                previous = txn
+        level = 0
+        total_use = 0
+        peak = 0
+        full = 0
+        histogram = collections.Counter()
+        for cycle in range(window):
+            level += in_use[cycle]
+            total_use += level
+            peak = max(peak, level)
+            full += level >= trackers - 8
+            histogram[16 * (level // 16)] += 1
+        mean_use = total_use / window
+
+        # credits set aside from the grant to the credited request
+        earmarks = []
+        for r in range(16):
+            credited = sorted(t.cycle for t in model.retired if t.requester == r and t.credited and not t.is_slot)
+            grants = admission.grants_sent[r]
+            for grant, used in zip(grants, credited):
+                if start <= grant <= end and used >= grant:
+                    earmarks.append(used - grant)
+        decided = [reason for cycle, _, _, reason in admission.decisions if start <= cycle <= end]
+        reasons = collections.Counter(reason for reason in decided if reason is not None)
+        mean_hold = sum(holds) / len(holds) if holds else 0.0
+        mean_chain = sum(chain_waits) / len(chain_waits) if chain_waits else 0.0
+        chained = sum(1 for wait in chain_waits if wait > 0)
+        mean_earmark = sum(earmarks) / len(earmarks) if earmarks else 0.0
+        text = (f"{accepted / window:.3f} accepted per cycle, {len(decided) / window:.3f} requests decided per cycle "
+                f"at REQ; trackers in use {mean_use:.1f} on average of {trackers} "
+                f"(peak {peak}, {full / window:.1%} of cycles within 8 of all); hold {mean_hold:.1f} cycles from "
+                f"acceptance to the last port event, of which {mean_chain:.1f} behind an earlier request for the "
+                f"line ({chained} of {len(holds)} requests waited in a chain); {len(earmarks)} credits set aside "
+                f"{mean_earmark:.1f} cycles on average before their request; refusals by reason {dict(reasons)}; "
+                f"make test, test_second_review.SharesUnderWeights, {self.env.build_config.name} build")
+        self.logger.info("capacity: %s", text)
+        self.logger.info("cycles by trackers in use, in bands of 16 from the key: %s", dict(sorted(histogram.items())))
+        perf.report("shares_capacity", self.env.build_config.name, text)

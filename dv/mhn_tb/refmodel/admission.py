@@ -74,6 +74,8 @@ class Admission:
         self.caps = [self.shared] * 8
         self.vt = [0] * REQUESTERS
         self.vt_sys = 0
+        self.vt_high = [0] * REQUESTERS
+        self.vt_sys_high = 0
         self.vt_exact = True
         self.retries_given = [0] * REQUESTERS
         self.spent = [0] * REQUESTERS
@@ -88,6 +90,9 @@ class Admission:
         self.io_outstanding = 0
         self.messages = [[] for _ in range(REQUESTERS)]
         self.refusal_reasons = collections.Counter()
+        # refusals that a waiter or the pool explains while a lead stays open
+        self.lead_open = []
+        self.waiter_partitions = collections.defaultdict(collections.Counter)
         self.vt_cycle = None
         self.vt_jump = None
 
@@ -98,27 +103,29 @@ class Admission:
         return vt_diff(self.vt[requester], self.vt_sys) > self.allowance
 
     def accept_time(self, requester):
-        start = self.vt[requester] if vt_diff(self.vt[requester], self.vt_sys) > 0 else self.vt_sys
-        self.vt[requester] = (start + self.step(requester)) & VT_MASK
+        for vt, vt_sys in ((self.vt, self.vt_sys), (self.vt_high, self.vt_sys_high)):
+            start = vt[requester] if vt_diff(vt[requester], vt_sys) > 0 else vt_sys
+            vt[requester] = (start + self.step(requester)) & VT_MASK
 
     def message(self, requester, cycle):
         """A REQ message from the requester, accepted or not, makes it active."""
         self.messages[requester].append(cycle)
 
-    def _active(self, requester, cycle):
+    def _recent(self, requester, cycle):
         cycles = self.messages[requester]
         index = bisect.bisect_left(cycles, cycle - ACTIVE_WINDOW)
-        recent = index < len(cycles) and cycles[index] < cycle
-        if not recent:
-            granted = bisect.bisect_left(self.grants_sent[requester], cycle)
-            if self.retries_given[requester] <= granted:
-                return False
-        return not self._cap_held(requester, cycle)
+        if index < len(cycles) and cycles[index] < cycle:
+            return True
+        granted = bisect.bisect_left(self.grants_sent[requester], cycle)
+        return self.retries_given[requester] > granted
+
+    def _active(self, requester, cycle):
+        return self._recent(requester, cycle) and self._cap_held(requester, cycle) is False
 
     def _cap_held(self, requester, cycle):
         """Whether the requester uses its reserved trackers and its partition
-        is at a cap below the shared pool. When the bounds cannot tell, the
-        system time is taken as uncertain."""
+        is at a cap below the shared pool: True, False, or None when the
+        bounds on the tracker counts cannot tell."""
         cap = self.caps[self.partition[requester]]
         if cap >= self.shared:
             return False
@@ -127,41 +134,59 @@ class Admission:
             return True
         if reserved_high < self.reserved or part_high < cap:
             return False
-        self.vt_jump = cycle
-        return False
+        return None
 
     def advance(self, cycle):
         """The system virtual time up to the given cycle: it follows the
-        smallest vt of the active requesters and never decreases."""
+        smallest vt of the active requesters and never decreases.
+
+        Two times are kept because the ports bound the tracker counts but do
+        not give them. In the low pair only the requesters certainly held by
+        their cap are held, and in the high pair every requester that may be
+        held is. The slice's times lie between the two pairs, because holding
+        more requesters never lowers vt_sys or any vt.
+        """
         first = cycle if self.vt_cycle is None else self.vt_cycle + 1
         for now in range(first, cycle + 1):
-            leads = [vt_diff(self.vt[r], self.vt_sys) for r in range(REQUESTERS) if self._active(r, now)]
-            if leads and min(leads) > 0:
-                if min(leads) > STEP[1]:
-                    self.vt_jump = now
-                self.vt_sys = (self.vt_sys + min(leads)) & VT_MASK
-            for other in range(REQUESTERS):
-                if vt_diff(self.vt_sys, self.vt[other]) > 0 and self._cap_held(other, now):
-                    self.vt[other] = self.vt_sys
-                elif vt_diff(self.vt_sys, self.vt[other]) > VT_LAG_LIMIT:
-                    self.vt[other] = (self.vt_sys - VT_LAG_LIMIT) & VT_MASK
+            held = [self._cap_held(r, now) for r in range(REQUESTERS)]
+            recent = [self._recent(r, now) for r in range(REQUESTERS)]
+            worlds = ((self.vt, "vt_sys", lambda h: h is True), (self.vt_high, "vt_sys_high", lambda h: h is not False))
+            for vt, name, is_held in worlds:
+                vt_sys = getattr(self, name)
+                leads = [vt_diff(vt[r], vt_sys) for r in range(REQUESTERS) if recent[r] and not is_held(held[r])]
+                if leads and min(leads) > 0:
+                    if min(leads) > STEP[1]:
+                        self.vt_jump = now
+                    vt_sys = (vt_sys + min(leads)) & VT_MASK
+                    setattr(self, name, vt_sys)
+                for other in range(REQUESTERS):
+                    if vt_diff(vt_sys, vt[other]) > 0 and is_held(held[other]):
+                        vt[other] = vt_sys
+                    elif vt_diff(vt_sys, vt[other]) > VT_LAG_LIMIT:
+                        vt[other] = (vt_sys - VT_LAG_LIMIT) & VT_MASK
         self.vt_cycle = max(cycle, self.vt_cycle or cycle)
+
+    def lead_bounds(self, requester):
+        """The lowest and highest lead over vt_sys that the two pairs allow."""
+        low = vt_diff(self.vt[requester], self.vt_sys_high)
+        high = vt_diff(self.vt_high[requester], self.vt_sys)
+        return min(low, high), max(low, high)
 
     def ahead_at(self, requester, cycle):
         """True or False when the lead over vt_sys decides it over the whole
         decision window, None when the decision cycle matters."""
         if not self.vt_exact:
             return None
-        lead = vt_diff(self.vt[requester], self.vt_sys) - self.allowance
+        low, high = self.lead_bounds(requester)
         # a requester may be accepted in every cycle of the decision window
         margin = (SLACK + 2) * self.step(requester)
         if self.vt_jump is not None and cycle - self.vt_jump <= 2 * SLACK:
             return None
         if self._activity_moves(requester, cycle):
             return None
-        if lead > margin:
+        if low - self.allowance > margin:
             return True
-        if lead <= -margin:
+        if high - self.allowance <= -margin:
             return False
         return None
 
@@ -172,11 +197,12 @@ class Admission:
             if other == requester:
                 continue
             cycles = self.messages[other]
-            index = bisect.bisect_left(cycles, cycle - ACTIVE_WINDOW - SLACK)
-            if index < len(cycles) and cycles[index] < cycle + SLACK:
-                last = cycles[bisect.bisect_left(cycles, cycle + SLACK) - 1]
-                if last >= cycle - SLACK or abs(last + ACTIVE_WINDOW - cycle) <= SLACK:
-                    return True
+            states = set()
+            for now in range(cycle - SLACK, cycle + SLACK + 1):
+                index = bisect.bisect_left(cycles, now - ACTIVE_WINDOW)
+                states.add(index < len(cycles) and cycles[index] < now)
+            if len(states) > 1:
+                return True
         return False
 
     def io_accepted(self):
@@ -251,16 +277,9 @@ class Admission:
         if fate == "refused":
             self.retries_given[r] += 1
             self.refusals.append((cycle, r))
-            reason = "waiting" if waiting else {True: "ahead", None: "ahead or not"}.get(ahead, "no tracker")
+            reason = self._refusal_reason(r, cycle, waiting, ahead, where)
             self.refusal_reasons[reason] += 1
             self.decisions.append((cycle, r, txn.txn_id, reason))
-            if waiting or ahead is not False:
-                return
-            if reserved_high < self.reserved:
-                self.fail(f"{where}: refused while its own reserved tracker was free")
-            elif shared_high < self.shared and part_high < cap and not self._possible_waiter(cycle, r):
-                self.fail(f"{where}: refused while a shared tracker was free and no requester waited "
-                          f"({self._times(cycle)})")
             return
         if waiting:
             self.fail(f"{where}: accepted while the requester waited for a credit")
@@ -285,15 +304,64 @@ class Admission:
                  for r in range(REQUESTERS) if self._active(r, cycle)}
         return f"lead, last message and wait of the active requesters {leads}, allowance {self.allowance}"
 
-    def _possible_waiter(self, cycle, requester):
+    def _refusal_reason(self, r, cycle, waiting, ahead, where):
+        """The rule that refused an uncredited request. A lead that the
+        virtual times cannot decide is settled by the other rules: when its
+        own reserved tracker was free, or a shared tracker was free with no
+        requester that could be eligible, only a lead refuses. Otherwise a
+        waiter or the pool explains the refusal with or without a lead, and
+        the refusal is counted in lead_open."""
+        if waiting:
+            return "waiting"
+        if ahead:
+            return "ahead"
+        reserved_low, reserved_high, shared_low, shared_high, part_low, part_high = self._counts(cycle, r)
+        cap = self.caps[self.partition[r]]
+        if reserved_high < self.reserved:
+            if ahead is None:
+                return "ahead"
+            self.fail(f"{where}: refused while its own reserved tracker was free")
+            return "no tracker"
+        if shared_low >= self.shared or part_low >= cap:
+            return "no tracker"
+        waiters = self._eligible_waiters(cycle, r)
+        if waiters or shared_high >= self.shared or part_high >= cap:
+            if ahead is None:
+                self.lead_open.append((cycle, r))
+            if waiters:
+                self.waiter_partitions[r].update(self.partition[w] for w in waiters)
+                return "eligible waiter"
+            return "no tracker"
+        if ahead is None:
+            return "ahead"
+        self.fail(f"{where}: refused while a shared tracker was free and no requester waited "
+                  f"({self._times(cycle)})")
+        return "no tracker"
+
+    def _eligible_waiters(self, cycle, requester):
+        """Requesters that may have been eligible at the decision: a Retry
+        sent and not yet answered, a tracker that may be free for them, and
+        no certain lead."""
+        waiters = []
         for w in range(REQUESTERS):
             if w == requester:
                 continue
-            sent = [c for c in self.retries_sent[w] if c <= cycle + SLACK]
-            granted = [c for c in self.grants_sent[w] if c + SLACK < cycle]
-            if sent and self.retries_given[w] > len(granted):
-                return True
-        return self.io_outstanding > 0
+            if w == IO_REQUESTER and self.io_outstanding > 0:
+                waiters.append(w)
+                continue
+            sent = bisect.bisect_right(self.retries_sent[w], cycle + SLACK)
+            granted = bisect.bisect_left(self.grants_sent[w], cycle - SLACK)
+            if not sent or self.retries_given[w] <= granted:
+                continue
+            reserved_low, _, shared_low, _, part_low, _ = self._counts(cycle, w)
+            if reserved_low >= self.reserved and (shared_low >= self.shared
+                                                  or part_low >= self.caps[self.partition[w]]):
+                continue
+            low, _ = self.lead_bounds(w)
+            if low - self.allowance > (SLACK + 2) * self.step(w):
+                continue
+            waiters.append(w)
+        return waiters
 
     def prune(self, cycle):
         horizon = cycle - 2 * RETIRE_SLACK

@@ -1,6 +1,5 @@
 import collections
 import copy
-import itertools
 import logging
 
 from .admission import Admission, IO_REQUESTER
@@ -27,6 +26,20 @@ CROSSING = 4
 # moves on REQ (interface, WriteBack classification).
 ACCEPT_DELAY = 3
 
+# Lookups of one set that the model may still apply in another order
+LOOKUP_WINDOW = 12
+
+# Cycles after which a line whose next transaction still has more than one
+# fitting candidate takes the first
+AMBIGUITY_LIMIT = 400
+
+# Nested choices that a trial of one choice may make in turn
+TRIAL_DEPTH = 3
+
+TRIAL_LOG = logging.getLogger("refmodel.trial")
+TRIAL_LOG.propagate = False
+TRIAL_LOG.setLevel(logging.CRITICAL + 1)
+
 
 class ModelError(AssertionError):
     pass
@@ -52,6 +65,7 @@ class Line:
         self.hids = {}
         self.serial = []
         self.replay = None
+        self.ambiguous_since = None
 
 
 class SliceModel:
@@ -113,6 +127,11 @@ class SliceModel:
         self.presented = {}
         self.mask_changes = []
         self.unsettled = {}
+        self.trial_pick = None
+        self.in_trial = False
+        self.trial_depth = 0
+        self.io_hint = None
+        self.io_checks = []
 
     def fail(self, text):
         message = f"model @{self.cycle}: {text}"
@@ -192,7 +211,10 @@ class SliceModel:
         self.cycle = cycle
         r = msg.src
         self.counts["req"] += 1
-        self.admission.message(r, cycle)
+        # a CreditReturn or an unknown opcode does not make its requester active
+        if msg.opcode != Kind.CREDIT_RETURN and msg.opcode < REQ_OPCODES and not (
+                msg.opcode == Kind.ATOMIC and msg.amo_op >= AMO_OPS):
+            self.admission.message(r, cycle)
         if msg.opcode >= REQ_OPCODES or (msg.opcode == Kind.ATOMIC and msg.amo_op >= AMO_OPS):
             self._protocol("unknown opcode", msg)
             if msg.credited:
@@ -383,24 +405,13 @@ class SliceModel:
             beat = next((b for b in request.beats if b.index == index), None)
             if beat is None:
                 continue
-            txn = request.txn
-            if txn is None or not txn.retired:
-                self.fail(f"I/O R beat {index} of id {axi_id} before line {request.line:#x} was read")
-            if bool(resp) != txn.io_error:
-                self.fail(f"I/O R beat for line {request.line:#x} has RRESP {resp}, expected error {int(txn.io_error)}")
-            if txn.io_error:
-                continue
-            for byte in beat.lanes:
-                if byte // 64 != request.line:
-                    continue
-                got = data >> (8 * (byte % 16)) & 0xFF
-                want = txn.io_data >> (8 * (byte % 64)) & 0xFF
-                if got != want:
-                    self.fail(f"I/O R beat for line {request.line:#x} byte {byte % 64}: {got:#04x}, expected {want:#04x}")
+            self._io_served(request)
+            self.io_checks.append(("r", cycle, (request, beat, index, axi_id, data, resp)))
         if last != (burst.beat == burst.length):
             self.fail(f"I/O R beat {index} of id {axi_id} has RLAST {int(last)}")
         if last:
             bursts.popleft()
+        self._io_check_ready()
 
     def io_b(self, cycle, axi_id, resp):
         self.cycle = cycle
@@ -408,20 +419,78 @@ class SliceModel:
         if not bursts:
             self.fail(f"I/O B with id {axi_id} and no write outstanding")
         requests = bursts.popleft()
+        for request in requests:
+            self._io_served(request)
+        self.io_checks.append(("b", cycle, (requests, axi_id, resp)))
+        self._emit("io_b", cycle, (axi_id, resp, requests))
+        self._io_check_ready()
+
+    def _io_check_ready(self):
+        """I/O R beats and B responses are checked once the model has placed
+        their line requests, which can be after the port showed them while a
+        line's order with cluster requests is still open."""
+        waiting = []
+        for kind, cycle, payload in self.io_checks:
+            requests = [payload[0]] if kind == "r" else payload[0]
+            if any(request.txn is None or not request.txn.retired for request in requests) or (
+                    kind == "b" and any(getattr(request.txn, "write_done_cycle", None) is None for request in requests)):
+                waiting.append((kind, cycle, payload))
+            elif kind == "r":
+                self._check_rbeat(cycle, *payload)
+            else:
+                self._check_b(cycle, *payload)
+        self.io_checks = waiting
+
+    def _check_rbeat(self, cycle, request, beat, index, axi_id, data, resp):
+        txn = request.txn
+        if txn.last_event > cycle:
+            self.fail(f"I/O R beat {index} of id {axi_id} at {cycle} before line {request.line:#x} was read "
+                      f"(last event at {txn.last_event})")
+        if bool(resp) != txn.io_error:
+            self.fail(f"I/O R beat for line {request.line:#x} has RRESP {resp}, expected error {int(txn.io_error)}")
+        if txn.io_error:
+            return
+        for byte in beat.lanes:
+            if byte // 64 != request.line:
+                continue
+            got = data >> (8 * (byte % 16)) & 0xFF
+            want = txn.io_data >> (8 * (byte % 64)) & 0xFF
+            if got != want:
+                self.fail(f"I/O R beat for line {request.line:#x} byte {byte % 64}: {got:#04x}, expected {want:#04x}")
+
+    def _check_b(self, cycle, requests, axi_id, resp):
         error = False
         for request in requests:
-            if request.txn is None or not request.txn.retired:
-                self.fail(f"I/O B for id {axi_id} before line {request.line:#x} committed")
-            if not getattr(request.txn, "write_done", False):
-                self.fail(f"I/O B for id {axi_id} before the memory B of line {request.line:#x}")
+            done = getattr(request.txn, "write_done_cycle", None)
+            if done is None or done > cycle:
+                self.fail(f"I/O B for id {axi_id} at {cycle} before the memory B of line {request.line:#x}")
             error |= getattr(request.txn, "io_error", False)
         if bool(resp) != error:
             self.fail(f"I/O B for id {axi_id} has BRESP {resp}, expected {'SLVERR' if error else 'OKAY'}")
-        self._emit("io_b", cycle, (axi_id, resp, requests))
+
+    def _io_served(self, request):
+        """The I/O port shows that a line request was served, which settles
+        a line whose next transaction is still open between it and a
+        cluster request."""
+        if request.txn is not None and request.txn.retired:
+            return
+        record = self.lines.get(request.line)
+        if record is None or record.ambiguous_since is None:
+            return
+        request.hinted = True
+        self.io_hint = request
+        try:
+            self._run(record)
+        finally:
+            self.io_hint = None
+            request.hinted = False
 
     def end_cycle(self, cycle):
         self.cycle = cycle
         self._run_order()
+        if cycle % 64 == 0:
+            for record in [record for record in self.lines.values() if record.ambiguous_since is not None]:
+                self._run(record)
         if cycle % 256 == 0:
             oldest = self.order[0].cycle if self.order else cycle
             self.admission.prune(min(oldest, cycle))
@@ -515,7 +584,30 @@ class SliceModel:
             aw_cycle, axi_id, line = self.aw_waiting.popleft()
             w_cycle, data, strobe = self.w_waiting.popleft()
             self.b_ids[axi_id].append(line)
+            self._io_write_seen(line, max(aw_cycle, w_cycle), data, strobe)
             self._enqueue(line, max(aw_cycle, w_cycle), "write", (data, strobe, axi_id))
+
+    def _io_write_seen(self, line, cycle, data, strobe):
+        """The memory write of an I/O write that the model has not yet placed
+        is told to the listeners by its data, so that the golden history
+        takes it when memory does."""
+        record = self.lines.get(line)
+        if record is None:
+            return
+        requests = [request for request in record.io_pending if request.kind == Kind.WRITE_UNIQUE]
+        requests += [txn.io for txn in [record.active] + list(record.chain)
+                     if txn is not None and txn.io is not None and txn.kind == Kind.WRITE_UNIQUE]
+        for request in requests:
+            if getattr(request, "seen", False) or request.mask & ~strobe:
+                continue
+            mask = 0
+            for byte in range(64):
+                if request.mask >> byte & 1:
+                    mask |= 0xFF << (8 * byte)
+            if data & mask == request.data & mask:
+                request.seen = True
+                self._emit("io_write", cycle, request)
+                return
 
     def _emit(self, kind, cycle, payload):
         for listener in self.listeners:
@@ -589,23 +681,39 @@ class SliceModel:
         and I/O line requests compete; None holds the event."""
         candidates = []
         head = record.chain[0] if record.chain else None
-        # an undecided head may own the event only when nothing else could
-        alone = len(record.chain) == 1 and not record.io_pending
-        if head is not None and head.fate != "refused" and head.pulled_by is None and (head.fate or alone):
+        if head is not None and head.fate != "refused" and head.pulled_by is None:
             candidates.append(head)
         for request in record.io_pending:
             if not any(c.io is not None and c.io.kind == request.kind and c.io.axi_id == request.axi_id
                        for c in candidates):
                 candidates.append(self._io_txn(request))
-        matching = [c for c in candidates if self._explains(c, record, event)]
-        if len(matching) > 1 and all(c.io is not None and c.kind == matching[0].kind for c in matching):
+        picked = self.trial_pick is not None and self.trial_pick[0] == record.line
+        if picked:
+            matching = [candidates[self.trial_pick[1]]]
+            self.trial_pick = None
+        else:
+            matching = [c for c in candidates if self._explains(c, record, event)]
+        if self.in_trial and not matching and event[0] in ("snp", "ar", "rsp_out", "dat_out"):
+            # a trial fails on an output that no request of the line can make
+            others = [txn for txn in record.chain if txn.fate != "refused" and txn.pulled_by is None]
+            others += [self._io_txn(request) for request in record.io_pending]
+            if not any(self._explains(txn, record, event) for txn in others):
+                self.fail(f"{event[0]} at {event[1]} fits no request of line {record.line:#x}")
+        io_matching = [c for c in matching if c.io is not None]
+        if len(io_matching) > 1 and all(c.kind == io_matching[0].kind for c in io_matching):
             # I/O line requests of different IDs may be served in either
             # order; a memory write tells writes apart, else the oldest is taken
             if event[0] == "write":
-                fitting = [c for c in matching if self._write_fits(c.io, event[2])]
-                matching = fitting[:1] or matching[:1]
+                fitting = [c for c in io_matching if self._write_fits(c.io, event[2])]
+                keep = fitting[:1] or io_matching[:1]
             else:
-                matching = matching[:1]
+                keep = io_matching[:1]
+            matching = [c for c in matching if c.io is None or c in keep]
+        # an undecided head may own the event only when no request behind it could
+        if not picked and matching == [head] and head.fate is None and len(record.chain) > 1:
+            return None
+        if len(matching) > 1:
+            matching = self._trial_choice(record, candidates, matching)
         if len(matching) == 1:
             choice = matching[0]
             if choice.fate is None:
@@ -615,6 +723,61 @@ class SliceModel:
         if len(candidates) == 1 and not matching and candidates[0].io is None and candidates[0].fate is not None:
             return candidates[0]
         return None
+
+    def _trial_choice(self, record, candidates, matching):
+        """The cluster request at the head of the chain and an I/O line
+        request both fit the event, and their accept order is not seen at
+        the ports. Each is tried on a copy of the model against the line's
+        queued events, and the one that fits alone is taken. While more than
+        one fits, the event is held until an I/O R beat or B shows which was
+        served, or for at most AMBIGUITY_LIMIT cycles."""
+        if self.trial_depth >= TRIAL_DEPTH:
+            return []
+        trials = [(candidate, self._fits_first(record.line, candidates.index(candidate))) for candidate in matching]
+        survivors = [candidate for candidate, trial in trials if trial is not None]
+        if len(survivors) > 1 and self.io_hint is not None and self.io_hint.line == record.line:
+            # the I/O port has already returned this request's data or B
+            served = [candidate for candidate, trial in trials if trial is not None and any(
+                txn.io is not None and getattr(txn.io, "hinted", False) and txn.retired
+                for txn in trial.serial[record.line])]
+            survivors = served or survivors
+        if len(survivors) == 1:
+            record.ambiguous_since = None
+            return survivors
+        if not survivors:
+            if self.in_trial:
+                self.fail(f"no request of line {record.line:#x} fits its events")
+            record.ambiguous_since = None
+            return matching[:1]
+        if record.ambiguous_since is None:
+            record.ambiguous_since = self.cycle
+        if self.cycle - record.ambiguous_since >= AMBIGUITY_LIMIT:
+            record.ambiguous_since = None
+            return survivors[:1]
+        return []
+
+    def _fits_first(self, line, index):
+        kept = (self.listeners, self.log, self.memory_reader, self.retired, self.serial,
+                self.admission.acceptances, self.admission.refusals, self.admission.decisions)
+        self.listeners, self.log, self.memory_reader, self.retired = [], None, None, []
+        self.serial = collections.defaultdict(list, {key: txns[-8:] for key, txns in kept[4].items()})
+        self.admission.acceptances, self.admission.refusals, self.admission.decisions = [], [], []
+        try:
+            trial = copy.deepcopy(self)
+        finally:
+            (self.listeners, self.log, self.memory_reader, self.retired, self.serial,
+             self.admission.acceptances, self.admission.refusals, self.admission.decisions) = kept
+        trial.log = TRIAL_LOG
+        trial.memory_reader = self.memory_reader
+        trial.raise_errors = True
+        trial.in_trial = True
+        trial.trial_depth = self.trial_depth + 1
+        trial.trial_pick = (line, index)
+        try:
+            trial._run(trial.lines[line])
+        except ModelError:
+            return None
+        return trial
 
     @staticmethod
     def _write_fits(request, payload):
@@ -651,7 +814,12 @@ class SliceModel:
                     msg.fwd_home or (msg.fwd_cluster == txn.requester and msg.fwd_txn_id == txn.txn_id))
             return msg.targets & ~decision.targets == 0
         if kind in ("rsp_out", "dat_out"):
-            return payload[1] is txn
+            msg, owner = payload
+            if owner is txn:
+                return True
+            # a WriteBack waiting in the chain stands in for the snoop of the next transaction
+            return (kind == "rsp_out" and msg.opcode == 4 and not msg.inv_valid and owner.kind == Kind.WRITE_BACK
+                    and decision.snoop is not None and bool(decision.targets >> owner.requester & 1))
         if kind == "ar":
             return decision.memory_read == MEM_NOW
         if kind == "write":
@@ -674,6 +842,9 @@ class SliceModel:
                     self._explains(head, record, event, txn.victim_entry):
                 self._lookup_before_slot(record, txn, head)
                 return head
+        if txn is not None and txn.is_slot and not txn.retired and not self._slot_acted(txn) \
+                and event[0] != "write" and self._settle_masks(record.line, self.cycle, evicted=False):
+            return self._current(record, event)
         if txn is not None and not txn.retired:
             return txn
         if not record.io_pending and not (record.chain and record.chain[0].fate is None):
@@ -762,69 +933,202 @@ class SliceModel:
         return masks
 
     def _filter_lookup(self, record, txn, decision, cycle):
-        """Apply the lookup to the filter. When the mask it used is not known
-        and the masks give different victims, the set's row before it is kept
-        so that a later slot event can settle the choice."""
+        """Apply the lookup to the filter. The set keeps its row from before
+        its last few lookups, with the mask each may have used, so that a
+        later event can settle their order and masks."""
         index = self.filter.set_index(record.line)
         row = self.filter.row(record.line)
         masks = self._masks_for(txn) if decision.allocate else [None]
         outcomes = [copy.deepcopy(row).apply(record.line, decision.after, decision.allocate, mask)[1]
                     for mask in masks if mask is not None]
+        hit = row.find(record.line) is not None
         pending = self.unsettled.get(index)
-        if pending is None and len({victim[0] if victim else None for victim in outcomes}) > 1:
+        if pending is None:
             pending = self.unsettled[index] = {"row": copy.deepcopy(row), "steps": []}
         # no eviction first, because a slot that the slice made shows itself on SNP
         choice = next((k for k, victim in enumerate(outcomes) if victim is None), 0)
+        step = {"txn": txn, "line": record.line, "after": decision.after, "allocate": decision.allocate,
+                "masks": masks, "choice": choice, "slot": None, "hit": hit}
+        if (hit or decision.allocate) and self._insert_in_accept_order(pending, step, record.line, cycle):
+            self._fold_lookups(pending)
+            return
         mask = masks[choice] if masks[choice] is not None else self.filter.mask(txn.partition)
         _, evicted = row.apply(record.line, decision.after, decision.allocate, mask)
-        slot = self._evict(txn, evicted, cycle) if evicted is not None else None
-        if pending is not None:
-            pending["steps"].append({"txn": txn, "line": record.line, "after": decision.after,
-                                     "allocate": decision.allocate, "masks": masks, "choice": choice, "slot": slot})
+        if not hit and evicted is None and not decision.allocate:
+            return
+        # the step is kept before the victim's line runs, because that can look up the same set
+        pending["steps"].append(step)
+        if evicted is not None:
+            step["slot"] = self._evict(txn, evicted, cycle, run=False)
+            self._run(self._line(evicted[0]))
+        self._fold_lookups(pending)
 
-    def _settle_masks(self, line, cycle):
-        """A slot event names a line that no slot holds: take the mask choices,
-        and the order of the set's lookups (free among lines, Other shared
-        resources), under which one of them evicts it, keeping every slot that
-        has already acted. Returns whether anything changed."""
+    def _insert_in_accept_order(self, pending, step, line, cycle):
+        """The model activates a transaction when the ports show it, which
+        can be well after lookups of other lines that were accepted later.
+        The lookup is placed before those, as the slice takes lookups of
+        free lines in accept order, when every kept lookup then keeps its hit
+        or miss and every slot that has acted is still made."""
+        steps = pending["steps"]
+        floor = getattr(step["txn"], "lookup_floor", None)
+        if floor is None:
+            return False
+        position = len(steps)
+        while position > 0:
+            before = steps[position - 1]
+            other = getattr(before["txn"], "lookup_floor", None)
+            if before["line"] == line or other is None or other <= floor:
+                break
+            position -= 1
+        if position == len(steps):
+            return False
+        order = steps[:position] + [step] + steps[position:]
+        row = copy.deepcopy(pending["row"])
+        victims = []
+        for item in order:
+            if (row.find(item["line"]) is not None) != item["hit"]:
+                return False
+            victims.append(self._apply_step(row, item, item["choice"]))
+        evictions = collections.Counter(victim[0] for victim in victims if victim is not None)
+        if any(evictions[victim_line] < count for victim_line, count in self._acted_slots(steps).items()):
+            return False
+        self.note(f"lookup of line {line:#x} placed in accept order before later lookups of its set")
+        self._adopt_order(pending, row, [(item, item["choice"]) for item in order], victims, line, cycle)
+        return True
+
+    def _fold_lookups(self, pending):
+        """Fold the oldest lookup into the kept row once every other kept
+        lookup was accepted after its first port message, or when the set
+        keeps too many."""
+        steps = pending["steps"]
+        while steps:
+            oldest = steps[0]
+            ceiling = oldest["txn"].first_output
+            ordered = ceiling is not None and all(
+                getattr(step["txn"], "lookup_floor", None) is not None and step["txn"].lookup_floor > ceiling
+                for step in steps[1:])
+            if not ordered and len(steps) <= LOOKUP_WINDOW:
+                return
+            steps.pop(0)
+            self._apply_step(pending["row"], oldest, oldest["choice"])
+
+    def _apply_step(self, row, step, choice):
+        mask = step["masks"][choice]
+        if mask is None:
+            mask = self.filter.mask(step["txn"].partition)
+        return row.apply(step["line"], step["after"], step["allocate"], mask)[1]
+
+    @staticmethod
+    def _row_key(row):
+        return row.plru, tuple(None if way is None else (way.line, str(way.entry)) for way in row.ways)
+
+    def _search_order(self, steps, rank, row, placed, trial, victims, goal, failed):
+        """Depth-first search for an order and mask choices of the kept
+        lookups that meets the goal. Lookups of one line keep their order,
+        and no lookup goes before one whose first port message came before
+        its own acceptance."""
+        if len(trial) == len(steps):
+            return goal(row, victims)
+        key = (frozenset(placed), self._row_key(row))
+        if key in failed:
+            return False
+        for step in steps:
+            if id(step) in placed:
+                continue
+            floor = getattr(step["txn"], "lookup_floor", None)
+            blocked = False
+            for other in steps:
+                if other is step or id(other) in placed:
+                    continue
+                if other["line"] == step["line"] and rank[id(other)] < rank[id(step)]:
+                    blocked = True
+                    break
+                ceiling = other["txn"].first_output
+                if floor is not None and ceiling is not None and floor > ceiling:
+                    blocked = True
+                    break
+            if blocked or (row.find(step["line"]) is not None) != step["hit"]:
+                continue
+            choices = [step["choice"]] + [k for k in range(len(step["masks"])) if k != step["choice"]]
+            for choice in choices:
+                trial_row = copy.deepcopy(row)
+                victim = self._apply_step(trial_row, step, choice)
+                placed.add(id(step))
+                trial.append((step, choice))
+                victims.append(victim)
+                if self._search_order(steps, rank, trial_row, placed, trial, victims, goal, failed):
+                    row.__dict__.update(trial_row.__dict__)
+                    return True
+                placed.discard(id(step))
+                trial.pop()
+                victims.pop()
+        failed.add(key)
+        return False
+
+    def _settle_masks(self, line, cycle, evicted=True):
+        """An event shows that the line was evicted (a slot event that no slot
+        holds) or was not (an event of another transaction while the line's
+        unsent slot holds it). Take an order of the set's kept lookups (free
+        among lines, Other shared resources) and mask choices under which
+        that holds, keeping every slot that has already acted and every
+        lookup's hit or miss. Returns whether anything changed."""
         index = self.filter.set_index(line)
         pending = self.unsettled.get(index)
-        if pending is None or len(pending["steps"]) > 5:
+        if pending is None or not pending["steps"]:
             return False
-        current = [(step, step["choice"]) for step in pending["steps"]]
-        for order in itertools.permutations(pending["steps"]):
-            for choices in itertools.product(*[range(len(step["masks"])) for step in order]):
-                trial = list(zip(order, choices))
-                if trial == current:
-                    continue
-                row = copy.deepcopy(pending["row"])
-                victims = []
-                for step, choice in trial:
-                    mask = step["masks"][choice]
-                    if mask is None:
-                        mask = self.filter.mask(step["txn"].partition)
-                    victims.append(row.apply(step["line"], step["after"], step["allocate"], mask)[1])
-                if not any(victim is not None and victim[0] == line for victim in victims):
-                    continue
-                if any(self._slot_acted(step["slot"]) and (victim is None or victim[0] != step["slot"].line)
-                       for (step, _), victim in zip(trial, victims)):
-                    continue
-                self.note(f"lookups of set {index:#x} taken in another order or under another way mask")
-                self.filter.sets[index] = row
-                pending["steps"] = list(order)
-                for (step, choice), victim in zip(trial, victims):
-                    step["choice"] = choice
-                    old = step["slot"]
-                    if old is not None and victim is not None and old.line == victim[0]:
-                        continue
-                    if old is not None:
-                        self._drop_slot(old, run=old.line != line)
-                    if victim is not None:
-                        step["slot"] = self._evict(step["txn"], victim, cycle, run=victim[0] != line)
-                    else:
-                        step["slot"] = None
-                return True
-        return False
+        steps = pending["steps"]
+        rank = {id(step): position for position, step in enumerate(steps)}
+        acted = self._acted_slots(steps)
+
+        def goal(row, victims):
+            evictions = collections.Counter(victim[0] for victim in victims if victim is not None)
+            if any(evictions[victim_line] < count for victim_line, count in acted.items()):
+                return False
+            if evicted:
+                return evictions[line] > acted[line]
+            return evictions[line] == acted[line] and row.find(line) is not None
+
+        row = copy.deepcopy(pending["row"])
+        trial, victims = [], []
+        if not self._search_order(steps, rank, row, set(), trial, victims, goal, set()):
+            return False
+        self.note(f"lookups of set {index:#x} taken in another order or under another way mask")
+        self._adopt_order(pending, row, trial, victims, line, cycle)
+        return True
+
+    def _adopt_order(self, pending, row, trial, victims, line, cycle):
+        """Take a new order of a set's kept lookups: its row, and a slot for
+        every victim, keeping the slots that are made in both orders."""
+        self.filter.sets[self.filter.set_index(line)] = row
+        slots = collections.defaultdict(list)
+        for step in pending["steps"]:
+            if step["slot"] is not None:
+                slots[step["slot"].line].append(step["slot"])
+        pending["steps"] = [step for step, _ in trial]
+        touched = []
+        for (step, choice), victim in zip(trial, victims):
+            step["choice"] = choice
+            step["slot"] = None
+            if victim is None:
+                continue
+            kept = slots[victim[0]].pop(0) if slots[victim[0]] else None
+            if kept is not None:
+                kept.slot_for = step["txn"]
+                kept.partition = step["txn"].partition
+                step["slot"] = kept
+            else:
+                step["slot"] = self._evict(step["txn"], victim, cycle, run=False)
+                touched.append(victim[0])
+        for old in [slot for unused in slots.values() for slot in unused]:
+            self._drop_slot(old, run=False)
+            touched.append(old.line)
+        # the victims' lines run once the set is consistent, because they can look it up again
+        for victim_line in touched:
+            if victim_line != line:
+                self._run(self._line(victim_line))
+
+    def _acted_slots(self, steps):
+        return collections.Counter(step["slot"].line for step in steps if self._slot_acted(step["slot"]))
 
     @staticmethod
     def _slot_acted(slot):
@@ -846,7 +1150,7 @@ class SliceModel:
         else:
             self._advance(record, self.cycle)
 
-    def _slot_event(self, record, hid, cycle):
+    def _slot_event(self, record, hid, cycle, settled=False):
         """The slot that an event with a slot home txn_id belongs to, or None to hold it."""
         slot = record.hids.get(hid)
         if slot is not None and not slot.retired:
@@ -858,8 +1162,8 @@ class SliceModel:
             return active
         slot = next((txn for txn in record.chain if txn.is_slot), None)
         if slot is None:
-            if self._settle_masks(record.line, cycle):
-                return self._slot_event(record, hid, cycle)
+            if not settled and self._settle_masks(record.line, cycle):
+                return self._slot_event(record, hid, cycle, settled=True)
             return None
         if active is not None and not active.retired and slot.ambiguous_with is active:
             self._replay_behind(record, slot)
@@ -1462,6 +1766,9 @@ class SliceModel:
         previous, full, txn = record.write_outstanding
         record.write_outstanding = None
         txn.write_done = True
+        txn.write_done_cycle = cycle
+        if txn.io is not None and self.io_checks and not self.in_trial:
+            self._io_check_ready()
         if resp != OKAY:
             self.memory[record.line] = previous
             if record.line not in self.poison:
@@ -1611,6 +1918,8 @@ class SliceModel:
             self._wake_replays(cycle)
         record.active = None
         self._advance(record, cycle)
+        if txn.io is not None and self.io_checks and not self.in_trial:
+            self._io_check_ready()
 
     def _wake_replays(self, cycle):
         while self.replays and self.slots_busy < SLOTS:
@@ -1644,6 +1953,8 @@ class SliceModel:
                 problems.append(f"line {record.line:#x}: memory write without B")
         for txn in self.order:
             problems.append(f"{txn.describe()} from REQ at {txn.cycle} never decided")
+        for kind, cycle, _ in self.io_checks:
+            problems.append(f"I/O {'R beat' if kind == 'r' else 'B'} at {cycle} for a line request never served")
         for r, count in self.admission.unanswered_retries().items():
             problems.append(f"cluster {r}: {count} Retries without a CreditGrant")
         credited = self.credited_seen

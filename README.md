@@ -78,12 +78,12 @@ registers run at the top level. What is measured:
 | Random loads, stores and atomics with clean and silent evictions, hot and evicting sets, partitions, values checked against the golden history and the four invariants checked every cycle | pass on both builds, four or five fixed seeds each; 44 to 50 further seeds per test and build, half with drawn pacing, latency and mix, found no design fault | `make test`, `test_random`; `make soak` |
 | Cycle counts the interface states (reset release and assertion, APB wait states, irq, RAS COUNT saturation and clearing, W beats without strobes, REQ hold for I/O, Retry queue, acceptance and trace timestamps, activity window, credit for a requester ahead, RSP out shares, trace markers, drops, wrap-around and snapshot, memory ID limits) | pass on both builds | `make test`, `test_cycles` |
 | Partitions, memory errors and the poison table, SECDED single and double errors | pass on both builds | `make test`, `test_partitions`, `test_memory`, `test_secded` |
-| I/O port (WriteUnique merges, bursts, per-ID order, B after the memory B, errors, backpressure), registers and header, RAS log and interrupt, reset on every port | pass on both builds except the tests listed in `dv/known_issues.txt` | `make test`, `test_io_port`, `test_registers`, `test_ras`, `test_ras_filter`, `test_reset`, `test_review_directed` |
+| I/O port (WriteUnique merges, bursts, per-ID order, B after the memory B, errors, backpressure, I/O and cluster requests on the same lines), registers and header, RAS log and interrupt, reset on every port | pass on both builds except the tests listed in `dv/known_issues.txt` | `make test`, `test_io_port`, `test_io_race`, `test_registers`, `test_ras`, `test_ras_filter`, `test_reset`, `test_review_directed` |
 | Trace filters, trigger and freeze, snapshot, markers and drops, and each line's serialization rebuilt by the three passes against the model | pass on both builds | `make test`, `test_trace`, `test_trace_controls`, `test_trace_drops` |
-| Throughput, full request mix, 16 clusters, 50-cycle memory (target 0.9) | 0.951 accepted requests per cycle on the default build, 0.456 on the reduced build | `make test`, `test_perf_throughput.Throughput` |
-| Throughput with clusters 8 to 15 in a capped partition (target 0.9) | 0.801 on the default build, 0.453 on the reduced build | `make test`, `test_perf_throughput.ThroughputCappedPartition` |
-| Flood, worst victim request from its first Retry to its acceptance (target 64 cycles) | 15 cycles on the default build, 161 on the reduced build | `make test`, `test_perf_admission.Flood` |
-| Shares under weights 8, 4, 2 and 1 (target within 10%) | within 10% on the default build (worst cluster 2.2% over its share), a weight-1 cluster at 1.87/60 against 1/60 on the reduced build | `make test`, `test_second_review.SharesUnderWeights` |
+| Throughput, 16 clusters, 50-cycle memory, each request type within two points of the mix (target 0.9) | 0.957 accepted requests per cycle on the default build (ReadShared 49.8%, ReadExclusive 20.3%, Upgrade 10.1%, WriteBack 9.9%, CleanEvict 9.9%), 0.450 on the reduced build | `make test`, `test_perf_throughput.Throughput` |
+| Partition 0 beside clusters 8 to 15 in partition 1 capped at 4 shared trackers and at full load, against partition 0 alone (target at least 95% of it, and no refusal of partition 0 for running ahead) | 0.335 against 0.792 accepted requests per cycle (42%) on the default build, 0.272 against 0.391 (70%) on the reduced build; no refusal of partition 0 shown to be for running ahead | `make test`, `test_perf_throughput.ThroughputCappedPartition` |
+| Flood, worst victim request from its first Retry to its acceptance (target 64 cycles) | 45 cycles on the default build over 1,061 refused victim requests in the stated traffic and five seeds of victims sending bursts of four; 425 cycles on the reduced build | `make test`, `test_perf_admission.Flood`, `test_perf_admission.FloodBurst` |
+| Shares under weights 8, 4, 2 and 1 (target within 10%) | within 10% on the default build (worst cluster 4.0% under its share) at 0.551 accepted requests per cycle, a weight-1 cluster at 1.87/60 against 1/60 on the reduced build | `make test`, `test_second_review.SharesUnderWeights` |
 | Dropped trace records, single-line filter on a hot line at full load, 20,000 cycles (target 0) | 0 on both builds | `make test`, `test_trace_drops.TraceZeroDropHotLine` |
 | Protocol models, run after the cluster hold-off rule changed and before the filter's direct S3 write | no error in the three configurations, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
 | Mutants of the due units | 26 of 28 killed, M18 waived as equivalent, M22 listed as a survivor | `make mutants` |
@@ -108,24 +108,42 @@ those tests:
 
 - `make pnr` has not been run, and the whole slice has not been synthesized
   with the last filter and ingress changes (see Status).
-- The reference model takes the lookups of different lines in one set in
-  one order, and tries another only after a WAY_MASK write. The interface
-  leaves that order free, so `test_registers.ConfigUnderTraffic` seed 7301
-  stops in the model where the slice evicted another line of the set than the
-  model predicted (listed in `dv/known_issues.txt`). A model change that
-  accepts any order was tried and not finished.
-- The reference model still counts every REQ message as activity for
-  virtual time, while the interface leaves out CreditReturn and unknown
-  opcodes. No test runs into the difference yet.
+- The reference model places each filter lookup in accept order among the
+  recent lookups of its set and accepts any other order of its last twelve
+  lookups that a slot event calls for, which the interface leaves free.
+  `test_registers.ConfigUnderTraffic` seed 7301 still stops on the default
+  build, where the slice evicts a line that no order of the kept lookups gives
+  (listed in `dv/known_issues.txt`, not yet analysed).
 - The reduced build misses the throughput, flood and share targets. Its 32
   trackers are each held about 70 cycles with 50-cycle memory, so it can
   accept at most about 0.46 requests per cycle, and its flood victims wait up
-  to 161 cycles because the flooder holds all 15 shared trackers.
-- Throughput with one partition capped misses 0.9 on the default build, and
-  the reference model cannot tell for some refusals whether a lead or an
-  eligible waiter of the capped partition caused them.
-- The throughput traffic reaches about 1% WriteBacks instead of 10%, because
-  a cluster sends a WriteBack only for a line it holds in M.
+  to 425 cycles because the flooder holds all 15 shared trackers.
+- Partition 0 keeps only 42% of its acceptance rate when partition 1 runs
+  beside it at its cap (`test_perf_throughput.ThroughputCappedPartition`).
+  REQ carries a message in 97% of the cycles and is served round-robin over
+  the clusters. While partition 1 is at its cap, each of its requests beyond
+  its reserved trackers is refused once before its credited one is sent, so
+  partition 1's 4,566 acceptances and 3,926 refusals took 44% of the REQ
+  messages in the window.
+  Partition 0's own refusals follow those of partition 1, because a waiter
+  that may take a tracker refuses every other uncredited request until it
+  has its credit, and the requests already sent behind a refused one are
+  refused in turn.
+  The reference model shows none of partition 0's refusals to be for running
+  ahead, but it cannot bound partition 1's tracker use closely enough to
+  decide the lead for the 793 refusals that a waiter also explains.
+- Shares capacity. `test_second_review.SharesUnderWeights` accepts 0.551
+  requests per cycle on the default build, although REQ carries a message in
+  99.4% of the cycles. Refusals take the rest: 7,399 of requests that crossed
+  an earlier Retry of their cluster, 1,403 while another requester may have
+  been eligible for a credit, and 48 of requesters ahead of the system
+  virtual time. The tracker pool is not the limit. Measured from the port
+  messages through the reference model, 42.3 trackers are in use on average
+  (peak 65 of 128), each held 76.7 cycles from acceptance to its last port
+  event, of which 1.4 cycles are spent behind an earlier request for the
+  same line, and credits are set aside 25.6 cycles before their request
+  arrives. A tracker frees some cycles after its last port event, so these
+  counts are lower bounds.
 - The I/O port takes no part in virtual time and is granted ahead of the
   clusters, so its share of the acceptances is not weighted. Its demand is
   bounded by the 16 data buffer lines its line requests hold. Under full
@@ -134,8 +152,10 @@ those tests:
   (`test_review_directed.Sp7IoUnderFullLoad`).
 - A WriteUnique holds its I/O entry until its memory B, so I/O write
   throughput is at most 16 lines per memory write latency.
-- The reference model does not order I/O and cluster requests that race on
-  one line, so the I/O tests keep cluster traffic off the I/O port's lines.
+- `test_io_race` runs the I/O port and eight clusters on the same lines.
+  Four of its 24 runs fail (listed in `dv/known_issues.txt`). In the one
+  analysed, the memory write of a FwdShared home copy carries the data of an
+  earlier memory write of the slice instead of the home copy.
 - The tracker's rule-5 WriteBack search still compares 42 bits over every
   tracker, and the trace keeps five copies of its line table, because each
   macro has one read port. The snoop unit's 136-entry acknowledgment table
