@@ -459,7 +459,8 @@ The Covered by column names the test or run and says whether it exists. Tests li
        data buffer lines. An I/O line request is accepted within 14 cycles
        of entering ingress while a tracker is available to the I/O port.
      - ``test_review_directed`` Sp7IoUnderFullLoad (longest burst 131
-       cycles on the default build, 117 on the reduced build).
+       cycles on the default build, 117 on the reduced build, in
+       ``make test``).
    * - SP-15
      - Rule 4 of admission refused a cluster's request whenever any
        requester was eligible for a credit, although the grant takes at

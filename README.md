@@ -149,7 +149,7 @@ those tests:
   bounded by the 16 data buffer lines its line requests hold. Under full
   cluster load the longest I/O burst of two lines took 131 cycles on the
   default build and 117 on the reduced build
-  (`test_review_directed.Sp7IoUnderFullLoad`).
+  (`make test`, `test_review_directed.Sp7IoUnderFullLoad`).
 - A WriteUnique holds its I/O entry until its memory B, so I/O write
   throughput is at most 16 lines per memory write latency.
 - `test_io_race` runs the I/O port and eight clusters on the same lines.
