@@ -13,7 +13,7 @@ SIM_small := rtl/mhn_slice_small_sim.f
 LINT_WAIVERS := rtl/lint_waivers.vlt
 ELAB_DIR := build/elab
 
-.PHONY: all deps lint test elab model $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all deps lint test elab model formal $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -62,6 +62,10 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 model:
 	$(MAKE) -C model
+
+# SymbiYosys proofs of the small central blocks, one line per proof
+formal:
+	formal/run.sh
 
 # Layout flow, outside CI: make synth times the full-size build after
 # synthesis, make pnr takes the reduced build to a routed layout.

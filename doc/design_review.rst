@@ -322,8 +322,9 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Serious
      - In such a cycle the admission decision takes the tracker and the
        grant waits.
-     - Planned: assertion in the ingress checker that shared use never
-       exceeds the pool or a cap, and directed test ``sp5_grant_and_admit``.
+     - Assertions ``a_shared_within_pool`` and ``a_shared_within_cap`` in
+       the ingress checker, the ingress unit test ``sp5_grant_and_admit``,
+       and the ``pool`` proof of ``make formal``.
    * - SP-6
      - A WriteBack waiting in the chain stands in for the answer to a
        FwdShared. Had r then been given DataE with memory stale, a silent

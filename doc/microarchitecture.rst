@@ -1115,3 +1115,188 @@ the I/O slave do not shrink with the sets and trackers. Every endpoint meets
 The reduced build is far past the 40,000 cells that the layout flow takes
 whole, so ``make pnr`` lays out each of the eleven units on its own
 (``make pnr-<module>``) from the same configuration and SDC.
+
+Verification
+------------
+
+Formal proofs
+~~~~~~~~~~~~~
+
+``make formal`` runs SymbiYosys on the small central blocks. Each proof in
+``formal/`` is one ``.sby`` file with one wrapper module, which instantiates
+the block, drives its inputs freely, and states the properties as immediate
+assertions. A task of a ``.sby`` file is a proof of its own. The script
+prints one line per proof with its result, kind and wall time, ends with
+``N passed, N failed``, and exits non-zero on any failure, on a proof that is
+not decided within 900 s (``FORMAL_TIME_LIMIT``) and on a missing tool. The
+wrappers of clocked blocks start with a reset. Beyond requester numbers that
+exist, at most two flipped bits for SECDED, and a credit arbiter grant that
+the pool passes on or holds back, only the pool proof constrains its inputs
+(below). The same properties run in
+simulation as concurrent assertions in the bound checkers (``mhn_fifo_chk``,
+``mhn_rr_arbiter_chk``, ``mhn_trk_lowest_chk``, ``mhn_sf_secded_chk`` and the
+last block of ``mhn_ingress_chk``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 26 40
+
+   * - Proof
+     - Block
+     - Parameters
+     - Properties
+   * - ``fifo_depth3``, ``fifo_depth4``
+     - ``mhn_fifo``
+     - 2-bit data, depth 3 (the pointers wrap before the count width does)
+       and depth 4
+     - Against a reference queue: ready exactly while not full, valid
+       exactly while not empty, the count exact, and the output always the
+       oldest entry.
+   * - ``rr_arbiter_n3``, ``rr_arbiter_n8``
+     - ``mhn_rr_arbiter``
+     - 3 requesters (not a power of two) and 8 (the back-invalidation
+       slots)
+     - A grant exactly while a request is present, one-hot, only to a
+       requester, with its index. A requester that keeps asking sees at most
+       N-1 grants taken by others before its own.
+   * - ``trk_lowest_default``, ``trk_lowest_small``
+     - ``lowest_tracker`` and ``lowest_entry`` of the tracker package (the
+       prefix-OR arbiters)
+     - 128 trackers and 136 chain entries, and 32 and 40
+     - The grant is one-hot, only to a requester, to the lowest one, and
+       present exactly when a request is. These pick a free tracker and the
+       next snapshot entry by fixed priority, so no bound on passing over
+       applies to them.
+   * - ``secded_data48``, ``secded_data52``
+     - ``mhn_secded_enc`` and ``mhn_secded_dec``
+     - 48 data bits (the filter entry at full size) and 52 (reduced build),
+       the only widths in the RTL
+     - For any data and any pattern of up to two flipped bits over the 55
+       or 59 bits of the codeword: a clean word passes unchanged, every
+       single error is corrected to the original data, and every double
+       error is flagged as uncorrected and not as corrected.
+   * - ``credit_arb``
+     - ``mhn_ingress_credit_arb``
+     - The package sizes (17 requesters, 4 classes), any class, weight,
+       waiting, availability and lead, and any hold-back of a grant by the
+       pool
+     - At most one requester chosen, only a candidate (waiting, a tracker
+       available, and not ahead unless REQ was idle in the previous cycle),
+       a choice whenever a candidate exists, the class given by the turn
+       (below), and within it the candidate that has waited longest. The
+       turn and the grants in it match the interface's definition.
+   * - ``age``
+     - Wait order of ``mhn_ingress_credit_arb``
+     - 17 requesters
+     - A strict total order over every requester, so over every subset of
+       waiting ones. A requester that starts to wait goes behind all the
+       others, one granted with Retries left goes ahead of one refused in
+       the same cycle, and no other pair changes order.
+   * - ``pool``
+     - ``mhn_ingress_pool``
+     - Reduced build (32 trackers, 17 requesters with 1 reserved tracker
+       each, 15 shared, 8 partitions), partitions and caps held after reset
+     - Shared use never grows past 15 nor past a partition's cap, at most
+       one reserved tracker per requester, the table never full while a
+       requester has its reserved tracker unused or a credit is unspent,
+       every allocation finds a free tracker, and every count back at zero
+       with the free flags set once every tracker and credit is free.
+
+The weighted round-robin of the credit arbiter is proved against this rule.
+The class that holds the turn keeps it while it has a candidate and has had
+fewer grants in the turn than its weight, a weight of 0 counting as 1. The
+turn then passes to the first class after it in the order 0, 1, 2, 3 that has
+a candidate, the holder itself coming last. A round is one pass of the turn
+through the four classes in that order. In a round every class that has a
+candidate when the turn reaches it receives at least one and at most its
+weight of grants in a row, and a class without a candidate is skipped. A
+class that always has a candidate therefore waits at most as many grants as
+the weights of the other three classes add up to, 45 at most.
+
+The pool proof models the rest of ingress and the tracker table as rules on
+its inputs: a requester takes a reserved tracker only while it uses none, a
+shared one only when it has no reserved one left and the pool and its
+partition have room, neither while it is waiting or holds a credit, and a
+credit is spent or returned only while held. The tracker table offers its
+lowest free tracker and frees only busy ones, with the requester and
+partition recorded at allocation. A grant goes only to a waiting requester
+with a tracker available. A change of partition or cap while trackers are
+held is left out, because the interface lets it leave use above a new cap.
+
+The pool proof is bounded. By k-induction it needs the pool's counts tied to
+the table tracker by tracker, which are sums over 32 trackers, and neither
+yices nor bitwuzla decided the step within 10 minutes. The bound reaches the
+SP-5 case (a grant and an admission on the last shared tracker of a partition
+with a small cap) but not a full pool of 15 shared trackers, which is left to
+the assertions of ``mhn_ingress_chk`` in simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 16 14 14
+
+   * - Proof
+     - Kind
+     - Engine
+     - Wall time (s)
+     - With two cores (s)
+   * - ``fifo_depth3``
+     - Unbounded (PDR)
+     - abc pdr
+     - 2
+     - 1
+   * - ``fifo_depth4``
+     - Unbounded (PDR)
+     - abc pdr
+     - 3
+     - 1
+   * - ``rr_arbiter_n3``
+     - Unbounded (PDR)
+     - abc pdr
+     - 2
+     - 4
+   * - ``rr_arbiter_n8``
+     - Unbounded (PDR)
+     - abc pdr
+     - 1
+     - 4
+   * - ``trk_lowest_default``
+     - Combinational, k-induction at depth 1
+     - smtbmc, yices
+     - 3
+     - 2
+   * - ``trk_lowest_small``
+     - Combinational, k-induction at depth 1
+     - smtbmc, yices
+     - 1
+     - 1
+   * - ``secded_data48``
+     - Combinational, k-induction at depth 1
+     - smtbmc, bitwuzla
+     - 25
+     - 26
+   * - ``secded_data52``
+     - Combinational, k-induction at depth 1
+     - smtbmc, bitwuzla
+     - 36
+     - 29
+   * - ``credit_arb``
+     - k-induction at depth 2
+     - smtbmc, bitwuzla
+     - 49
+     - 42
+   * - ``age``
+     - k-induction at depth 2
+     - smtbmc, yices
+     - 29
+     - 52
+   * - ``pool``
+     - Bounded to depth 6 (reset and five cycles)
+     - abc bmc3
+     - 19
+     - 34
+
+The times are those printed by ``make formal`` on the 8-core development
+machine while other builds and simulations kept its load average between 30
+and 45. The whole
+``make formal`` took 2 min 50 s there, and 3 min 22 s under
+``taskset -c 0,1``. An earlier run under heavier load took 6 min 43 s.

@@ -385,11 +385,12 @@ begin
   undefine start_slot;
 end;
 
--- one clock cycle, in which the ruleset picks an arrival, a retirement and an
--- invalidate event
+-- one clock cycle, in which the ruleset picks an arrival, a retirement, an
+-- invalidate event and whether S0 reads the bank for a set of other lines
 ruleset arrive: boolean; arrival_line: line_t; arrival_kind: kind_t;
-        retire: entry_t; event: 0 .. 2; event_line: line_t do
+        retire: entry_t; event: 0 .. 2; event_line: line_t; other_read: boolean do
 rule "cycle"
+  (!other_read | (s3.valid & s3.wrote)) &
   (arrive & arrivals < ARRIVAL_BUDGET | !arrive & arrival_line = 0 & arrival_kind = K_READ) &
   !(arrive & arrival_kind = K_WB & wb_out[arrival_line]) &
   (retire = no_entry() |
@@ -423,6 +424,9 @@ var
   n_s1: stage_rec_t;
   n_s2: stage_rec_t;
   n_s3: stage_rec_t;
+  found: boolean;
+  bank_read: boolean;
+  direct: boolean;
   drain: boolean;
 begin
   start := trackers;
@@ -723,8 +727,19 @@ begin
     undefine n_s1.wrote;
   end;
 
-  -- S3 into the write queue, and a drain into the bank when it is not read
-  drain := !read & queue_count > 0;
+  -- S3 row straight into the bank when S0 neither reads the bank nor finds
+  -- the set queued, else into the queue, where one row per set is kept. A
+  -- found row drains in the same cycle, and any other queued row drains
+  -- when the bank is not read and S3 does not write it directly. S0 reads
+  -- the bank for a set of other lines only in a cycle in which S3 writes
+  -- and S0 issues no lookup here.
+  found := pick != no_entry() & queue_count > 0;
+  bank_read := read | (pick = no_entry() & other_read);
+  direct := s3.valid & s3.wrote & !found & !bank_read;
+  drain := found | (!direct & !bank_read & queue_count > 0);
+  if s3.valid & s3.wrote & !found & bank_read then
+    cover "S3 row queued behind a bank read" true; -- pipeline
+  end;
   undefine drained;
   drained_valid := false;
   if drain then
@@ -739,10 +754,25 @@ begin
     undefine queue[QUEUE_DEPTH - 1];
     queue_count := queue_count - 1;
   end;
-  if s3.valid & s3.wrote then
-    assert queue_count < QUEUE_DEPTH "write queue overflow";
-    queue[queue_count] := s3.row;
-    queue_count := queue_count + 1;
+  if direct then
+    if queue_count > 0 then
+      cover "direct write drops the queued row" true; -- pipeline
+    end;
+    ram := s3.row;
+    drained := s3.row;
+    drained_valid := true;
+    for q: queue_index_t do
+      undefine queue[q];
+    end;
+    queue_count := 0;
+  elsif s3.valid & s3.wrote then
+    if queue_count > 0 then
+      queue[queue_count - 1] := s3.row;
+    else
+      assert queue_count < QUEUE_DEPTH "write queue overflow";
+      queue[queue_count] := s3.row;
+      queue_count := queue_count + 1;
+    end;
   end;
   if !CAPTURE_DRAIN then
     undefine drained;

@@ -1,3 +1,4 @@
+-f rtl/common/checkers.f
 -f rtl/ingress/checkers.f
 -f rtl/tracker/checkers.f
 -f rtl/filter/checkers.f

@@ -279,7 +279,219 @@ module mhn_ingress_chk
              idle_refusals_q);
   end
 
+
+  // credit arbiter, wait order and tracker pools, as proved by make formal
+  localparam int unsigned USE_W = CAP_W + 2;
+  localparam int unsigned TOTAL_W = $clog2(TRACKERS + REQUESTERS * (1 << SHARED_W)) + 1;
+
+  logic arb_idle_q;
+  logic [REQUESTERS-1:0] arb_candidate;
+  logic [QOS_CLASSES-1:0] arb_class_has;
+  logic [QOS_W-1:0] arb_class;
+  logic [QOS_W-1:0] arb_turn_q;
+  logic [WEIGHT_W-1:0] arb_turn_grants_q;
+  logic arb_keep_turn;
+  logic [QOS_W-1:0] arb_next_class;
+  logic arb_older_fault;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_idle_q <= 1'b0;
+      arb_turn_q <= '0;
+      arb_turn_grants_q <= '0;
+    end else begin
+      arb_idle_q <= !req_valid;
+      if (pool_grant.valid) begin
+        arb_turn_q <= arb_class;
+        arb_turn_grants_q <= arb_keep_turn ? arb_turn_grants_q + 1'b1 : WEIGHT_W'(1);
+      end
+    end
+  end
+
+  assign arb_candidate = u_pool.pool_waiting & u_pool.pool_available
+      & (arb_idle_q ? '1 : ~vt_ahead);
+  assign arb_class = reg_ing_cfg.qos_class[u_credit_arb.arb_choice.requester];
+  assign arb_keep_turn = arb_class_has[arb_turn_q] && arb_turn_grants_q < effective_weight(
+      reg_ing_cfg.weight[arb_turn_q]
+  );
+
+  always_comb begin
+    arb_class_has = '0;
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      arb_class_has[reg_ing_cfg.qos_class[r]] |= arb_candidate[r];
+    end
+    arb_next_class = arb_turn_q;
+    for (int offset = QOS_CLASSES; offset >= 1; offset--) begin
+      if (arb_class_has[QOS_W'(arb_turn_q+QOS_W'(offset))]) begin
+        arb_next_class = QOS_W'(arb_turn_q + QOS_W'(offset));
+      end
+    end
+    arb_older_fault = 1'b0;
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      if (arb_candidate[r] && reg_ing_cfg.qos_class[r] == arb_class
+          && REQUESTER_W'(r) != u_credit_arb.arb_choice.requester) begin
+        arb_older_fault |= !u_credit_arb.older[u_credit_arb.arb_choice.requester][r];
+      end
+    end
+  end
+
+  a_arb_work_conserving :
+  assert property (u_credit_arb.arb_choice.valid == (arb_candidate != '0));
+  a_arb_candidate :
+  assert property (u_credit_arb.arb_choice.valid |-> arb_candidate[u_credit_arb.arb_choice.requester]);
+  a_arb_class_turn :
+  assert property (u_credit_arb.arb_choice.valid
+                   |-> arb_class == (arb_keep_turn ? arb_turn_q : arb_next_class));
+  a_arb_turn_count :
+  assert property (u_credit_arb.turn_q == arb_turn_q
+                   && u_credit_arb.turn_grants_q == arb_turn_grants_q);
+  a_arb_longest_waiter :
+  assert property (u_credit_arb.arb_choice.valid |-> !arb_older_fault);
+
+  // The wait order is transitive exactly when it has no cycle of three. A
+  // new wait goes behind every other, and a requester granted with Retries
+  // left goes ahead of one refused in the same cycle.
+  logic [REQUESTERS-1:0][REQUESTERS-1:0] age_older_q;
+  logic [REQUESTERS-1:0] age_regrant_q;
+  logic [REQUESTERS-1:0] age_new_q;
+  logic [REQUESTERS-1:0] age_starts;
+  logic age_order_fault;
+  logic age_update_fault;
+
+  always_ff @(posedge clk) begin
+    age_older_q   <= u_credit_arb.older;
+    age_regrant_q <= u_credit_arb.rewait;
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      age_new_q[r] <= u_credit_arb.ing_new_wait_i2.valid
+          && u_credit_arb.ing_new_wait_i2.requester == REQUESTER_W'(r);
+    end
+  end
+
+  assign age_starts = age_regrant_q | age_new_q;
+
+  always_comb begin
+    age_order_fault  = 1'b0;
+    age_update_fault = 1'b0;
+    for (int unsigned i = 0; i < REQUESTERS; i++) begin
+      age_order_fault |= u_credit_arb.older[i][i];
+      for (int unsigned j = i + 1; j < REQUESTERS; j++) begin
+        age_order_fault |= u_credit_arb.older[i][j] == u_credit_arb.older[j][i];
+        for (int unsigned k = j + 1; k < REQUESTERS; k++) begin
+          age_order_fault |= u_credit_arb.older[i][j] && u_credit_arb.older[j][k]
+              && u_credit_arb.older[k][i];
+          age_order_fault |= u_credit_arb.older[i][k] && u_credit_arb.older[k][j]
+              && u_credit_arb.older[j][i];
+        end
+      end
+      for (int unsigned j = 0; j < REQUESTERS; j++) begin
+        if (i != j) begin
+          if (!age_starts[i] && !age_starts[j]) begin
+            age_update_fault |= u_credit_arb.older[i][j] != age_older_q[i][j];
+          end
+          if (!age_starts[i] && age_starts[j]) begin
+            age_update_fault |= !u_credit_arb.older[i][j];
+          end
+          if (age_regrant_q[i] && age_new_q[j] && !age_regrant_q[j]) begin
+            age_update_fault |= !u_credit_arb.older[i][j];
+          end
+        end
+      end
+    end
+  end
+
+  a_age_total_order :
+  assert property (!age_order_fault);
+  a_age_update :
+  assert property (settled_q |-> !age_update_fault);
+
+  // Shared use never grows past the pool, nor past the cap of a partition as
+  // it stood in this or the previous cycle, because a cap write reaches the
+  // free flags one cycle late. A shared credit spent after its requester
+  // moved partition is counted in the new one without a check.
+  logic [USE_W-1:0] pool_shared_next;
+  logic [PARTITIONS-1:0][USE_W-1:0] pool_partition_next;
+  logic [PARTITIONS-1:0] pool_partition_grows;
+  logic [PARTITIONS-1:0] pool_partition_moved;
+
+  assign pool_shared_next = USE_W'(u_pool.shared_used_q) + USE_W'(u_pool.shared_increment)
+      - USE_W'(u_pool.shared_decrement);
+
+  always_comb begin
+    for (int unsigned p = 0; p < PARTITIONS; p++) begin
+      pool_partition_next[p] = USE_W'(u_pool.partition_used_q[p])
+          + USE_W'(u_pool.partition_increment[p]) - USE_W'(u_pool.partition_decrement[p]);
+      pool_partition_grows[p] = (admit_i2.valid && admit_i2.take_shared
+                                 && admit_i2.partition == PARTITION_W'(p))
+          || (pool_grant.valid && u_pool.grant_shared
+              && u_pool.grant_partition == PARTITION_W'(p));
+      pool_partition_moved[p] = admit_i2.valid && admit_i2.spend_credit && u_pool.credit_shared_i2
+          && admit_i2.partition == PARTITION_W'(p) && u_pool.credit_partition_i2 != PARTITION_W'(p);
+    end
+  end
+
+  a_shared_within_pool :
+  assert property (pool_shared_next <= USE_W'(SHARED_TRACKERS));
+  for (genvar p = 0; p < PARTITIONS; p++) begin : g_partition_cap
+    a_shared_within_cap :
+    assert property (settled_q && pool_partition_grows[p] && !pool_partition_moved[p]
+                     |-> pool_partition_next[p] <= USE_W'(reg_ing_cfg.cap[p])
+                     || pool_partition_next[p] <= USE_W'($past(
+        reg_ing_cfg.cap[p]
+    )));
+    a_shared_no_underflow :
+    assert property (pool_partition_next[p] <= USE_W'(u_pool.partition_used_q[p])
+                     + USE_W'(u_pool.partition_increment[p]));
+  end
+
+  // Trackers and credits as the table and the grants show them. A reserved
+  // tracker is never lent, and every count returns to zero with them.
+  logic [TRACKERS-1:0] pool_busy_q;
+  logic [ TOTAL_W-1:0] pool_credits_q;
+  logic [ TOTAL_W-1:0] pool_busy_total;
+  logic [ TOTAL_W-1:0] pool_reserved_unused;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_busy_q <= '0;
+      pool_credits_q <= '0;
+    end else begin
+      if (u_pool.trk_ing_free.valid) begin
+        pool_busy_q[u_pool.trk_ing_free.index] <= 1'b0;
+      end
+      if (ing_trk_alloc_i2.valid) begin
+        pool_busy_q[trk_ing_cam_i2.free_index] <= 1'b1;
+      end
+      pool_credits_q <= pool_credits_q + TOTAL_W'(pool_grant.valid)
+          - TOTAL_W'(admit_i2.valid && (admit_i2.spend_credit || admit_i2.return_credit));
+    end
+  end
+
+  always_comb begin
+    pool_busy_total = '0;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      pool_busy_total += TOTAL_W'(pool_busy_q[t]);
+    end
+    pool_reserved_unused = '0;
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      pool_reserved_unused += TOTAL_W'(RESERVED_PER_REQUESTER)
+          - TOTAL_W'(u_pool.held_reserved_q[r]) - TOTAL_W'(u_pool.credit_reserved_q[r]);
+    end
+  end
+
+  a_reserved_never_lent :
+  assert property (TOTAL_W'(TRACKERS) - pool_busy_total - pool_credits_q >= pool_reserved_unused
+                   && pool_busy_total + pool_credits_q <= TOTAL_W'(TRACKERS));
+  a_alloc_free_tracker :
+  assert property (ing_trk_alloc_i2.valid |-> !pool_busy_q[trk_ing_cam_i2.free_index]);
+  a_counts_reset_when_free :
+  assert property (pool_busy_q == '0 && pool_credits_q == '0
+                   |-> u_pool.held_reserved_q == '0 && u_pool.held_shared_q == '0
+                   && u_pool.credit_reserved_q == '0 && u_pool.credit_shared_q == '0
+                   && u_pool.partition_used_q == '0 && u_pool.shared_used_q == '0
+                   && u_pool.pool_free_q);
+
 endmodule
+
 
 `ifndef SYNTHESIS
 bind mhn_ingress mhn_ingress_chk u_ingress_chk (.*);

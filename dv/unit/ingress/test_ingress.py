@@ -1033,6 +1033,66 @@ async def io_turn(dut):
     assert history == [(1, 0), (0, 1)] * 6, history
 
 
+class ScriptedBench(Bench):
+    """A Bench whose REQ messages come from a list, one entry per cycle, where
+    None leaves REQ idle for that cycle."""
+
+    def __init__(self, dut, seed, cfg, script, **settings):
+        super().__init__(dut, seed, cfg, cycles=len(script) + 8, io_rate=0.0, rsp_ready_chance=1.0,
+                         error_chance=0.0, idle_chance=0.0, credit_return_chance=0.0,
+                         completion_chance=0.0, free_chance=0.0, **settings)
+        self.script = deque(script)
+        self.decided = {}
+
+    def pick_cluster_message(self):
+        return self.script.popleft() if self.script else None
+
+    def annotate(self, msg):
+        msg.hit = msg.head_hid = msg.duplicate = msg.inv_pending = msg.inv_data = 0
+
+    def check_i2(self, msg, decision, free_index):
+        if msg is not None:
+            self.decided[(msg.requester, msg.txn_id)] = decision
+        super().check_i2(msg, decision, free_index)
+
+
+@cocotb.test()
+async def sp5_grant_and_admit(dut):
+    """REQ was idle in the cycle before one in which the credit arbiter would
+    grant a waiter that is ahead while I2 admits a first-time request, both on
+    the last shared tracker of partition 0. The admission takes it and the
+    grant waits."""
+    waiter, admitted = 0, 1
+    fillers = list(range(2, 10))
+    cfg = Config(partition=[0, 0] + [1] * (REQUESTERS - 2), qos_class=[0] + [1] * (REQUESTERS - 1),
+                 weight=[1, 15, 15, 15], allowance=5000, cap=[3] + [SHARED] * (PARTITIONS - 1))
+    txn = {}
+
+    def request(r):
+        txn[r] = txn.get(r, 0) + 1
+        return Message(r, READ_SHARED, txn[r], (r << 20) | (txn[r] << 6))
+
+    # the fillers keep REQ busy and, being active with a small virtual time,
+    # keep the waiter ahead
+    script = [request(r) for r in fillers]
+    script += [request(waiter), request(waiter), request(admitted), request(admitted)]
+    script += [request(waiter)]
+    script += [request(r) for r in fillers]
+    script += [request(admitted), request(admitted)]
+    script += [request(fillers[0]), request(fillers[1])]
+    script += [request(admitted), request(fillers[2]), None]
+    script += [request(r) for r in fillers[3:]]
+    bench = ScriptedBench(dut, 21, cfg, script)
+    await bench.run()
+
+    require(bench, "refuse_ahead", "grant_yields")
+    outcome = [bench.decided[(admitted, t)] for t in range(1, 6)]
+    assert [d.pool[0] for d in outcome] == ["reserved", "reserved", "shared", "shared", "shared"], outcome
+    assert bench.decided[(waiter, 3)].reason == "ahead", bench.decided[(waiter, 3)]
+    assert bench.counts.get("grant", 0) == 0, bench.counts
+    assert int(dut.u_pool.partition_used_q.value) & 0x7F == 3
+
+
 def test_ingress():
     """Builds mhn_ingress with Verilator and runs the cocotb tests above."""
     from cocotb_tools.runner import get_runner

@@ -1,0 +1,16 @@
+[options]
+mode bmc
+depth 6
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D MHN_SMALL mhn_pkg.sv mhn_ingress_pkg.sv mhn_ingress_pool.sv mhn_ingress_pool_formal.sv --top mhn_ingress_pool_formal --unroll-limit=20000
+prep -top mhn_ingress_pool_formal
+
+[files]
+../rtl/common/mhn_pkg.sv
+../rtl/ingress/mhn_ingress_pkg.sv
+../rtl/ingress/mhn_ingress_pool.sv
+mhn_ingress_pool_formal.sv

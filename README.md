@@ -51,7 +51,8 @@ APB4. The design is SystemVerilog, one clock of 333 MHz and one reset.
 
 `make lint test elab` is the test command. CI (`.ci/run`) installs the
 Python packages into `build/venv`, runs it and then `make mutants`. Verilator 5.052,
-slang and Yosys with read_slang must be on PATH.
+slang and Yosys with read_slang must be on PATH, and `make formal` also needs
+SymbiYosys (`sby`) with the yices and bitwuzla solvers.
 
 | Target | What it does |
 |---|---|
@@ -60,6 +61,7 @@ slang and Yosys with read_slang must be on PATH.
 | `make elab` | Yosys read_slang of both builds, failing on a latch, a loop, an undriven or a multiply driven net |
 | `make mutants` | the due rows of the mutation table; CI runs it after the three above |
 | `make model` | both rumur models, outside CI (installs rumur) |
+| `make formal` | SymbiYosys proofs of the FIFO, the arbiters, SECDED, the credit arbiter, the wait order and the tracker pools (`formal/`), one line per proof, ending with `N passed, N failed` (kinds, depths and times in `doc/microarchitecture.rst`) |
 | `make soak` | `test_random` over many more seeds, outside CI (seed ranges in `dv/README.rst`) |
 | `make synth` | ASAP7 synthesis of the full size with the OpenROAD flow (`$FLOW_HOME`), then OpenSTA (`sta`) times data pins at the slow corner and `syn/units.sh` prints cells, macros and worst slack per unit, outside CI |
 | `make synth-small` | the same for the reduced build |
@@ -85,7 +87,8 @@ registers run at the top level. What is measured:
 | Flood, worst victim request from its first Retry to its acceptance (target 64 cycles) | 45 cycles on the default build over 1,061 refused victim requests in the stated traffic and five seeds of victims sending bursts of four; 425 cycles on the reduced build | `make test`, `test_perf_admission.Flood`, `test_perf_admission.FloodBurst` |
 | Shares under weights 8, 4, 2 and 1 (target within 10%) | within 10% on the default build (worst cluster 4.0% under its share) at 0.551 accepted requests per cycle, a weight-1 cluster at 1.87/60 against 1/60 on the reduced build | `make test`, `test_second_review.SharesUnderWeights` |
 | Dropped trace records, single-line filter on a hot line at full load, 20,000 cycles (target 0) | 0 on both builds | `make test`, `test_trace_drops.TraceZeroDropHotLine` |
-| Protocol models, run after the cluster hold-off rule changed and before the filter's direct S3 write | no error in the three configurations, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
+| Protocol models, the pipeline model with the filter's direct S3 write | no error in the three configurations, each within five minutes, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
+| Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order and the tracker pools | 11 of 11 pass, the pool bounded to depth 6 and the others unbounded, in 2 min 50 s on the shared machine and 3 min 22 s on two cores | `make formal` |
 | Mutants of the due units | 26 of 28 killed, M18 waived as equivalent, M22 listed as a survivor | `make mutants` |
 | Full-size synthesis at 3.0 ns, slow corner, data pins | 787,713 cells, every endpoint met, worst slack 160.0 ps (data buffer); units changed later each meet 3.0 ns alone (table in `doc/microarchitecture.rst`) | `make synth`, `make synth-unit` |
 | Reduced build after synthesis | 604,573 cells, every endpoint met, so `make pnr` runs unit by unit | `make synth-small` |
@@ -160,9 +163,8 @@ those tests:
   tracker, and the trace keeps five copies of its line table, because each
   macro has one read port. The snoop unit's 136-entry acknowledgment table
   with its three read multiplexers was not reduced.
-- The rumur pipeline model still queues every S3 row, while the filter now
-  writes an S3 row straight into its bank when S0 does not read that bank.
-  `make model` was not run again after that change.
+- The pool proof of `make formal` is bounded to reset and five cycles, so a
+  full shared pool is checked only by the ingress checker in simulation.
 - The interface states no bound for the time from a REQ handshake to its
   Retry, from eligibility to the CreditGrant, from an error to IRQ_STATUS,
   for the WbPull queue depth, for RUNNING falling after a stop, or for memory,
@@ -175,4 +177,4 @@ those tests:
 - The rumur models bound each check by a request budget and leave out the
   I/O port, more than one partition, exact virtual time, buffer capacity,
   memory errors, SECDED, trace, registers and reset.
-- Coverage and formal targets are not set up.
+- The coverage target is not set up.
