@@ -30,7 +30,15 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(SIM_$*)
 	slang --quiet -Werror --top $(TOP) -f $(SIM_$*)
 
+# CI runs the first fixed seed of every test and the target tests on the
+# default build only, make regress every seed of every test on both builds
+CI_EXCLUDE := small/test_perf_throughput.Throughput/*,small/test_perf_admission.Flood/*,small/test_second_review.SharesUnderWeights/*,small/test_trace_drops.TraceZeroDropHotLine/*
+
 test: deps
+	$(VENV_PYTHON) dv/run_tests.py --first-seed --exclude '$(CI_EXCLUDE)'
+
+.PHONY: regress
+regress: deps
 	$(VENV_PYTHON) dv/run_tests.py
 
 # random tests over seeds of their own, outside CI, for example

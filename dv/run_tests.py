@@ -6,6 +6,7 @@ import multiprocessing
 import os
 import re
 import resource
+import shutil
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
@@ -40,6 +41,10 @@ PLUSARGS = ["+verilator+rand+reset+2"]
 # build it several times faster and the tests are short.
 COMPILE_LEVELS = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 DEFAULT_TIMEOUT = 900
+
+# Every top-level model shows the filter macros' arrays, which test_secded
+# and test_ras_filter write, so one model per build serves all top-level tests.
+TOP_SOURCES = ["secded_macros.vlt"]
 
 
 class TopPortsVerilator(Verilator):
@@ -113,7 +118,7 @@ def seed_list(text):
     return seeds
 
 
-def discover(builds, seeds=None):
+def discover(builds, seeds=None, first_seed=False):
     """Top-level tests in dv/tests run on every build; a unit's tests in
     dv/unit/<unit> run on the default build against mhn_<unit> and may see
     internal signals. A module can set TOPLEVEL, BUILDS, SEEDS, TIMEOUT,
@@ -125,14 +130,20 @@ def discover(builds, seeds=None):
     for path, toplevel, default_builds, internals in groups:
         constants, tests = module_constants(path)
         toplevel = constants.get("TOPLEVEL", toplevel)
-        sources = tuple(str((path.parent / source).resolve()) for source in constants.get("SOURCES", ()))
+        sources = constants.get("SOURCES", [])
+        if not internals:
+            sources = sorted(set(sources) | set(TOP_SOURCES))
+        sources = tuple(str((path.parent / source).resolve()) for source in sources)
         parameters = tuple(sorted(constants.get("PARAMETERS", {}).items()))
         for build in constants.get("BUILDS", default_builds):
             if build not in builds:
                 continue
             for name in tests:
                 fixed = constants.get("SEEDS", [zlib.crc32(f"{path.stem}.{name}".encode()) % 100000 + 1])
-                fixed = fixed + constants.get("EXTRA_SEEDS", {}).get(name, [])
+                if first_seed:
+                    fixed = fixed[:1]
+                else:
+                    fixed = fixed + constants.get("EXTRA_SEEDS", {}).get(name, [])
                 for seed in seeds or fixed:
                     cases.append(
                         TestCase(
@@ -172,6 +183,13 @@ def build_model(key, waves):
             public.write_text(text)
         waiver.append(str(public))
     os.environ["MAKEFLAGS"] = COMPILE_LEVELS
+    # The C++ of every model goes through ccache where it is installed, so
+    # files that a rebuild or another model leaves unchanged are not compiled again.
+    if shutil.which("ccache"):
+        os.environ.setdefault("OBJCACHE", "ccache")
+        os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+        os.environ.setdefault("CCACHE_BASEDIR", str(ROOT))
+        os.environ.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")
     started = time.monotonic()
     try:
         runner.build(
@@ -270,20 +288,28 @@ def main():
     parser = argparse.ArgumentParser(description="Build the simulation models and run the cocotb tests.")
     parser.add_argument("--builds", default=os.environ.get("BUILDS", "default,small"))
     parser.add_argument("--tests", default=os.environ.get("TESTS", ""), help="comma-separated glob patterns")
-    parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "0")) or os.cpu_count())
+    parser.add_argument("--exclude", default=os.environ.get("EXCLUDE", ""), help="comma-separated glob patterns left out")
+    parser.add_argument("--first-seed", action="store_true", default=os.environ.get("FIRST_SEED", "0") == "1",
+                        help="only the first fixed seed of each test")
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "0")) or len(os.sched_getaffinity(0)))
     parser.add_argument("--waves", action="store_true", default=os.environ.get("WAVES", "0") == "1")
     parser.add_argument("--seeds", default=os.environ.get("SEEDS", ""),
                         help="seeds to run instead of each test's own, for example 1000-1039,77")
     args = parser.parse_args()
 
     builds = [b for b in args.builds.split(",") if b]
-    cases = discover(builds, seed_list(args.seeds))
+    cases = discover(builds, seed_list(args.seeds), args.first_seed)
+
+    def matches(case, patterns):
+        return any(
+            fnmatch.fnmatch(case.full_name, p) or fnmatch.fnmatch(case.short_name, p) or p == case.module
+            for p in patterns
+        )
+
     if args.tests:
-        patterns = args.tests.split(",")
-        cases = [
-            c for c in cases
-            if any(fnmatch.fnmatch(c.full_name, p) or fnmatch.fnmatch(c.short_name, p) or p == c.module for p in patterns)
-        ]
+        cases = [c for c in cases if matches(c, args.tests.split(","))]
+    if args.exclude:
+        cases = [c for c in cases if not matches(c, args.exclude.split(","))]
     if not cases:
         print("no test selected")
         print("0 passed, 1 failed")

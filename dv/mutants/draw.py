@@ -25,7 +25,7 @@ TESTS = {
     "regs": "regs/test_regs.*",
     "trace": "trace/test_trace.*",
     "tracker": "tracker/test_tracker.*",
-    "databuf": "test_readshared.*",
+    "databuf": "databuf/test_databuf.*",
     "snoop": "test_readshared.*",
     "top": "test_readshared.*",
 }
@@ -342,8 +342,8 @@ def test_for(unit, relative):
     return TESTS[unit]
 
 
-def draw(control, data, label, exclude):
-    pool = candidates(exclude)
+def draw(control, data, label, exclude, unit=None):
+    pool = [row for row in candidates(exclude) if unit is None or row[0] == unit]
     picked = []
     for kind, total in (("control", control), ("data", data)):
         if not total:
@@ -386,6 +386,7 @@ def write_table(path, rows):
 def main():
     parser = argparse.ArgumentParser(description="Draw the mutant lines and their faults.")
     parser.add_argument("--add", type=int, default=0, help="rows to add to an existing table")
+    parser.add_argument("--units", default="", help="comma-separated units that each get --add rows of their own")
     args = parser.parse_args()
 
     # the first draw is kept, later draws only add rows
@@ -400,13 +401,23 @@ def main():
     last = max((int(row["id"][1:]) for row in rows), default=0)
     # added rows restore the even split of control and data
     count = args.add or COUNT
-    held = sum(row["kind"] == "control" for row in rows)
-    control = min(count, max(0, (len(rows) + count + 1) // 2 - held))
-    if rows:
-        exclude = {(row["file"], code_part(row["old"]).strip()) for row in rows}
-        added = draw(control, count - control, f"after{last}", exclude)
+    exclude = {(row["file"], code_part(row["old"]).strip()) for row in rows}
+    if args.units:
+        if not args.add:
+            parser.error("--units needs --add")
+        added = []
+        for unit in args.units.split(","):
+            own = [row for row in rows if row["unit"] == unit]
+            held = sum(row["kind"] == "control" for row in own)
+            control = min(count, max(0, (len(own) + count + 1) // 2 - held))
+            # a unit with few control lines takes data rows instead
+            available = sum(row[0] == unit and row[3] == "control" for row in candidates(exclude))
+            control = min(control, available)
+            added += draw(control, count - control, f"after{last}/{unit}", exclude, unit)
     else:
-        added = draw(control, count - control, "first", set())
+        held = sum(row["kind"] == "control" for row in rows)
+        control = min(count, max(0, (len(rows) + count + 1) // 2 - held))
+        added = draw(control, count - control, f"after{last}" if rows else "first", exclude)
     for number, row in enumerate(added, last + 1):
         row["id"] = f"M{number:02d}"
         rows.append(row)

@@ -83,6 +83,15 @@ def run_tests(tree, pattern, jobs, timeout):
     return outcome(tree)
 
 
+def elapsed_times(tree):
+    times = {}
+    for line in (tree / "run.log").read_text(errors="replace").splitlines():
+        match = RESULT.match(line)
+        if match:
+            times[match.group(2)] = float(match.group(3))
+    return times
+
+
 def outcome(tree):
     """State of the run and, per test name, True when it passed and None
     when it gave no result without an assertion (a time-out or a crash)."""
@@ -121,7 +130,7 @@ def classify(outcome, baseline):
         return "baseline fails"
     killers = [name for name in passing if verdicts.get(name) is False]
     if killers:
-        return f"killed by {killers[0]}"
+        return f"killed by {','.join(killers)}"
     if any(verdicts.get(name) is None for name in passing):
         return "timeout"
     return "survived"
@@ -131,11 +140,16 @@ def main():
     parser = argparse.ArgumentParser(description="Apply each mutant of the table to a copy of rtl/ and run its test.")
     parser.add_argument("--ids", default="", help="comma-separated row ids (default: rows of the due units)")
     parser.add_argument("--all", action="store_true", help="every row, due or not")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 4) // 4), help="mutants at once")
-    parser.add_argument("--sims", type=int, default=2, help="simulators per mutant")
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "0")) or len(os.sched_getaffinity(0)),
+                        help="mutants at once")
+    parser.add_argument("--sims", type=int, default=1, help="simulators per mutant")
+    parser.add_argument("--tests", default="", help="glob run against every selected row instead of its own test, "
+                        "to find the tests that kill it")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per mutant")
     parser.add_argument("--record", action="store_true", help="write the outcomes to the status column")
+    parser.add_argument("--work", default=str(WORK), help="folder of the copies")
     args = parser.parse_args()
+    work = Path(args.work).resolve()
 
     rows = read_table()
     waived = [row for row in rows if row["waiver"].strip()]
@@ -155,36 +169,52 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    if args.tests:
+        for row in rows:
+            row["test"] = args.tests
+
+    # every model goes through one compiler cache, so a mutant recompiles only the C++ its line changes
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+
     # an unmutated copy runs alongside, since only tests that pass on it can kill
     started = time.monotonic()
-    base_tree = WORK / "base"
+    base_tree = work / "base"
     copy_tree(base_tree)
-    patterns = sorted({row["test"] for row in rows})
+    patterns = sorted({pattern for row in rows for pattern in row["test"].split(",")})
     trees = {}
     statuses = {}
     for row in rows:
-        tree = WORK / row["id"]
+        tree = work / row["id"]
         copy_tree(tree)
         if apply(row, tree):
             trees[row["id"]] = tree
         else:
             statuses[row["id"]] = "line gone"
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs + 1) as pool:
-        baseline_future = pool.submit(run_tests, base_tree, ",".join(patterns), 2 * args.sims, 2 * args.timeout)
+    # mutants of the whole slice build longest, so they start first
+    order = sorted((row for row in rows if row["id"] in trees), key=lambda row: "/" in row["test"])
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        baseline_future = pool.submit(run_tests, base_tree, ",".join(patterns), args.jobs, 2 * args.timeout)
         futures = {
             pool.submit(run_tests, trees[row["id"]], row["test"], args.sims, args.timeout): row
-            for row in rows if row["id"] in trees
+            for row in order
         }
         baseline_state, baseline_verdicts = baseline_future.result()
+        base_times = elapsed_times(base_tree)
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             baseline = (baseline_state, {
-                name: verdict for name, verdict in baseline_verdicts.items() if fnmatch.fnmatch(name, row["test"])
+                name: verdict for name, verdict in baseline_verdicts.items()
+                if any(fnmatch.fnmatch(name, pattern) for pattern in row["test"].split(","))
             })
             statuses[row["id"]] = classify(future.result(), baseline)
+            if statuses[row["id"]].startswith("killed by "):
+                killers = statuses[row["id"]][len("killed by "):].split(",")
+                killers.sort(key=lambda name: base_times.get(name, 0.0))
+                print(f"{row['id']} killers, shortest first: "
+                      + ", ".join(f"{name} {base_times.get(name, 0.0):.1f} s" for name in killers), flush=True)
 
-    return report(statuses, args.record, started)
+    return report(statuses, args.record and not args.tests, started)
 
 
 def listed_survivors():
@@ -202,6 +232,7 @@ def report(statuses, record, started):
         if row["id"] not in statuses:
             continue
         status, _, killer = statuses[row["id"]].partition(" by ")
+        killer = killer.split(",")[0]
         statuses[row["id"]] = status
         waived = status == "survived" and bool(row["waiver"].strip())
         # a listed survivor waits for its test and is reported, not counted

@@ -14,6 +14,8 @@ ROOT = Path(__file__).resolve().parents[3]
 
 LINES = 64
 LINE_BITS = 512
+# cycles a request or a free hid may be waited for before the test fails
+WATCHDOG_CYCLES = 1000
 OPS = ["swap", "add", "and", "or", "xor", "smin", "smax", "umin", "umax", "cas"]
 
 
@@ -217,16 +219,20 @@ class Bench:
                 dut.trk_alu_req_valid.value = 0
                 return waited
             waited += 1
+            assert waited < WATCHDOG_CYCLES, f"request not taken in {WATCHDOG_CYCLES} cycles"
 
     async def send(self, count, gap_chance):
         dut = self.dut
         for _ in range(count):
+            idle = 0
             while True:
                 free_hids = [h for h in range(128) if h not in self.expected]
                 if free_hids and len(self.busy_lines) < LINES - 1 and self.rng.random() >= gap_chance:
                     break
                 dut.trk_alu_req_valid.value = 0
                 await RisingEdge(dut.clk)
+                idle += 1
+                assert idle < WATCHDOG_CYCLES, f"no free hid or line for {WATCHDOG_CYCLES} cycles"
             await self.offer(self.make_request(self.rng.choice(free_hids)))
 
     async def drain(self, limit=2000):

@@ -55,6 +55,11 @@ DB_RELEASE = [("valid", 1), ("line", 6)]
 FILL = [("hid", 8), ("line_valid", 1), ("line", 6), ("data", 512), ("error", 1), ("direct", 1),
         ("direct_cmd", 96)]
 RAS = [("valid", 1), ("kind", 3), ("line_addr", 42), ("info", 24)]
+TAP = [("valid", 1), ("line_addr", 42), ("msg_type", 6), ("point", 2), ("src", 5), ("dst", 5), ("txn_id", 8),
+       ("partition", 3), ("error", 1), ("state_before", 2), ("state_after", 2), ("hash", 32), ("targets", 16),
+       ("hid", 8)]
+TAP_W = sum(width for _, width in TAP)
+TYPE_MEM_AR = 0x2C
 
 
 def merge(old, new, mask):
@@ -229,8 +234,16 @@ class Bench:
     async def monitor(self):
         """Port order checks and the unit's pulses, sampled every cycle."""
         dut = self.dut
+        tap_ar_line = None
         while True:
             await ReadOnly()
+            # the AR record follows its handshake by one cycle
+            if tap_ar_line is not None:
+                tap = unpack(TAP, int(dut.mem_trc_tap.value) & ((1 << TAP_W) - 1))
+                assert tap["valid"] and tap["line_addr"] == tap_ar_line, f"no AR record of line {tap_ar_line:#x}"
+                assert (tap["msg_type"], tap["point"], tap["src"], tap["dst"], tap["error"]) == \
+                    (TYPE_MEM_AR, 3, 17, 18, 0), f"AR record of line {tap_ar_line:#x}: {tap}"
+            tap_ar_line = None
             if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
                 line = self.write_open.pop(int(dut.m_axi_bid.value))
                 self.b_lines.append((self.cycle, line))
@@ -238,6 +251,7 @@ class Bench:
                 line = int(dut.m_axi_araddr.value) // LINE_BYTES
                 assert line not in self.write_open.values(), f"read of line {line:#x} with a write in flight"
                 self.ar_lines.append((self.cycle, line))
+                tap_ar_line = line
                 self.ar_reads.append((int(dut.m_axi_arid.value), line))
                 self.reads_out += 1
             if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value):
@@ -301,6 +315,8 @@ class Bench:
         if release:
             assert db_line in self.releases, f"buffer line {db_line} not released"
             self.releases.remove(db_line)
+        else:
+            assert db_line not in self.releases, f"buffer line {db_line} released by a write that keeps it"
         del self.buffer_lines[db_line]
         self.free_db_lines.append(db_line)
         self.free_hids.append(hid)
@@ -328,6 +344,7 @@ class Bench:
         for _ in range(cycles):
             await RisingEdge(self.dut.clk)
         assert not self.write_open, "writes without a B response"
+        assert not self.releases, f"buffer lines {self.releases} released without their write"
         expected = sorted(self.model.events)
         seen = sorted((ras["kind"], ras["line_addr"]) for ras in self.ras)
         assert seen == expected, f"ras events {seen}, expected {expected}"

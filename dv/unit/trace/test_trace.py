@@ -860,6 +860,44 @@ async def match_trigger_freezes(dut):
 
 
 @cocotb.test()
+async def trigger_after_count_limit(dut):
+    """With TRACE_PRE at its largest value, a match still triggers after more records than the
+    13-bit count holds have been written since the start."""
+    bench = Bench(dut, cocotb.RANDOM_SEED + 10)
+    await bench.reset()
+    rng = bench.rng
+    lines = [rng.getrandbits(42) for _ in range(4)]
+    trigger_line = rng.getrandbits(42)
+    while trigger_line in lines:
+        trigger_line = rng.getrandbits(42)
+    await bench.write(PRE, 0x1FFF)
+    await bench.write(POST, 20)
+    await bench.write(TRIGGER_ADDR_LO, (trigger_line & ((1 << 26) - 1)) << 6)
+    await bench.write(TRIGGER_ADDR_HI, trigger_line >> 26)
+    await bench.write(TRIGGER_MASK_LO, 0xFFFFFFC0)
+    await bench.write(TRIGGER_MASK_HI, 0xFFFF)
+    await bench.write(TRIGGER_CTRL, 1)
+    await bench.start()
+
+    # two records a cycle, so the count passes 8,191 after about 4,100 cycles
+    for cycle in range(4300):
+        bench.taps[TAP_REQ] = bench.random_tap(TAP_REQ, lines)
+        bench.taps[TAP_MEM_AR] = bench.random_tap(TAP_MEM_AR, lines)
+        if cycle == 4200:
+            bench.taps[TAP_MEM_AR]["line_addr"] = trigger_line
+        await bench.clocks(1)
+    await bench.clocks(20)
+
+    assert await bench.read(DROPS) == 0, "records dropped at two a cycle"
+    status = await bench.read(STATUS)
+    assert status & 0b110 == 0b110, f"status {status:#x}: the match after the count limit did not trigger"
+    trigger_at = next(i for i, r in enumerate(bench.stream()) if r["line_addr"] == trigger_line)
+    assert trigger_at > 0x1FFF
+    position = await bench.read(POSITION)
+    assert (position >> 16) & 0xFFF == trigger_at % RECORDS, "TRIGGER_INDEX"
+
+
+@cocotb.test()
 async def register_trigger_and_zero_post(dut):
     """A TRIGGER write triggers at once, and a TRACE_POST of 0 freezes at the trigger."""
     bench = Bench(dut, cocotb.RANDOM_SEED + 6)

@@ -49,17 +49,35 @@ APB4. The design is SystemVerilog, one clock of 333 MHz and one reset.
 
 ## Running
 
-`make lint test elab` is the test command. CI (`.ci/run`) installs the
-Python packages into `build/venv`, runs it and then `make mutants`. Verilator 5.052,
-slang and Yosys with read_slang must be on PATH, and `make formal` also needs
-SymbiYosys (`sby`) with the yices and bitwuzla solvers.
+The test command is `make lint test elab formal mutants`. CI (`.ci/run`)
+installs ccache and the Python packages into `build/venv`, calls these five
+targets one at a time, runs every step even after one fails, and ends with the
+`N passed, N failed` line summed over the steps. Verilator 5.052, slang and
+Yosys with read_slang must be on PATH, and `make formal` also needs
+SymbiYosys (`sby`) with the yices and bitwuzla solvers. The generated C++ of every simulation
+model goes through ccache (cache in `build/ccache`), which lets the mutant
+copies reuse every object file that their line leaves unchanged.
+
+`make test` runs the first fixed seed of every unit and top-level test on
+each of its builds, found from the test modules, so a new test joins CI
+without a list. The full regression is `make regress`, which must pass before
+a change to the RTL lands. It adds what CI leaves out:
+
+- the further seeds of `test_random` (3917, 5641 and 7723 of every test, on
+  both builds) and its `EXTRA_SEEDS` (1000007 of `RandomHotLines`);
+- the reduced build's runs of the four target tests
+  (`test_perf_throughput.Throughput`, `test_perf_admission.Flood`,
+  `test_second_review.SharesUnderWeights` and
+  `test_trace_drops.TraceZeroDropHotLine`), which CI runs on the default
+  build only.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint_waivers.vlt` with reasons |
-| `make test` | every unit and top-level test on fixed seeds, from random initial state with assertions on; ends with `N passed, N failed` |
+| `make test` | the first fixed seed of every unit and top-level test, from random initial state with assertions on, the four target tests on the default build only; ends with `N passed, N failed` |
+| `make regress` | every fixed seed of every test on every build it names, outside CI, before a change to the RTL lands |
 | `make elab` | Yosys read_slang of both builds, failing on a latch, a loop, an undriven or a multiply driven net |
-| `make mutants` | the due rows of the mutation table; CI runs it after the three above |
+| `make mutants` | every row of the mutation table, each against the one test that kills it soonest; CI runs it after the three above |
 | `make model` | both rumur models, outside CI (installs rumur) |
 | `make formal` | SymbiYosys proofs of the FIFO, the arbiters, SECDED, the credit arbiter, the wait order and the tracker pools (`formal/`), one line per proof, ending with `N passed, N failed` (kinds, depths and times in `doc/microarchitecture.rst`) |
 | `make soak` | `test_random` over many more seeds, outside CI (seed ranges in `dv/README.rst`) |
@@ -77,19 +95,20 @@ registers run at the top level. What is measured:
 | Result | Figure | Measured by |
 |---|---|---|
 | Decision-table rows of every cluster request (ReadShared, ReadExclusive, Upgrade won and lost, WriteBack voluntary, stale, forced, refused and standing in, CleanEvict, every atomic operation at 32 and 64 bits in four line states), direct transfer and the corner cases | pass on both builds | `make test`, `test_readshared`, `test_exclusive`, `test_writeback`, `test_atomic`, `test_forward`, `test_corner`, `test_cases` |
-| Random loads, stores and atomics with clean and silent evictions, hot and evicting sets, partitions, values checked against the golden history and the four invariants checked every cycle | pass on both builds, four or five fixed seeds each; 44 to 50 further seeds per test and build, half with drawn pacing, latency and mix, found no design fault | `make test`, `test_random`; `make soak` |
+| Random loads, stores and atomics with clean and silent evictions, hot and evicting sets, partitions, values checked against the golden history and the four invariants checked every cycle | pass on both builds, four or five fixed seeds each; 44 to 50 further seeds per test and build, half with drawn pacing, latency and mix, found no design fault | `make regress`, `test_random`; `make soak` |
 | Cycle counts the interface states (reset release and assertion, APB wait states, irq, RAS COUNT saturation and clearing, W beats without strobes, REQ hold for I/O, Retry queue, acceptance and trace timestamps, activity window, credit for a requester ahead, RSP out shares, trace markers, drops, wrap-around and snapshot, memory ID limits) | pass on both builds | `make test`, `test_cycles` |
 | Partitions, memory errors and the poison table, SECDED single and double errors | pass on both builds | `make test`, `test_partitions`, `test_memory`, `test_secded` |
 | I/O port (WriteUnique merges, bursts, per-ID order, B after the memory B, errors, backpressure, I/O and cluster requests on the same lines), registers and header, RAS log and interrupt, reset on every port | pass on both builds except the tests listed in `dv/known_issues.txt` | `make test`, `test_io_port`, `test_io_race`, `test_registers`, `test_ras`, `test_ras_filter`, `test_reset`, `test_review_directed` |
 | Trace filters, trigger and freeze, snapshot, markers and drops, and each line's serialization rebuilt by the three passes against the model | pass on both builds | `make test`, `test_trace`, `test_trace_controls`, `test_trace_drops` |
 | Throughput, 16 clusters, 50-cycle memory, each request type within two points of the mix (target 0.9) | 0.957 accepted requests per cycle on the default build (ReadShared 49.8%, ReadExclusive 20.3%, Upgrade 10.1%, WriteBack 9.9%, CleanEvict 9.9%), 0.450 on the reduced build | `make test`, `test_perf_throughput.Throughput` |
 | Partition 0 beside clusters 8 to 15 in partition 1 capped at 4 shared trackers and at full load, against partition 0 alone (target at least 95% of it, and no refusal of partition 0 for running ahead) | 0.335 against 0.792 accepted requests per cycle (42%) on the default build, 0.272 against 0.391 (70%) on the reduced build; no refusal of partition 0 shown to be for running ahead | `make test`, `test_perf_throughput.ThroughputCappedPartition` |
-| Flood, worst victim request from its first Retry to its acceptance (target 64 cycles) | 45 cycles on the default build over 1,061 refused victim requests in the stated traffic and five seeds of victims sending bursts of four; 425 cycles on the reduced build | `make test`, `test_perf_admission.Flood`, `test_perf_admission.FloodBurst` |
+| Flood, worst victim request from its first Retry to its acceptance (target 64 cycles) | 45 cycles on the default build over 1,061 refused victim requests in the stated traffic and five seeds of victims sending bursts of four; 425 cycles on the reduced build | `make test` (default build), `make regress` (reduced build), `test_perf_admission.Flood`, `test_perf_admission.FloodBurst` |
 | Shares under weights 8, 4, 2 and 1 (target within 10%) | within 10% on the default build (worst cluster 4.0% under its share) at 0.551 accepted requests per cycle, a weight-1 cluster at 1.87/60 against 1/60 on the reduced build | `make test`, `test_second_review.SharesUnderWeights` |
 | Dropped trace records, single-line filter on a hot line at full load, 20,000 cycles (target 0) | 0 on both builds | `make test`, `test_trace_drops.TraceZeroDropHotLine` |
 | Protocol models, the pipeline model with the filter's direct S3 write | no error in the three configurations, each within five minutes, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
 | Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order and the tracker pools | 11 of 11 pass, the pool bounded to depth 6 and the others unbounded, in 2 min 50 s on the shared machine and 3 min 22 s on two cores | `make formal` |
-| Mutants of the due units | 26 of 28 killed, M18 waived as equivalent, M22 listed as a survivor | `make mutants` |
+| Mutants of all twelve units, each against the test that kills it soonest | 51 of 52 killed, M18 waived as equivalent | `make mutants` |
+| CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, on an eight-core machine whose load average stayed between 27 and 54 (mean 36) from other work | 3,220 s in all: `make test` 2,326 s (635 s of it model builds, 480 passed and 9 known failures), `make mutants` 691 s (52 rows), `make elab` 152 s, `make lint` 42 s | `.ci/run` |
 | Full-size synthesis at 3.0 ns, slow corner, data pins | 787,713 cells, every endpoint met, worst slack 160.0 ps (data buffer); units changed later each meet 3.0 ns alone (table in `doc/microarchitecture.rst`) | `make synth`, `make synth-unit` |
 | Reduced build after synthesis | 604,573 cells, every endpoint met, so `make pnr` runs unit by unit | `make synth-small` |
 
@@ -173,7 +192,6 @@ those tests:
   the record names only its burst's first line, nor that a CreditReturn was
   deleted, because nothing answers it. The mutation check of
   `test_trace.TraceMixed` leaves both kinds out.
-- Mutant M22 survives its test (`dv/mutants/survivors.txt`).
 - The rumur models bound each check by a request budget and leave out the
   I/O port, more than one partition, exact virtual time, buffer capacity,
   memory errors, SECDED, trace, registers and reset.
