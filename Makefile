@@ -116,6 +116,23 @@ synth-unit:
 	grep -E 'cells$$' $(UNIT_WORK)/reports/$(UNIT_BASE)/synth_stat.txt | tail -1
 	test -s $(UNIT_WORK)/reports/$(UNIT_BASE)/endpoints.txt
 
+# generic gates and flops of one module of the full-size build, flat, before
+# technology mapping, with the macros as black boxes; quicker than synth-unit
+# for comparing two versions of a unit, for example
+# make generic-stat UNIT=mhn_data_buffer
+GENERIC_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeregfile_64x64 \
+	fakeregfile_128x64 fakeregfile_32x46
+GENERIC_DIR = build/generic
+
+.PHONY: generic-stat
+generic-stat:
+	@mkdir -p $(GENERIC_DIR)
+	env TMPDIR=/tmp yosys -q -l $(GENERIC_DIR)/$(UNIT).log -p " \
+		$(foreach m,$(GENERIC_MACROS),read_liberty -lib $(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib;) \
+		read_slang -DSYNTHESIS -f $(RTL_default) --top $(UNIT); hierarchy -top $(UNIT); \
+		synth -top $(UNIT) -flatten; tee -q -o $(GENERIC_DIR)/$(UNIT).txt stat"
+	grep -E 'cells$$|DFF|fake' $(GENERIC_DIR)/$(UNIT).txt
+
 # The reduced build is far past 40,000 cells after synthesis (make
 # synth-small, figure in the README), so each unit is laid out on its own from
 # the same configuration and SDC.

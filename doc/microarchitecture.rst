@@ -531,11 +531,12 @@ ALU results and I/O lines.
    * - W1
      - The bytes to write and to keep, from the line's mask or, when W2
        holds the same line, from W2's result. A merge read of the RAM is
-       issued when both are non-zero.
+       issued when both are non-zero. When W2 writes the same line, its
+       bytes are merged into W1's word here, because the RAM read of this
+       cycle returns the word before that write.
    * - W2
-     - Byte merge over the RAM word, or over the word W2 wrote in the
-       previous cycle when that was the same line, because the RAM returns
-       the old word then. RAM write, mask and error update.
+     - Byte merge over the RAM word, under the bytes of its own write and of
+       any write merged in W1. RAM write, mask and error update.
 
 Data from a cluster and from memory is written under the mask, so it fills
 only the bytes that are not yet valid. A partial WriteUnique therefore keeps
@@ -551,6 +552,92 @@ DAT out takes commands from the tracker table and direct fills from W2 in
 turn, reads the line in O1 and queues the message in O2 (three entries). A
 direct fill that arrives while the port and its queue are empty goes straight
 to the queue without a line. A command may release its line after the send.
+
+Area
+~~~~
+
+The figures in this section are generic gates and flops from ``make
+generic-stat UNIT=<module>`` on the full-size build: Yosys ``synth -flatten``
+before technology mapping, with the macros as black boxes. They compare
+versions of the RTL and do not predict ASAP7 cells. An enabled flop, for
+example, is one generic cell and a flop and a multiplexer in ASAP7. A
+submodule synthesized alone keeps outputs and logic that the whole unit
+removes, so the module rows do not add up to the unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 12 46
+
+   * - Module
+     - Generic cells
+     - Flops
+     - Main structures
+   * - ``mhn_data_buffer``
+     - 45,870
+     - 8,839
+     - The modules below, the read port and eight ``fakeregfile_64x64``
+   * - ``mhn_db_lines``
+     - 16,356
+     - 4,938
+     - Bookkeeping per line, free-line search, DAT in match
+   * - ``mhn_db_write``
+     - 15,633
+     - 1,875
+     - D1, W0 to W2, merge, events
+   * - ``mhn_db_dat_out``
+     - 6,417
+     - 2,218
+     - O1, O2, direct and output queues, tap
+
+The structures, with their flop bits counted from the RTL:
+
+* Bookkeeping per line holds most of the flops. Each line keeps 77 bits
+  (64-bit byte mask, 8-bit home id and five flags), 4,928 in all, and
+  compares five releases, three reservations, three binds, the fill, the DAT
+  in landing and the W2 update with its own index. The DAT in match compares
+  the home id of all 64 lines.
+* The byte mask and error flag are read through two 64-way selections of 65
+  bits, one in W1 for the merge decision and one at the read port for the
+  read data. A client read can be granted while W1 holds a write that needs
+  no merge read, so both are needed in one cycle and they are not shared.
+* The merge path holds the DAT in word in D1 and the written word in W1 and
+  W2 (512 bits each), chooses W0's word from four sources and merges bytes
+  twice, once in W1 for a write that follows W2 on the same line and once in
+  W2 over the RAM word.
+* The read data is one RAM word, which goes to the memory master, the ALU,
+  the I/O slave and O2 without a copy. The read port itself adds a 4-way
+  arbiter, the line select and the 65-bit mask and error register.
+* DAT out staging is three 550-bit entries of the output queue, the O2
+  command, four direct commands, the selects in front of the queue (RAM word
+  or immediate, O2 or bypass) and the 32-bit hash of the sent word.
+* The free-line search is four 16-line priority encoders and the ranking of
+  the fill and three reservations, and the two free counts are 64-bit
+  population counts.
+
+A write that follows W2 on the same line takes W2's bytes in W1, as above.
+The alternative, keeping the word that W2 wrote in a 512-bit register and
+merging over it in W2 instead of over the RAM word, costs that register and a
+512-bit select. The table compares the two designs by ``make generic-stat``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Module
+     - Cells, register
+     - Cells, W1 merge
+     - Flops, register
+     - Flops, W1 merge
+   * - ``mhn_data_buffer``
+     - 46,131
+     - 45,870
+     - 9,351
+     - 8,839
+   * - ``mhn_db_write``
+     - 16,154
+     - 15,633
+     - 2,387
+     - 1,875
 
 Memory master
 -------------
@@ -760,6 +847,29 @@ the cycle after the trigger. The tracker passes the matching entries two per
 cycle, and the trace writes each pair into a 1R1W store of rows of two
 entries and sets their bits in the match vector. SNAP_VALID is set when the
 debug read has answered and the last pair has arrived.
+
+Line copies
+~~~~~~~~~~~
+
+The five copies of the line table cannot be fewer while each query reads its
+own, because all five queries can be asked in one cycle: RSP in carries two
+responses in one beat, DAT in is taken in every cycle, and RSP out and DAT out
+are ports of their own. No unit passes the line with these messages today.
+RSP in and DAT in carry only the home txn_id. The tracker table sends the RSP
+out and DAT out messages, but it reads a line only for its filter lookup,
+snoop, memory read and memory write requests, each from a copy of its request
+table of its own. Passing the line with RSP out and DAT out would add two
+such copies there, as well as 42 bits to every entry between the tracker
+table and the port (the ingress completion queue, and the data buffer's O2
+register, direct queue and output queue), and a direct fill would need the
+line from the memory master's read context. The copies would move rather than
+go, so they are kept.
+
+``make generic-stat UNIT=mhn_trace_info`` gives 50,957 generic cells, 1,654
+flops and 20 ``fakeregfile_32x46``. The copies are the macros. The cells are
+in the table of partition, states and given bit (136 entries of 8 bits), its
+ten lookups (the nine taps that name a transaction and the memory write
+note) and the slot line reads.
 
 RAM mapping
 -----------

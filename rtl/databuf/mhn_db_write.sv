@@ -94,20 +94,21 @@ module mhn_db_write
   logic w1_error_valid;
   logic [MASK_W-1:0] w1_write_bytes;
   logic [MASK_W-1:0] w1_keep_bytes;
+  logic w1_forward;
+  logic [MASK_W-1:0] w1_data_bytes;
+  logic [DATA_W-1:0] w1_data;
 
   // w2, whose mask and error fields are replaced by the merged ones
   logic w2_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */
   write_op_t w2_op_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [MASK_W-1:0] w2_write_bytes_q;
+  logic w2_write_q;
+  logic [MASK_W-1:0] w2_data_bytes_q;
   logic [MASK_W-1:0] w2_mask_q;
   logic w2_error_q;
-  logic w2_forward_q;
-  logic [DATA_W-1:0] w2_base;
   logic [DATA_W-1:0] w2_data;
   logic w2_write;
-  logic [DATA_W-1:0] last_write_data_q;
 
   db_fill_t fill_event_q;
   hid_event_t dat_in_event_q;
@@ -268,14 +269,18 @@ module mhn_db_write
     w1_keep_bytes  = w1_mask_valid & ~w1_write_bytes;
   end
 
+  // The ram returns the old word when w2 writes the line that w1 reads in
+  // the same cycle, so w1 takes the bytes that w2 writes from w2's own word.
+  assign w1_forward = w2_write && (w2_op_q.line == w1_op_q.line);
+  assign w1_data_bytes = w1_forward ? (w1_write_bytes | w2_data_bytes_q) : w1_write_bytes;
+  assign w1_data = byte_select(w1_write_bytes, w1_op_q.data, w2_data);
+
   assign merge_read = w1_valid_q && (w1_write_bytes != '0) && (w1_keep_bytes != '0);
   assign merge_read_line = w1_op_q.line;
   assign w1_valid = w1_valid_q;
   assign w1_line = w1_op_q.line;
 
   // w2: merge and write
-  // The ram returns the old word when w2 writes the line that w1 reads in
-  // the same cycle, so that case takes the written word from a register.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w2_valid_q <= 1'b0;
@@ -287,22 +292,16 @@ module mhn_db_write
   always_ff @(posedge clk) begin
     if (w1_valid_q) begin
       w2_op_q <= w1_op_q;
-      w2_write_bytes_q <= w1_write_bytes;
+      w2_op_q.data <= w1_data;
+      w2_write_q <= w1_write_bytes != '0;
+      w2_data_bytes_q <= w1_data_bytes;
       w2_mask_q <= w1_mask_valid | w1_op_q.mask;
       w2_error_q <= w1_error_valid || w1_op_q.error;
-      w2_forward_q <= w2_write && (w2_op_q.line == w1_op_q.line);
     end
   end
 
-  assign w2_base  = w2_forward_q ? last_write_data_q : ram_read_data;
-  assign w2_data  = byte_select(w2_write_bytes_q, w2_op_q.data, w2_base);
-  assign w2_write = w2_valid_q && (w2_write_bytes_q != '0);
-
-  always_ff @(posedge clk) begin
-    if (w2_write) begin
-      last_write_data_q <= w2_data;
-    end
-  end
+  assign w2_data = byte_select(w2_data_bytes_q, w2_op_q.data, ram_read_data);
+  assign w2_write = w2_valid_q && w2_write_q;
 
   assign ram_write = w2_write;
   assign ram_write_line = w2_op_q.line;

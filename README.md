@@ -84,6 +84,7 @@ a change to the RTL lands. It adds what CI leaves out:
 | `make synth` | ASAP7 synthesis of the full size with the OpenROAD flow (`$FLOW_HOME`), then OpenSTA (`sta`) times data pins at the slow corner and `syn/units.sh` prints cells, macros and worst slack per unit, outside CI |
 | `make synth-small` | the same for the reduced build |
 | `make synth-unit UNIT=<module>` | one unit of the full size alone, flat, from the same configuration and SDC |
+| `make generic-stat UNIT=<module>` | Yosys generic gates and flops of one module of the full size, flat, macros as black boxes, for comparing two versions of a unit |
 | `make pnr` | layout of the reduced build unit by unit (`make pnr-<module>`), because it is past 40,000 cells, outside CI |
 
 ## Status
