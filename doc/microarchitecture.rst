@@ -280,7 +280,7 @@ not on its line.
    * - Module
      - Contents
    * - ``mhn_trk_cam``
-     - Line addresses and chain links of every entry, the three CAM searches,
+     - Line addresses and chain links of every entry, the two CAM searches,
        the I2 result and link, slot insertion and removal from the head.
    * - ``mhn_trk_entry``
      - One tracker: request fields, lookup state, decision, progress flags,
@@ -307,10 +307,14 @@ Chains
 
 A chain is a singly linked list in accept order. Every entry has a valid bit,
 its line, a next pointer and head and tail flags, and the head is the line's
-active transaction or slot. Three CAM searches compare a line with every
-entry: the ingress search in I1, the search for a new slot (shared with the
-snapshot, which waits for a free cycle), and the rule 5 search for waiting
-WriteBacks.
+active transaction or slot. Two CAM searches compare a line with every
+entry. The ingress search runs in I1. The second search port serves, in this
+order, the search for a new slot, the snapshot and the rule 5 search for
+waiting WriteBacks. A snapshot waits for a cycle without a slot create. The
+rule 5 search is made in S1 of the snoop unit, and S1 holds its snoop for a
+cycle, taking no new request at S0, whenever a slot create or a snapshot has
+the port. The search then answers in the cycle after it is taken and is still
+two cycles before the snoop can first be presented on SNP.
 
 The I1 search is registered into the I2 result from the chain flags as they
 will stand after the cycle's removal, slot insertion and allocation, and the
@@ -454,6 +458,47 @@ matching entries are then taken per cycle, in home txn_id order with trackers
 before slots, and passed on ``trk_trc_snap`` as they stand in that cycle.
 ``done`` marks the last pair, or the cycle after a search that matched
 nothing.
+
+Snoop unit
+----------
+
+The snoop unit takes one snoop per cycle from the tracker table or the
+back-invalidation engine in S0, makes the rule 5 search in S1, and in S2
+writes the targets still to answer into the acknowledgment table and pushes
+the message into a four-entry queue in front of SNP. S1 holds for a cycle
+while the tracker table's search port is taken (see Chains).
+
+The acknowledgment table has one entry per home id, 136 at full size. An
+entry keeps the pending vector, the in-flight and snooped flags, the data
+flags that the tracker table reads as status, a two-bit kind and an
+owner-valid flag. The kind says what an answer means.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Kind
+     - Snoop
+   * - Invalidate
+     - Invalidate, answered by InvAck or a forced WriteBack.
+   * - FwdExclusive
+     - FwdExclusive, whose FwdAck brings no data to the home.
+   * - FwdShared
+     - FwdShared to a cluster, whose dirty FwdAck brings the home copy.
+   * - FwdShared to the home
+     - FwdShared for a ReadOnce, whose clean and dirty FwdAcks both bring
+       the data.
+
+The owner of an E line is not kept. A snoop with an owner has that owner as
+its only target, so a pending bit of such a snoop belongs to the owner, and a
+forced WriteBack that clears it brings the owner's data. The checker asserts
+at S0 that an owner-valid snoop targets only its owner and that only a
+FwdShared goes to the home.
+
+Three reads select one entry each, one for each RSP in lane and one for the
+WriteBack classification in I2. A lane reads the pending vector and the kind,
+and the classification reads the pending vector, the kind and the owner-valid
+flag.
 
 Snoop-filter pipeline
 ---------------------
@@ -1168,6 +1213,65 @@ input through the victim choice to the ``sf_bi_evict`` output. In the slice
 the way masks come straight from register flops and the back-invalidation
 engine registers the eviction after a slot decode, so most of the 1.8 ns of
 port delay is returned to this path there.
+
+Rule 5 search and acknowledgment table
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rule 5 search was moved onto the second CAM search port of
+``mhn_trk_cam`` (see Chains), and the acknowledgment table of the snoop unit
+was reduced to the kind and owner-valid flag (see Snoop unit). Each module
+below was synthesized alone by ``make synth-unit UNIT=<module>`` before and
+after its change. The snoop unit's first row already has the S1 hold of the
+shared search port. The tracker table as a whole was synthesized only before
+the change, so its saving is seen in ``mhn_trk_cam``, which holds the whole
+search.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 16 12 18 20
+
+   * - Module
+     - RTL
+     - Cells
+     - Flops
+     - Worst setup slack (ps)
+     - Failing endpoints
+   * - ``mhn_tracker_table``
+     - before
+     - 218,624
+     - 24,473
+     - 885.4
+     - 0
+   * - ``mhn_trk_cam``
+     - before
+     - 70,489
+     - 7,764
+     - 422.0
+     - 0
+   * - ``mhn_trk_cam``
+     - after
+     - 67,208
+     - 7,764
+     - 404.3
+     - 0
+   * - ``mhn_snoop``
+     - before
+     - 42,278
+     - 4,728
+     - 421.3
+     - 0
+   * - ``mhn_snoop``
+     - after
+     - 35,488
+     - 4,048
+     - 398.8
+     - 0
+
+The worst path of ``mhn_trk_cam`` alone ends at the ``head_next`` outputs,
+which carry 900 ps of output delay, both before and after. The worst path of
+``mhn_snoop`` alone is the WriteBack classification from
+``ing_snp_inv_query_i2`` through the table read to ``snp_ing_inv_data_i2``,
+an input to output path that carries both port delays of the SDC.
 
 Reduced build
 ~~~~~~~~~~~~~

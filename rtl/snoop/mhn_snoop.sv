@@ -15,6 +15,7 @@ module mhn_snoop
 
     // waiting writebacks
     output wb_pull_search_t snp_trk_pull,
+    input logic trk_snp_pull_taken,
     input logic [CLUSTERS-1:0] trk_snp_pulled,
 
     // snp port
@@ -57,6 +58,7 @@ module mhn_snoop
   snoop_req_t request_s0;
 
   logic s1_valid_q;
+  logic s1_hold;
   snoop_req_t s1_request_q;
   logic s2_valid_q;
   snoop_req_t s2_request_q;
@@ -78,7 +80,7 @@ module mhn_snoop
 
   // request arbitration, one snoop per cycle
   // A request is taken only when the queue has room for it and for the two
-  // snoops still in the search, because the search stages never stall.
+  // snoops still in the search, because S2 never stalls.
   assign source_request = {bi_snp_req_valid, trk_snp_req_valid};
   assign queue_claimed = (QUEUE_COUNT_W + 1)'(queue_count) + (QUEUE_COUNT_W + 1)'(s1_valid_q) +
       (QUEUE_COUNT_W + 1)'(s2_valid_q);
@@ -96,9 +98,12 @@ module mhn_snoop
       .grant_valid(source_grant_valid)
   );
 
-  assign accept_s0 = source_grant_valid && queue_room;
-  assign snp_trk_req_ready = queue_room && source_grant[0];
-  assign snp_bi_req_ready = queue_room && source_grant[1];
+  // S1 holds while the tracker table's search port is taken by a slot
+  // create or a snapshot, and S0 then takes nothing
+  assign s1_hold = s1_valid_q && !trk_snp_pull_taken;
+  assign accept_s0 = source_grant_valid && queue_room && !s1_hold;
+  assign snp_trk_req_ready = queue_room && !s1_hold && source_grant[0];
+  assign snp_bi_req_ready = queue_room && !s1_hold && source_grant[1];
   assign request_s0 = source_grant_index ? bi_snp_req : trk_snp_req;
 
   // search stages
@@ -107,8 +112,8 @@ module mhn_snoop
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= accept_s0;
-      s2_valid_q <= s1_valid_q;
+      s1_valid_q <= accept_s0 || s1_hold;
+      s2_valid_q <= s1_valid_q && trk_snp_pull_taken;
     end
   end
 
@@ -116,12 +121,12 @@ module mhn_snoop
     if (accept_s0) begin
       s1_request_q <= request_s0;
     end
-    if (s1_valid_q) begin
+    if (s1_valid_q && trk_snp_pull_taken) begin
       s2_request_q <= s1_request_q;
     end
   end
 
-  // rule 5 search of the chain, answered in the next cycle
+  // rule 5 search of the chain, answered in the cycle after it is taken
   always_comb begin
     snp_trk_pull = '0;
     snp_trk_pull.valid = s1_valid_q;
@@ -141,10 +146,12 @@ module mhn_snoop
     commit_s2.hid = s2_request_q.hid;
     commit_s2.line_addr = s2_request_q.line_addr;
     commit_s2.pending = send_targets_s2;
-    commit_s2.opcode = s2_request_q.opcode;
-    commit_s2.fwd_home = s2_request_q.fwd_home;
-    commit_s2.owner_valid = s2_request_q.owner_valid;
-    commit_s2.owner = s2_request_q.owner;
+    case (s2_request_q.opcode)
+      SNP_INVALIDATE: commit_s2.kind = ACK_INVALIDATE;
+      SNP_FWD_EXCLUSIVE: commit_s2.kind = ACK_FWD_EXCLUSIVE;
+      default: commit_s2.kind = s2_request_q.fwd_home ? ACK_FWD_HOME : ACK_FWD_SHARED;
+    endcase
+    commit_s2.owner_valid  = s2_request_q.owner_valid;
     commit_s2.data_pending = s2_request_q.owner_valid && trk_snp_pulled[s2_request_q.owner];
   end
 

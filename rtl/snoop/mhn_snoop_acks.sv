@@ -56,12 +56,11 @@ module mhn_snoop_acks
   logic [1:0] lane_error;
 
   logic [CLUSTERS-1:0] query_entry_pending;
-  snp_op_e query_entry_opcode;
+  ack_kind_e query_entry_kind;
   logic query_commit_hit;
   logic query_cleared;
   logic query_pending;
   logic query_owner_valid;
-  logic [CLUSTER_W-1:0] query_owner;
 
   ras_event_t [RSP_IN_LANES-1:0] lane_ras;
 
@@ -103,7 +102,7 @@ module mhn_snoop_acks
           (lane_opcode_q[lane] == RSPI_FWD_ACK_CLEAN) ||
           (lane_opcode_q[lane] == RSPI_FWD_ACK_DIRTY) || (lane_opcode_q[lane] == RSPI_FWD_ACK_MISS);
       lane_kind_ok[lane] = (lane_opcode_q[lane] == RSPI_INV_ACK) ==
-          (lane_entry[lane].opcode == SNP_INVALIDATE);
+          (lane_entry[lane].kind == ACK_INVALIDATE);
       lane_bit_set[lane] = lane_index[lane].known && lane_entry[lane].pending[lane_src_q[lane]];
     end
 
@@ -115,9 +114,8 @@ module mhn_snoop_acks
     for (int lane = 0; lane < 2; lane++) begin
       lane_fwd_data[lane] = lane_ack[lane] &&
           (((lane_opcode_q[lane] == RSPI_FWD_ACK_DIRTY) &&
-            (lane_entry[lane].opcode == SNP_FWD_SHARED)) ||
-           (lane_entry[lane].fwd_home && ((lane_opcode_q[lane] == RSPI_FWD_ACK_CLEAN) ||
-                                          (lane_opcode_q[lane] == RSPI_FWD_ACK_DIRTY))));
+            ((lane_entry[lane].kind == ACK_FWD_SHARED) || (lane_entry[lane].kind == ACK_FWD_HOME))) ||
+           ((lane_opcode_q[lane] == RSPI_FWD_ACK_CLEAN) && (lane_entry[lane].kind == ACK_FWD_HOME)));
       lane_compack[lane] = lane_valid_q[lane] && (lane_opcode_q[lane] == RSPI_COMP_ACK) &&
           lane_index[lane].known && (32'(lane_index[lane].index) < TRACKERS);
       lane_error[lane] = lane_valid_q[lane] && !lane_ack[lane] && !lane_compack[lane];
@@ -149,10 +147,8 @@ module mhn_snoop_acks
         base.pending = commit.pending;
         base.snooped = 1'b1;
         base.data_pending = commit.data_pending;
-        base.opcode = commit.opcode;
-        base.fwd_home = commit.fwd_home;
+        base.kind = commit.kind;
         base.owner_valid = commit.owner_valid;
-        base.owner = commit.owner;
       end
 
       forced_hit = ing_snp_forced_wb_i2.valid && forced_index.known &&
@@ -183,7 +179,7 @@ module mhn_snoop_acks
       // expects data only if none has arrived for this snoop.
       data_set = (trk_snp_expect_data.valid && expect_index.known &&
                   (expect_index.index == INDEX)) ||
-          (forced_hit && base.owner_valid && (base.owner == ing_snp_forced_wb_i2.cluster)) ||
+          (forced_hit && base.owner_valid) ||
           (fwd_data_set && !base.data_from_cluster && !dat_in_hit);
       entry_next.data_pending = (base.data_pending && !dat_in_hit) || data_set;
       entry_next.data_from_cluster = base.data_from_cluster || dat_in_hit;
@@ -227,7 +223,7 @@ module mhn_snoop_acks
 
   // writeback classification, with this cycle's clears and commit applied
   assign query_entry_pending = entry_q[query_index.index].pending;
-  assign query_entry_opcode = entry_q[query_index.index].opcode;
+  assign query_entry_kind = entry_q[query_index.index].kind;
   assign query_commit_hit = commit.valid && commit_index.known &&
       (commit_index.index == query_index.index);
 
@@ -242,20 +238,17 @@ module mhn_snoop_acks
 
     if (query_commit_hit) begin
       query_pending = commit.pending[ing_snp_inv_query_i2.cluster] &&
-          (commit.opcode == SNP_INVALIDATE);
+          (commit.kind == ACK_INVALIDATE);
       query_owner_valid = commit.owner_valid;
-      query_owner = commit.owner;
     end else begin
       query_pending = query_entry_pending[ing_snp_inv_query_i2.cluster] &&
-          (query_entry_opcode == SNP_INVALIDATE) && !query_cleared;
+          (query_entry_kind == ACK_INVALIDATE) && !query_cleared;
       query_owner_valid = entry_q[query_index.index].owner_valid;
-      query_owner = entry_q[query_index.index].owner;
     end
   end
 
   assign snp_ing_inv_pending_i2 = ing_snp_inv_query_i2.valid && query_index.known && query_pending;
-  assign snp_ing_inv_data_i2 = snp_ing_inv_pending_i2 && query_owner_valid &&
-      (query_owner == ing_snp_inv_query_i2.cluster);
+  assign snp_ing_inv_data_i2 = snp_ing_inv_pending_i2 && query_owner_valid;
 
   // rsp in taps, one cycle after the port
   always_comb begin

@@ -15,6 +15,7 @@ module mhn_snoop_chk
     input snoop_req_t bi_snp_req,
     input logic snp_bi_req_ready,
     input wb_pull_search_t snp_trk_pull,
+    input logic trk_snp_pull_taken,
     input logic snp_valid,
     input logic snp_ready,
     input snp_msg_t snp_msg,
@@ -118,6 +119,17 @@ module mhn_snoop_chk
   snp_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) queue_push |-> queue_in_ready);
 
+  // the acknowledgment table keeps no owner and folds fwd_home into the kind
+  owner_only_target :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    accept_s0 && request_s0.owner_valid |->
+      ((request_s0.targets & ~(CLUSTERS'(1) << request_s0.owner)) == '0));
+
+  fwd_home_shared_only :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    accept_s0 && request_s0.fwd_home && (request_s0.opcode != SNP_INVALIDATE) |->
+      (request_s0.opcode == SNP_FWD_SHARED));
+
   // rule 5 search: one pull per snoop, answered before the commit
   pull_once_per_request :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) snp_trk_pull.valid == s1_valid_q);
@@ -127,7 +139,12 @@ module mhn_snoop_chk
 
   commit_follows_pull :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    snp_trk_pull.valid |=> commit_s2.valid && (commit_s2.hid == pull_hid_q));
+    snp_trk_pull.valid && trk_snp_pull_taken |=> commit_s2.valid && (commit_s2.hid == pull_hid_q));
+
+  pull_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    snp_trk_pull.valid && !trk_snp_pull_taken |=>
+      snp_trk_pull.valid && (snp_trk_pull.owner_hid == pull_hid_q) && !commit_s2.valid);
 
   commit_within_targets :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -193,7 +210,7 @@ module mhn_snoop_chk
 
     forward_single_pending :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      (entry_q[index].opcode != SNP_INVALIDATE) |-> $onehot0(
+      (entry_q[index].kind != ACK_INVALIDATE) |-> $onehot0(
         entry_q[index].pending
     ));
   end
@@ -212,6 +229,7 @@ bind mhn_snoop mhn_snoop_chk u_snoop_chk (
     .bi_snp_req(bi_snp_req),
     .snp_bi_req_ready(snp_bi_req_ready),
     .snp_trk_pull(snp_trk_pull),
+    .trk_snp_pull_taken(trk_snp_pull_taken),
     .snp_valid(snp_valid),
     .snp_ready(snp_ready),
     .snp_msg(snp_msg),

@@ -19,18 +19,26 @@ package mhn_snoop_pkg;
     logic [ACK_INDEX_W-1:0] index;
   } ack_index_t;
 
+  // what an acknowledgment of the snoop means, from its opcode and fwd_home
+  typedef enum logic [1:0] {
+    ACK_INVALIDATE    = 2'd0,
+    ACK_FWD_EXCLUSIVE = 2'd1,
+    ACK_FWD_SHARED    = 2'd2,
+    ACK_FWD_HOME      = 2'd3
+  } ack_kind_e;
+
+  // The owner itself is not kept, because an owner is the only target of
+  // its snoop, so any pending bit of an owner-valid snoop is the owner's.
   typedef struct packed {
-    logic [CLUSTERS-1:0]  pending;
-    logic                 in_flight;
-    logic                 snooped;
-    logic                 data_pending;
-    logic                 fwd_miss;
-    logic                 fwd_dirty;
-    logic                 data_from_cluster;
-    snp_op_e              opcode;
-    logic                 fwd_home;
-    logic                 owner_valid;
-    logic [CLUSTER_W-1:0] owner;
+    logic [CLUSTERS-1:0] pending;
+    logic                in_flight;
+    logic                snooped;
+    logic                data_pending;
+    logic                fwd_miss;
+    logic                fwd_dirty;
+    logic                data_from_cluster;
+    ack_kind_e           kind;
+    logic                owner_valid;
   } ack_entry_t;
 
   // snoop state written once the rule 5 search has answered
@@ -39,10 +47,8 @@ package mhn_snoop_pkg;
     logic [TXN_W-1:0]       hid;
     logic [LINE_ADDR_W-1:0] line_addr;
     logic [CLUSTERS-1:0]    pending;
-    snp_op_e                opcode;
-    logic                   fwd_home;
+    ack_kind_e              kind;
     logic                   owner_valid;
-    logic [CLUSTER_W-1:0]   owner;
     logic                   data_pending;
   } snoop_commit_t;
 

@@ -196,6 +196,7 @@ module mhn_slice
   snoop_req_t trk_snp_req;
   logic snp_trk_req_ready;
   wb_pull_search_t snp_trk_pull;
+  logic trk_snp_pull_taken;
   logic [CLUSTERS-1:0] trk_snp_pulled;
   ack_status_t [TRACKERS-1:0] snp_trk_status;
   hid_event_t [1:0] snp_trk_compack;
@@ -439,6 +440,7 @@ module mhn_slice
       .trk_snp_req(trk_snp_req),
       .snp_trk_req_ready(snp_trk_req_ready),
       .snp_trk_pull(snp_trk_pull),
+      .trk_snp_pull_taken(trk_snp_pull_taken),
       .trk_snp_pulled(trk_snp_pulled),
       .snp_trk_status(snp_trk_status),
       .snp_trk_compack(snp_trk_compack),
@@ -530,6 +532,7 @@ module mhn_slice
       .bi_snp_req(bi_snp_req),
       .snp_bi_req_ready(snp_bi_req_ready),
       .snp_trk_pull(snp_trk_pull),
+      .trk_snp_pull_taken(trk_snp_pull_taken),
       .trk_snp_pulled(trk_snp_pulled),
       .snp_valid(snp_valid),
       .snp_ready(snp_ready),

@@ -39,6 +39,7 @@ module mhn_trk_cam
     // waiting writebacks
     input wb_pull_search_t pull,
     input logic [TRACKERS-1:0] pull_eligible,
+    output logic pull_taken,
     output logic [TRACKERS-1:0] pull_mark,
     output logic alloc_pulled,
     output logic [CLUSTERS-1:0] pulled_clusters,
@@ -181,18 +182,33 @@ module mhn_trk_cam
           free_index: free_index_q
       };
 
-  // slot search, shared with the snapshot search, which waits for a cycle
-  // without a slot create
+  // slot search, shared with the snapshot and rule 5 searches
+  // A slot create takes the port first and a snapshot next. The rule 5
+  // search takes a free cycle and otherwise holds the snoop unit for a cycle,
+  // so the snapshot and the slot insertion keep their timing.
   logic snap_pending_q;
   logic [LINE_ADDR_W-1:0] snap_line_q;
   logic [LINE_ADDR_W-1:0] snap_line;
   logic [LINE_ADDR_W-1:0] port_line;
   logic [ENTRIES-1:0] port_match;
+  logic snap_wanted;
   logic snap_search;
+  logic pull_search;
 
-  assign snap_search = (snap_req.valid || snap_pending_q) && !slot_create.valid;
+  assign snap_wanted = snap_req.valid || snap_pending_q;
+  assign snap_search = snap_wanted && !slot_create.valid;
+  assign pull_search = pull.valid && !slot_create.valid && !snap_wanted;
   assign snap_line   = snap_req.valid ? snap_req.line_addr : snap_line_q;
-  assign port_line   = slot_create.valid ? slot_create.line_addr : snap_line;
+
+  always_comb begin
+    if (slot_create.valid) begin
+      port_line = slot_create.line_addr;
+    end else if (snap_wanted) begin
+      port_line = snap_line;
+    end else begin
+      port_line = pull.line_addr;
+    end
+  end
 
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
@@ -404,17 +420,20 @@ module mhn_trk_cam
     end
   end
 
-  // rule 5 search, including a writeback linked in i2 in this cycle
+  // rule 5 search on the port match, including a writeback linked in i2 in
+  // this cycle
   logic [TRACKERS-1:0] pull_match;
   logic [CLUSTERS-1:0] pull_found;
   logic owner_found;
+
+  assign pull_taken = pull_search;
 
   always_comb begin
     pull_found  = '0;
     owner_found = 1'b0;
     for (int unsigned t = 0; t < TRACKERS; t++) begin
-      pull_match[t] = pull.valid && pull_eligible[t] && !head_q[t] &&
-          !(release_valid && (release_entry == ENTRY_W'(t))) && (line_q[t] == pull.line_addr) &&
+      pull_match[t] = pull_search && pull_eligible[t] && !head_q[t] &&
+          !(release_valid && (release_entry == ENTRY_W'(t))) && port_match[t] &&
           pull.targets[tracker_requester[t][CLUSTER_W-1:0]];
       if (pull_match[t]) begin
         pull_found[tracker_requester[t][CLUSTER_W-1:0]] = 1'b1;
@@ -423,7 +442,7 @@ module mhn_trk_cam
         end
       end
     end
-    alloc_pulled = pull.valid && alloc_valid && alloc_linked_i2 &&
+    alloc_pulled = pull_search && alloc_valid && alloc_linked_i2 &&
         (alloc_opcode == REQ_WRITE_BACK) &&
         (alloc_requester != REQUESTER_W'(IO_REQUESTER)) && (alloc_line == pull.line_addr) &&
         pull.targets[alloc_requester[CLUSTER_W-1:0]];

@@ -315,6 +315,9 @@ class Bench:
         self.create_now = None
         self.read_error_chance = 0.0
         self.snap_line = None
+        self.snap_waiting = False
+        self.pull_taken = 0
+        self.pulls_held = 0
         self.snapshots = []
         self.snap_stream = []
         self.bogus_compacks = []
@@ -505,6 +508,7 @@ class Bench:
         self.observe(outputs)
         inputs["trc_trk_snap_req"] = pack(LINE_REQ, {"valid": 1, "line": self.snap_line}) \
             if self.snap_line is not None else 0
+        self.snap_waiting = (self.snap_line is not None or self.snap_waiting) and bool(inputs["bi_trk_slot_create"])
         self.snap_line = None
         # the snapshot arrives two entries a cycle, done with the last pair
         if outputs["snap"]:
@@ -527,6 +531,8 @@ class Bench:
         dut.snp_trk_status.value = self.status_word()
 
         await ReadOnly()
+        self.check(int(dut.trk_snp_pull_taken.value) == self.pull_taken,
+                   f"rule 5 search taken {int(dut.trk_snp_pull_taken.value)}, expected {self.pull_taken}")
         expect = unpack(HID_EVENT, int(dut.trk_snp_expect_data.value))
         own = None
         if outputs["rsp_valid"] and ready["rsp"]:
@@ -868,12 +874,22 @@ class Bench:
 
     def snoop_side(self, inputs, outputs, ready):
         pull = 0
+        # the search port serves a slot create first, then a snapshot, and
+        # the rule 5 search waits for a cycle with neither
+        port_busy = bool(inputs["bi_trk_slot_create"]) or self.snap_line is not None or self.snap_waiting
+        self.pull_taken = 0
         for entry in list(self.snoop_pipe):
             stage, txn, request = entry[:3]
             if stage == 1:
                 pull = pack(PULL, {"valid": 1, "owner_hid": txn.hid, "line": txn.line,
                                    "targets": request["targets"], "data_valid": request["owner_valid"],
                                    "data_cluster": request["owner"]})
+                if port_busy:
+                    # the snoop unit holds S1 and takes no new request
+                    ready["snoop"] = 0
+                    self.pulls_held += 1
+                    continue
+                self.pull_taken = 1
                 entry[0] = 2
                 entry.append(self.expected_pull(txn, request))
             elif stage == 2:
@@ -1838,6 +1854,30 @@ async def writeback_pulled_in_i2(dut):
         wb = next(t for t in bench.history if t.line == line and t.req["opcode"] == WB)
         outcomes.append("i2" if bench.pulled_in_i2 > before else ("chain" if wb.pulled else "late"))
     assert {"i2", "chain", "late"} <= set(outcomes), outcomes
+
+
+@cocotb.test()
+async def pull_waits_for_search_port(dut):
+    """The rule 5 search waits while a slot create or a snapshot takes the search port, and then
+    still pulls the WriteBack waiting in the chain."""
+    bench = await start(dut)
+    bench.ready = {name: 1.0 for name in bench.ready}
+    for delay in range(0, 60):
+        line = cluster_line(1100 + delay)
+        other = cluster_line(1200 + delay)
+        set_entry(bench, line, DIR_E, [6])
+        bench.submit(RE, 2, line)
+        bench.submit(WB, 6, line)
+        offset = delay // 2 + 1
+        if delay % 2:
+            bench.at(offset, lambda other=other: setattr(bench, "snap_line", other))
+        else:
+            bench.at(offset, lambda other=other: bench.create_slot(0, other))
+            bench.at(offset + 1, lambda: bench.finish_slot(0, bench.cycle + 12))
+        await bench.drain()
+        wb = next(t for t in bench.history if t.line == line and t.req["opcode"] == WB)
+        assert wb.pulled, f"WriteBack not pulled with the search port taken at offset {offset}"
+    assert bench.pulls_held > 0, "no rule 5 search met a busy search port"
 
 
 VALID_OUTPUTS = ["trk_sf_lookup_valid", "trk_snp_req_valid", "trk_db_datout_valid", "trk_mem_rd_valid",
