@@ -3278,9 +3278,11 @@ keep their reset values.
        the clusters on REQ in round-robin order.
      - Reset values (one class, equal weights).
    * - Throughput with a capped partition
-     - At least 0.9 acceptances per cycle, and no refusal of a partition 0
-       cluster for running ahead.
-     - As above.
+     - Partition 0 accepts at least 95% of the requests per cycle that it
+       accepts with partition 1 idle, and no partition 0 cluster is refused
+       for running ahead.
+     - As above, run once with clusters 8 to 15 idle and once with all 16
+       clusters loaded.
      - REQUESTER_CFG[8] to [15] in partition 1, SHARED_CAP[1] at 4.
    * - Flood
      - Every victim request is accepted within 64 cycles of its first
