@@ -50,6 +50,14 @@ SOAK_SEEDS ?= 100001-100020,1000001-1000020
 soak: deps
 	$(VENV_PYTHON) dv/run_tests.py --tests '$(SOAK_TESTS)' --seeds '$(SOAK_SEEDS)'
 
+# Line, branch and cover-point coverage of every test of make test on both
+# builds, outside CI, with models under build/cov. The report is written even
+# when a test fails, and the target then fails.
+.PHONY: coverage
+coverage: deps
+	MHN_COVERAGE=1 $(VENV_PYTHON) dv/run_tests.py; status=$$?; \
+		$(VENV_PYTHON) dv/coverage_report.py && exit $$status
+
 # deliberate RTL faults of the units in dv/mutants/due.txt, each in a copy
 .PHONY: mutants
 mutants: deps

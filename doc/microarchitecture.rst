@@ -1333,6 +1333,11 @@ whole, so ``make pnr`` lays out each of the eleven units on its own
 Verification
 ------------
 
+The slice is verified at its ports by the cocotb testbench of ``dv/`` against
+the reference model, with the checkers of each unit bound in and every
+concurrent assertion on. The test list, the seeds and the testbench structure
+are described in ``dv/README.rst``.
+
 Formal proofs
 ~~~~~~~~~~~~~
 
@@ -1514,3 +1519,607 @@ machine while other builds and simulations kept its load average between 30
 and 45. The whole
 ``make formal`` took 2 min 50 s there, and 3 min 22 s under
 ``taskset -c 0,1``. An earlier run under heavier load took 6 min 43 s.
+
+Coverage
+~~~~~~~~
+
+``make coverage`` runs outside CI. It sets ``MHN_COVERAGE=1`` for
+``dv/run_tests.py``, which then builds every model with Verilator's
+``--coverage-line`` and ``--coverage-user`` under ``build/cov`` and runs the
+whole test list of ``make test`` on both builds at the same seeds. Each test
+leaves its ``coverage.dat`` in its run folder. ``dv/coverage_report.py``
+merges them with ``verilator_coverage`` into ``build/cov/merged.dat`` and
+writes ``build/cov/coverage.txt``, with the figures per unit, every cover
+point with its count, and every point not reached.
+
+A unit is the folder ``rtl/<unit>/``, with ``rtl/common`` and ``rtl/top`` as
+units of their own. The bound checkers (``*_chk.sv``), the packages
+(``*_pkg.sv``) and the RAM models of ``rtl/macros`` are left out of the line
+and branch figures.
+
+Verilator 5.052 gives these points for ``--coverage-line``:
+
+* ``block``, one per run of statements in a procedural block or function.
+* ``if``, ``elsif`` and ``else``, one per arm of an ``if`` statement. An
+  ``if`` without an ``else`` still gets an ``else`` point, which counts the
+  cycles in which the condition was false.
+* ``case``, one per case item, ``default`` included when it is written.
+* ``cond_then`` and ``cond_else``, one per arm of every ``?:`` operator, in
+  procedural code and in continuous assignments alike.
+
+Continuous assignments get no point other than their ``?:`` arms. A branch
+is one point of the last three kinds, so an ``if`` without an ``else`` is
+two branches and a ``?:`` is two. A line is a source line that some point
+spans, and it is reached when every point that spans it was reached. The
+points of one source location are added over its instances, both builds and
+every testbench, so a branch counts as reached when any instance reached it.
+Verilator also merges the cover points of a generate loop into one, so the
+cover points are written out one by one. ``rtl/top`` holds only instances and
+continuous assignments without ``?:`` and has no point, which the report
+expects.
+
+The report fails when a test of the list has no coverage file, a coverage
+file does not parse, ``verilator_coverage`` fails, a unit other than
+``rtl/top`` has no point, a unit is below 90% of its lines or of its branches,
+a point not reached lies outside the blocks listed below, a point in a block
+listed as unreachable was reached, or a cover point at zero is not listed
+below. Points on the lines of a block listed as unreachable are left out of
+the figures and counted in the excluded column. Blocks listed as not yet
+tested stay in the figures.
+
+Results
+^^^^^^^
+
+The figures below were measured by ``make coverage`` on the RTL as it stood
+before the I/O admission change of ingress, the rule 5 search on the second
+CAM port, the two-bit acknowledgment kind and the data buffer's W1 merge,
+with the cover points and tests of this section, 549 tests on both builds. The test list was run
+as several ``dv/run_tests.py`` processes with ``MHN_COVERAGE=1`` over the same
+models in ``build/cov``, so that the unit tests and the last top-level modules
+ran alongside the rest, and every test of the list left its coverage file. The
+three known failures of ``test_cases``, the reduced build's
+``test_perf_throughput.Throughput``, ``test_perf_admission.Flood`` and
+``test_second_review.SharesUnderWeights``,
+``test_perf_throughput.ThroughputCappedPartition`` on both builds and seed 7301
+of ``test_registers.ConfigUnderTraffic`` failed as listed in
+``dv/known_issues.txt``, and their coverage counts. No other test failed.
+
+Lines and branches are given after the exclusion of the blocks listed as
+unreachable. Without the exclusions, ``rtl/common`` has 53 of 116 lines
+(45.7%) and 33 of 57 branches (57.9%), all of its misses in functions that
+run only during elaboration, and ``rtl/backinv`` has 95 of 97 lines and 50 of
+51 branches. Of the 125 cover points, 120 were reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Unit
+     - Lines reached
+     - Branches reached
+     - Points excluded
+   * - ``atomic``
+     - 67 of 67 (100.0%)
+     - 45 of 45 (100.0%)
+     - 0
+   * - ``backinv``
+     - 95 of 95 (100.0%)
+     - 50 of 50 (100.0%)
+     - 1
+   * - ``common``
+     - 53 of 53 (100.0%)
+     - 33 of 33 (100.0%)
+     - 39
+   * - ``databuf``
+     - 338 of 338 (100.0%)
+     - 91 of 91 (100.0%)
+     - 0
+   * - ``filter``
+     - 342 of 342 (100.0%)
+     - 128 of 128 (100.0%)
+     - 0
+   * - ``ingress``
+     - 428 of 428 (100.0%)
+     - 140 of 140 (100.0%)
+     - 0
+   * - ``io``
+     - 360 of 360 (100.0%)
+     - 189 of 189 (100.0%)
+     - 0
+   * - ``memory``
+     - 338 of 338 (100.0%)
+     - 112 of 112 (100.0%)
+     - 0
+   * - ``regs``
+     - 247 of 247 (100.0%)
+     - 80 of 80 (100.0%)
+     - 0
+   * - ``snoop``
+     - 180 of 180 (100.0%)
+     - 44 of 44 (100.0%)
+     - 0
+   * - ``trace``
+     - 559 of 567 (98.6%)
+     - 249 of 255 (97.6%)
+     - 0
+   * - ``tracker``
+     - 811 of 819 (99.0%)
+     - 283 of 288 (98.3%)
+     - 0
+   * - ``top``
+     - no point
+     - no point
+     - 0
+
+Blocks not reached
+^^^^^^^^^^^^^^^^^^
+
+Every point not reached lies in one of these blocks. A block is named by its
+file and the lines of its points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Block
+     - Status
+     - Reason
+   * - ``rtl/backinv/mhn_bi_engine.sv`` line 256
+     - Unreachable
+     - Default arm of the slot state case. The eight named states use every value of the 3-bit state.
+   * - ``rtl/common/mhn_ram_1r1w.sv`` lines 33-84
+     - Unreachable
+     - The macro table functions are evaluated only during elaboration, to choose the macro and the tiling, and never run in simulation.
+   * - ``rtl/common/mhn_ram_sp.sv`` lines 27-78
+     - Unreachable
+     - The macro table functions are evaluated only during elaboration, as in ``mhn_ram_1r1w``.
+   * - ``rtl/common/mhn_secded_enc.sv`` lines 14-25
+     - Unreachable
+     - ``row_masks`` is evaluated only during elaboration, for the ``ROW_MASKS`` constant.
+   * - ``rtl/trace/mhn_trace_capture.sv`` line 202
+     - Not yet tested
+     - A marker in the stage that limits the records written with it. No test writes a filter register while records fill the stage.
+   * - ``rtl/trace/mhn_trace_control.sv`` line 150
+     - Not yet tested
+     - A trigger matched by the second record of a pair, whose line becomes the trigger line.
+   * - ``rtl/trace/mhn_trace_control.sv`` line 188
+     - Not yet tested
+     - Saturation of the 32-bit drop counter, which needs about 2^32 dropped records.
+   * - ``rtl/trace/mhn_trace_control.sv`` line 244
+     - Not yet tested
+     - Saturation of the 13-bit count of records written before the trigger.
+   * - ``rtl/trace/mhn_trace_regs.sv`` line 357
+     - Not yet tested
+     - A write to a trace register offset that has no writable field.
+   * - ``rtl/trace/mhn_trace_snapshot.sv`` line 103
+     - Not yet tested
+     - A snapshot that completes after the capture was restarted while it was read, or in the cycle of a restart, and is dropped as stale.
+   * - ``rtl/tracker/mhn_trk_cam.sv`` line 432
+     - Not yet tested
+     - A WriteBack linked in i2 in the cycle of a chain search for its line, from a cluster that is not the recorded owner.
+   * - ``rtl/tracker/mhn_trk_entry.sv`` line 206
+     - Not yet tested
+     - A back-invalidation slot inserted ahead of a chain head that is waking, which demotes the head.
+   * - ``rtl/tracker/mhn_trk_entry.sv`` lines 223, 225, 227
+     - Not yet tested
+     - Lookup results behind a slot or without a free slot, for a tracker that is next in its chain or was pulled as a WriteBack.
+
+Cover points
+^^^^^^^^^^^^
+
+The cover points sit in a block of their own at the end of each bound
+checker (at the top of the ingress checker). They use the checker's reset
+guard, so nothing counts before the first reset. Each row of the decision
+table is one point, keyed by the request's opcode and the entry at lookup as
+the filter pipeline hands them to the tracker table in S3. The corner cases of
+the requirements are the points named ``c_corner_*``, each counted in the cycle
+in which its two events meet. Counts are summed over both builds and every
+test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 10 52
+
+   * - Cover point
+     - Count
+     - Event
+   * - ``c_atomic_swap_32`` (atomic)
+     - 291
+     - Swap at 32 bits enters the ALU.
+   * - ``c_atomic_swap_64`` (atomic)
+     - 345
+     - Swap at 64 bits enters the ALU.
+   * - ``c_atomic_add_32`` (atomic)
+     - 257
+     - Add at 32 bits enters the ALU.
+   * - ``c_atomic_add_64`` (atomic)
+     - 592
+     - Add at 64 bits enters the ALU.
+   * - ``c_atomic_and_32`` (atomic)
+     - 283
+     - And at 32 bits enters the ALU.
+   * - ``c_atomic_and_64`` (atomic)
+     - 364
+     - And at 64 bits enters the ALU.
+   * - ``c_atomic_or_32`` (atomic)
+     - 242
+     - Or at 32 bits enters the ALU.
+   * - ``c_atomic_or_64`` (atomic)
+     - 339
+     - Or at 64 bits enters the ALU.
+   * - ``c_atomic_xor_32`` (atomic)
+     - 268
+     - Xor at 32 bits enters the ALU.
+   * - ``c_atomic_xor_64`` (atomic)
+     - 323
+     - Xor at 64 bits enters the ALU.
+   * - ``c_atomic_smin_32`` (atomic)
+     - 297
+     - Signed min at 32 bits enters the ALU.
+   * - ``c_atomic_smin_64`` (atomic)
+     - 362
+     - Signed min at 64 bits enters the ALU.
+   * - ``c_atomic_smax_32`` (atomic)
+     - 254
+     - Signed max at 32 bits enters the ALU.
+   * - ``c_atomic_smax_64`` (atomic)
+     - 347
+     - Signed max at 64 bits enters the ALU.
+   * - ``c_atomic_umin_32`` (atomic)
+     - 253
+     - Unsigned min at 32 bits enters the ALU.
+   * - ``c_atomic_umin_64`` (atomic)
+     - 350
+     - Unsigned min at 64 bits enters the ALU.
+   * - ``c_atomic_umax_32`` (atomic)
+     - 278
+     - Unsigned max at 32 bits enters the ALU.
+   * - ``c_atomic_umax_64`` (atomic)
+     - 336
+     - Unsigned max at 64 bits enters the ALU.
+   * - ``c_atomic_cas_32`` (atomic)
+     - 300
+     - Compare-and-swap at 32 bits enters the ALU.
+   * - ``c_atomic_cas_64`` (atomic)
+     - 350
+     - Compare-and-swap at 64 bits enters the ALU.
+   * - ``c_bi_slots_all_busy`` (backinv)
+     - 1,038
+     - All eight back-invalidation slots are busy.
+   * - ``c_bi_evict_when_full`` (backinv)
+     - 146
+     - An eviction takes the last free slot.
+   * - ``c_bi_memory_write`` (backinv)
+     - 835
+     - A slot writes its line to memory.
+   * - ``c_db_full`` (databuf)
+     - 197
+     - Every data buffer line is taken.
+   * - ``c_db_alloc_refused_full`` (databuf)
+     - 1
+     - A line is requested while the data buffer is full.
+   * - ``c_db_merge`` (databuf)
+     - 2,783
+     - A write merges with bytes already in its line.
+   * - ``c_corner_io_partial_write_m`` (databuf)
+     - 22
+     - Forced WriteBack data merges under the bytes of a partial WriteUnique (I/O partial write to an M line).
+   * - ``c_decide_read_shared_i`` (filter)
+     - 26,662
+     - ReadShared on I.
+   * - ``c_decide_read_shared_e_own`` (filter)
+     - 305
+     - ReadShared on E{r}.
+   * - ``c_decide_read_shared_s_alone`` (filter)
+     - 20
+     - ReadShared on S{P}, P minus r empty.
+   * - ``c_decide_read_shared_s_others`` (filter)
+     - 57,385
+     - ReadShared on S{P}, P minus r not empty.
+   * - ``c_decide_read_shared_e_other`` (filter)
+     - 34,831
+     - ReadShared on E{o}.
+   * - ``c_decide_read_exclusive_i`` (filter)
+     - 10,175
+     - ReadExclusive on I.
+   * - ``c_decide_read_exclusive_e_own`` (filter)
+     - 102
+     - ReadExclusive on E{r}.
+   * - ``c_decide_read_exclusive_s`` (filter)
+     - 15,477
+     - ReadExclusive on S{P}.
+   * - ``c_decide_read_exclusive_e_other`` (filter)
+     - 13,805
+     - ReadExclusive on E{o}.
+   * - ``c_decide_upgrade_s`` (filter)
+     - 4,026
+     - Upgrade on S{P} with r in P.
+   * - ``c_decide_upgrade_e_own`` (filter)
+     - 82
+     - Upgrade on E{r}.
+   * - ``c_decide_upgrade_nack`` (filter)
+     - 3,382
+     - Upgrade on an entry that does not record r.
+   * - ``c_decide_write_back_e_own`` (filter)
+     - 1,739
+     - Voluntary WriteBack on E{r}.
+   * - ``c_decide_write_back_other`` (filter)
+     - 3,088
+     - Voluntary WriteBack on any other entry.
+   * - ``c_decide_clean_evict`` (filter)
+     - 12,875
+     - CleanEvict.
+   * - ``c_decide_atomic_i`` (filter)
+     - 1,633
+     - Atomic on I.
+   * - ``c_decide_atomic_s`` (filter)
+     - 1,312
+     - Atomic on S{P}.
+   * - ``c_decide_atomic_e`` (filter)
+     - 1,811
+     - Atomic on E{o} or E{r}.
+   * - ``c_decide_read_once_i_s`` (filter)
+     - 2,343
+     - ReadOnce on I or S{P}.
+   * - ``c_decide_read_once_e`` (filter)
+     - 546
+     - ReadOnce on E{o}.
+   * - ``c_decide_write_unique_i_s`` (filter)
+     - 2,080
+     - WriteUnique on I or S{P}.
+   * - ``c_decide_write_unique_e`` (filter)
+     - 568
+     - WriteUnique on E{o}.
+   * - ``c_lookup_behind_slot`` (filter)
+     - 374
+     - A lookup finds its line in a back-invalidation slot.
+   * - ``c_lookup_replay_no_slot`` (filter)
+     - 1,666
+     - A lookup that must evict finds no free slot and is replayed.
+   * - ``c_filter_eviction`` (filter)
+     - 6,003
+     - A filter eviction.
+   * - ``c_secded_corrected_bank0`` (filter)
+     - 69
+     - SECDED corrects an error in filter bank 0.
+   * - ``c_secded_uncorrectable_bank0`` (filter)
+     - 51
+     - SECDED finds an uncorrectable error in filter bank 0.
+   * - ``c_secded_corrected_bank1`` (filter)
+     - 57
+     - SECDED corrects an error in filter bank 1.
+   * - ``c_secded_uncorrectable_bank1`` (filter)
+     - 44
+     - SECDED finds an uncorrectable error in filter bank 1.
+   * - ``c_secded_corrected_bank2`` (filter)
+     - 54
+     - SECDED corrects an error in filter bank 2.
+   * - ``c_secded_uncorrectable_bank2`` (filter)
+     - 40
+     - SECDED finds an uncorrectable error in filter bank 2.
+   * - ``c_secded_corrected_bank3`` (filter)
+     - 28
+     - SECDED corrects an error in filter bank 3.
+   * - ``c_secded_uncorrectable_bank3`` (filter)
+     - 17
+     - SECDED finds an uncorrectable error in filter bank 3.
+   * - ``c_refuse_waiting`` (ingress)
+     - 62,503
+     - Refused because the requester is waiting or holds a credit (rule 1).
+   * - ``c_refuse_ahead`` (ingress)
+     - 6,679
+     - Refused because the requester is ahead (rule 2).
+   * - ``c_refuse_no_tracker`` (ingress)
+     - 9,993
+     - Refused because no tracker is available (rule 5).
+   * - ``c_refuse_at_cap`` (ingress)
+     - 1,773
+     - Refused while the requester is held by its cap.
+   * - ``c_refuse_eligible_waiter`` (ingress)
+     - 5,456
+     - Refused because another requester is eligible (rule 4).
+   * - ``c_refuse_io`` (ingress)
+     - 977
+     - An I/O request is refused.
+   * - ``c_cap_held`` (ingress)
+     - 66,736
+     - A requester is held by its cap.
+   * - ``c_credit_grant_class0`` (ingress)
+     - 67,359
+     - A credit is granted to a cluster of QoS class 0.
+   * - ``c_credit_grant_class1`` (ingress)
+     - 8,827
+     - A credit is granted to a cluster of QoS class 1.
+   * - ``c_credit_grant_class2`` (ingress)
+     - 5,726
+     - A credit is granted to a cluster of QoS class 2.
+   * - ``c_credit_grant_class3`` (ingress)
+     - 3,466
+     - A credit is granted to a cluster of QoS class 3.
+   * - ``c_credit_grant_io`` (ingress)
+     - 976
+     - A credit is granted to the I/O port.
+   * - ``c_credited_take`` (ingress)
+     - 85,524
+     - A credited request is accepted.
+   * - ``c_credit_return`` (ingress)
+     - 257
+     - A CreditReturn gives a credit back.
+   * - ``c_wb_voluntary`` (ingress)
+     - 3,963
+     - A voluntary WriteBack is accepted.
+   * - ``c_wb_refused`` (ingress)
+     - 2,162
+     - A WriteBack is refused.
+   * - ``c_wb_forced`` (ingress)
+     - 3,644
+     - A WriteBack is classified as forced.
+   * - ``c_wb_forced_data`` (ingress)
+     - 2,690
+     - A forced WriteBack whose data is used.
+   * - ``c_wb_forced_credited`` (ingress)
+     - 281
+     - A forced WriteBack sent with a credit.
+   * - ``c_corner_wb_crossing_invalidate`` (ingress)
+     - 3,644
+     - A WriteBack meets the outstanding Invalidate of its line at classification (voluntary WriteBack crossing an Invalidate).
+   * - ``c_refusal`` (ingress)
+     - 86,405
+     - Any refusal.
+   * - ``c_shared_take`` (ingress)
+     - 54,639
+     - A request accepted on a shared tracker.
+   * - ``c_forced`` (ingress)
+     - 3,644
+     - Any forced WriteBack.
+   * - ``c_grant`` (ingress)
+     - 86,354
+     - Any credit grant.
+   * - ``c_io_turn`` (ingress)
+     - 1,789
+     - The I/O port holds the ingress turn.
+   * - ``c_mem_ids_all_in_use`` (memory)
+     - 48,617
+     - Every one of the 32 memory IDs has a read or a write outstanding.
+   * - ``c_mem_read_ids_all_in_use`` (memory)
+     - 40,772
+     - Every memory ID has a read outstanding.
+   * - ``c_mem_read_ids_full`` (memory)
+     - 0
+     - Every memory ID has its limit of reads outstanding.
+   * - ``c_mem_write_ids_all_in_use`` (memory)
+     - 241
+     - Every memory ID has a write outstanding.
+   * - ``c_mem_read_behind_write`` (memory)
+     - 6,016
+     - A read is held behind a writeback of its line.
+   * - ``c_mem_read_behind_write_same_cycle`` (memory)
+     - 0
+     - A read is held behind a writeback accepted in the same cycle.
+   * - ``c_mem_poison_hit`` (memory)
+     - 55
+     - A read issues to a poisoned line.
+   * - ``c_trace_access`` (regs)
+     - 44,430
+     - An APB access reaches the trace registers.
+   * - ``c_apb_error`` (regs)
+     - 536
+     - An APB access ends with PSLVERR.
+   * - ``c_ras_overflow_sf_corrected`` (regs)
+     - 8
+     - The corrected filter error log overflows.
+   * - ``c_ras_overflow_sf_uncorrectable`` (regs)
+     - 8
+     - The uncorrectable filter error log overflows.
+   * - ``c_ras_overflow_memory`` (regs)
+     - 17
+     - The memory error log overflows.
+   * - ``c_ras_overflow_protocol`` (regs)
+     - 28
+     - The protocol error log overflows.
+   * - ``c_ras_overflow_config`` (regs)
+     - 5
+     - The configuration error log overflows.
+   * - ``c_irq`` (regs)
+     - 23
+     - irq rises.
+   * - ``c_fwd_hit_clean`` (snoop)
+     - 13,095
+     - FwdAck clean.
+   * - ``c_fwd_hit_dirty`` (snoop)
+     - 28,255
+     - FwdAck dirty.
+   * - ``c_fwd_miss`` (snoop)
+     - 1,888
+     - FwdAck miss.
+   * - ``c_fwd_home`` (snoop)
+     - 4
+     - A FwdShared with the data to the home.
+   * - ``c_snoop_two_acks`` (snoop)
+     - 17,187
+     - Two acknowledgments in one RSP in beat.
+   * - ``c_first_cycle_apb`` (top)
+     - 0
+     - An APB access in the first cycle after reset.
+   * - ``c_first_cycle_rsp_in`` (top)
+     - 0
+     - A response on RSP in in the first cycle after reset.
+   * - ``c_first_cycle_dat_in`` (top)
+     - 0
+     - Data on DAT in in the first cycle after reset.
+   * - ``c_first_ready_req`` (top)
+     - 6
+     - A request in the first cycle REQ is ready after reset.
+   * - ``c_first_ready_io`` (top)
+     - 4
+     - An I/O request in the first cycle the port is ready after reset.
+   * - ``c_trace_filter_address`` (trace)
+     - 42,558
+     - A record is dropped by the address filter alone.
+   * - ``c_trace_filter_agent`` (trace)
+     - 2,450
+     - A record is dropped by the agent filter alone.
+   * - ``c_trace_filter_type`` (trace)
+     - 1,260
+     - A record is dropped by the type filter alone.
+   * - ``c_trace_filter_partition`` (trace)
+     - 564
+     - A record is dropped by the partition filter alone.
+   * - ``c_trace_trigger_match`` (trace)
+     - 4
+     - The trace triggers on a record.
+   * - ``c_trace_trigger_register`` (trace)
+     - 39
+     - The trace triggers from the register.
+   * - ``c_trace_freeze`` (trace)
+     - 10
+     - The trace freezes.
+   * - ``c_trace_overflow`` (trace)
+     - 1,038
+     - Trace records are dropped.
+   * - ``c_trace_snapshot`` (trace)
+     - 31,826
+     - A snapshot is taken.
+   * - ``c_corner_overflow_filter_write`` (trace)
+     - 40
+     - Records are dropped in the cycle a trace filter write takes effect (trace overflow while the filter is reprogrammed).
+   * - ``c_trace_snapshot_pending`` (trace)
+     - 18,592
+     - A snapshot finds pending entries of its line.
+   * - ``c_wb_stands_in`` (tracker)
+     - 301
+     - A WriteBack in the chain stands in for a snoop.
+   * - ``c_wb_stands_in_owner`` (tracker)
+     - 247
+     - A WriteBack of the recorded owner stands in.
+   * - ``c_corner_evict_pending`` (tracker)
+     - 167
+     - A filter eviction picks a line with a transaction in the table (eviction of a line with a pending transaction).
+   * - ``c_corner_atomic_on_m`` (tracker)
+     - 1,141
+     - The owner's line arrives for an Atomic on E{o} (atomic on a line held in M).
+
+These cover points were not reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Cover point
+     - Status
+     - Reason
+   * - ``c_mem_read_ids_full``
+     - Not yet tested
+     - Every ID with four reads outstanding needs all 128 trackers reading memory at once, spread evenly over the IDs, and two of them are kept for the I/O port.
+   * - ``c_mem_read_behind_write_same_cycle``
+     - Not yet tested
+     - A read accepted in the cycle in which a writeback of its line is accepted.
+   * - ``c_first_cycle_apb``
+     - Not yet tested
+     - An APB access presented in cycle 0 itself. The access of ``test_reset.AccessesAtResetRelease`` is started in cycle 0, and PSEL was not seen high in that cycle.
+   * - ``c_first_cycle_rsp_in``
+     - Not yet tested
+     - A response presented on RSP in in cycle 0 itself. The one of ``test_reset.AccessesAtResetRelease`` was not seen in that cycle.
+   * - ``c_first_cycle_dat_in``
+     - Not yet tested
+     - Data presented on DAT in in cycle 0 itself. The one of ``test_reset.AccessesAtResetRelease`` is put one cycle later.

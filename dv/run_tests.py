@@ -19,6 +19,7 @@ from cocotb_tools.runner import Verilator, get_runner
 ROOT = Path(__file__).resolve().parent.parent
 DV = ROOT / "dv"
 SIM_DIR = ROOT / "build" / "sim"
+COVERAGE = os.environ.get("MHN_COVERAGE", "0") == "1"
 WAIVERS = ROOT / "rtl" / "lint_waivers.vlt"
 
 BUILD_LISTS = {
@@ -36,6 +37,11 @@ VERILATOR_ARGS = [
     "-Wno-style",
 ]
 PLUSARGS = ["+verilator+rand+reset+2"]
+
+# make coverage: line and cover-point coverage, models kept apart from build/sim
+if COVERAGE:
+    SIM_DIR = ROOT / "build" / "cov"
+    VERILATOR_ARGS += ["--coverage-line", "--coverage-user"]
 
 # The slice's generated C++ takes minutes at the default -Os; these levels
 # build it several times faster and the tests are short.
@@ -213,10 +219,13 @@ def run_case(case, waves):
     results = run_dir / "results.xml"
     log = run_dir / "sim.log"
     results.unlink(missing_ok=True)
+    (run_dir / "coverage.dat").unlink(missing_ok=True)
 
     # The limit is inherited by the simulator, so a hung model is killed.
     used = int(resource.getrusage(resource.RUSAGE_SELF).ru_utime + resource.getrusage(resource.RUSAGE_SELF).ru_stime)
-    resource.setrlimit(resource.RLIMIT_CPU, (used + case.timeout, resource.RLIM_INFINITY))
+    # coverage counters slow the model down, so a coverage run allows twice the time
+    limit = case.timeout * (2 if COVERAGE else 1)
+    resource.setrlimit(resource.RLIMIT_CPU, (used + limit, resource.RLIM_INFINITY))
 
     sys.path[:] = [case.directory, str(DV)] + [p for p in sys.path if p not in (case.directory, str(DV))]
     os.environ["MHN_BUILD"] = case.build

@@ -132,6 +132,48 @@ module mhn_atomic_chk
 
   /* verilator lint_on SYNCASYNCNET */
 
+  // cover points, each operation at each size
+  c_atomic_swap_32 :
+  cover property (@(posedge clk) disable iff (!rst_n) request_fire && trk_alu_req.op == AMO_SWAP && trk_alu_req.size == 1'b0);
+  c_atomic_swap_64 :
+  cover property (@(posedge clk) disable iff (!rst_n) request_fire && trk_alu_req.op == AMO_SWAP && trk_alu_req.size == 1'b1);
+  c_atomic_add_32 :
+  cover property (@(posedge clk) disable iff (!rst_n) request_fire && trk_alu_req.op == AMO_ADD && trk_alu_req.size == 1'b0);
+  c_atomic_add_64 :
+  cover property (@(posedge clk) disable iff (!rst_n) request_fire && trk_alu_req.op == AMO_ADD && trk_alu_req.size == 1'b1);
+  c_atomic_and_32 :
+  cover property (@(posedge clk) disable iff (!rst_n) request_fire && trk_alu_req.op == AMO_AND && trk_alu_req.size == 1'b0);
+  c_atomic_and_64 :
+  cover property (@(posedge clk) disable iff (!rst_n) request_fire && trk_alu_req.op == AMO_AND && trk_alu_req.size == 1'b1);
+  c_atomic_or_32 :
+  cover property (@(posedge clk) disable iff (!rst_n) request_fire && trk_alu_req.op == AMO_OR && trk_alu_req.size == 1'b0);
+  c_atomic_or_64 :
+  cover property (@(posedge clk) disable iff (!rst_n) request_fire && trk_alu_req.op == AMO_OR && trk_alu_req.size == 1'b1);
+  c_atomic_xor_32 :
+  cover property (@(posedge clk) disable iff (!rst_n) request_fire && trk_alu_req.op == AMO_XOR && trk_alu_req.size == 1'b0);
+  c_atomic_xor_64 :
+  cover property (@(posedge clk) disable iff (!rst_n) request_fire && trk_alu_req.op == AMO_XOR && trk_alu_req.size == 1'b1);
+  c_atomic_smin_32 :
+  cover property (@(posedge clk) disable iff (!rst_n) request_fire && trk_alu_req.op == AMO_SMIN && trk_alu_req.size == 1'b0);
+  c_atomic_smin_64 :
+  cover property (@(posedge clk) disable iff (!rst_n) request_fire && trk_alu_req.op == AMO_SMIN && trk_alu_req.size == 1'b1);
+  c_atomic_smax_32 :
+  cover property (@(posedge clk) disable iff (!rst_n) request_fire && trk_alu_req.op == AMO_SMAX && trk_alu_req.size == 1'b0);
+  c_atomic_smax_64 :
+  cover property (@(posedge clk) disable iff (!rst_n) request_fire && trk_alu_req.op == AMO_SMAX && trk_alu_req.size == 1'b1);
+  c_atomic_umin_32 :
+  cover property (@(posedge clk) disable iff (!rst_n) request_fire && trk_alu_req.op == AMO_UMIN && trk_alu_req.size == 1'b0);
+  c_atomic_umin_64 :
+  cover property (@(posedge clk) disable iff (!rst_n) request_fire && trk_alu_req.op == AMO_UMIN && trk_alu_req.size == 1'b1);
+  c_atomic_umax_32 :
+  cover property (@(posedge clk) disable iff (!rst_n) request_fire && trk_alu_req.op == AMO_UMAX && trk_alu_req.size == 1'b0);
+  c_atomic_umax_64 :
+  cover property (@(posedge clk) disable iff (!rst_n) request_fire && trk_alu_req.op == AMO_UMAX && trk_alu_req.size == 1'b1);
+  c_atomic_cas_32 :
+  cover property (@(posedge clk) disable iff (!rst_n) request_fire && trk_alu_req.op == AMO_CAS && trk_alu_req.size == 1'b0);
+  c_atomic_cas_64 :
+  cover property (@(posedge clk) disable iff (!rst_n) request_fire && trk_alu_req.op == AMO_CAS && trk_alu_req.size == 1'b1);
+
 endmodule
 
 bind mhn_atomic_alu mhn_atomic_chk #(

@@ -134,6 +134,14 @@ module mhn_bi_engine_chk
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !line_twice);
 
+  // cover points
+  c_bi_slots_all_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) &bi_sf_slot_valid);
+  c_bi_evict_when_full :
+  cover property (@(posedge clk) disable iff (!rst_n) sf_bi_evict.valid && ((bi_sf_slot_valid | (BI_SLOTS'(1) << sf_bi_evict.slot)) == '1));
+  c_bi_memory_write :
+  cover property (@(posedge clk) disable iff (!rst_n) bi_mem_wr_valid && mem_bi_wr_ready);
+
 endmodule
 
 bind mhn_bi_engine mhn_bi_engine_chk u_bi_engine_chk (

@@ -205,6 +205,19 @@ module mhn_databuf_chk
 
   /* verilator lint_on SYNCASYNCNET */
 
+  // cover points
+  c_db_full :
+  cover property (@(posedge clk) disable iff (!rst_n) line_free == '0);
+  c_db_alloc_refused_full :
+  cover property (@(posedge clk) disable iff (!rst_n) (line_free == '0) && (alloc_req[0].valid || alloc_req[1].valid));
+  c_db_merge :
+  cover property (@(posedge clk) disable iff (!rst_n) merge_read);
+
+  // forced writeback data merged under the bytes of a partial i/o write
+  c_corner_io_partial_write_m :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    merge_read && mhn_data_buffer.u_write.w1_op_q.under && io_q[w1_line]);
+
 endmodule
 
 bind mhn_data_buffer mhn_databuf_chk u_databuf_chk (

@@ -153,6 +153,140 @@ module mhn_sf_pipeline_chk
     sf_reg_ras.valid |-> (sf_reg_ras.kind == RAS_SF_CORRECTED) ||
       (sf_reg_ras.kind == RAS_SF_UNCORRECTED));
 
+  // cover points
+  /* verilator lint_off UNUSEDSIGNAL */
+  lookup_req_t cover_request;
+  dir_decision_t cover_decision;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic cover_done;
+  logic [CLUSTERS-1:0] cover_requester_bit;
+  logic cover_io;
+  logic cover_i;
+  logic cover_s;
+  logic cover_e_own;
+  logic cover_e_other;
+  logic cover_s_others;
+  logic cover_s_has_requester;
+  logic [SF_BANK_W-1:0] cover_error_bank;
+
+  assign cover_request = s3_op_q.req;
+  assign cover_decision = sf_trk_result.decision;
+  assign cover_done = sf_trk_result.valid && (sf_trk_result.outcome == LOOKUP_DONE);
+  assign cover_io = cover_request.requester >= REQUESTER_W'(CLUSTERS);
+  assign cover_requester_bit = cover_io ? '0 : CLUSTERS'(1) << cover_request.requester[CLUSTER_W-1:0];
+  assign cover_i = cover_decision.state_before == DIR_I;
+  assign cover_s = cover_decision.state_before == DIR_S;
+  assign cover_e_own = (cover_decision.state_before == DIR_E)
+      && (cover_decision.presence_before == cover_requester_bit);
+  assign cover_e_other = (cover_decision.state_before == DIR_E) && !cover_e_own;
+  assign cover_s_others = cover_s && ((cover_decision.presence_before & ~cover_requester_bit) != '0);
+  assign cover_s_has_requester = cover_s && ((cover_decision.presence_before & cover_requester_bit) != '0);
+  assign cover_error_bank = set_bank(line_set(s3_op_q.req.line_addr));
+
+  // decision table, one point per row
+  c_decide_read_shared_i :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_done && cover_request.opcode == REQ_READ_SHARED && cover_i);
+  c_decide_read_shared_e_own :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_done && cover_request.opcode == REQ_READ_SHARED && cover_e_own);
+  c_decide_read_shared_s_alone :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_done && cover_request.opcode == REQ_READ_SHARED && cover_s && !cover_s_others);
+  c_decide_read_shared_s_others :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_done && cover_request.opcode == REQ_READ_SHARED && cover_s_others);
+  c_decide_read_shared_e_other :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_done && cover_request.opcode == REQ_READ_SHARED && cover_e_other);
+  c_decide_read_exclusive_i :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_done && cover_request.opcode == REQ_READ_EXCLUSIVE && cover_i);
+  c_decide_read_exclusive_e_own :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_done && cover_request.opcode == REQ_READ_EXCLUSIVE && cover_e_own);
+  c_decide_read_exclusive_s :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_done && cover_request.opcode == REQ_READ_EXCLUSIVE && cover_s);
+  c_decide_read_exclusive_e_other :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_done && cover_request.opcode == REQ_READ_EXCLUSIVE && cover_e_other);
+  c_decide_upgrade_s :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_done && cover_request.opcode == REQ_UPGRADE && cover_s_has_requester);
+  c_decide_upgrade_e_own :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_done && cover_request.opcode == REQ_UPGRADE && cover_e_own);
+  c_decide_upgrade_nack :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_done && cover_request.opcode == REQ_UPGRADE && cover_decision.grant == GRANT_NACK);
+  c_decide_write_back_e_own :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_done && cover_request.opcode == REQ_WRITE_BACK && cover_e_own);
+  c_decide_write_back_other :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_done && cover_request.opcode == REQ_WRITE_BACK && !cover_e_own);
+  c_decide_clean_evict :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_done && cover_request.opcode == REQ_CLEAN_EVICT);
+  c_decide_atomic_i :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_done && cover_request.opcode == REQ_ATOMIC && cover_i);
+  c_decide_atomic_s :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_done && cover_request.opcode == REQ_ATOMIC && cover_s);
+  c_decide_atomic_e :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_done && cover_request.opcode == REQ_ATOMIC && (cover_decision.state_before == DIR_E));
+  c_decide_read_once_i_s :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_done && cover_request.opcode == REQ_READ_ONCE && (cover_i || cover_s));
+  c_decide_read_once_e :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_done && cover_request.opcode == REQ_READ_ONCE && (cover_decision.state_before == DIR_E));
+  c_decide_write_unique_i_s :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_done && cover_request.opcode == REQ_WRITE_UNIQUE && (cover_i || cover_s));
+  c_decide_write_unique_e :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_done && cover_request.opcode == REQ_WRITE_UNIQUE && (cover_decision.state_before == DIR_E));
+
+  // lookup outcomes
+  c_lookup_behind_slot :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    sf_trk_result.valid && sf_trk_result.outcome == LOOKUP_BEHIND_SLOT);
+  c_lookup_replay_no_slot :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    sf_trk_result.valid && sf_trk_result.outcome == LOOKUP_REPLAY_NO_SLOT);
+  c_filter_eviction :
+  cover property (@(posedge clk) disable iff (!rst_n) sf_bi_evict.valid);
+
+  // secded, per bank
+  c_secded_corrected_bank0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    s3_error_q && (cover_error_bank == SF_BANK_W'(0)) && (mhn_sf_pipeline.s3_errors_q.corrected != '0));
+  c_secded_uncorrectable_bank0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    s3_error_q && (cover_error_bank == SF_BANK_W'(0)) && (mhn_sf_pipeline.s3_errors_q.uncorrected != '0));
+  c_secded_corrected_bank1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    s3_error_q && (cover_error_bank == SF_BANK_W'(1)) && (mhn_sf_pipeline.s3_errors_q.corrected != '0));
+  c_secded_uncorrectable_bank1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    s3_error_q && (cover_error_bank == SF_BANK_W'(1)) && (mhn_sf_pipeline.s3_errors_q.uncorrected != '0));
+  c_secded_corrected_bank2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    s3_error_q && (cover_error_bank == SF_BANK_W'(2)) && (mhn_sf_pipeline.s3_errors_q.corrected != '0));
+  c_secded_uncorrectable_bank2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    s3_error_q && (cover_error_bank == SF_BANK_W'(2)) && (mhn_sf_pipeline.s3_errors_q.uncorrected != '0));
+  c_secded_corrected_bank3 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    s3_error_q && (cover_error_bank == SF_BANK_W'(3)) && (mhn_sf_pipeline.s3_errors_q.corrected != '0));
+  c_secded_uncorrectable_bank3 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    s3_error_q && (cover_error_bank == SF_BANK_W'(3)) && (mhn_sf_pipeline.s3_errors_q.uncorrected != '0));
+
 endmodule
 
 bind mhn_sf_pipeline mhn_sf_pipeline_chk u_sf_pipeline_chk (

@@ -64,6 +64,69 @@ module mhn_ingress_chk
 
   default disable iff (!rst_n || !reset_seen);
 
+  // cover points
+  logic cover_refused;
+  logic cover_write_back;
+  logic [REQUESTER_W-1:0] cover_requester;
+
+  assign cover_refused = refuse_i2 && !mhn_ingress.pool_holdoff_i2 && !vt_ahead[cover_requester];
+  assign cover_write_back = !i2_msg_q.from_io && (i2_msg_q.opcode == REQ_WRITE_BACK);
+  assign cover_requester = i2_msg_q.requester;
+
+  // refusal reasons in the order of the admission rules
+  c_refuse_waiting :
+  cover property (refuse_i2 && mhn_ingress.pool_holdoff_i2);
+  c_refuse_ahead :
+  cover property (refuse_i2 && !mhn_ingress.pool_holdoff_i2 && vt_ahead[cover_requester]);
+  c_refuse_no_tracker :
+  cover property (cover_refused && !mhn_ingress.pool_shared_free_i2
+                  && !mhn_ingress.pool_cap_held[cover_requester]);
+  c_refuse_at_cap :
+  cover property (cover_refused && mhn_ingress.pool_cap_held[cover_requester]);
+  c_refuse_eligible_waiter :
+  cover property (cover_refused && mhn_ingress.pool_shared_free_i2 && mhn_ingress.arb_eligible_any);
+  c_refuse_io :
+  cover property (refuse_i2 && i2_msg_q.from_io);
+  c_cap_held :
+  cover property (mhn_ingress.pool_cap_held != '0);
+
+  // credit grants per qos class, and to the i/o port
+  c_credit_grant_class0 :
+  cover property (pool_grant.valid && pool_grant.requester < REQUESTER_W'(CLUSTERS)
+                  && reg_ing_cfg.qos_class[pool_grant.requester] == QOS_W'(0));
+  c_credit_grant_class1 :
+  cover property (pool_grant.valid && pool_grant.requester < REQUESTER_W'(CLUSTERS)
+                  && reg_ing_cfg.qos_class[pool_grant.requester] == QOS_W'(1));
+  c_credit_grant_class2 :
+  cover property (pool_grant.valid && pool_grant.requester < REQUESTER_W'(CLUSTERS)
+                  && reg_ing_cfg.qos_class[pool_grant.requester] == QOS_W'(2));
+  c_credit_grant_class3 :
+  cover property (pool_grant.valid && pool_grant.requester < REQUESTER_W'(CLUSTERS)
+                  && reg_ing_cfg.qos_class[pool_grant.requester] == QOS_W'(3));
+  c_credit_grant_io :
+  cover property (pool_grant.valid && pool_grant.requester == REQUESTER_W'(IO_REQUESTER));
+  c_credited_take :
+  cover property (credited_take_i2);
+  c_credit_return :
+  cover property (i2_valid_q && i2_class_q.credit_return && !credit_error_i2);
+
+  // writebacks
+  c_wb_voluntary :
+  cover property (allocate_i2 && cover_write_back);
+  c_wb_refused :
+  cover property (refuse_i2 && cover_write_back);
+  c_wb_forced :
+  cover property (forced_i2);
+  c_wb_forced_data :
+  cover property (forced_i2 && mhn_ingress.snp_ing_inv_data_i2);
+  c_wb_forced_credited :
+  cover property (forced_i2 && i2_msg_q.credited);
+
+  // A writeback sent before its source saw the invalidate looks the same at
+  // the home as the invalidate's answer, so the crossing is the classification.
+  c_corner_wb_crossing_invalidate :
+  cover property (forced_i2);
+
   // handshakes
   a_req_stable :
   assert property (req_valid && !req_ready |=> req_valid && $stable(req_msg));

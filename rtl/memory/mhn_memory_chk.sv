@@ -299,6 +299,35 @@ module mhn_memory_chk
     return match;
   endfunction
 
+  // cover points
+  logic [MEM_IDS-1:0] cover_read_busy;
+  logic [MEM_IDS-1:0] cover_read_full;
+
+  always_comb begin
+    for (int id = 0; id < MEM_IDS; id++) begin
+      cover_read_busy[id] = read_count_q[id] != '0;
+      cover_read_full[id] = read_count_q[id] == READ_COUNT_W'(READS_PER_ID);
+    end
+  end
+
+  c_mem_ids_all_in_use :
+  cover property (@(posedge clk) disable iff (off) &(cover_read_busy | write_busy_q));
+  c_mem_read_ids_all_in_use :
+  cover property (@(posedge clk) disable iff (off) &cover_read_busy);
+  c_mem_read_ids_full :
+  cover property (@(posedge clk) disable iff (off) &cover_read_full);
+  c_mem_write_ids_all_in_use :
+  cover property (@(posedge clk) disable iff (off) &write_busy_q);
+  c_mem_read_behind_write :
+  cover property (@(posedge clk) disable iff (off)
+    trk_mem_rd_valid && mem_trk_rd_ready && mhn_mem_master.read_wait);
+  c_mem_read_behind_write_same_cycle :
+  cover property (@(posedge clk) disable iff (off)
+    trk_mem_rd_valid && mem_trk_rd_ready && write_accept
+      && (mhn_mem_master.write_req.line_addr == trk_mem_rd.line_addr));
+  c_mem_poison_hit :
+  cover property (@(posedge clk) disable iff (off) issue && mhn_mem_master.issue_poisoned);
+
 endmodule
 
 bind mhn_mem_master mhn_memory_chk u_memory_chk (

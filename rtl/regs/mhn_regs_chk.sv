@@ -102,6 +102,20 @@ module mhn_regs_chk
   c_apb_error :
   cover property (apb_pready && apb_pslverr);
 
+  // cover points
+  c_ras_overflow_sf_corrected :
+  cover property ($rose(mhn_regs.sf_ce_overflow));
+  c_ras_overflow_sf_uncorrectable :
+  cover property ($rose(mhn_regs.sf_ue_overflow));
+  c_ras_overflow_memory :
+  cover property ($rose(mhn_regs.mem_overflow));
+  c_ras_overflow_protocol :
+  cover property ($rose(mhn_regs.proto_overflow));
+  c_ras_overflow_config :
+  cover property ($rose(mhn_regs.cfg_overflow));
+  c_irq :
+  cover property ($rose(irq));
+
 endmodule
 
 `ifndef SYNTHESIS

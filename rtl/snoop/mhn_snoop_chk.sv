@@ -217,6 +217,30 @@ module mhn_snoop_chk
 
   /* verilator lint_on SYNCASYNCNET */
 
+  // cover points
+  logic [1:0] cover_lane_fire;
+
+  assign cover_lane_fire = {
+    rsp_in_ready && mhn_snoop.rsp_in_msg[1].valid, rsp_in_ready && mhn_snoop.rsp_in_msg[0].valid
+  };
+
+  c_fwd_hit_clean :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (cover_lane_fire[0] && mhn_snoop.rsp_in_msg[0].opcode == RSPI_FWD_ACK_CLEAN)
+      || (cover_lane_fire[1] && mhn_snoop.rsp_in_msg[1].opcode == RSPI_FWD_ACK_CLEAN));
+  c_fwd_hit_dirty :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (cover_lane_fire[0] && mhn_snoop.rsp_in_msg[0].opcode == RSPI_FWD_ACK_DIRTY)
+      || (cover_lane_fire[1] && mhn_snoop.rsp_in_msg[1].opcode == RSPI_FWD_ACK_DIRTY));
+  c_fwd_miss :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (cover_lane_fire[0] && mhn_snoop.rsp_in_msg[0].opcode == RSPI_FWD_ACK_MISS)
+      || (cover_lane_fire[1] && mhn_snoop.rsp_in_msg[1].opcode == RSPI_FWD_ACK_MISS));
+  c_fwd_home :
+  cover property (@(posedge clk) disable iff (!rst_n) snp_valid && snp_ready && snp_msg.fwd_home);
+  c_snoop_two_acks :
+  cover property (@(posedge clk) disable iff (!rst_n) lane_ack == 2'b11);
+
 endmodule
 
 bind mhn_snoop mhn_snoop_chk u_snoop_chk (

@@ -95,6 +95,32 @@ module mhn_slice_reset_chk
   ) |-> (init_count_q == INIT_COUNT_W'(INIT_CYCLES)) && req_ready);
   /* verilator lint_on SYNCASYNCNET */
 
+  // cover points
+  logic cover_first_cycle;
+  logic cover_first_ready;
+  logic cover_reset_q;
+  logic cover_init_done_q;
+
+  always_ff @(posedge clk) begin
+    cover_reset_q <= rst_sync_n;
+    cover_init_done_q <= sf_init_done;
+  end
+
+  assign cover_first_cycle = rst_sync_n && !cover_reset_q;
+  assign cover_first_ready = sf_init_done && !cover_init_done_q;
+
+  c_first_cycle_apb :
+  cover property (@(posedge clk) disable iff (!reset_seen) cover_first_cycle && mhn_slice.apb_psel);
+  c_first_cycle_rsp_in :
+  cover property (@(posedge clk) disable iff (!reset_seen) cover_first_cycle && mhn_slice.rsp_in0_valid);
+  c_first_cycle_dat_in :
+  cover property (@(posedge clk) disable iff (!reset_seen) cover_first_cycle && mhn_slice.dat_in_valid);
+  c_first_ready_req :
+  cover property (@(posedge clk) disable iff (!reset_seen) cover_first_ready && mhn_slice.req_valid);
+  c_first_ready_io :
+  cover property (@(posedge clk) disable iff (!reset_seen)
+    cover_first_ready && (mhn_slice.s_axi_arvalid || mhn_slice.s_axi_awvalid));
+
 endmodule
 
 bind mhn_slice mhn_slice_reset_chk u_slice_reset_chk (

@@ -174,6 +174,76 @@ module mhn_trace_chk
 
   /* verilator lint_on SYNCASYNCNET */
 
+  // cover points
+  trace_config_t cover_config;
+  trace_config_t cover_open_address;
+  trace_config_t cover_open_agent;
+  trace_config_t cover_open_type;
+  trace_config_t cover_open_partition;
+  logic [TAPS-1:0] cover_rejected;
+  logic [3:0] cover_filter_hit;
+
+  // each filter opened up alone, to tell which one rejected a record
+  always_comb begin
+    cover_config = mhn_trace.config_q;
+    cover_open_address = cover_config;
+    cover_open_address.filter_mask = '0;
+    cover_open_agent = cover_config;
+    cover_open_agent.filter_agents = '1;
+    cover_open_type = cover_config;
+    cover_open_type.filter_types = '1;
+    cover_open_partition = cover_config;
+    cover_open_partition.filter_partitions = '1;
+    cover_filter_hit = '0;
+    for (int tap = 0; tap < TAPS; tap++) begin
+      cover_rejected[tap] = mhn_trace.u_capture.capture_on && trc_taps[tap].valid &&
+          !mhn_trace.u_capture.tap_pass_s1[tap];
+      if (cover_rejected[tap]) begin
+        cover_filter_hit[0] |= filter_pass(
+            mhn_trace.u_capture.tap_fields_s1[tap], cover_open_address
+        );
+        cover_filter_hit[1] |= filter_pass(
+            mhn_trace.u_capture.tap_fields_s1[tap], cover_open_agent
+        );
+        cover_filter_hit[2] |= filter_pass(mhn_trace.u_capture.tap_fields_s1[tap], cover_open_type);
+        cover_filter_hit[3] |= filter_pass(
+            mhn_trace.u_capture.tap_fields_s1[tap], cover_open_partition
+        );
+      end
+    end
+  end
+
+  c_trace_filter_address :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_filter_hit[0]);
+  c_trace_filter_agent :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_filter_hit[1]);
+  c_trace_filter_type :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_filter_hit[2]);
+  c_trace_filter_partition :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_filter_hit[3]);
+  c_trace_trigger_match :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    mhn_trace.u_control.head_match || mhn_trace.u_control.next_match);
+  c_trace_trigger_register :
+  cover property (@(posedge clk) disable iff (!rst_n) mhn_trace.u_control.register_now);
+  c_trace_freeze :
+  cover property (@(posedge clk) disable iff (!rst_n) mhn_trace.freeze_event);
+  c_trace_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) drop_count != '0);
+  c_trace_snapshot :
+  cover property (@(posedge clk) disable iff (!rst_n) mhn_trace.snap_valid);
+  // records dropped in the cycle a filter write takes effect
+  c_corner_overflow_filter_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (drop_count != '0) && ({cover_config.filter_addr, cover_config.filter_mask, cover_config.filter_agents,
+                            cover_config.filter_types, cover_config.filter_partitions}
+                           != $past(
+      {cover_config.filter_addr, cover_config.filter_mask, cover_config.filter_agents,
+                                     cover_config.filter_types, cover_config.filter_partitions}
+  )));
+  c_trace_snapshot_pending :
+  cover property (@(posedge clk) disable iff (!rst_n) mhn_trace.snap_valid && (mhn_trace.snap_count != '0));
+
 endmodule
 
 bind mhn_trace mhn_trace_chk u_trace_chk (

@@ -384,6 +384,51 @@ module mhn_tracker_table_chk
 
   /* verilator lint_on SYNCASYNCNET */
 
+  // cover points
+  logic [TRACKERS-1:0] cover_cluster_data;
+  logic [TRACKERS-1:0] cover_cluster_data_q;
+  logic cover_evict_pending;
+  logic cover_atomic_owner_data;
+
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_cover_status
+    assign cover_cluster_data[t] = snp_trk_status[t].data_from_cluster;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cover_cluster_data_q <= '0;
+    end else begin
+      cover_cluster_data_q <= cover_cluster_data;
+    end
+  end
+
+  always_comb begin
+    cover_evict_pending = 1'b0;
+    cover_atomic_owner_data = 1'b0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (bi_trk_slot_create.valid && entry_valid[t] && (lines[t] == bi_trk_slot_create.line_addr)) begin
+        cover_evict_pending = 1'b1;
+      end
+      if (view[t].valid && (view[t].opcode == REQ_ATOMIC) && view[t].owner_valid &&
+          cover_cluster_data[t] && !cover_cluster_data_q[t]) begin
+        cover_atomic_owner_data = 1'b1;
+      end
+    end
+  end
+
+  c_wb_stands_in :
+  cover property (@(posedge clk) disable iff (!rst_n) mhn_tracker_table.u_cam.pull_found != '0);
+  c_wb_stands_in_owner :
+  cover property (@(posedge clk) disable iff (!rst_n) mhn_tracker_table.u_cam.owner_found);
+
+  // a filter eviction picks a line with a transaction in the table
+  c_corner_evict_pending :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_evict_pending);
+
+  // the owner's modified line reaches an atomic
+  c_corner_atomic_on_m :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_atomic_owner_data);
+
 endmodule
 
 bind mhn_tracker_table mhn_tracker_table_chk u_tracker_table_chk (

@@ -425,3 +425,21 @@ async def dat_in_and_dat_out(dut):
     free = int(dut.u_lines.free_q.value)
     assert free >> lines[1] & 1, "the DataE line was not released"
     assert not free >> lines[0] & 1, "the DataS line was released without its flag"
+
+
+@cocotb.test()
+async def reserve_refused_while_full(dut):
+    """Once the fills have taken the fill reserve, every line is held and a reservation is refused."""
+    bench = await start(dut, cocotb.RANDOM_SEED)
+    rng = bench.rng
+    held = []
+    for hid in range(DB_LINES):
+        line = await bench.reserve(hid)
+        if line is not None:
+            held.append(line)
+    for hid in range(FILL_RESERVE):
+        await bench.fill(0x70 + hid, rng.getrandbits(512))
+    await bench.idle(4)
+    assert not bench.free, "the fills did not take the fill reserve"
+    assert await bench.reserve(0x60) is None, "a line was reserved from a full buffer"
+    assert len(held) == DB_LINES - FILL_RESERVE, f"{len(held)} lines reserved"

@@ -78,6 +78,7 @@ a change to the RTL lands. It adds what CI leaves out:
 | `make regress` | every fixed seed of every test on every build it names, outside CI, before a change to the RTL lands |
 | `make elab` | Yosys read_slang of both builds, failing on a latch, a loop, an undriven or a multiply driven net |
 | `make mutants` | every row of the mutation table, each against the one test that kills it soonest; CI runs it after the three above |
+| `make coverage` | every test of `make test` on both builds with Verilator line, branch and cover-point coverage under `build/cov`, merged and reported per unit by `dv/coverage_report.py`, outside CI |
 | `make model` | both rumur models, outside CI (installs rumur) |
 | `make formal` | SymbiYosys proofs of the FIFO, the arbiters, SECDED, the credit arbiter, the wait order and the tracker pools (`formal/`), one line per proof, ending with `N passed, N failed` (kinds, depths and times in `doc/microarchitecture.rst`) |
 | `make soak` | `test_random` over many more seeds, outside CI (seed ranges in `dv/README.rst`) |
@@ -110,6 +111,7 @@ registers run at the top level. What is measured:
 | Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order and the tracker pools | 11 of 11 pass, the pool bounded to depth 6 and the others unbounded, in 2 min 50 s on the shared machine and 3 min 22 s on two cores | `make formal` |
 | Mutants of all twelve units, each against the test that kills it soonest | 51 of 52 killed, M18 waived as equivalent | `make mutants` |
 | CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, on an eight-core machine whose load average stayed between 27 and 54 (mean 36) from other work | 3,220 s in all: `make test` 2,326 s (635 s of it model builds, 480 passed and 9 known failures), `make mutants` 691 s (52 rows), `make elab` 152 s, `make lint` 42 s | `.ci/run` |
+| Line and branch coverage per unit, both builds, every test (target 90%) | at least 98.6% of the lines and 97.6% of the branches of every unit (trace lowest), after 40 points excluded as unreachable with reasons; 120 of 125 cover points reached | `make coverage` |
 | Full-size synthesis at 3.0 ns, slow corner, data pins | 787,713 cells, every endpoint met, worst slack 160.0 ps (data buffer); units changed later each meet 3.0 ns alone (table in `doc/microarchitecture.rst`) | `make synth`, `make synth-unit` |
 | Reduced build after synthesis | 604,573 cells, every endpoint met, so `make pnr` runs unit by unit | `make synth-small` |
 
@@ -196,4 +198,7 @@ those tests:
 - The rumur models bound each check by a request budget and leave out the
   I/O port, more than one partition, exact virtual time, buffer capacity,
   memory errors, SECDED, trace, registers and reset.
-- The coverage target is not set up.
+- `make coverage` runs outside CI. Its figures were measured before the
+  latest ingress, tracker, snoop and data buffer changes, and five of its
+  cover points and eleven code points are not reached (listed with their
+  reasons in `doc/microarchitecture.rst`).
