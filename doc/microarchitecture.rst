@@ -557,6 +557,11 @@ only while it holds fewer than 16. An I/O line
 request binds the line it reserved to its tracker instead of taking a new
 one.
 
+A ReadOnce line stays held after its tracker retires, until the I/O port has
+read it, so the tracker's home id can be bound to a new line while the old one
+is still held. Every reservation or bind therefore unbinds any other line that
+carries the same home id, and a home id is bound to at most one line.
+
 DAT in is taken in every cycle. In D1 the message's home id is compared with
 the bound id of every held line. A match that has not landed yet is written, a
 message with 0xFF is dropped, and any other message is unexpected data and is

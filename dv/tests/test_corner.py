@@ -1,11 +1,13 @@
 import itertools
 
+import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles
 
 from mhn_tb.benchtest import busy_config
 from mhn_tb.cluster import I, M, Op
 from mhn_tb.flows import WORD, FlowTest
+from mhn_tb.pacing import Pacing
 from mhn_tb.refmodel import Grant, Kind, Snoop
 
 SEEDS = [6607]
@@ -504,4 +506,49 @@ class ManyFlowsAtOnce(FlowTest):
             for index, line in enumerate(lines):
                 assert self.memory(line) >> 64 & WORD == 0x10000 | cluster << 8 | index, f"line {line:#x}"
                 assert self.lookups(line, Kind.ATOMIC)[-1].answers == {cluster: "forced WriteBack"}
+        await self.finish()
+
+
+@pyuvm.test()
+class HomeCopyAfterIoReadLine(FlowTest):
+    """ReadOnce lines are held in the data buffer after their trackers
+    retire, because R is held and only three lines fit in the read stream.
+    ReadShared requests that reuse those trackers are forwarded to owners in
+    M, and each home copy must be written to memory from its own line, not
+    caught by the held ReadOnce line with the same home id."""
+
+    count = 8
+
+    def prepare(self):
+        super().prepare()
+        self.bench.io_enabled = True
+
+    async def body(self):
+        bench = self.bench
+        env = self.env
+        read_lines = self.fresh(self.count)
+        owned = self.fresh(self.count)
+        for index, line in enumerate(owned):
+            await self.modify(index, line, 0x5A00 | index, offset=8)
+
+        env.io.backpressure(r=Pacing(stall=1.0))
+        reads = [cocotb.start_soon(env.io.read(line << 6, 64, arid=index)) for index, line in enumerate(read_lines)]
+        await self.until(lambda: len(self.seen("retire", lambda t: t.kind == Kind.READ_ONCE)) == self.count,
+                         what="the ReadOnce retirements")
+
+        loads = [self.start(8 + index, "load", line) for index, line in enumerate(owned)]
+        await self.until(lambda: all(event.is_set() for event in loads), what="the forwarded loads")
+        await self.until(lambda: len(self.seen("retire", lambda t: t.kind == Kind.READ_SHARED)) == self.count,
+                         what="the home copies")
+
+        env.io.backpressure()
+        for line, read in zip(read_lines, reads):
+            response = await read
+            assert bytes(response.data) == env.memory.read_line(line << 6).to_bytes(64, "little"), \
+                f"I/O read of {line:#x}"
+        await bench.quiesce()
+        for index, line in enumerate(owned):
+            assert self.memory(line) >> 64 & WORD == 0x5A00 | index, f"line {line:#x}"
+            txn = self.last_lookup(line, Kind.READ_SHARED)
+            assert txn.decision.snoop == Snoop.FWD_SHARED, txn.decision.describe()
         await self.finish()

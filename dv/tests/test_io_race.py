@@ -13,6 +13,7 @@ from mhn_tb.refmodel.directory import DirState
 from mhn_tb.refmodel.transaction import FORCED, FWD_DIRTY, STAND_IN
 
 SEEDS = [4211, 5297, 6833, 9011]
+EXTRA_SEEDS = {"IoWritesMeetDirtyLines": [7004]}
 LINE_BYTES = 64
 IO_IDS = 4
 PLACE_LIMIT = 4000

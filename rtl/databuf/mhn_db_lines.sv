@@ -139,6 +139,7 @@ module mhn_db_lines
     logic fill_hit;
     logic [ALLOC_PORTS-1:0] reserve_hit;
     logic [ALLOC_PORTS-1:0] bind_hit;
+    logic hid_reused;
 
     always_comb begin
       released = 1'b0;
@@ -147,10 +148,14 @@ module mhn_db_lines
           released = 1'b1;
         end
       end
-      fill_hit = fill_alloc_take && (fill_alloc_line == LINE);
+      fill_hit   = fill_alloc_take && (fill_alloc_line == LINE);
+      hid_reused = 1'b0;
       for (int port = 0; port < ALLOC_PORTS; port++) begin
         reserve_hit[port] = reserve_fire[port] && (alloc_line[port] == LINE);
         bind_hit[port] = bind_fire[port] && (alloc_req[port].line == LINE);
+        if ((reserve_fire[port] || bind_fire[port]) && (alloc_req[port].hid == hid_q[line])) begin
+          hid_reused = 1'b1;
+        end
       end
       free_next[line] = (free_q[line] || released) && !fill_hit && (reserve_hit == '0);
       io_next[line]   = (io_q[line] && !released) || reserve_hit[ALLOC_IO];
@@ -168,10 +173,15 @@ module mhn_db_lines
         free_q[line] <= free_next[line];
         io_q[line]   <= io_next[line];
 
+        // A ReadOnce line is held after its tracker retires, until the i/o
+        // port reads it. It stops taking dat in once its home id is bound to
+        // a new line, else it would catch that line's data.
         if (released || fill_hit) begin
           bound_q[line] <= 1'b0;
         end else if (bind_hit != '0) begin
           bound_q[line] <= 1'b1;
+        end else if (hid_reused) begin
+          bound_q[line] <= 1'b0;
         end
         for (int port = 0; port < ALLOC_PORTS; port++) begin
           if (reserve_hit[port]) begin

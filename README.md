@@ -177,10 +177,6 @@ those tests:
   (`make test`, `test_review_directed.Sp7IoUnderFullLoad`).
 - A WriteUnique holds its I/O entry until its memory B, so I/O write
   throughput is at most 16 lines per memory write latency.
-- `test_io_race` runs the I/O port and eight clusters on the same lines.
-  Four of its 24 runs fail (listed in `dv/known_issues.txt`). In the one
-  analysed, the memory write of a FwdShared home copy carries the data of an
-  earlier memory write of the slice instead of the home copy.
 - The tracker's rule-5 WriteBack search still compares 42 bits over every
   tracker, and the trace keeps five copies of its line table, because each
   macro has one read port. The snoop unit's 136-entry acknowledgment table
