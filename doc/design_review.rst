@@ -320,8 +320,9 @@ The Covered by column names the test or run and says whether it exists. Tests li
        shared tracker free, and shared use then exceeds the pool or the cap,
        eating into another requester's reserved trackers.
      - Serious
-     - In such a cycle the admission decision takes the tracker and the
-       grant waits.
+     - In such a cycle only one of the two takes the tracker. Since SP-15
+       the grant takes it and a cluster's request is refused, and an I/O
+       line request takes it and the grant waits.
      - Assertions ``a_shared_within_pool`` and ``a_shared_within_cap`` in
        the ingress checker, the ingress unit test ``sp5_grant_and_admit``,
        and the ``pool`` proof of ``make formal``.

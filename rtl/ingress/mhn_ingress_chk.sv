@@ -84,7 +84,7 @@ module mhn_ingress_chk
   c_refuse_at_cap :
   cover property (cover_refused && mhn_ingress.pool_cap_held[cover_requester]);
   c_refuse_eligible_waiter :
-  cover property (cover_refused && mhn_ingress.pool_shared_free_i2 && mhn_ingress.arb_eligible_any);
+  cover property (cover_refused && mhn_ingress.pool_shared_free_i2 && !mhn_ingress.pool_shared_spare_i2);
   c_refuse_io :
   cover property (refuse_i2 && i2_msg_q.from_io);
   c_cap_held :
@@ -356,6 +356,7 @@ module mhn_ingress_chk
   logic arb_keep_turn;
   logic [QOS_W-1:0] arb_next_class;
   logic arb_older_fault;
+  logic arb_io_first;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -364,7 +365,7 @@ module mhn_ingress_chk
       arb_turn_grants_q <= '0;
     end else begin
       arb_idle_q <= !req_valid;
-      if (pool_grant.valid) begin
+      if (pool_grant.valid && !arb_io_first) begin
         arb_turn_q <= arb_class;
         arb_turn_grants_q <= arb_keep_turn ? arb_turn_grants_q + 1'b1 : WEIGHT_W'(1);
       end
@@ -374,6 +375,9 @@ module mhn_ingress_chk
   assign arb_candidate = u_pool.pool_waiting & u_pool.pool_available
       & (arb_idle_q ? '1 : ~vt_ahead);
   assign arb_class = reg_ing_cfg.qos_class[u_credit_arb.arb_choice.requester];
+
+  // the i/o port goes ahead of the classes and leaves the turn alone
+  assign arb_io_first = arb_candidate[IO_REQUESTER];
   assign arb_keep_turn = arb_class_has[arb_turn_q] && arb_turn_grants_q < effective_weight(
       reg_ing_cfg.weight[arb_turn_q]
   );
@@ -381,7 +385,7 @@ module mhn_ingress_chk
   always_comb begin
     arb_class_has = '0;
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
-      arb_class_has[reg_ing_cfg.qos_class[r]] |= arb_candidate[r];
+      arb_class_has[reg_ing_cfg.qos_class[r]] |= arb_candidate[r] && r != IO_REQUESTER;
     end
     arb_next_class = arb_turn_q;
     for (int offset = QOS_CLASSES; offset >= 1; offset--) begin
@@ -391,7 +395,7 @@ module mhn_ingress_chk
     end
     arb_older_fault = 1'b0;
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
-      if (arb_candidate[r] && reg_ing_cfg.qos_class[r] == arb_class
+      if (arb_candidate[r] && reg_ing_cfg.qos_class[r] == arb_class && r != IO_REQUESTER
           && REQUESTER_W'(r) != u_credit_arb.arb_choice.requester) begin
         arb_older_fault |= !u_credit_arb.older[u_credit_arb.arb_choice.requester][r];
       end
@@ -402,14 +406,17 @@ module mhn_ingress_chk
   assert property (u_credit_arb.arb_choice.valid == (arb_candidate != '0));
   a_arb_candidate :
   assert property (u_credit_arb.arb_choice.valid |-> arb_candidate[u_credit_arb.arb_choice.requester]);
+  a_arb_io_first :
+  assert property (arb_io_first
+                   |-> u_credit_arb.arb_choice.requester == REQUESTER_W'(IO_REQUESTER));
   a_arb_class_turn :
-  assert property (u_credit_arb.arb_choice.valid
+  assert property (u_credit_arb.arb_choice.valid && !arb_io_first
                    |-> arb_class == (arb_keep_turn ? arb_turn_q : arb_next_class));
   a_arb_turn_count :
   assert property (u_credit_arb.turn_q == arb_turn_q
                    && u_credit_arb.turn_grants_q == arb_turn_grants_q);
   a_arb_longest_waiter :
-  assert property (u_credit_arb.arb_choice.valid |-> !arb_older_fault);
+  assert property (u_credit_arb.arb_choice.valid && !arb_io_first |-> !arb_older_fault);
 
   // The wait order is transitive exactly when it has no cycle of three. A
   // new wait goes behind every other, and a requester granted with Retries

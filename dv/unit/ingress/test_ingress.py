@@ -1058,10 +1058,10 @@ class ScriptedBench(Bench):
 
 @cocotb.test()
 async def sp5_grant_and_admit(dut):
-    """REQ was idle in the cycle before one in which the credit arbiter would
-    grant a waiter that is ahead while I2 admits a first-time request, both on
-    the last shared tracker of partition 0. The admission takes it and the
-    grant waits."""
+    """REQ was idle in the cycle before one in which the credit arbiter
+    grants a waiter that is ahead while I2 decides a first-time request of a
+    cluster, both on the last shared tracker of partition 0. The grant takes
+    it and the request is refused, so the partition stays within its cap."""
     waiter, admitted = 0, 1
     fillers = list(range(2, 10))
     cfg = Config(partition=[0, 0] + [1] * (REQUESTERS - 2), qos_class=[0] + [1] * (REQUESTERS - 1),
@@ -1085,11 +1085,12 @@ async def sp5_grant_and_admit(dut):
     bench = ScriptedBench(dut, 21, cfg, script)
     await bench.run()
 
-    require(bench, "refuse_ahead", "grant_yields")
+    require(bench, "refuse_ahead", "refuse_left")
     outcome = [bench.decided[(admitted, t)] for t in range(1, 6)]
-    assert [d.pool[0] for d in outcome] == ["reserved", "reserved", "shared", "shared", "shared"], outcome
+    assert [d.pool[0] for d in outcome[:4]] == ["reserved", "reserved", "shared", "shared"], outcome
+    assert outcome[4].kind == "refuse" and outcome[4].reason == "left", outcome[4]
     assert bench.decided[(waiter, 3)].reason == "ahead", bench.decided[(waiter, 3)]
-    assert bench.counts.get("grant", 0) == 0, bench.counts
+    assert bench.counts.get("grant", 0) == 1, bench.counts
     assert int(dut.u_pool.partition_used_q.value) & 0x7F == 3
 
 
