@@ -1017,10 +1017,13 @@ timed. Paths from the reset synchronizer are left out because the reset net is
 not buffered before placement. ``syn/units.sh`` prints the tables below from
 the flow's reports, which stay in ``build/``.
 
-The figures below were measured on the RTL with the registered memory B
-port, the reduced tracker table and the reduced trace, before the filter's
-direct S3 write, the ingress shared bound and the per-lane RAS events, which
-were synthesized alone afterwards (below). Every endpoint meets 3.0 ns.
+The figures below were measured on the RTL with the filter's direct S3
+write, the ingress shared bound and the per-lane RAS events, and before the
+admission of the I/O port ahead of virtual time, the rule 5 search on the
+second CAM port, the two-bit acknowledgment kind and the two data buffer
+changes (W1 merge, unbind on home id reuse), whose units were synthesized
+alone afterwards (below). Synthesis took 2 h 18 min on the shared machine
+and 3.2 GB of memory. Every endpoint meets 3.0 ns.
 
 .. list-table::
    :header-rows: 1
@@ -1031,56 +1034,56 @@ were synthesized alone afterwards (below). Every endpoint meets 3.0 ns.
      - Worst setup slack (ps)
      - Failing endpoints
    * - ``u_tracker_table``
-     - 240,652
-     - 696.9
+     - 240,712
+     - 656.1
      - 0
    * - ``u_trace``
-     - 125,035
-     - 394.9
+     - 124,519
+     - 459.2
      - 0
    * - ``u_sf_pipeline``
-     - 115,924
-     - 727.2
+     - 84,759
+     - 629.7
      - 0
    * - ``u_data_buffer``
-     - 78,146
-     - 160.0
+     - 78,116
+     - 267.5
      - 0
    * - ``u_mem_master``
-     - 52,185
-     - 1,205.9
+     - 51,449
+     - 1,236.3
      - 0
    * - ``u_io_slave``
-     - 47,224
-     - 1,017.9
-     - 0
-   * - ``u_ingress``
-     - 42,629
-     - 456.5
+     - 47,140
+     - 1,038.6
      - 0
    * - ``u_snoop``
-     - 41,614
-     - 1,543.5
+     - 47,061
+     - 1,567.9
+     - 0
+   * - ``u_ingress``
+     - 41,628
+     - 569.9
      - 0
    * - ``u_atomic_alu``
      - 32,796
-     - 1,099.4
+     - 1,078.2
      - 0
    * - ``u_regs``
-     - 5,355
-     - 1,227.3
+     - 6,611
+     - 1,228.7
      - 0
    * - ``u_bi_engine``
-     - 4,649
-     - 1,460.9
+     - 4,363
+     - 1,395.0
      - 0
    * - Output ports
      -
-     - 1,132.5
+     - 1,097.0
      - 0
    * - Whole slice
-     - 787,713
-     - 160.0
+     - 760,664
+     - 267.5
      - 0
 
 The macros are 64 ``fakeram7_256x256`` (filter rows), 8 ``fakeram7_2048x39``
@@ -1098,36 +1101,39 @@ The 20 worst paths:
    * - Start point
      - End point
      - Slack (ps)
-   * - ``u_data_buffer/u_write/match_hid[3]``
+   * - ``u_data_buffer/u_write/match_hid[2]``
      - ``u_data_buffer/u_lines/free_count_q[5]``
-     - 160.0
-   * - ``u_data_buffer/u_write/match_hid[3]``
-     - ``u_data_buffer/u_lines/free_count_q[4]``
-     - 189.8
-   * - ``u_data_buffer/u_write/match_hid[3]``
+     - 267.5
+   * - ``u_data_buffer/u_write/match_hid[2]``
      - ``u_data_buffer/u_lines/free_count_q[6]``
-     - 193.0
-   * - ``u_data_buffer/u_write/match_hid[3]``
+     - 269.5
+   * - ``u_data_buffer/u_write/match_hid[2]``
+     - ``u_data_buffer/u_lines/free_count_q[4]``
+     - 287.3
+   * - ``u_data_buffer/u_write/match_hid[2]``
      - ``u_data_buffer/u_lines/free_count_q[3]``
-     - 244.6
-   * - ``u_data_buffer/u_write/match_hid[3]``
+     - 297.3
+   * - ``u_data_buffer/u_write/match_hid[2]``
      - ``u_data_buffer/u_lines/free_count_q[2]``
-     - 324.6
+     - 391.3
    * - ``u_trace/u_capture/head_pair_q[4]``
-     - address pins of the eight ``u_trace/u_buffer`` macros of row 0, one
+     - address pin 9 of the eight ``u_trace/u_buffer`` macros of row 0, one
        path each
-     - 394.9
+     - 459.2
    * - ``u_trace/u_capture/head_pair_q[4]``
-     - further address pins of ``u_trace/u_buffer`` row 0, column 0 (seven
-       paths)
-     - 397.5
+     - further address pins of ``u_trace/u_buffer`` row 0, columns 0 and 1
+       (seven paths)
+     - 461.8
 
 The data buffer's worst path counts free lines after the write path's
 buffer-line match, and the trace's runs from the staging head through the
-record select into the buffer macros. The memory B port, which failed by
-8,757.6 ps in the first whole-slice run, now drives only its register.
+record select into the buffer macros.
 
-An earlier run of the same target, on the RTL before the tracker and trace
+The previous run of the same target, on the RTL before the filter's direct
+S3 write, the ingress shared bound and the per-lane RAS events, gave 787,713
+cells and a worst slack of 160.0 ps on the same data buffer path.
+
+A run before that, on the RTL before the tracker and trace
 reductions, gave 883,205 cells (tracker table 276,549, trace 186,423) and a
 worst slack of 145.7 ps on the same data buffer path, also with no failing
 endpoint.
@@ -1164,7 +1170,8 @@ Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The units below were synthesized alone by the same target
-(``make synth-unit UNIT=<module>``) on the current RTL.
+(``make synth-unit UNIT=<module>``). The ``mhn_ingress`` row is of the
+current RTL, and the other rows are of the RTL of the whole-slice run above.
 
 .. list-table::
    :header-rows: 1
@@ -1187,9 +1194,9 @@ The units below were synthesized alone by the same target
      - 1,075.1
      - 0
    * - ``mhn_ingress``
-     - 40,828
-     - -93.0
-     - 144
+     - 39,629
+     - -556.1
+     - 2
    * - ``mhn_atomic_alu``
      - 32,633
      - 1,602.9
@@ -1203,15 +1210,20 @@ The units below were synthesized alone by the same target
      - 1,313.9
      - 0
 
-Every failing path of ``mhn_ingress`` alone starts at the input
-``reg_ing_cfg`` (partition, class, weight and cap of the requester chosen by
-the credit arbiter or decided in I2) and ends in the pool counts, the wait
-counts or the age matrix. In the slice that input is driven straight from the
-configuration flops of ``mhn_regs``, so no register is added for it. In
-the two runs of ``make synth`` of the whole slice, both on the RTL before the
-shared bound and the half age matrix, ``u_ingress`` has no failing endpoint.
-Its worst path in the earlier run runs from those flops to the age matrix
-with a slack of 283.5 ps, and its worst slack in the later run is 456.5 ps.
+The ``mhn_ingress`` row is of the RTL with the I/O port ahead of virtual
+time and rule 4's spare check. Its two failing endpoints are the outputs
+``ing_trk_alloc_i2`` and ``ing_io_admit``, reached from the input
+``reg_ing_cfg`` through the credit arbiter's choice, the spare check of the
+pool and the I2 decision. The path carries both 900 ps port delays of the SDC
+and takes 1,756 ps inside the unit. Every path that ends in a flop of the
+unit meets 3.0 ns (85.9 ps at the pool counts, also from ``reg_ing_cfg``).
+In the slice ``reg_ing_cfg`` comes straight from the configuration flops of
+``mhn_regs``, and the tracker table's path from ``ing_trk_alloc_i2`` to its
+entry flops takes 840 ps (``mhn_tracker_table`` alone, before the rule 5
+change). The composed path is about 2.7 ns of the 3.0 ns, which no
+whole-slice run has measured yet. On the RTL before the I/O change the unit
+alone had 144 failing endpoints at -93.0 ps, all from ``reg_ing_cfg`` into
+flops, with 456.5 ps of slack in the whole slice.
 
 The worst path of ``mhn_sf_pipeline`` alone runs from the ``reg_sf_way_masks``
 input through the victim choice to the ``sf_bi_evict`` output. In the slice
