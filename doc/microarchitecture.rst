@@ -1294,13 +1294,13 @@ Reduced build
 ~~~~~~~~~~~~~
 
 ``make synth-small`` takes the reduced build (256 sets, 32 trackers) through
-the same synthesis and timing, on the RTL of the earlier whole-slice run
-above.
-It has 604,573 cells, because the trace, the data buffer, the atomics ALU and
+the same synthesis and timing, on the RTL of the whole-slice run above. It
+has 534,532 cells, because the trace, the data buffer, the atomics ALU and
 the I/O slave do not shrink with the sets and trackers. Every endpoint meets
-3.0 ns (worst slack 189.4 ps in ``u_data_buffer``). The macros are 16
-``fakeram7_64x256``, 8 ``fakeram7_2048x39``, 8 ``fakeregfile_64x64`` and 11
-``fakeregfile_32x46``.
+3.0 ns (worst slack 356.4 ps in ``u_trace``). The macros are 16
+``fakeram7_64x256``, 8 ``fakeram7_2048x39``, 8 ``fakeregfile_64x64`` and 18
+``fakeregfile_32x46``. The previous run, on the RTL before the tracker and
+trace reductions, gave 604,573 cells.
 
 .. list-table::
    :header-rows: 1
@@ -1310,42 +1310,119 @@ the I/O slave do not shrink with the sets and trackers. Every endpoint meets
      - Cells
      - Worst setup slack (ps)
    * - ``u_trace``
-     - 174,873
-     - 644.7
-   * - ``u_sf_pipeline``
-     - 81,622
-     - 990.1
+     - 132,510
+     - 356.4
    * - ``u_data_buffer``
-     - 75,631
-     - 189.4
+     - 75,355
+     - 406.9
    * - ``u_tracker_table``
-     - 71,879
-     - 859.6
+     - 64,470
+     - 713.3
+   * - ``u_sf_pipeline``
+     - 64,131
+     - 1,248.6
    * - ``u_mem_master``
-     - 51,238
-     - 1,199.6
+     - 50,918
+     - 1,331.2
    * - ``u_io_slave``
-     - 47,508
-     - 963.4
+     - 47,075
+     - 1,106.4
    * - ``u_ingress``
-     - 41,522
-     - 521.6
+     - 40,361
+     - 601.9
    * - ``u_atomic_alu``
      - 32,796
-     - 1,065.6
+     - 1,129.4
    * - ``u_snoop``
-     - 15,979
-     - 1,749.5
+     - 14,347
+     - 1,704.6
    * - ``u_regs``
-     - 5,366
-     - 1,215.5
+     - 6,493
+     - 1,209.3
    * - ``u_bi_engine``
-     - 4,647
-     - 1,488.5
+     - 4,566
+     - 1,582.9
 
 The reduced build is far past the 40,000 cells that the layout flow takes
 whole, so ``make pnr`` lays out each of the eleven units on its own
 (``make pnr-<module>``) from the same configuration and SDC.
+
+Layout
+------
+
+``make pnr-<module>`` takes one unit of the reduced build through the whole
+OpenROAD flow (floorplan at 40% utilization, placement, clock tree, global
+and detailed routing, fill), with the unit's ports under the same SDC as the
+slice's ports. ``make pnr-table`` (``syn/pnr_table.py``) reads the flow's
+reports of each unit, times the routed netlist with its parasitics at the
+slow (WC) and fast (BC) corners with OpenSTA (``syn/pnr_timing.tcl``), and
+prints the table below. It fails on a missing report or an unparsed line.
+
+The units were laid out one at a time, smallest first, on the RTL of the
+whole-slice synthesis above, so the snoop unit is laid out without the
+two-bit acknowledgment kind. Every net is routed with no DRC or antenna
+violation, and setup and hold are met at both corners.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 10 8 10 10 10 10 8 8
+
+   * - Unit
+     - Die (µm²)
+     - Core (µm²)
+     - Util. (%)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - DRC
+     - Power (mW)
+   * - ``mhn_regs``
+     - 2,082
+     - 1,894
+     - 46.7
+     - 819.6
+     - 13.3
+     - 1,113.3
+     - 15.9
+     - 0
+     - 0.90
+   * - ``mhn_bi_engine``
+     - 1,677
+     - 1,501
+     - 44.9
+     - 708.8
+     - 12.0
+     - 1,422.7
+     - 22.9
+     - 0
+     - 2.72
+   * - ``mhn_snoop``
+     - 5,365
+     - 5,054
+     - 44.3
+     - 200.1
+     - 40.7
+     - 670.8
+     - 23.9
+     - 0
+     - 4.74
+
+Total negative slack is 0 in each. The three layouts took 36, 47 and 57
+minutes on the shared machine.
+
+``mhn_atomic_alu`` (32,633 cells after synthesis) stopped in clock tree
+synthesis. Its operand and line inputs are registered straight from the
+ports, whose 50 ps minimum input delay is measured from the ideal clock,
+while the capturing flops see the clock after the tree's insertion delay. The
+hold repair inserted 6,618 buffers for a worst hold slack of -62.6 ps and
+then reached the flow's limit on inserted buffers. The other seven units
+(``mhn_ingress``, ``mhn_io_slave``, ``mhn_mem_master``, ``mhn_tracker_table``,
+``mhn_data_buffer``, ``mhn_sf_pipeline`` and ``mhn_trace``) have not been laid
+out. At about 30,000 cells routed an hour they need about 19 hours in all,
+and ``mhn_trace`` (132,510 cells) and the three units of 64,000 to 76,000
+cells are past the memory that a layout of 60,000 cells takes on this
+machine.
 
 Verification
 ------------
