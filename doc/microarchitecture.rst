@@ -1421,8 +1421,8 @@ then reached the flow's limit on inserted buffers. The other seven units
 ``mhn_data_buffer``, ``mhn_sf_pipeline`` and ``mhn_trace``) have not been laid
 out. At about 30,000 cells routed an hour they need about 19 hours in all,
 and ``mhn_trace`` (132,510 cells) and the three units of 64,000 to 76,000
-cells are past the memory that a layout of 60,000 cells takes on this
-machine.
+cells need more memory than the 18 GB that a layout of 60,000 cells takes,
+out of the machine's 24 GiB.
 
 Verification
 ------------
