@@ -1170,8 +1170,13 @@ Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The units below were synthesized alone by the same target
-(``make synth-unit UNIT=<module>``). The ``mhn_ingress`` row is of the
-current RTL, and the other rows are of the RTL of the whole-slice run above.
+(``make synth-unit UNIT=<module>``). The ``mhn_ingress`` and
+``mhn_data_buffer`` rows are of the current RTL, and the other rows are of
+the RTL of the whole-slice run above. The data buffer's worst path alone runs
+from the fill input ``mem_db_fill`` to the count of I/O lines, and the
+free-line count path that is the slice's worst holds 461.1 ps alone, against
+the same path's 484.6 ps on the RTL before the W1 merge and the unbind on
+home id reuse.
 
 .. list-table::
    :header-rows: 1
@@ -1186,8 +1191,8 @@ current RTL, and the other rows are of the RTL of the whole-slice run above.
      - 226.6
      - 0
    * - ``mhn_data_buffer``
-     - 72,477
-     - 484.6
+     - 71,710
+     - 425.3
      - 0
    * - ``mhn_io_slave``
      - 46,600

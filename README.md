@@ -65,6 +65,8 @@ a change to the RTL lands. It adds what CI leaves out:
 
 - the further seeds of `test_random` (3917, 5641 and 7723 of every test, on
   both builds) and its `EXTRA_SEEDS` (1000007 of `RandomHotLines`);
+- the further seeds of `test_io_race`, `test_perf_admission.FloodBurst` and
+  the other tests that name more than one;
 - the reduced build's runs of the four target tests
   (`test_perf_throughput.Throughput`, `test_perf_admission.Flood`,
   `test_second_review.SharesUnderWeights` and
@@ -77,16 +79,17 @@ a change to the RTL lands. It adds what CI leaves out:
 | `make test` | the first fixed seed of every unit and top-level test, from random initial state with assertions on, the four target tests on the default build only; ends with `N passed, N failed` |
 | `make regress` | every fixed seed of every test on every build it names, outside CI, before a change to the RTL lands |
 | `make elab` | Yosys read_slang of both builds, failing on a latch, a loop, an undriven or a multiply driven net |
-| `make mutants` | every row of the mutation table, each against the one test that kills it soonest; CI runs it after the three above |
+| `make formal` | SymbiYosys proofs of the FIFO, the arbiters, SECDED, the credit arbiter, the wait order and the tracker pools (`formal/`), one line per proof, ending with `N passed, N failed` (kinds, depths and times in `doc/microarchitecture.rst`) |
+| `make mutants` | every row of the mutation table, each against the one test that kills it soonest; CI runs it after the four above |
 | `make coverage` | every test of `make test` on both builds with Verilator line, branch and cover-point coverage under `build/cov`, merged and reported per unit by `dv/coverage_report.py`, outside CI |
 | `make model` | both rumur models, outside CI (installs rumur) |
-| `make formal` | SymbiYosys proofs of the FIFO, the arbiters, SECDED, the credit arbiter, the wait order and the tracker pools (`formal/`), one line per proof, ending with `N passed, N failed` (kinds, depths and times in `doc/microarchitecture.rst`) |
 | `make soak` | `test_random` over many more seeds, outside CI (seed ranges in `dv/README.rst`) |
 | `make synth` | ASAP7 synthesis of the full size with the OpenROAD flow (`$FLOW_HOME`), then OpenSTA (`sta`) times data pins at the slow corner and `syn/units.sh` prints cells, macros and worst slack per unit, outside CI |
 | `make synth-small` | the same for the reduced build |
 | `make synth-unit UNIT=<module>` | one unit of the full size alone, flat, from the same configuration and SDC |
 | `make generic-stat UNIT=<module>` | Yosys generic gates and flops of one module of the full size, flat, macros as black boxes, for comparing two versions of a unit |
 | `make pnr` | layout of the reduced build unit by unit (`make pnr-<module>`), because it is past 40,000 cells, outside CI |
+| `make pnr-table` | die and core area, utilization, setup and hold slack at the slow and fast corners, total negative slack, DRC and antenna counts and power of each laid-out unit (`syn/pnr_table.py`) |
 
 ## Status
 
