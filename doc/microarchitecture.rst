@@ -1174,9 +1174,9 @@ The units below were synthesized alone by the same target
 ``mhn_data_buffer`` rows are of the current RTL, and the other rows are of
 the RTL of the whole-slice run above. The data buffer's worst path alone runs
 from the fill input ``mem_db_fill`` to the count of I/O lines, and the
-free-line count path that is the slice's worst holds 461.1 ps alone, against
-the same path's 484.6 ps on the RTL before the W1 merge and the unbind on
-home id reuse.
+free-line count path that is the slice's worst has 461.1 ps of slack. On
+the RTL before the W1 merge and the unbind on home id reuse, the unit alone
+had 72,477 cells and a worst slack of 484.6 ps.
 
 .. list-table::
    :header-rows: 1
