@@ -831,8 +831,12 @@ class SliceModel:
         self._advance(record, self.cycle)
         txn = record.active
         # a slot made behind a transaction that had looked the line up is
-        # settled there, so no waiter can have looked the line up before it
+        # settled there, unless that transaction retired before the evicting
+        # lookup's first message, which can then come after the next waiter's
         settled = txn is not None and txn.is_slot and txn.follows is not None and txn.ambiguous_with is None
+        if settled and txn.follows.retired and txn.slot_for is not None:
+            ceiling = txn.slot_for.first_output
+            settled = ceiling is not None and txn.follows.retire_cycle >= ceiling
         if txn is not None and txn.is_slot and txn.outputs == 0 and getattr(txn, "swappable", False) \
                 and not settled:
             head = next((t for t in record.chain if not t.is_slot), None)
@@ -1640,6 +1644,7 @@ class SliceModel:
                 txn = current
         c = msg.src
         txn.touch(cycle)
+        txn.last_input = cycle
         if msg.opcode == 4:
             if txn.requester != c or txn.kind not in (Kind.READ_SHARED, Kind.READ_EXCLUSIVE, Kind.UPGRADE):
                 self.fail(f"CompAck from {c} for {txn.describe()}")
@@ -1696,6 +1701,7 @@ class SliceModel:
             self.fail(f"DAT in from {c} for {txn.describe()}, which awaits no data from it")
         txn.arrived[c] = msg.data
         txn.touch(cycle)
+        txn.last_input = cycle
         self._emit("dat_in", cycle, (txn, msg))
         self._try_retire(record, txn, cycle)
         return True
@@ -1727,6 +1733,7 @@ class SliceModel:
         txn.memory_data = data
         txn.memory_error = error
         txn.touch(cycle)
+        txn.last_input = cycle
         self._try_retire(record, txn, cycle)
         return True
 
@@ -1896,10 +1903,15 @@ class SliceModel:
 
     def _retire(self, record, txn, cycle):
         # A later lookup of the line comes after a grant that its CompAck
-        # answered. Other grants may still wait for RSP out after retirement,
-        # and I/O requests are placed in the line's order late.
-        if txn.compack_wanted and txn.grant_cycle is not None and not txn.is_io:
-            self.last_grant[record.line] = max(self.last_grant.get(record.line, 0), txn.grant_cycle)
+        # answered, after an AtomicData, and after every message that the
+        # transaction received, because it retires only once it has sent its
+        # grant and has them. Other grants may still wait for RSP out after
+        # retirement, and I/O requests are placed in the line's order late.
+        if not txn.is_io:
+            floor = getattr(txn, "last_input", 0)
+            if (txn.compack_wanted or txn.kind == Kind.ATOMIC) and txn.grant_cycle is not None:
+                floor = max(floor, txn.grant_cycle)
+            self.last_grant[record.line] = max(self.last_grant.get(record.line, 0), floor)
         txn.retired = True
         txn.state = "retired"
         txn.retire_cycle = cycle

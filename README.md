@@ -138,10 +138,9 @@ those tests:
   with the last filter and ingress changes (see Status).
 - The reference model places each filter lookup in accept order among the
   recent lookups of its set and accepts any other order of its last twelve
-  lookups that a slot event calls for, which the interface leaves free.
-  `test_registers.ConfigUnderTraffic` seed 7301 still stops on the default
-  build, where the slice evicts a line that no order of the kept lookups gives
-  (listed in `dv/known_issues.txt`, not yet analysed).
+  lookups that a slot event calls for, which the interface leaves free. A way
+  filled before those twelve lookups is not placed again, so a seed whose
+  slice order differs that far back can still stop in the model.
 - The reduced build misses the throughput, flood and share targets. Its 32
   trackers are each held about 70 cycles with 50-cycle memory, so it can
   accept at most about 0.46 requests per cycle, and its flood victims wait up
