@@ -103,92 +103,90 @@ registers run at the top level. What is measured:
 | Random loads, stores and atomics with clean and silent evictions, hot and evicting sets, partitions, values checked against the golden history and the four invariants checked every cycle | pass on both builds, four or five fixed seeds each; 44 to 50 further seeds per test and build, half with drawn pacing, latency and mix, found no design fault | `make regress`, `test_random`; `make soak` |
 | Cycle counts the interface states (reset release and assertion, APB wait states, irq, RAS COUNT saturation and clearing, W beats without strobes, REQ hold for I/O, Retry queue, acceptance and trace timestamps, activity window, credit for a requester ahead, RSP out shares, trace markers, drops, wrap-around and snapshot, memory ID limits) | pass on both builds | `make test`, `test_cycles` |
 | Partitions, memory errors and the poison table, SECDED single and double errors | pass on both builds | `make test`, `test_partitions`, `test_memory`, `test_secded` |
-| I/O port (WriteUnique merges, bursts, per-ID order, B after the memory B, errors, backpressure, I/O and cluster requests on the same lines), registers and header, RAS log and interrupt, reset on every port | pass on both builds except the tests listed in `dv/known_issues.txt` | `make test`, `test_io_port`, `test_io_race`, `test_registers`, `test_ras`, `test_ras_filter`, `test_reset`, `test_review_directed` |
+| I/O port (WriteUnique merges, bursts, per-ID order, B after the memory B, errors, backpressure, I/O and cluster requests on the same lines, line request latency under full load), registers and header, RAS log and interrupt, reset on every port | pass on both builds except the tests listed in `dv/known_issues.txt` | `make test`, `test_io_port`, `test_io_race`, `test_registers`, `test_ras`, `test_ras_filter`, `test_reset`, `test_review_directed` |
 | Trace filters, trigger and freeze, snapshot, markers and drops, and each line's serialization rebuilt by the three passes against the model | pass on both builds | `make test`, `test_trace`, `test_trace_controls`, `test_trace_drops` |
-| Throughput, 16 clusters, 50-cycle memory, each request type within two points of the mix (target 0.9) | 0.957 accepted requests per cycle on the default build (ReadShared 49.8%, ReadExclusive 20.3%, Upgrade 10.1%, WriteBack 9.9%, CleanEvict 9.9%), 0.450 on the reduced build | `make test`, `test_perf_throughput.Throughput` |
-| Partition 0 beside clusters 8 to 15 in partition 1 capped at 4 shared trackers and at full load, against partition 0 alone (target at least 95% of it, and no refusal of partition 0 for running ahead) | 0.335 against 0.792 accepted requests per cycle (42%) on the default build, 0.272 against 0.391 (70%) on the reduced build; no refusal of partition 0 shown to be for running ahead | `make test`, `test_perf_throughput.ThroughputCappedPartition` |
-| Flood, worst victim request from its first Retry to its acceptance (target 64 cycles) | 45 cycles on the default build over 1,061 refused victim requests in the stated traffic and five seeds of victims sending bursts of four; 425 cycles on the reduced build | `make test` (default build), `make regress` (reduced build), `test_perf_admission.Flood`, `test_perf_admission.FloodBurst` |
-| Shares under weights 8, 4, 2 and 1 (target within 10%) | within 10% on the default build (worst cluster 4.0% under its share) at 0.551 accepted requests per cycle, a weight-1 cluster at 1.87/60 against 1/60 on the reduced build | `make test`, `test_second_review.SharesUnderWeights` |
-| Dropped trace records, single-line filter on a hot line at full load, 20,000 cycles (target 0) | 0 on both builds | `make test`, `test_trace_drops.TraceZeroDropHotLine` |
+| Throughput, 16 clusters, 50-cycle memory, each request type within two points of the mix (target 0.9) | 0.957 accepted requests per cycle on the default build with no refusal (ReadShared 49.8%, ReadExclusive 20.3%, Upgrade 10.1%, WriteBack 9.9%, CleanEvict 9.9%), 0.450 on the reduced build | `make test` (default build), `make regress` (reduced build), `test_perf_throughput.Throughput` |
+| Partition 0 beside clusters 8 to 15 in partition 1 capped at 4 shared trackers and at full load, against partition 0 alone (target at least 95% of it, and no refusal of partition 0 for running ahead) | 0.552 against 0.944 accepted requests per cycle (58.5%) on the default build with no refusal of partition 0, 0.271 against 0.391 (69.4%) on the reduced build with none for running ahead | `make test`, `test_perf_throughput.ThroughputCappedPartition` |
+| Flood, worst victim request from its first Retry to its acceptance (target 64 cycles) | on the default build no victim request is refused in the stated traffic (0 of 1,871), and with victims sending bursts of four the worst is 38 cycles over 202 refused victim requests in five seeds; 109 cycles in the stated traffic and 425 with bursts on the reduced build | `make test` (default build), `make regress` (five seeds and the reduced build), `test_perf_admission.Flood`, `test_perf_admission.FloodBurst` |
+| Shares under weights 8, 4, 2 and 1 (target within 10%) | within 10% on the default build (worst cluster 2.2% over its share) at 0.688 accepted requests per cycle, a weight-1 cluster at 1.87/60 against 1/60 on the reduced build | `make test` (default build), `make regress` (reduced build), `test_second_review.SharesUnderWeights` |
+| Dropped trace records, single-line filter on a hot line at full load, 20,000 cycles (target 0) | 0 on both builds | `make test` (default build), `make regress` (reduced build), `test_trace_drops.TraceZeroDropHotLine` |
 | Protocol models, the pipeline model with the filter's direct S3 write | no error in the three configurations, each within five minutes, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
 | Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order and the tracker pools | 11 of 11 pass, the pool bounded to depth 6 and the others unbounded, in 2 min 50 s on the shared machine and 3 min 22 s on two cores | `make formal` |
 | Mutants of all twelve units, each against the test that kills it soonest | 51 of 52 killed, M18 waived as equivalent | `make mutants` |
 | CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, on an eight-core machine whose load average stayed between 27 and 54 (mean 36) from other work | 3,220 s in all: `make test` 2,326 s (635 s of it model builds, 480 passed and 9 known failures), `make mutants` 691 s (52 rows), `make elab` 152 s, `make lint` 42 s | `.ci/run` |
 | Line and branch coverage per unit, both builds, every test (target 90%) | at least 98.6% of the lines and 97.6% of the branches of every unit (trace lowest), after 40 points excluded as unreachable with reasons; 120 of 125 cover points reached | `make coverage` |
-| Full-size synthesis at 3.0 ns, slow corner, data pins | 787,713 cells, every endpoint met, worst slack 160.0 ps (data buffer); units changed later each meet 3.0 ns alone (table in `doc/microarchitecture.rst`) | `make synth`, `make synth-unit` |
-| Reduced build after synthesis | 604,573 cells, every endpoint met, so `make pnr` runs unit by unit | `make synth-small` |
+| Full-size synthesis at 3.0 ns, slow corner, data pins | 760,664 cells, every endpoint met, worst slack 267.5 ps (data buffer), on the RTL before the I/O admission, rule 5, acknowledgment table and data buffer changes; of those units, `mhn_data_buffer` alone meets 3.0 ns and `mhn_ingress` alone fails by 556.1 ps on two input-to-output paths that the slice does not have (`doc/microarchitecture.rst`) | `make synth`, `make synth-unit` |
+| Reduced build after synthesis | 534,532 cells, every endpoint met (worst slack 356.4 ps), so `make pnr` runs unit by unit | `make synth-small` |
+| Layout of the reduced build, unit by unit, slow and fast corners | `mhn_regs`, `mhn_bi_engine` and `mhn_snoop` routed with no DRC, setup and hold met at both corners (worst setup 200.1 ps, worst hold 12.0 ps); `mhn_atomic_alu` stopped in clock tree synthesis on hold repair; seven units not laid out | `make pnr-<module>`, `make pnr-table` |
 
 The figures of the performance tests are also written to `build/results/`.
-`make synth` ran on the RTL with the reduced tracker table and trace, before
-the filter's direct S3 write, the ingress shared bound and the per-lane RAS
-events, and `make synth-small` on the RTL before the tracker and trace
-reductions. The units changed later were synthesized alone with
-`make synth-unit`, and each meets 3.0 ns there, except that `mhn_ingress`
-alone fails by 93.0 ps on paths that start at its `reg_ing_cfg` input, which
-carries the SDC's 900 ps of input delay although `mhn_regs` drives it straight
-from flops (the same paths have 456.5 ps of slack in the whole slice).
+`make synth` and `make synth-small` ran on the RTL before the admission of
+the I/O port outside virtual time, the rule 5 search on the second CAM port,
+the two-bit acknowledgment kind of the snoop unit and the two data buffer
+changes. The units changed later were synthesized alone with
+`make synth-unit` (tables in `doc/microarchitecture.rst`). `mhn_ingress`
+alone fails on two paths from its `reg_ing_cfg` input to its allocation
+outputs, which carry both 900 ps port delays of the SDC and take 1,756 ps in
+the unit. In the slice that input comes from configuration flops and the
+tracker table's side of the path takes 840 ps, about 2.7 ns in all, which no
+whole-slice run has measured yet.
 
 ## Known issues
 
-Tests listed in `dv/known_issues.txt` run in `make test` and are reported as
-`KNOWN FAIL` without failing it. Each line there gives the reason. Beyond
-those tests:
+Tests listed in `dv/known_issues.txt` run in `make test` or `make regress`
+and are reported as `KNOWN FAIL` without failing it. Each line there gives
+the reason. Beyond those tests:
 
-- `make pnr` has not been run, and the whole slice has not been synthesized
-  with the last filter and ingress changes (see Status).
-- The reference model places each filter lookup in accept order among the
-  recent lookups of its set and accepts any other order of its last twelve
-  lookups that a slot event calls for, which the interface leaves free. A way
-  filled before those twelve lookups is not placed again, so a seed whose
-  slice order differs that far back can still stop in the model.
+- CI on two cores misses its 45-minute target: `.ci/run` took CI_FIGURE on
+  two cores of this machine (`taskset -c 0,1`, JOBS=2) while the other six
+  cores ran the regression and a layout, and 3,220 s in an earlier run on a
+  more loaded machine. `make test` takes most of it.
+- Layout: only `mhn_regs`, `mhn_bi_engine` and `mhn_snoop` of the reduced
+  build have been laid out, from the RTL of the whole-slice synthesis.
+  `mhn_atomic_alu` stopped in clock tree synthesis, where hold repair of its
+  port-registered inputs (50 ps minimum input delay against the tree's
+  insertion delay) reached the flow's limit of inserted buffers after 6,618
+  buffers at -62.6 ps. The other seven units have not been laid out, and
+  `mhn_trace` (132,510 cells) and the three units of 64,000 to 76,000 cells
+  need more memory than a layout of 60,000 cells (18 GB of 24 GiB). The
+  synthesized netlist has not been simulated in Icarus.
+- The atomics ALU still writes back its whole line. Writing back only its word
+  halves it alone and was not tried again with the reference model's new
+  lookup order.
+- The trace keeps five copies of its tracker line table, because all five
+  queries can be asked in one cycle and each macro has one read port
+  (`doc/microarchitecture.rst`, Line copies).
+- Partition 0 keeps 58.5% of its acceptance rate when partition 1 runs beside
+  it at its cap (`test_perf_throughput.ThroughputCappedPartition`, target
+  95%). No request of partition 0 is refused. The loss is REQ itself, which
+  is served round-robin over the clusters: partition 0 alone uses 94% of the
+  REQ cycles, and partition 1's 4,821 acceptances and 4,144 refusals took 45%
+  of them, because each of its requests beyond its reserved trackers is
+  refused once before its credited one is sent. No admission rule of the
+  slice can give partition 0 the REQ cycles that the interconnect gives to
+  partition 1.
+- Shares capacity. `test_second_review.SharesUnderWeights` accepts 0.688
+  requests per cycle on the default build while REQ carries a request in
+  every cycle. Refusals take the rest: 5,324 of requests that crossed an
+  earlier Retry of their cluster, 874 while another requester was eligible
+  for a credit, and 40 of requesters ahead of the system virtual time. The
+  tracker pool is not the limit: 53.7 trackers are in use on average (peak
+  75 of 128), each held 78.0 cycles from acceptance to its last port event,
+  and the ingress checker counts no refusal for want of a tracker while a
+  shared one is idle (`a_no_idle_shared_refusal`).
 - The reduced build misses the throughput, flood and share targets. Its 32
   trackers are each held about 70 cycles with 50-cycle memory, so it can
   accept at most about 0.46 requests per cycle, and its flood victims wait up
   to 425 cycles because the flooder holds all 15 shared trackers.
-- Partition 0 keeps only 42% of its acceptance rate when partition 1 runs
-  beside it at its cap (`test_perf_throughput.ThroughputCappedPartition`).
-  REQ carries a message in 97% of the cycles and is served round-robin over
-  the clusters. While partition 1 is at its cap, each of its requests beyond
-  its reserved trackers is refused once before its credited one is sent, so
-  partition 1's 4,566 acceptances and 3,926 refusals took 44% of the REQ
-  messages in the window.
-  Partition 0's own refusals follow those of partition 1, because a waiter
-  that may take a tracker refuses every other uncredited request until it
-  has its credit, and the requests already sent behind a refused one are
-  refused in turn.
-  The reference model shows none of partition 0's refusals to be for running
-  ahead, but it cannot bound partition 1's tracker use closely enough to
-  decide the lead for the 793 refusals that a waiter also explains.
-- Shares capacity. `test_second_review.SharesUnderWeights` accepts 0.551
-  requests per cycle on the default build, although REQ carries a message in
-  99.4% of the cycles. Refusals take the rest: 7,399 of requests that crossed
-  an earlier Retry of their cluster, 1,403 while another requester may have
-  been eligible for a credit, and 48 of requesters ahead of the system
-  virtual time. The tracker pool is not the limit. Measured from the port
-  messages through the reference model, 42.3 trackers are in use on average
-  (peak 65 of 128), each held 76.7 cycles from acceptance to its last port
-  event, of which 1.4 cycles are spent behind an earlier request for the
-  same line, and credits are set aside 25.6 cycles before their request
-  arrives. A tracker frees some cycles after its last port event, so these
-  counts are lower bounds.
 - The I/O port takes no part in virtual time and is granted ahead of the
   clusters, so its share of the acceptances is not weighted. Its demand is
-  bounded by the 16 data buffer lines its line requests hold. Under full
-  cluster load the longest I/O burst of two lines took 131 cycles on the
-  default build and 117 on the reduced build
-  (`make test`, `test_review_directed.Sp7IoUnderFullLoad`).
+  bounded by the 16 data buffer lines that its line requests hold.
 - A WriteUnique holds its I/O entry until its memory B, so I/O write
   throughput is at most 16 lines per memory write latency.
-- The tracker's rule-5 WriteBack search still compares 42 bits over every
-  tracker, and the trace keeps five copies of its line table, because each
-  macro has one read port. The snoop unit's 136-entry acknowledgment table
-  with its three read multiplexers was not reduced.
+- The reference model reorders only the last twelve lookups of a filter set,
+  so a seed whose slice order differs further back can stop in the model.
 - The pool proof of `make formal` is bounded to reset and five cycles, so a
   full shared pool is checked only by the ingress checker in simulation.
-- The interface states no bound for the time from a REQ handshake to its
-  Retry, from eligibility to the CreditGrant, from an error to IRQ_STATUS,
-  for the WbPull queue depth, for RUNNING falling after a stop, or for memory,
-  retirement and I/O burst latency under load, so no test measures them.
 - The trace checker cannot tell that an I/O B record was deleted, because
   the record names only its burst's first line, nor that a CreditReturn was
   deleted, because nothing answers it. The mutation check of
@@ -197,6 +195,6 @@ those tests:
   I/O port, more than one partition, exact virtual time, buffer capacity,
   memory errors, SECDED, trace, registers and reset.
 - `make coverage` runs outside CI. Its figures were measured before the
-  latest ingress, tracker, snoop and data buffer changes, and five of its
-  cover points and eleven code points are not reached (listed with their
-  reasons in `doc/microarchitecture.rst`).
+  I/O admission, rule 5, acknowledgment table and data buffer changes, and
+  five of its cover points and eleven code points are not reached (listed
+  with their reasons in `doc/microarchitecture.rst`).
