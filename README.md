@@ -113,7 +113,7 @@ registers run at the top level. What is measured:
 | Protocol models, the pipeline model with the filter's direct S3 write | no error in the three configurations, each within five minutes, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
 | Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order and the tracker pools | 11 of 11 pass, the pool bounded to depth 6 and the others unbounded, in 2 min 50 s on the shared machine and 3 min 22 s on two cores | `make formal` |
 | Mutants of all twelve units, each against the test that kills it soonest | 51 of 52 killed, M18 waived as equivalent | `make mutants` |
-| CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, on an eight-core machine whose load average stayed between 27 and 54 (mean 36) from other work | 3,220 s in all: `make test` 2,326 s (635 s of it model builds, 480 passed and 9 known failures), `make mutants` 691 s (52 rows), `make elab` 152 s, `make lint` 42 s | `.ci/run` |
+| CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, while the other six cores ran the regression and a layout (target 45 minutes) | 2,997 s in all: `make test` 1,731 s, `make mutants` 1,020 s (52 rows), `make elab` 142 s, `make formal` 53 s, `make lint` 44 s; an earlier run on a more loaded machine took 3,220 s | `.ci/run` |
 | Line and branch coverage per unit, both builds, every test (target 90%) | at least 98.6% of the lines and 97.6% of the branches of every unit (trace lowest), after 40 points excluded as unreachable with reasons; 120 of 125 cover points reached | `make coverage` |
 | Full-size synthesis at 3.0 ns, slow corner, data pins | 760,664 cells, every endpoint met, worst slack 267.5 ps (data buffer), on the RTL before the I/O admission, rule 5, acknowledgment table and data buffer changes; of those units, `mhn_data_buffer` alone meets 3.0 ns and `mhn_ingress` alone fails by 556.1 ps on two input-to-output paths that the slice does not have (`doc/microarchitecture.rst`) | `make synth`, `make synth-unit` |
 | Reduced build after synthesis | 534,532 cells, every endpoint met (worst slack 356.4 ps), so `make pnr` runs unit by unit | `make synth-small` |
@@ -137,10 +137,11 @@ Tests listed in `dv/known_issues.txt` run in `make test` or `make regress`
 and are reported as `KNOWN FAIL` without failing it. Each line there gives
 the reason. Beyond those tests:
 
-- CI on two cores misses its 45-minute target: `.ci/run` took CI_FIGURE on
+- CI on two cores misses its 45-minute target: `.ci/run` took 2,997 s on
   two cores of this machine (`taskset -c 0,1`, JOBS=2) while the other six
   cores ran the regression and a layout, and 3,220 s in an earlier run on a
-  more loaded machine. `make test` takes most of it.
+  more loaded machine. `make test` (1,731 s) and `make mutants` (1,020 s)
+  take most of it.
 - Layout: only `mhn_regs`, `mhn_bi_engine` and `mhn_snoop` of the reduced
   build have been laid out, from the RTL of the whole-slice synthesis.
   `mhn_atomic_alu` stopped in clock tree synthesis, where hold repair of its
