@@ -10,7 +10,7 @@ from mhn_tb.cluster import Op
 from mhn_tb.refmodel.admission import credit_order
 
 SEEDS = [6403]
-EXTRA_SEEDS = {"FloodBurst": [6404, 6405, 6406, 6407]}
+EXTRA_SEEDS = {"FloodBurst": [6404, 6405, 6406, 6407, 6408, 6409, 6410, 6411, 6412]}
 TIMEOUT = 2400
 FLOOD_BOUND = 64
 VICTIM_RATE = 1 / 160

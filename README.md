@@ -107,7 +107,7 @@ registers run at the top level. What is measured:
 | Trace filters, trigger and freeze, snapshot, markers and drops, and each line's serialization rebuilt by the three passes against the model | pass on both builds | `make test`, `test_trace`, `test_trace_controls`, `test_trace_drops` |
 | Throughput, 16 clusters, 50-cycle memory, each request type within two points of the mix (target 0.9) | 0.957 accepted requests per cycle on the default build with no refusal (ReadShared 49.8%, ReadExclusive 20.3%, Upgrade 10.1%, WriteBack 9.9%, CleanEvict 9.9%), 0.450 on the reduced build | `make test` (default build), `make regress` (reduced build), `test_perf_throughput.Throughput` |
 | Partition 0 beside clusters 8 to 15 in partition 1 capped at 4 shared trackers and at full load, against partition 0 alone (target at least 95% of it, and no refusal of partition 0 for running ahead) | 0.552 against 0.944 accepted requests per cycle (58.5%) on the default build with no refusal of partition 0, 0.271 against 0.391 (69.4%) on the reduced build with none for running ahead | `make test`, `test_perf_throughput.ThroughputCappedPartition` |
-| Flood, worst victim request from its first Retry to its acceptance (target 64 cycles) | on the default build no victim request is refused in the stated traffic (0 of 1,871), and with victims sending bursts of four the worst is 38 cycles over 202 refused victim requests in five seeds; 109 cycles in the stated traffic and 425 with bursts on the reduced build | `make test` (default build), `make regress` (five seeds and the reduced build), `test_perf_admission.Flood`, `test_perf_admission.FloodBurst` |
+| Flood, worst victim request from its first Retry to its acceptance (target 64 cycles) | on the default build no victim request is refused in the stated traffic (0 of 1,871), and with victims sending bursts of four the worst is 38 cycles over 375 refused victim requests in ten seeds; 109 cycles in the stated traffic and 425 with bursts on the reduced build | `make test` (default build), `make regress` (ten seeds and the reduced build), `test_perf_admission.Flood`, `test_perf_admission.FloodBurst` |
 | Shares under weights 8, 4, 2 and 1 (target within 10%) | within 10% on the default build (worst cluster 2.2% over its share) at 0.688 accepted requests per cycle, a weight-1 cluster at 1.87/60 against 1/60 on the reduced build | `make test` (default build), `make regress` (reduced build), `test_second_review.SharesUnderWeights` |
 | Dropped trace records, single-line filter on a hot line at full load, 20,000 cycles (target 0) | 0 on both builds | `make test` (default build), `make regress` (reduced build), `test_trace_drops.TraceZeroDropHotLine` |
 | Protocol models, the pipeline model with the filter's direct S3 write | no error in the three configurations, each within five minutes, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
