@@ -124,9 +124,10 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Only eligible waiters hold back first-time requests, and a refused
        requester sends nothing new until its credit.
      - ``test_perf_throughput`` ThroughputCappedPartition (clusters 8 to 15
-       in a partition capped below the shared pool). Partition 0 keeps 42%
-       of its rate alone on the default build and 70% on the reduced build
-       against 95%, so it is listed as a known issue.
+       in a partition capped below the shared pool). Partition 0 keeps 58.5%
+       of its rate alone on the default build and 69.4% on the reduced build
+       against 95%, with no partition 0 request refused on the default
+       build, so it is listed as a known issue.
    * - DR-8
      - Retry had the lowest priority on RSP out and one shared queue, and REQ
        went not-ready when it filled, so a victim's Retry could wait over 64
@@ -134,8 +135,11 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Serious
      - RSP out is round-robin among completions, Retries and CreditGrants,
        and a requester's Retry leaves before its CreditGrant.
-     - ``test_perf_admission`` Flood and FloodBurst: pass on the default
-       build, listed as known issues on the reduced build.
+     - ``test_perf_admission`` FloodBurst passes on the default build
+       (worst 38 cycles over 375 refused victim requests in ten seeds).
+       Flood refuses no victim on the default build, so its own check that
+       the bound was exercised fails and is listed. Both are listed on the
+       reduced build.
    * - DR-9
      - Only four records per cycle entered staging, while one line can fire
        five or more taps in a cycle and a 15-sharer invalidation keeps three
