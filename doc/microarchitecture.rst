@@ -1421,10 +1421,13 @@ synthesis. Its operand and line inputs are registered straight from the
 ports, whose 50 ps minimum input delay is measured from the ideal clock,
 while the capturing flops see the clock after the tree's insertion delay. The
 hold repair inserted 6,618 buffers for a worst hold slack of -62.6 ps and
-then reached the flow's limit on inserted buffers. The other seven units
-(``mhn_ingress``, ``mhn_io_slave``, ``mhn_mem_master``, ``mhn_tracker_table``,
+then reached the flow's limit on inserted buffers. ``mhn_ingress`` (39,552
+cells) passed clock tree synthesis and global routing, with a worst setup
+slack of -1.3 ps at the slow corner after global routing and no hold
+violation, and was stopped in detailed routing for time. The other six units
+(``mhn_io_slave``, ``mhn_mem_master``, ``mhn_tracker_table``,
 ``mhn_data_buffer``, ``mhn_sf_pipeline`` and ``mhn_trace``) have not been laid
-out. At about 30,000 cells routed an hour they need about 19 hours in all,
+out. At about 30,000 cells routed an hour they need about 17 hours in all,
 and ``mhn_trace`` (132,510 cells) and the three units of 64,000 to 76,000
 cells need more memory than the 18 GB that a layout of 60,000 cells takes,
 out of the machine's 24 GiB.

@@ -117,7 +117,7 @@ registers run at the top level. What is measured:
 | Line and branch coverage per unit, both builds, every test (target 90%) | at least 98.6% of the lines and 97.6% of the branches of every unit (trace lowest), after 40 points excluded as unreachable with reasons; 120 of 125 cover points reached | `make coverage` |
 | Full-size synthesis at 3.0 ns, slow corner, data pins | 760,664 cells, every endpoint met, worst slack 267.5 ps (data buffer), on the RTL before the I/O admission, rule 5, acknowledgment table and data buffer changes; of those units, `mhn_data_buffer` alone meets 3.0 ns and `mhn_ingress` alone fails by 556.1 ps on two input-to-output paths that the slice does not have (`doc/microarchitecture.rst`) | `make synth`, `make synth-unit` |
 | Reduced build after synthesis | 534,532 cells, every endpoint met (worst slack 356.4 ps), so `make pnr` runs unit by unit | `make synth-small` |
-| Layout of the reduced build, unit by unit, slow and fast corners | `mhn_regs`, `mhn_bi_engine` and `mhn_snoop` routed with no DRC, setup and hold met at both corners (worst setup 200.1 ps, worst hold 12.0 ps); `mhn_atomic_alu` stopped in clock tree synthesis on hold repair; seven units not laid out | `make pnr-<module>`, `make pnr-table` |
+| Layout of the reduced build, unit by unit, slow and fast corners | `mhn_regs`, `mhn_bi_engine` and `mhn_snoop` routed with no DRC, setup and hold met at both corners (worst setup 200.1 ps, worst hold 12.0 ps); `mhn_atomic_alu` stopped in clock tree synthesis on hold repair; `mhn_ingress` stopped in detailed routing for time; six units not laid out | `make pnr-<module>`, `make pnr-table` |
 
 The figures of the performance tests are also written to `build/results/`.
 `make synth` and `make synth-small` ran on the RTL before the admission of
@@ -147,7 +147,9 @@ the reason. Beyond those tests:
   `mhn_atomic_alu` stopped in clock tree synthesis, where hold repair of its
   port-registered inputs (50 ps minimum input delay against the tree's
   insertion delay) reached the flow's limit of inserted buffers after 6,618
-  buffers at -62.6 ps. The other seven units have not been laid out, and
+  buffers at -62.6 ps. `mhn_ingress` was stopped in detailed routing for
+  time, with -1.3 ps of setup slack after global routing. The other six
+  units have not been laid out, and
   `mhn_trace` (132,510 cells) and the three units of 64,000 to 76,000 cells
   need more memory than a layout of 60,000 cells (18 GB of 24 GiB). The
   synthesized netlist has not been simulated in Icarus.
