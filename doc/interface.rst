@@ -158,8 +158,8 @@ Clock, reset and status
    * - ``strap_slice_id``
      - in
      - 2
-     - Slice index, shown in STATUS.SLICE_ID. It must be held constant while
-       ``rst_n`` is high.
+     - Slice index, shown in STATUS.SLICE_ID and BUILD.SLICE_ID. It must be
+       held constant while ``rst_n`` is high.
    * - ``irq``
      - out
      - 1
@@ -2176,7 +2176,8 @@ Overview
      - Contents
    * - 0x0000
      - Status and interrupts
-     - Slice index, init state, build sizes, interrupt status and enable
+     - Slice index, init state, build sizes, interrupt status and enable,
+       part number and version
    * - 0x0100
      - Admission
      - Per-requester partition and QoS class, class weights, burst allowance
@@ -2241,6 +2242,13 @@ Status and interrupts
      - Reserved trackers per requester.
    * -
      -
+     - 15:14
+     - SLICE_ID
+     - RO
+     - strap
+     - Value of ``strap_slice_id``, as in STATUS.
+   * -
+     -
      - 16
      - TRACE_STATE
      - RO
@@ -2276,6 +2284,46 @@ Status and interrupts
      - RW
      - 0
      - Same layout as IRQ_STATUS.
+   * - 0x0014
+     - ID
+     - 7:0
+     - MINOR
+     - RO
+     - 9
+     - Minor version.
+   * -
+     -
+     - 15:8
+     - MAJOR
+     - RO
+     - 0
+     - Major version.
+   * -
+     -
+     - 31:16
+     - PART_NUMBER
+     - RO
+     - 0x4D48
+     - Part number of the slice.
+   * - 0x0018
+     - BUFFERS
+     - 3:0
+     - DATA_LINE_BITS
+     - RO
+     - 6
+     - log2 of the data buffer lines.
+   * -
+     -
+     - 7:4
+     - TRACE_RECORD_BITS
+     - RO
+     - 12
+     - log2 of the trace records.
+
+The part number is the same for every slice and build, and MAJOR and MINOR
+hold the release version (0.9). Software tells the four slices apart by
+SLICE_ID and the builds by BUILD and BUFFERS. Sizes that are powers of two are
+given as their log2, and tracker counts as plain counts.
 
 A status bit is set by every event of its class, whether or not it is
 enabled. ``irq`` is a registered output that is high in the cycle after any

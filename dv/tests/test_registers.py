@@ -6,13 +6,16 @@ import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles
 
-from mhn_tb.benchtest import ROOT, BenchTest, busy_config
+from mhn_tb import regs
+from mhn_tb.benchtest import ROOT, BenchTest, build_name, busy_config
 from mhn_tb.cluster import Op, RandomWorkload
 from mhn_tb.env import TbConfig
 from mhn_tb.memory import MemoryConfig
 
 SEEDS = [7301]
 SLICE_ID = 2
+PART_NUMBER = 0x4D48
+VERSION = (0, 9)
 HEADER = ROOT / "sw" / "include" / "mhn_regs.h"
 
 
@@ -89,12 +92,22 @@ def register_map(build):
             Field("TRACKERS", 7, 0, "RO", build.trackers),
             Field("SET_BITS", 11, 8, "RO", set_bits),
             Field("RESERVED", 13, 12, "RO", build.reserved_per_requester),
+            Field("SLICE_ID", 15, 14, "RO", SLICE_ID),
             Field("TRACE_STATE", 16, 16, "RO", 1),
             Field("TRACE_HASH", 17, 17, "RO", 1),
             Field("SHARED", 31, 24, "RO", shared),
         ]),
         Register("IRQ_STATUS", 0x0008, irq_fields("W1C"), layout="IRQ"),
         Register("IRQ_ENABLE", 0x000C, irq_fields("RW"), layout="IRQ"),
+        Register("ID", 0x0014, [
+            Field("MINOR", 7, 0, "RO", VERSION[1]),
+            Field("MAJOR", 15, 8, "RO", VERSION[0]),
+            Field("PART_NUMBER", 31, 16, "RO", PART_NUMBER),
+        ]),
+        Register("BUFFERS", 0x0018, [
+            Field("DATA_LINE_BITS", 3, 0, "RO", build.data_buffer_lines.bit_length() - 1),
+            Field("TRACE_RECORD_BITS", 7, 4, "RO", build.trace_records.bit_length() - 1),
+        ]),
         Register("REQUESTER_CFG", 0x0100, [Field("PARTITION", 2, 0, "RW"), Field("CLASS", 5, 4, "RW")], count=17),
         Register("CLASS_WEIGHT", 0x0180, [Field(f"WEIGHT{k}", 4 * k + 3, 4 * k, "RW", 1) for k in range(4)]),
         Register("BURST_ALLOWANCE", 0x0184, [Field("ALLOWANCE", 15, 0, "RW", 65535)]),
@@ -375,13 +388,14 @@ class RegisterHeader(RegisterTest):
                    and not name.startswith("MHN_IRQ_") or name in ("MHN_IRQ_STATUS", "MHN_IRQ_ENABLE")}
         known = {f"MHN_{r.name}" for r in self.map} | {f"MHN_{r.name}_BASE" for r in self.map}
         for name in sorted(set(offsets) - known - used):
-            if name in ("MHN_REQUESTER_IO", "MHN_REGS_H"):
+            if name in ("MHN_REQUESTER_IO", "MHN_REGS_H", "MHN_PART_NUMBER"):
                 continue
             problems.append(f"{name} = {offsets[name]:#x} is in the header but not in the register map")
         for name in sorted(n for n in header if re.search(r"_(SHIFT|MASK)$", n) and n not in used):
             problems.append(f"{name} names no field of the register map")
         assert header.get("MHN_IRQ_ALL") == sum(1 << bit for bit in IRQ_BITS.values()), "MHN_IRQ_ALL"
         assert header.get("MHN_REQUESTER_IO") == 16, "MHN_REQUESTER_IO"
+        assert header.get("MHN_PART_NUMBER") == PART_NUMBER, "MHN_PART_NUMBER"
         assert not problems, "; ".join(problems)
 
         apb = self.env.apb
@@ -400,6 +414,57 @@ class RegisterHeader(RegisterTest):
             assert got & writable == writable, f"{register.name}: header fields {writable:#x}, read back {got:#x}"
             assert got & ~register.mask() == 0, f"{register.name}: bits outside the map's fields read {got:#x}"
             await apb.write(offset, register.reset)
+        await self.no_errors_logged()
+        await self.finish()
+
+
+# build sizes of the interface document, typed in by build name
+SPECIFIED_SIZES = {
+    "default": {"sets": 4096, "trackers": 128, "reserved": 2, "data_lines": 64, "records": 4096},
+    "small": {"sets": 256, "trackers": 32, "reserved": 1, "data_lines": 64, "records": 4096},
+}
+
+
+@pyuvm.test()
+class Identification(RegisterTest):
+    """ID, BUILD and BUFFERS read the part number, version and sizes of the
+    build under test, and SLICE_ID in STATUS and BUILD follows the strap
+    driven through each reset, for all four values."""
+
+    async def check_slice(self, strap):
+        apb = self.env.apb
+        assert int(self.env.dut.strap_slice_id.value) == strap, "strap not driven"
+        status = await apb.read(regs.STATUS) & regs.STATUS_SLICE_ID
+        build = regs.build_fields(await apb.read(regs.BUILD))["slice_id"]
+        assert (status, build) == (strap, strap), \
+            f"strap {strap}: STATUS.SLICE_ID {status}, BUILD.SLICE_ID {build}"
+
+    async def body(self):
+        apb = self.env.apb
+        sizes = SPECIFIED_SIZES[build_name()]
+        identity = regs.id_fields(await apb.read(regs.ID))
+        assert identity == {"minor": VERSION[1], "major": VERSION[0], "part_number": PART_NUMBER}, \
+            f"ID fields {identity}"
+
+        build = regs.build_fields(await apb.read(regs.BUILD))
+        shared = sizes["trackers"] - 17 * sizes["reserved"]
+        expected = {"trackers": sizes["trackers"], "set_bits": sizes["sets"].bit_length() - 1,
+                    "reserved": sizes["reserved"], "slice_id": SLICE_ID, "trace_state": 1, "trace_hash": 1,
+                    "shared": shared}
+        assert build == expected, f"BUILD fields {build}, specified {expected}"
+        buffers = regs.buffers_fields(await apb.read(regs.BUFFERS))
+        expected = {"data_line_bits": sizes["data_lines"].bit_length() - 1,
+                    "trace_record_bits": sizes["records"].bit_length() - 1}
+        assert buffers == expected, f"BUFFERS fields {buffers}, specified {expected}"
+
+        await self.check_slice(SLICE_ID)
+        for strap in (0, 1, 3, SLICE_ID):
+            reset = self.env.clock_reset.reset_soon(8)
+            await ClockCycles(self.env.dut.clk, 2)
+            self.env.dut.strap_slice_id.value = strap
+            await reset
+            await self.env.wait_init()
+            await self.check_slice(strap)
         await self.no_errors_logged()
         await self.finish()
 

@@ -42,6 +42,7 @@ module mhn_regs
   localparam int unsigned SET_BITS_FIELD_W = 4;
   localparam int unsigned RESERVED_FIELD_W = 2;
   localparam int unsigned SHARED_FIELD_W = 8;
+  localparam int unsigned BUFFER_BITS_FIELD_W = 4;
   localparam logic [WEIGHT_W-1:0] WEIGHT_RESET = 4'd1;
   localparam logic [SF_WAYS-1:0] WAY_MASK_RESET = '1;
 `ifdef MHN_TRACE_NO_STATE
@@ -195,9 +196,19 @@ module mhn_regs
         read_data[TRACKER_FIELD_W-1:0] = TRACKER_FIELD_W'(TRACKERS);
         read_data[8+:SET_BITS_FIELD_W] = SET_BITS_FIELD_W'(SF_SET_W);
         read_data[12+:RESERVED_FIELD_W] = RESERVED_FIELD_W'(RESERVED_PER_REQUESTER);
+        read_data[15:14] = strap_slice_id;
         read_data[16] = TRACE_HAS_STATE;
         read_data[17] = TRACE_HAS_HASH;
         read_data[24+:SHARED_FIELD_W] = SHARED_FIELD_W'(SHARED_TRACKERS);
+      end
+      REG_ID[APB_ADDR_W-1:2]: begin
+        read_only = 1'b1;
+        read_data = {ID_PART_NUMBER, ID_VERSION_MAJOR, ID_VERSION_MINOR};
+      end
+      REG_BUFFERS[APB_ADDR_W-1:2]: begin
+        read_only = 1'b1;
+        read_data[BUFFER_BITS_FIELD_W-1:0] = BUFFER_BITS_FIELD_W'($clog2(DB_LINES));
+        read_data[4+:BUFFER_BITS_FIELD_W] = BUFFER_BITS_FIELD_W'($clog2(TRACE_RECORDS));
       end
       REG_IRQ_STATUS[APB_ADDR_W-1:2]: read_data[IRQ_BITS-1:0] = irq_status_q;
       REG_IRQ_ENABLE[APB_ADDR_W-1:2]: read_data[IRQ_BITS-1:0] = irq_enable_q;

@@ -11,6 +11,8 @@ package mhn_regs_pkg;
   localparam reg_offset_t REG_BUILD = 16'h0004;
   localparam reg_offset_t REG_IRQ_STATUS = 16'h0008;
   localparam reg_offset_t REG_IRQ_ENABLE = 16'h000C;
+  localparam reg_offset_t REG_ID = 16'h0014;
+  localparam reg_offset_t REG_BUFFERS = 16'h0018;
 
   // admission and partitions
   localparam reg_offset_t REG_REQUESTER_CFG = 16'h0100;
@@ -34,6 +36,11 @@ package mhn_regs_pkg;
   localparam reg_offset_t REG_PROTO_ADDR_HI = 16'h043C;
   localparam reg_offset_t REG_CFG_STATUS = 16'h0440;
   localparam reg_offset_t REG_CFG_INFO = 16'h0444;
+
+  // identification
+  localparam logic [15:0] ID_PART_NUMBER = 16'h4D48;
+  localparam logic [7:0] ID_VERSION_MAJOR = 8'd0;
+  localparam logic [7:0] ID_VERSION_MINOR = 8'd9;
 
   // trace block, forwarded to the trace unit
   localparam logic [APB_ADDR_W-TRACE_REG_ADDR_W-1:0] TRACE_BLOCK = 4'h1;

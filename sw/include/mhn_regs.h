@@ -17,6 +17,8 @@
 #define MHN_BUILD_SET_BITS_MASK           0x00000F00u
 #define MHN_BUILD_RESERVED_SHIFT          12u
 #define MHN_BUILD_RESERVED_MASK           0x00003000u
+#define MHN_BUILD_SLICE_ID_SHIFT          14u
+#define MHN_BUILD_SLICE_ID_MASK           0x0000C000u
 #define MHN_BUILD_TRACE_STATE_SHIFT       16u
 #define MHN_BUILD_TRACE_STATE_MASK        0x00010000u
 #define MHN_BUILD_TRACE_HASH_SHIFT        17u
@@ -37,6 +39,22 @@
 #define MHN_IRQ_TRACE_FROZEN              (1u << 9)
 #define MHN_IRQ_TRACE_OVERFLOW            (1u << 10)
 #define MHN_IRQ_ALL                       0x0000077Fu
+
+/* Identification */
+#define MHN_ID                            0x0014u
+#define MHN_ID_MINOR_SHIFT                0u
+#define MHN_ID_MINOR_MASK                 0x000000FFu
+#define MHN_ID_MAJOR_SHIFT                8u
+#define MHN_ID_MAJOR_MASK                 0x0000FF00u
+#define MHN_ID_PART_NUMBER_SHIFT          16u
+#define MHN_ID_PART_NUMBER_MASK           0xFFFF0000u
+#define MHN_PART_NUMBER                   0x4D48u
+
+#define MHN_BUFFERS                       0x0018u
+#define MHN_BUFFERS_DATA_LINE_BITS_SHIFT  0u
+#define MHN_BUFFERS_DATA_LINE_BITS_MASK   0x0000000Fu
+#define MHN_BUFFERS_TRACE_RECORD_BITS_SHIFT 4u
+#define MHN_BUFFERS_TRACE_RECORD_BITS_MASK  0x000000F0u
 
 /* Admission */
 #define MHN_REQUESTER_CFG_BASE            0x0100u
