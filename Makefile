@@ -24,11 +24,29 @@ $(VENV)/.installed: dv/requirements.txt
 	$(VENV_PYTHON) -m pip install --quiet --disable-pip-version-check -r dv/requirements.txt
 	touch $@
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-format
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(SIM_$*)
 	slang --quiet -Werror --top $(TOP) -f $(SIM_$*)
+
+# Verible's default style over every .sv file, one file at a time because
+# --verify names no file when given several. A file Verible cannot parse
+# still exits 0, so any message on stderr fails the check as well.
+FORMAT_FILES = $(sort $(shell find rtl formal -name '*.sv'))
+
+.PHONY: lint-format
+lint-format:
+	@command -v verible-verilog-format >/dev/null || { echo "lint-format: verible-verilog-format not found"; exit 1; }
+	@test -n "$(FORMAT_FILES)" || { echo "lint-format: no .sv files found"; exit 1; }
+	@failed=0; for file in $(FORMAT_FILES); do \
+		message=$$(verible-verilog-format --verify $$file 2>&1 >/dev/null); status=$$?; \
+		if [ $$status -eq 1 ]; then echo "lint-format: $$file is not formatted"; failed=1; \
+		elif [ $$status -ne 0 ] || [ -n "$$message" ]; then \
+			echo "lint-format: $$file could not be checked (exit $$status)"; echo "$$message"; failed=1; fi; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "lint-format: files above differ from verible-verilog-format"; exit 1; fi; \
+	echo "lint-format: $(words $(FORMAT_FILES)) files formatted"
 
 # CI runs the first fixed seed of every test and the target tests on the
 # default build only, make regress every seed of every test on both builds
