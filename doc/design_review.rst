@@ -148,8 +148,9 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Every matching tap is captured in its cycle, and the staging FIFO is
        sized for the worst single-line burst.
      - ``dv/unit/trace`` single_line_burst (no drops in the worst single-line
-       burst). The top-level ``test_trace`` TraceHotLineBurst is listed as a
-       known issue.
+       burst), and ``test_trace_drops`` TraceZeroDropHotLine (no record
+       dropped with a single-line filter on a hot line at full load over
+       20,000 cycles, on both builds).
    * - DR-10
      - An Atomic's fill returns SLVERR and the ALU result is written back
        with full strobes, or a WriteBack's write fails and later reads get
@@ -183,7 +184,9 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Drops during a trace filter change could not be placed.
      - Minor
      - A marker record carries the drop count at each change.
-     - ``dv/unit/trace`` overflow_and_markers.
+     - ``dv/unit/trace`` overflow_and_markers, and ``test_trace_drops``
+       TraceOverflowFilterChange (the drop count of each marker at the top
+       level).
    * - DR-14
      - A class weight of 0 stopped all credits.
      - Minor
@@ -201,8 +204,11 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Minor
      - The operand store maps onto ``fakeregfile_32x46``, and the cell count
        is measured at the first synthesis.
-     - ``make synth-small`` measured 604,573 cells, so ``make pnr`` runs unit
-       by unit. ``make pnr`` has not been run.
+     - ``make synth-small`` measured 534,532 cells, so ``make pnr`` lays out
+       the units one at a time. ``mhn_regs``, ``mhn_bi_engine`` and
+       ``mhn_snoop`` are routed with no DRC violation and with setup and hold
+       met at both corners. The other eight units have not completed the
+       flow.
    * - SR-1
      - A WriteBack refused with Retry is not at the home, so it cannot answer
        an Invalidate of its line. The cluster waits for the WbPull that never
@@ -350,7 +356,8 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - ``test_review_directed`` Sp7IoUnderFullLoad. The specification bounds
        only the wait at ingress, so each I/O burst must complete within the
        test's watchdog limit of 4,000 cycles while all 16 clusters keep
-       their load.
+       their load. ``test_cycles`` ReqHoldForIo checks that REQ is held one
+       cycle at a time and never two cycles in a row.
    * - SP-8
      - A memory write error on a line of an I/O write burst was not
        reported to the I/O master.
@@ -433,8 +440,8 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - vt_sys follows the smallest vt among the requesters active in the
        last 64 cycles or waiting for a credit, and an acceptance no longer
        moves it.
-     - The share target test (dv/tests/test_second_review.py,
-       SharesUnderWeights), which showed equal shares under the first rule.
+     - ``test_second_review`` SharesUnderWeights (passes on the default
+       build, listed as a known issue on the reduced build).
    * - SP-13
      - Under SP-12, a cluster that was refused once for running ahead kept
        being refused, because requests it had sent before its Retry arrived
@@ -449,8 +456,10 @@ The Covered by column names the test or run and says whether it exists. Tests li
        window is 32 cycles, a requester held only by its partition's cap
        does not hold vt_sys back, and BURST_ALLOWANCE resets to 65535.
      - ``test_perf_throughput`` Throughput (full request mix, 0.978 accepted
-       requests per cycle on the default build), ``test_admission``, and
-       ``ingress/test_ingress`` capped_requester_holds_back_no_one.
+       requests per cycle on the default build), ``test_admission``
+       RetryAndCredit, ``test_cycles`` ActivityWindow (the 32-cycle window),
+       ``ingress/test_ingress`` capped_requester_holds_back_no_one, and
+       ``test_registers`` RegistersAtReset (BURST_ALLOWANCE reset value).
    * - SP-14
      - Under full cluster load an I/O port that sent more than an equal
        share ran ahead of vt_sys. Its line requests were refused as ahead,
@@ -464,9 +473,10 @@ The Covered by column names the test or run and says whether it exists. Tests li
        the cycle needs the last one. Its demand stays bounded by its 16
        data buffer lines. An I/O line request is accepted within 14 cycles
        of entering ingress while a tracker is available to the I/O port.
-     - ``test_review_directed`` Sp7IoUnderFullLoad (longest burst 131
-       cycles on the default build, 117 on the reduced build, in
-       ``make test``).
+     - ``test_review_directed`` Sp7IoAcceptLatency (every I/O line request
+       accepted within 14 cycles under full cluster load), and
+       ``test_review_directed`` Sp7IoUnderFullLoad (longest burst 131 cycles
+       on the default build, 117 on the reduced build, in ``make test``).
    * - SP-15
      - Rule 4 of admission refused a cluster's request whenever any
        requester was eligible for a credit, although the grant takes at
