@@ -1012,7 +1012,8 @@ Synthesis
 ``make synth`` synthesizes the full-size build (4,096 sets, 128 trackers)
 for ASAP7 with the hierarchy kept per unit, then times the netlist at the slow
 corner against ``syn/constraint.sdc`` (3.0 ns, input and output delays of
-0.9 ns maximum and 50 ps minimum on every data port). Only data pins are
+0.9 ns maximum on every data port, and the minimum delays given under
+Layout). Only data pins are
 timed. Paths from the reset synchronizer are left out because the reset net is
 not buffered before placement. ``syn/units.sh`` prints the tables below from
 the flow's reports, which stay in ``build/``.
@@ -1362,6 +1363,41 @@ slice's ports. ``make pnr-table`` (``syn/pnr_table.py``) reads the flow's
 reports of each unit, times the routed netlist with its parasitics at the
 slow (WC) and fast (BC) corners with OpenSTA (``syn/pnr_timing.tcl``), and
 prints the table below. It fails on a missing report or an unparsed line.
+
+The minimum port delays stand for the neighbouring unit on the same clock
+tree. An input is launched no earlier than the fast corner's smallest clock
+insertion delay plus the fast clock-to-output of the smallest flop, and an
+output must hold past the largest insertion delay plus the receiving flop's
+hold time. The figures come from the clock tree of ``mhn_bi_engine`` after
+clock tree synthesis (``make pnr-mhn_bi_engine``, stage ``4_cts``, timed at
+the BC corner with placement parasitics) and from the BC library of the
+ASAP7 flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Figure
+     - Value (ps)
+     - Source
+   * - Smallest clock insertion delay, BC
+     - 80.1
+     - ``report_clock_latency``, ``4_cts.odb``
+   * - Largest clock insertion delay, BC
+     - 94.3
+     - ``report_clock_latency``, ``4_cts.odb``
+   * - Clock-to-output of ``DFFHQNx1``, BC, smallest slew and load
+     - 32.2
+     - SEQ RVT FF library
+   * - Hold time of the receiving flop, BC
+     - 12.3
+     - ``report_checks -path_delay min``
+   * - Minimum input delay
+     - 112
+     - 80.1 + 32.2, rounded down
+   * - Minimum output delay
+     - -107
+     - -(94.3 + 12.3), rounded up in size
 
 The units were laid out one at a time, smallest first, on the RTL of the
 whole-slice synthesis above, so the snoop unit is laid out without the

@@ -1,15 +1,22 @@
 # one 333 MHz clock for the whole slice, asap7 units are picoseconds
 set clock_period 3000
 set io_max_delay [expr {$clock_period * 0.3}]
-set io_min_delay 50
+
+# A unit's inputs are launched by flops of a neighbouring unit on the same
+# clock tree, so the earliest input is the fast corner's smallest insertion
+# delay (80 ps) plus the fast clock-to-output of DFFHQNx1 (32 ps). An output
+# must stay stable past the latest leaf (94 ps) plus the receiving flop's fast
+# hold time (12 ps). Both are measured from the ideal clock at the port.
+set io_min_input_delay 112
+set io_min_output_delay -107
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set_input_delay -clock clk -max $io_max_delay $data_inputs
-set_input_delay -clock clk -min $io_min_delay $data_inputs
+set_input_delay -clock clk -min $io_min_input_delay $data_inputs
 set_output_delay -clock clk -max $io_max_delay [all_outputs]
-set_output_delay -clock clk -min $io_min_delay [all_outputs]
+set_output_delay -clock clk -min $io_min_output_delay [all_outputs]
 
 # rst_n only reaches the reset synchronizer's asynchronous pins, so it has no
 # timing relation to clk
