@@ -31,8 +31,8 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	slang --quiet -Werror --top $(TOP) -f $(SIM_$*)
 
 # Verible's default style over every .sv file, one file at a time because
-# --verify names no file when given several. A file Verible cannot parse
-# still exits 0, so any message on stderr fails the check as well.
+# --verify takes a single file. A file Verible cannot parse still exits 0, so
+# any message on stderr fails the check as well.
 FORMAT_FILES = $(sort $(shell find rtl formal -name '*.sv'))
 
 .PHONY: lint-format
