@@ -345,7 +345,8 @@ The Covered by column names the test or run and says whether it exists. Tests li
        home sends DataS and writes memory. In place of a FwdExclusive it
        sends DataE (installed in M), and in place of a FwdShared to the
        home it sends the data to the I/O port and to memory.
-     - ``test_writeback`` StandInForFwdShared and StandInForFwdExclusive.
+     - ``test_writeback`` StandInForFwdShared, StandInForFwdExclusive and
+       StandInForIoReadOnce (the I/O port's ReadOnce).
    * - SP-7
      - The I/O port shares ingress with REQ. With REQ ready in every cycle,
        as first planned, I/O line requests starve under full cluster load.

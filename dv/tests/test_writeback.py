@@ -1,3 +1,4 @@
+import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles
 
@@ -438,6 +439,46 @@ class WritebackFlowsUnderBackpressure(WritebackTest):
         assert self.memory(voluntary) & 0xFFFF == 0x0202
         assert self.memory(forced) & 0xFFFF == 0x0515
         assert self.memory(stale) & 0xFFFF == 0x0303
+        await self.finish()
+
+
+@pyuvm.test()
+class StandInForIoReadOnce(WritebackTest):
+    """SP-6: o's voluntary WriteBack waits in the chain behind an I/O
+    ReadOnce of its line and stands in for the FwdShared to the home. No
+    snoop goes to o, the I/O port reads o's data, and memory is written."""
+
+    async def body(self):
+        bench = self.bench
+        env = self.env
+        owner = 12
+        value = 0x0C0C_0C0C_0C0C_0C0C
+        line = self.fresh()
+        bench.io_enabled = True
+
+        # o's ReadExclusive keeps the line while its CompAck is held
+        env.interconnect.hold("rsp_in", owner)
+        await bench.store(owner, line, value, offset=56, readexclusive=True)
+        read = cocotb.start_soon(env.io.read(line << 6, 64, arid=2))
+        await ClockCycles(env.dut.clk, 40)
+        writeback = self.start(owner, "evict", line)
+        await self.until(lambda: self.messages("REQ", cluster=owner, message="WriteBack"), what="o's WriteBack")
+        await ClockCycles(env.dut.clk, 8)
+        env.interconnect.release("rsp_in", owner)
+        await writeback.wait()
+        response = await read
+        await bench.quiesce()
+
+        txn = self.last_lookup(line, Kind.READ_ONCE)
+        assert txn.answers == {owner: "WriteBack in the chain"}, txn.answers
+        self.expect(txn, "E{12}", "S{12}", Snoop.FWD_SHARED, 1 << owner)
+        assert not [e for e in self.messages("SNP", cluster=owner, line=line) if e["cycle"] >= txn.cycle]
+        pull = self.wbpulls(owner)[-1]
+        assert pull["inv_valid"] == 0 and pull["home_txn_id"] == txn.hid, pull
+        assert [e["message"] for e in self.wbpulls(owner)] == ["WbPull"]
+        assert self.memory(line) >> 448 == value
+        assert response.resp == 0 and bytes(response.data) == self.memory(line).to_bytes(64, "little"), \
+            f"I/O read returned {bytes(response.data).hex()} with resp {response.resp}"
         await self.finish()
 
 
