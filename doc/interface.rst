@@ -1177,20 +1177,71 @@ Tracker accounting
 Each requester has RESERVED_PER_REQUESTER reserved trackers. The others,
 SHARED in BUILD, are shared by all. The slice counts for each requester r the
 reserved trackers it uses, and for each partition p the shared trackers it
-uses. Each tracker, and each credit not yet spent, is counted in the pool it
-was taken from and returns there when it is freed, whatever the registers say
-by then. A tracker set aside for an unspent credit counts as used. A tracker
+uses. A tracker set aside for an unspent credit counts as used. A tracker
 is taken as reserved when its requester uses fewer than
 RESERVED_PER_REQUESTER reserved trackers, else as shared.
+
+Each tracker, and each credit not yet spent, is counted in the pool it was
+taken from until it is freed, whatever the registers say by then. A shared
+credit is counted in the partition that its requester has in the cycle of the
+grant. The credited request that spends it is accepted on the tracker set
+aside by the grant, and that tracker stays counted in the same partition
+until it is freed. The transaction itself has the partition of its requester
+at acceptance (see Trace records), which selects its filter ways and can
+differ from the partition its tracker is counted in.
 
 A tracker is available to r when either of these holds:
 
 * r uses fewer than RESERVED_PER_REQUESTER reserved trackers.
-* Fewer than SHARED shared trackers are used in all, and r's partition uses
-  fewer than its SHARED_CAP.
+* Fewer than SHARED shared trackers are used in all, r's partition uses
+  fewer than its SHARED_CAP, and r holds no shared credit counted in another
+  partition.
+
+A shared tracker is taken for partition p, by an acceptance or by a grant,
+only in a cycle in which p uses fewer than SHARED_CAP[p], and an acceptance
+and a grant of one cycle never take p past its cap together (see Credit
+arbiter). A partition therefore never uses more shared trackers than its
+cap, except after a write that lowers the cap below its use.
 
 A requester refused only because its partition is at its cap holds back no
 other requester.
+
+Partition and cap writes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Admission sees REQUESTER_CFG and SHARED_CAP one cycle late (see Admission
+in the register map). A write to either never changes a count already kept,
+never takes back a tracker or a credit, and never causes a credited request
+to be refused. The cases are as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Write
+     - Outcome
+   * - SHARED_CAP[p] lowered to or below the shared trackers that p uses
+     - Trackers and credits already counted in p stay there and are freed as
+       usual. No shared tracker is taken for p, by an acceptance or a grant,
+       until p uses fewer than the new cap. Requesters of p are still
+       accepted on their reserved trackers, and their credits already granted
+       are still spent.
+   * - SHARED_CAP[p] raised
+     - p may take shared trackers up to the new cap from the cycle in which
+       the write takes effect.
+   * - REQUESTER_CFG[r].PARTITION changed from a to b while r holds trackers
+       or credits
+     - Each stays counted in a until it is freed. Later uncredited
+       acceptances and grants of r are counted in b.
+   * - The partition of r changed between a Retry and its grant
+     - The grant is made against b and its cap, as they stand in the cycle
+       of the grant. While r holds a shared credit counted in a, no tracker
+       is available to r except a reserved one, so r gets no shared credit
+       in b until that credit is spent or returned.
+   * - The partition of r changed between a CreditGrant and the credited
+       re-send
+     - The re-send is accepted. A shared credit's tracker stays counted in a,
+       and the transaction has partition b.
 
 Virtual time
 ~~~~~~~~~~~~
@@ -1260,8 +1311,8 @@ unknown opcode do not count, so a cluster whose messages are all dropped holds
 back no one. A request that moves on REQ in cycle t counts from cycle t + 1 to
 cycle t + 32. A credit counts as sent from the cycle after its CreditGrant
 leaves RSP out. A requester is held by its cap while it uses all its reserved
-trackers and its partition uses SHARED_CAP shared trackers, where SHARED_CAP
-is less than SHARED. Such a requester cannot be accepted until its own
+trackers and its partition uses at least SHARED_CAP shared trackers, where
+SHARED_CAP is less than SHARED. Such a requester cannot be accepted until its own
 partition frees a tracker, so it must not hold back the others. A partition
 whose cap is SHARED or more is limited only by the pool, which all partitions
 share, and its requesters are never held by their cap. The window is about
@@ -1639,6 +1690,9 @@ Other shared resources
        arbiter).
    * - Tracker free and credit grant or admission in one cycle
      - The freed tracker is available from the next cycle.
+   * - A REQUESTER_CFG or SHARED_CAP write and an admission or grant
+     - Decided with the register as it stood in the cycle before. The write
+       takes back nothing (see Partition and cap writes).
    * - A forced, credited WriteBack
      - The credit is spent and its tracker freed. No second credit is given.
    * - Retry and CreditGrant for one cluster
@@ -2087,7 +2141,7 @@ states are the victim's state before and I after.
      - 0
    * - Tracker accept
      - The request's line
-     - Requester's partition register at acceptance
+     - Requester's partition register in the cycle before acceptance
      - 0
    * - Back-invalidation accept
      - The victim's line
@@ -2116,8 +2170,8 @@ states are the victim's state before and I after.
      - 0
      - 0
 
-A transaction's partition is the one its requester had when it was
-accepted, and a slot's is that of the victim's way. The I/O port's responses
+A transaction's partition is the one its requester had in admission when
+it was accepted, and a slot's is that of the victim's way. The I/O port's responses
 carry states 0, because they name no home txn_id.
 
 The error flag is set on DAT out with ``dat_out_error``, on memory R and B
@@ -2410,6 +2464,13 @@ Admission
      - How far, in virtual time, a requester may run ahead of the
        system before its requests are refused.
 
+Ingress registers REQUESTER_CFG, CLASS_WEIGHT, BURST_ALLOWANCE and
+SHARED_CAP again where it takes them in. A write to one of them therefore
+takes effect in admission, in the credit arbiter and in virtual time in the
+second cycle after its access phase, one cycle later than the general rule
+for writes. The partition carried by REQ records and by the Retry and
+CreditGrant records of RSP out is read from the register without this delay.
+
 The CLASS field of the I/O port (REQUESTER_CFG[16]) has no effect, because
 the I/O port takes no part in virtual time and is granted ahead of the
 classes. Its PARTITION field sets the cap it is counted against.
@@ -2462,8 +2523,8 @@ Partitions
 
 A way mask of 0 is used as 0xFFFF. A write that leaves WAYS at 0 logs one
 configuration error (kind 0, index p). A change of mask moves no line and
-affects only later allocations. A change of cap affects only later
-admissions. Trackers already held are not taken back.
+affects only later allocations. A change of cap takes back no tracker (see
+Partition and cap writes).
 
 RAS log
 ~~~~~~~
