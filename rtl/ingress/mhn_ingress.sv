@@ -53,6 +53,11 @@ module mhn_ingress
     output ras_event_t ing_reg_ras
 );
 
+  // configuration registered at entry
+  ingress_cfg_t cfg_next;
+  ingress_cfg_t cfg_q;
+  logic cfg_load;
+
   // pipeline registers
   logic i0_valid_q;
   ingress_msg_t i0_msg_q;
@@ -124,6 +129,23 @@ module mhn_ingress
   logic [PROTO_INFO_W-1:0] proto_info_i2;
   proto_error_e proto_kind_i2;
   ras_event_t ras_q;
+
+  // The admission registers are taken in through one flop stage, so a write
+  // reaches admission one cycle after the register changes. The burst
+  // allowance has its own stage in the virtual time threshold.
+  assign cfg_next.partition = reg_ing_cfg.partition;
+  assign cfg_next.qos_class = reg_ing_cfg.qos_class;
+  assign cfg_next.weight = reg_ing_cfg.weight;
+  assign cfg_next.cap = reg_ing_cfg.cap;
+  assign cfg_load = cfg_next != cfg_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_q <= INGRESS_CFG_RESET;
+    end else if (cfg_load) begin
+      cfg_q <= cfg_next;
+    end
+  end
 
   // messages that may still need a queue entry
   always_comb begin
@@ -231,7 +253,7 @@ module mhn_ingress
   assign ing_trk_search_i1.opcode = i1_msg_q.opcode;
 
   // i2 configuration of the requester
-  assign partition_i2 = reg_ing_cfg.partition[i2_msg_q.requester];
+  assign partition_i2 = cfg_q.partition[i2_msg_q.requester];
 
   // i2 message class
   assign unknown_i2 = i2_valid_q && !i2_class_q.known;
@@ -325,7 +347,8 @@ module mhn_ingress
   mhn_ingress_pool u_pool (
       .clk(clk),
       .rst_n(rst_n),
-      .reg_ing_partition(reg_ing_cfg.partition),
+      .cfg_partition(cfg_q.partition),
+      .cfg_cap(cfg_q.cap),
       .reg_ing_cap(reg_ing_cfg.cap),
       .pool_requester_i2(i2_msg_q.requester),
       .pool_partition_i2(partition_i2),
@@ -352,8 +375,8 @@ module mhn_ingress
       .clk(clk),
       .rst_n(rst_n),
       .reg_ing_allowance(reg_ing_cfg.allowance),
-      .reg_ing_class(reg_ing_cfg.qos_class),
-      .reg_ing_weight(reg_ing_cfg.weight),
+      .reg_ing_class(cfg_q.qos_class),
+      .reg_ing_weight(cfg_q.weight),
       .ing_vt_entry_i0(entry_i0),
       .pool_unanswered(pool_unanswered),
       .grant_unsent(grant_unsent),
@@ -365,8 +388,8 @@ module mhn_ingress
   mhn_ingress_credit_arb u_credit_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .reg_ing_class(reg_ing_cfg.qos_class),
-      .reg_ing_weight(reg_ing_cfg.weight),
+      .reg_ing_class(cfg_q.qos_class),
+      .reg_ing_weight(cfg_q.weight),
       .req_valid(req_valid),
       .pool_waiting(pool_waiting),
       .pool_available(pool_available),
@@ -416,6 +439,8 @@ module mhn_ingress
   assign grant_unsent  = {io_credit_q, rsp_grant_unsent};
 
   // REQ tap, registered at the handshake
+  // The record carries the partition register of the handshake cycle, as the
+  // trace's other taps do, rather than the copy that admission uses.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_trc_tap_req <= '0;
@@ -429,8 +454,9 @@ module mhn_ingress
         ing_trc_tap_req.dst <= AGENT_HOME;
         ing_trc_tap_req.txn_id <= req_msg.txn_id;
         ing_trc_tap_req.partition <= reg_ing_cfg.partition[req_msg.requester];
-        ing_trc_tap_req.hash <= (req_msg.opcode == REQ_ATOMIC) ?
-            line_hash(DATA_W'(req_msg.operand)) : '0;
+        ing_trc_tap_req.hash <= (req_msg.opcode == REQ_ATOMIC) ? line_hash(
+            DATA_W'(req_msg.operand)
+        ) : '0;
         ing_trc_tap_req.hid <= HID_DISCARD;
         ing_trc_tap_req.error <= 1'b0;
         ing_trc_tap_req.state_before <= DIR_I;

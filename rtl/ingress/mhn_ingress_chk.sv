@@ -14,7 +14,7 @@ module mhn_ingress_chk
     input logic ing_io_req_ready,
     input io_admit_t ing_io_admit,
     input logic sf_init_done,
-    input admit_cfg_t reg_ing_cfg,
+    input ingress_cfg_t cfg_q,
     input cam_result_t trk_ing_cam_i2,
     input alloc_req_t ing_trk_alloc_i2,
     input inv_query_t ing_snp_inv_query_i2,
@@ -93,16 +93,16 @@ module mhn_ingress_chk
   // credit grants per qos class, and to the i/o port
   c_credit_grant_class0 :
   cover property (pool_grant.valid && pool_grant.requester < REQUESTER_W'(CLUSTERS)
-                  && reg_ing_cfg.qos_class[pool_grant.requester] == QOS_W'(0));
+                  && cfg_q.qos_class[pool_grant.requester] == QOS_W'(0));
   c_credit_grant_class1 :
   cover property (pool_grant.valid && pool_grant.requester < REQUESTER_W'(CLUSTERS)
-                  && reg_ing_cfg.qos_class[pool_grant.requester] == QOS_W'(1));
+                  && cfg_q.qos_class[pool_grant.requester] == QOS_W'(1));
   c_credit_grant_class2 :
   cover property (pool_grant.valid && pool_grant.requester < REQUESTER_W'(CLUSTERS)
-                  && reg_ing_cfg.qos_class[pool_grant.requester] == QOS_W'(2));
+                  && cfg_q.qos_class[pool_grant.requester] == QOS_W'(2));
   c_credit_grant_class3 :
   cover property (pool_grant.valid && pool_grant.requester < REQUESTER_W'(CLUSTERS)
-                  && reg_ing_cfg.qos_class[pool_grant.requester] == QOS_W'(3));
+                  && cfg_q.qos_class[pool_grant.requester] == QOS_W'(3));
   c_credit_grant_io :
   cover property (pool_grant.valid && pool_grant.requester == REQUESTER_W'(IO_REQUESTER));
   c_credited_take :
@@ -198,10 +198,8 @@ module mhn_ingress_chk
   assert property (u_pool.pool_free_q == (u_pool.shared_used_q < SHARED_W'(SHARED_TRACKERS)));
   for (genvar p = 0; p < PARTITIONS; p++) begin : g_partition
     a_partition_free_flag :
-    assert property (settled_q |-> u_pool.partition_free_q[p]
-                     == (CAP_W'(u_pool.partition_used_q[p]) < $past(
-        reg_ing_cfg.cap[p]
-    )));
+    assert property (u_pool.partition_free_q[p]
+                     == (CAP_W'(u_pool.partition_used_q[p]) < cfg_q.cap[p]));
   end
   a_one_grant :
   assert property ($onehot0(u_credit_arb.chosen));
@@ -306,19 +304,14 @@ module mhn_ingress_chk
   logic grant_takes_shared;
   logic [ROOM_W-1:0] pool_room_left;
   logic [ROOM_W-1:0] partition_room_left;
-  logic [PARTITIONS-1:0][CAP_W-1:0] cap_q;
   logic [31:0] idle_refusals_q;
-
-  always_ff @(posedge clk) begin
-    cap_q <= reg_ing_cfg.cap;
-  end
 
   assign tracker_refusal_i2 = refuse_i2 && !u_pool.pool_holdoff_i2 && !vt_ahead[i2_msg_q.requester]
       && trk_ing_cam_i2.free_valid;
   assign grant_takes_shared = pool_grant.valid && u_pool.grant_shared;
   assign pool_room_left = ROOM_W'(SHARED_TRACKERS) - ROOM_W'(u_pool.shared_used_q)
       - ROOM_W'(grant_takes_shared);
-  assign partition_room_left = ROOM_W'(cap_q[admit_i2.partition])
+  assign partition_room_left = ROOM_W'(cfg_q.cap[admit_i2.partition])
       - ROOM_W'(u_pool.partition_used_q[admit_i2.partition])
       - ROOM_W'(grant_takes_shared && u_pool.grant_partition == admit_i2.partition);
 
@@ -374,18 +367,18 @@ module mhn_ingress_chk
 
   assign arb_candidate = u_pool.pool_waiting & u_pool.pool_available
       & (arb_idle_q ? '1 : ~vt_ahead);
-  assign arb_class = reg_ing_cfg.qos_class[u_credit_arb.arb_choice.requester];
+  assign arb_class = cfg_q.qos_class[u_credit_arb.arb_choice.requester];
 
   // the i/o port goes ahead of the classes and leaves the turn alone
   assign arb_io_first = arb_candidate[IO_REQUESTER];
   assign arb_keep_turn = arb_class_has[arb_turn_q] && arb_turn_grants_q < effective_weight(
-      reg_ing_cfg.weight[arb_turn_q]
+      cfg_q.weight[arb_turn_q]
   );
 
   always_comb begin
     arb_class_has = '0;
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
-      arb_class_has[reg_ing_cfg.qos_class[r]] |= arb_candidate[r] && r != IO_REQUESTER;
+      arb_class_has[cfg_q.qos_class[r]] |= arb_candidate[r] && r != IO_REQUESTER;
     end
     arb_next_class = arb_turn_q;
     for (int offset = QOS_CLASSES; offset >= 1; offset--) begin
@@ -395,7 +388,7 @@ module mhn_ingress_chk
     end
     arb_older_fault = 1'b0;
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
-      if (arb_candidate[r] && reg_ing_cfg.qos_class[r] == arb_class && r != IO_REQUESTER
+      if (arb_candidate[r] && cfg_q.qos_class[r] == arb_class && r != IO_REQUESTER
           && REQUESTER_W'(r) != u_credit_arb.arb_choice.requester) begin
         arb_older_fault |= !u_credit_arb.older[u_credit_arb.arb_choice.requester][r];
       end
@@ -474,14 +467,12 @@ module mhn_ingress_chk
   a_age_update :
   assert property (settled_q |-> !age_update_fault);
 
-  // Shared use never grows past the pool, nor past the cap of a partition as
-  // it stood in this or the previous cycle, because a cap write reaches the
-  // free flags one cycle late. A shared credit spent after its requester
-  // moved partition is counted in the new one without a check.
+  // Shared use never grows past the pool, and a partition takes a shared
+  // tracker only to end the cycle within its registered cap. A cap written
+  // below the use leaves the use above it until trackers are freed.
   logic [USE_W-1:0] pool_shared_next;
   logic [PARTITIONS-1:0][USE_W-1:0] pool_partition_next;
   logic [PARTITIONS-1:0] pool_partition_grows;
-  logic [PARTITIONS-1:0] pool_partition_moved;
 
   assign pool_shared_next = USE_W'(u_pool.shared_used_q) + USE_W'(u_pool.shared_increment)
       - USE_W'(u_pool.shared_decrement);
@@ -494,8 +485,6 @@ module mhn_ingress_chk
                                  && admit_i2.partition == PARTITION_W'(p))
           || (pool_grant.valid && u_pool.grant_shared
               && u_pool.grant_partition == PARTITION_W'(p));
-      pool_partition_moved[p] = admit_i2.valid && admit_i2.spend_credit && u_pool.credit_shared_i2
-          && admit_i2.partition == PARTITION_W'(p) && u_pool.credit_partition_i2 != PARTITION_W'(p);
     end
   end
 
@@ -503,11 +492,10 @@ module mhn_ingress_chk
   assert property (pool_shared_next <= USE_W'(SHARED_TRACKERS));
   for (genvar p = 0; p < PARTITIONS; p++) begin : g_partition_cap
     a_shared_within_cap :
-    assert property (settled_q && pool_partition_grows[p] && !pool_partition_moved[p]
-                     |-> pool_partition_next[p] <= USE_W'(reg_ing_cfg.cap[p])
-                     || pool_partition_next[p] <= USE_W'($past(
-        reg_ing_cfg.cap[p]
-    )));
+    assert property (pool_partition_grows[p] |-> pool_partition_next[p] <= USE_W'(cfg_q.cap[p]));
+    a_shared_above_cap_shrinks :
+    assert property (USE_W'(u_pool.partition_used_q[p]) > USE_W'(cfg_q.cap[p])
+                     |-> pool_partition_next[p] <= USE_W'(u_pool.partition_used_q[p]));
     a_shared_no_underflow :
     assert property (pool_partition_next[p] <= USE_W'(u_pool.partition_used_q[p])
                      + USE_W'(u_pool.partition_increment[p]));
@@ -559,6 +547,27 @@ module mhn_ingress_chk
                    && u_pool.credit_reserved_q == '0 && u_pool.credit_shared_q == '0
                    && u_pool.partition_used_q == '0 && u_pool.shared_used_q == '0
                    && u_pool.pool_free_q);
+
+  // a partition counts its shared trackers by the partition each recorded at
+  // allocation, and its unspent shared credits by the partition of the grant
+  logic [PARTITIONS-1:0][TOTAL_W-1:0] pool_partition_total;
+
+  always_comb begin
+    pool_partition_total = '0;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      if (pool_busy_q[t] && u_pool.tracker_shared_q[t]) begin
+        pool_partition_total[u_pool.tracker_partition_q[t]] += TOTAL_W'(1);
+      end
+    end
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      pool_partition_total[u_pool.credit_partition_q[r]] += TOTAL_W'(u_pool.credit_shared_q[r]);
+    end
+  end
+
+  for (genvar p = 0; p < PARTITIONS; p++) begin : g_partition_count
+    a_partition_count_exact :
+    assert property (pool_partition_total[p] == TOTAL_W'(u_pool.partition_used_q[p]));
+  end
 
 endmodule
 

@@ -25,6 +25,21 @@ package mhn_ingress_pkg;
 
   localparam logic [TRACE_TYPE_W-1:0] TRACE_TYPE_RSP_OUT = 6'h20;
 
+  // admission registers as ingress keeps them, the burst allowance aside
+  typedef struct packed {
+    logic [REQUESTERS-1:0][PARTITION_W-1:0] partition;
+    logic [REQUESTERS-1:0][QOS_W-1:0]       qos_class;
+    logic [QOS_CLASSES-1:0][WEIGHT_W-1:0]   weight;
+    logic [PARTITIONS-1:0][CAP_W-1:0]       cap;
+  } ingress_cfg_t;
+
+  localparam ingress_cfg_t INGRESS_CFG_RESET = '{
+      partition: '0,
+      qos_class: '0,
+      weight: {QOS_CLASSES{WEIGHT_W'(1)}},
+      cap: {PARTITIONS{CAP_W'(SHARED_TRACKERS)}}
+  };
+
   // protocol error record, laid out as the PROTO_INFO register
   localparam int unsigned PROTO_INFO_W = 24;
 

@@ -6,6 +6,7 @@ and the snoop unit around mhn_ingress, and checks every decision in I2, every
 message on RSP out, the REQ trace tap and the protocol error records.
 """
 
+import copy
 import os
 import random
 import xml.etree.ElementTree as ElementTree
@@ -195,8 +196,9 @@ class AdmissionModel:
 
     def available(self, r):
         p = self.cfg.partition[r]
+        elsewhere = any(pool[0] == "shared" and pool[1] != p for pool in self.credits[r])
         return (self.reserved_used[r] < RESERVED
-                or (self.shared_used < SHARED and self.partition_used[p] < self.cfg.cap[p]))
+                or (self.shared_used < SHARED and self.partition_used[p] < self.cfg.cap[p] and not elsewhere))
 
     def cap_held(self, r):
         p = self.cfg.partition[r]
@@ -310,12 +312,9 @@ class AdmissionModel:
             if decision.kind == "accept":
                 if decision.pool[0] == "credit":
                     decision.from_credit = True
-                    pool = self.spend_credit(r)
-                    if pool[0] == "shared" and pool[1] != self.cfg.partition[r]:
-                        self.partition_used[pool[1]] -= 1
-                        self.partition_used[self.cfg.partition[r]] += 1
-                        pool = ("shared", self.cfg.partition[r])
-                    decision.pool = pool
+                    decision.pool = self.spend_credit(r)
+                    if decision.pool[0] == "shared" and decision.pool[1] != self.cfg.partition[r]:
+                        self.events.append("credit_spent_elsewhere")
                 elif decision.pool[0] == "reserved":
                     self.reserved_used[r] += 1
                 else:
@@ -484,10 +483,14 @@ class IoPort:
 class Bench:
     def __init__(self, dut, seed, cfg, cycles, free_policy="shared_first", io_rate=0.05,
                  rsp_ready_chance=0.8, lifetime=(20, 150), error_chance=0.02, idle_chance=0.1,
-                 credit_return_chance=0.3, completion_chance=0.05, free_chance=0.5, warmup=0):
+                 credit_return_chance=0.3, completion_chance=0.05, free_chance=0.5, warmup=0,
+                 write_chance=0.0):
         self.dut = dut
         self.rng = random.Random(seed)
         self.cfg = cfg
+        self.write_chance = write_chance
+        # the registers as driven, which admission sees one cycle later
+        self.reg = copy.deepcopy(cfg)
         self.cycles = cycles
         self.free_policy = free_policy
         self.rsp_ready_chance = rsp_ready_chance
@@ -499,7 +502,7 @@ class Bench:
         self.free_chance = free_chance
         self.warmup = warmup
         self.accepted = [0] * REQUESTERS
-        self.model = AdmissionModel(cfg)
+        self.model = AdmissionModel(copy.deepcopy(cfg))
         self.clusters = [Cluster(c, self.rng) for c in range(CLUSTERS)]
         self.io = IoPort(self.rng, io_rate)
         self.cycle = 0
@@ -657,6 +660,20 @@ class Bench:
 
         dut.rsp_out_ready.value = int(rng.random() < self.rsp_ready_chance)
 
+        # partition and cap writes
+        if not self.stopping and rng.random() < self.write_chance:
+            if rng.random() < 0.5:
+                r = rng.randrange(REQUESTERS)
+                self.reg.partition[r] = rng.randrange(3)
+                if any(pool[0] == "shared" for pool in self.model.credits[r]):
+                    self.count("moved_with_credit")
+            else:
+                p = rng.randrange(3)
+                self.reg.cap[p] = rng.choice([0, 1, 2, 4, 8, 16, SHARED, 200])
+                if self.reg.cap[p] < self.model.partition_used[p]:
+                    self.count("cap_below_use")
+            dut.reg_ing_cfg.value = self.reg.word()
+
     def pick_free(self):
         if self.rng.random() >= self.free_chance:
             return None
@@ -688,6 +705,7 @@ class Bench:
             if model.known(self.req_msg) and self.req_msg.opcode != CREDIT_RETURN:
                 entered.append(self.req_msg.requester)
             self.pipeline[self.cycle + DECISION_LATENCY] = self.req_msg
+            self.req_msg.tap_partition = self.reg.partition[self.req_msg.requester]
             self.clusters[self.req_msg.requester].sent[self.req_msg.txn_id] = self.req_msg
             self.req_msg = None
             self.count("req")
@@ -760,11 +778,19 @@ class Bench:
             self.free_trackers.add(self.free)
             free = (requester, info["pool"])
             self.count("free")
+        used = list(model.partition_used)
         decision, granted = model.step(msg, free, retries_left, req_valid, entered, unsent)
         for event in model.events:
             self.count(event)
         model.events.clear()
         self.check_i2(msg, decision, self.offered_index)
+        for p in range(PARTITIONS):
+            grew = model.partition_used[p] > used[p] or (
+                decision is not None and decision.pool == ("shared", p) and not decision.from_credit)
+            self.check(not grew or model.partition_used[p] <= model.cfg.cap[p],
+                       f"partition {p} took a shared tracker to {model.partition_used[p]} over cap {model.cfg.cap[p]}")
+        if self.reg != model.cfg:
+            model.cfg = copy.deepcopy(self.reg)
         if granted is not None:
             self.count("grant")
             if granted == IO:
@@ -811,7 +837,7 @@ class Bench:
             self.check(rsp == want, f"completion {rsp} expected {want}")
         want_tap = {"valid": 1, "line_addr": line, "msg_type": TRACE_TYPE_RSP_OUT + rsp["opcode"],
                     "point": POINT_OUT, "src": AGENT_HOME, "dst": dst, "txn_id": rsp["txn_id"],
-                    "partition": self.cfg.partition[dst], "error": 0, "state_before": 0, "state_after": 0,
+                    "partition": self.reg.partition[dst], "error": 0, "state_before": 0, "state_after": 0,
                     "hash": 0, "targets": 0, "hid": rsp["sender"]}
         strict = rsp["opcode"] in (RETRY, CREDIT_GRANT) or (rsp["opcode"] == WB_PULL and rsp["inv_valid"])
         self.expected_rsp_tap = (want_tap, strict)
@@ -841,14 +867,15 @@ class Bench:
         self.check(alloc["valid"] == int(accepted), f"{decision.kind} {msg} but alloc {alloc['valid']}")
         if accepted and alloc["valid"]:
             want = {"valid": 1, "opcode": msg.opcode, "requester": msg.requester,
-                    "partition": self.cfg.partition[msg.requester], "txn_id": msg.txn_id, "addr": msg.addr,
+                    "partition": self.model.cfg.partition[msg.requester], "txn_id": msg.txn_id,
+                    "addr": msg.addr,
                     "amo_op": 0 if msg.from_io else msg.amo_op, "amo_size": 0 if msg.from_io else msg.amo_size,
                     "operand": 0 if msg.from_io else msg.operand, "io_tag": msg.io_tag,
                     "db_valid": int(msg.from_io), "db_line": msg.db_line}
             self.check(alloc == want, f"alloc {alloc} expected {want}")
             self.free_trackers.discard(free_index)
             low, high = self.lifetime
-            self.trackers[free_index] = (msg.requester, self.cfg.partition[msg.requester],
+            self.trackers[free_index] = (msg.requester, self.model.cfg.partition[msg.requester],
                                          {"pool": decision.pool, "due": self.cycle + self.rng.randint(low, high)})
         self.check(query["valid"] == int(decision.query), f"inv query {query} for {decision}")
         if query["valid"]:
@@ -878,7 +905,7 @@ class Bench:
         error = decision.error is not None
         want_tap = {"valid": 1, "line_addr": msg.addr >> 6, "msg_type": msg.opcode, "point": POINT_IN,
                     "src": msg.requester, "dst": AGENT_HOME, "txn_id": msg.txn_id,
-                    "partition": self.cfg.partition[msg.requester], "error": 0, "state_before": 0,
+                    "partition": msg.tap_partition, "error": 0, "state_before": 0,
                     "state_after": 0, "hash": fold_hash(msg.operand) if msg.opcode == ATOMIC else 0,
                     "targets": 0, "hid": HID_DISCARD}
         self.check(tap == want_tap, f"REQ tap {tap} expected {want_tap}")
@@ -987,6 +1014,21 @@ async def free_returns_to_its_pool(dut):
     bench = Bench(dut, 14, default_config(rng), cycles=4000, free_policy="any", lifetime=(50, 400))
     await bench.run()
     require(bench, "accept_shared", "refuse", "grant")
+
+
+@cocotb.test()
+async def partition_and_cap_writes(dut):
+    """Partitions and caps are rewritten under traffic, also between a Retry
+    and its grant, between a grant and its credited re-send, and below a
+    partition's use. No partition takes a shared tracker past its cap, and a
+    spent shared credit stays in the partition of its grant."""
+    rng = random.Random(18)
+    cfg = default_config(rng, allowance=6000, caps=[6, 4, 10, SHARED, SHARED, SHARED, SHARED, SHARED])
+    bench = Bench(dut, 18, cfg, cycles=8000, lifetime=(60, 300), idle_chance=0.05, error_chance=0.0,
+                  credit_return_chance=0.1, write_chance=0.03)
+    await bench.run()
+    require(bench, "moved_with_credit", "cap_below_use", "credit_spent_elsewhere", "refuse_full", "grant",
+            "accept_credit", "accept_shared")
 
 
 @cocotb.test()
