@@ -1070,8 +1070,9 @@ class TracePartitionCycles(CycleTest):
     """Cluster 3 sends a CleanEvict in every cycle while REQUESTER_CFG[3]
     moves it from partition 0 to partition 5. The write takes effect in the
     cycle after its access phase, so REQ records carry partition 0 up to
-    that access phase and 5 after it, and each tracker accept record, three
-    cycles after its REQ, carries the partition at its own cycle."""
+    that access phase and 5 after it. Admission sees the register one cycle
+    later, so each tracker accept record, three cycles after its REQ,
+    carries the register of the cycle before its own."""
 
     BUDGET = 30000
 
@@ -1096,7 +1097,8 @@ class TracePartitionCycles(CycleTest):
         requests = [r for r in records if r.type == ReqOp.CLEAN_EVICT]
         accepts = [r for r in records if r.type == T_ACCEPT]
         assert len(requests) > 60 and len(accepts) > 60, f"{len(requests)} REQ and {len(accepts)} accept records"
-        wrong = [r for r in requests + accepts if r.partition != (5 if r.time > moved else 0)]
+        wrong = [r for r in requests if r.partition != (5 if r.time > moved else 0)]
+        wrong += [r for r in accepts if r.partition != (5 if r.time > moved + 1 else 0)]
         assert not wrong, f"register written in cycle {moved}, records {[str(r) for r in wrong[:3]]} carry " \
             f"partitions {[r.partition for r in wrong[:3]]}"
         stamps = {r.time for r in requests}
