@@ -165,8 +165,17 @@ that cycle, so the arbiter starts from a flag rather than from a comparison.
 A cluster's request in I2 takes a shared tracker only when the free flags
 allow it and, if the arbiter's choice of the cycle needs a shared tracker,
 the spare flag of the pool and, for a choice in the same partition, of the
-partition. A write to SHARED_CAP or BURST_ALLOWANCE reaches admission one
-cycle after the register changes.
+partition.
+
+The partitions, classes, weights and caps of ``reg_ing_cfg`` enter ingress
+through one flop stage, which loads when the register outputs differ from
+it, and BURST_ALLOWANCE enters through the threshold register of virtual
+time. Every write therefore reaches admission, the credit arbiter and
+virtual time one cycle after the register changes. The free and spare flags
+are compared against the cap that the flop stage takes next, so in every
+cycle they match the registered caps. The REQ and RSP out taps read the
+partition from ``reg_ing_cfg`` directly, because their records carry the
+register of the handshake cycle.
 
 A cluster is active for 32 cycles after a request of its own enters I0
 from REQ, while it has unanswered Retries, and while a credit granted to it
@@ -203,17 +212,22 @@ The checker asserts that no lead reaches 2^22, where the lag clamp would
 take it for a lag.
 
 A credited request or a CreditReturn spends the requester's shared credits
-before its reserved ones. A credit spent after its requester moved to another
-partition is counted from then on in the partition the tracker records. A
-shared credit is granted only in the partition of the shared credits the
-requester already holds, so a requester whose partition changes while it
-holds shared credits waits for them to be spent before its next shared grant.
+before its reserved ones. A spent shared credit hands its count to the
+tracker, so the partition counts change only on a shared take, a grant, a
+return and a free. A shared credit is granted only in the partition of the
+shared credits the requester already holds, so a requester whose partition
+changes while it holds shared credits waits for them to be spent before its
+next shared grant.
 
-Ingress keeps one flag per tracker that is set when the tracker was taken
-from the shared pool. The flag is written in I2 at the free index of the CAM
-result, where the tracker table allocates, and read at the index that
-``trk_ing_free`` carries, so a freed tracker returns to the pool it was
-taken from.
+Ingress keeps, per tracker, a flag that is set when the tracker was taken
+from the shared pool and the partition it is counted in. That partition is
+the requester's for a shared take and the credit's for a credited request,
+which differ when the requester moved between the grant and the re-send.
+Both are written in I2 at the free index of the CAM result, where the
+tracker table allocates, and read at the index that ``trk_ing_free``
+carries, so a freed tracker returns to the pool and partition it was taken
+from. The partition that ``trk_ing_free`` reports is the transaction's and
+is not used.
 
 Credit arbiter
 ~~~~~~~~~~~~~~
@@ -1551,13 +1565,16 @@ last block of ``mhn_ingress_chk``).
        the same cycle, and no other pair changes order.
    * - ``pool``
      - ``mhn_ingress_pool``
-     - Reduced build (32 trackers, 17 requesters with 1 reserved tracker
-       each, 15 shared, 8 partitions), partitions and caps held after reset
-     - Shared use never grows past 15 nor past a partition's cap, at most
-       one reserved tracker per requester, the table never full while a
-       requester has its reserved tracker unused or a credit is unspent,
-       every allocation finds a free tracker, and every count back at zero
-       with the free flags set once every tracker and credit is free.
+     - 6 trackers, 3 requesters (the last one the I/O port) with 1
+       reserved tracker each, 3 shared, 2 partitions, with partitions and
+       caps written in any cycle
+     - No partition takes a shared tracker past its cap, and one above its
+       cap only shrinks. Shared use never passes the pool, no requester
+       holds more than its reserved trackers, and busy trackers and unspent
+       credits never outnumber the trackers. A credited request always
+       finds a free tracker. A requester's shared credits are all counted in
+       one partition, and every count and flag of the pool matches the
+       table and credits tracker by tracker.
 
 The weighted round-robin of the credit arbiter is proved against this rule.
 The class that holds the turn keeps it while it has a candidate and has had
@@ -1575,17 +1592,19 @@ its inputs: a requester takes a reserved tracker only while it uses none, a
 shared one only when it has no reserved one left and the pool and its
 partition have room, neither while it is waiting or holds a credit, and a
 credit is spent or returned only while held. The tracker table offers its
-lowest free tracker and frees only busy ones, with the requester and
-partition recorded at allocation. A grant goes only to a waiting requester
-with a tracker available. A change of partition or cap while trackers are
-held is left out, because the interface lets it leave use above a new cap.
+lowest free tracker and frees only busy ones. A grant goes only to a waiting
+requester with a tracker available. The wrapper registers the partitions and
+caps as ``mhn_ingress`` does and lets both change in every cycle, so writes
+fall between a Retry and its grant, between a grant and its credited
+re-send, and below a partition's use. Caps range from 0 to the pool plus
+one, because a larger cap acts as that one. The wrapper keeps its own table
+of busy trackers with the pool and partition each was taken from, and its
+own credits, and the pool's counts are compared with them.
 
-The pool proof is bounded. By k-induction it needs the pool's counts tied to
-the table tracker by tracker, which are sums over 32 trackers, and neither
-yices nor bitwuzla decided the step within 10 minutes. The bound reaches the
-SP-5 case (a grant and an admission on the last shared tracker of a partition
-with a small cap) but not a full pool of 15 shared trackers, which is left to
-the assertions of ``mhn_ingress_chk`` in simulation.
+The pool proof is unbounded at this size. Its properties tie every count to
+the table tracker by tracker, which makes them inductive at depth 3. The
+package sizes are left to the assertions of ``mhn_ingress_chk``, which
+include the same properties and the exact count of each partition.
 
 .. list-table::
    :header-rows: 1
@@ -1647,10 +1666,10 @@ the assertions of ``mhn_ingress_chk`` in simulation.
      - 29
      - 52
    * - ``pool``
-     - Bounded to depth 6 (reset and five cycles)
-     - abc bmc3
-     - 19
-     - 34
+     - k-induction at depth 3
+     - smtbmc, bitwuzla
+     - 53
+     - 
 
 The times are those printed by ``make formal`` on the 8-core development
 machine while other builds and simulations kept its load average between 30

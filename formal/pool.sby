@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 6
+mode prove
+depth 3
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -D MHN_SMALL mhn_pkg.sv mhn_ingress_pkg.sv mhn_ingress_pool.sv mhn_ingress_pool_formal.sv --top mhn_ingress_pool_formal --unroll-limit=20000

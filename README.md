@@ -188,8 +188,9 @@ the reason. Beyond those tests:
   throughput is at most 16 lines per memory write latency.
 - The reference model reorders only the last twelve lookups of a filter set,
   so a seed whose slice order differs further back can stop in the model.
-- The pool proof of `make formal` is bounded to reset and five cycles, so a
-  full shared pool is checked only by the ingress checker in simulation.
+- The pool proof of `make formal` runs at 6 trackers, 3 requesters and 2
+  partitions, so the package sizes are checked only by the ingress checker
+  in simulation.
 - The trace checker cannot tell that an I/O B record was deleted, because
   the record names only its burst's first line, nor that a CreditReturn was
   deleted, because nothing answers it. The mutation check of
