@@ -1214,9 +1214,9 @@ had 72,477 cells and a worst slack of 484.6 ps.
      - 1,075.1
      - 0
    * - ``mhn_ingress``
-     - 39,629
-     - -556.1
-     - 2
+     - 43,099
+     - 489.6
+     - 0
    * - ``mhn_atomic_alu``
      - 32,633
      - 1,602.9
@@ -1230,20 +1230,57 @@ had 72,477 cells and a worst slack of 484.6 ps.
      - 1,313.9
      - 0
 
-The ``mhn_ingress`` row is of the RTL with the I/O port ahead of virtual
-time and rule 4's spare check. Its two failing endpoints are the outputs
-``ing_trk_alloc_i2`` and ``ing_io_admit``, reached from the input
-``reg_ing_cfg`` through the credit arbiter's choice, the spare check of the
-pool and the I2 decision. The path carries both 900 ps port delays of the SDC
-and takes 1,756 ps inside the unit. Every path that ends in a flop of the
-unit meets 3.0 ns (85.9 ps at the pool counts, also from ``reg_ing_cfg``).
-In the slice ``reg_ing_cfg`` comes straight from the configuration flops of
-``mhn_regs``, and the tracker table's path from ``ing_trk_alloc_i2`` to its
-entry flops takes 840 ps (``mhn_tracker_table`` alone, before the rule 5
-change). The composed path is about 2.7 ns of the 3.0 ns, which no
-whole-slice run has measured yet. On the RTL before the I/O change the unit
-alone had 144 failing endpoints at -93.0 ps, all from ``reg_ing_cfg`` into
-flops, with 456.5 ps of slack in the whole slice.
+The ``mhn_ingress`` row is of the RTL of commit 890900e, in which
+``reg_ing_cfg`` passes one flop stage at entry. Its worst path runs from that
+stage through the credit arbiter's choice, the spare check of the pool and
+the I2 decision to the output ``ing_io_admit`` (1,610.4 ps), and its worst
+path into a flop ends at the registered minimum of virtual time (923.6 ps of
+slack). The paths from an input to an output that remain are listed below
+from ``port_paths.txt`` of the same run, one row per output with its worst
+input, with the time inside the unit (the arrival less the 900 ps input
+delay). Every one meets the 1,200 ps that the two port delays of the SDC
+leave.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 20 20
+
+   * - Output
+     - Worst input
+     - Inside the unit (ps)
+     - Slack (ps)
+   * - ``ing_io_admit``
+     - ``trk_ing_cam_i2``
+     - 547.0
+     - 653.0
+   * - ``ing_trk_alloc_i2``
+     - ``trk_ing_cam_i2``
+     - 543.6
+     - 656.4
+   * - ``ing_io_req_ready``
+     - ``sf_init_done``
+     - 282.7
+     - 917.3
+   * - ``ing_trc_query_rsp_out``
+     - ``rsp_out_ready``
+     - 225.0
+     - 975.0
+   * - ``req_ready``
+     - ``sf_init_done``
+     - 189.5
+     - 1,010.5
+   * - ``ing_snp_forced_wb_i2``
+     - ``trk_ing_cam_i2``
+     - 147.5
+     - 1,052.5
+   * - ``ing_trk_rsp_left``
+     - ``rsp_out_ready``
+     - 125.0
+     - 1,075.0
+   * - ``ing_snp_inv_query_i2``
+     - ``trk_ing_cam_i2``
+     - 94.7
+     - 1,105.3
 
 The worst path of ``mhn_sf_pipeline`` alone runs from the ``reg_sf_way_masks``
 input through the victim choice to the ``sf_bi_evict`` output. In the slice

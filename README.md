@@ -115,7 +115,7 @@ registers run at the top level. What is measured:
 | Mutants of all twelve units, each against the test that kills it soonest | 51 of 52 killed, M18 waived as equivalent | `make mutants` |
 | CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, while the other six cores ran the regression and a layout (target 45 minutes) | 2,997 s in all: `make test` 1,731 s, `make mutants` 1,020 s (52 rows), `make elab` 142 s, `make formal` 53 s, `make lint` 44 s; an earlier run on a more loaded machine took 3,220 s | `.ci/run` |
 | Line and branch coverage per unit, both builds, every test (target 90%) | at least 98.6% of the lines and 97.6% of the branches of every unit (trace lowest), after 40 points excluded as unreachable with reasons; 120 of 125 cover points reached | `make coverage` |
-| Full-size synthesis at 3.0 ns, slow corner, data pins | 760,664 cells, every endpoint met, worst slack 267.5 ps (data buffer), on the RTL before the I/O admission, rule 5, acknowledgment table and data buffer changes; of those units, `mhn_data_buffer` alone meets 3.0 ns and `mhn_ingress` alone fails by 556.1 ps on two input-to-output paths that carry both 900 ps port delays, whose slice path is estimated below (`doc/microarchitecture.rst`) | `make synth`, `make synth-unit` |
+| Full-size synthesis at 3.0 ns, slow corner, data pins | 760,664 cells, every endpoint met, worst slack 267.5 ps (data buffer), on the RTL before the I/O admission, rule 5, acknowledgment table and data buffer changes; of those units, `mhn_data_buffer` and `mhn_ingress` alone meet 3.0 ns, `mhn_ingress` with 489.6 ps of slack and every input-to-output path within what the port delays leave (`doc/microarchitecture.rst`) | `make synth`, `make synth-unit` |
 | Reduced build after synthesis | 534,532 cells, every endpoint met (worst slack 356.4 ps), so `make pnr` runs unit by unit | `make synth-small` |
 | Layout of the reduced build, unit by unit, slow and fast corners | `mhn_regs`, `mhn_bi_engine` and `mhn_snoop` routed with no DRC, setup and hold met at both corners (worst setup 200.1 ps, worst hold 12.0 ps); `mhn_atomic_alu` stopped in clock tree synthesis on hold repair; `mhn_ingress` stopped in detailed routing for time; six units not laid out | `make pnr-<module>`, `make pnr-table` |
 
@@ -124,12 +124,7 @@ The figures of the performance tests are also written to `build/results/`.
 the I/O port outside virtual time, the rule 5 search on the second CAM port,
 the two-bit acknowledgment kind of the snoop unit and the two data buffer
 changes. The units changed later were synthesized alone with
-`make synth-unit` (tables in `doc/microarchitecture.rst`). `mhn_ingress`
-alone fails on two paths from its `reg_ing_cfg` input to its allocation
-outputs, which carry both 900 ps port delays of the SDC and take 1,756 ps in
-the unit. In the slice that input comes from configuration flops and the
-tracker table's side of the path takes 840 ps, about 2.7 ns in all, which no
-whole-slice run has measured yet.
+`make synth-unit` (tables in `doc/microarchitecture.rst`).
 
 ## Known issues
 
