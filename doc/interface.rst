@@ -1183,8 +1183,8 @@ RESERVED_PER_REQUESTER reserved trackers, else as shared.
 
 Each tracker, and each credit not yet spent, is counted in the pool it was
 taken from until it is freed, whatever the registers say by then. A shared
-credit is counted in the partition that its requester has in the cycle of the
-grant. The credited request that spends it is accepted on the tracker set
+credit is counted in the partition that admission sees for its requester in
+the cycle of the grant. The credited request that spends it is accepted on the tracker set
 aside by the grant, and that tracker stays counted in the same partition
 until it is freed. The transaction itself has the partition of its requester
 at acceptance (see Trace records), which selects its filter ways and can

@@ -276,7 +276,9 @@ grant does not follow the decision. The virtual time update
 adds the step to the start time in I2, and the leads for the next cycle are
 taken from the same registers in parallel. The minimum over the active
 requesters takes one subtraction and five signed comparisons, and its result
-is registered before ``vt_sys`` uses it.
+is registered before ``vt_sys`` uses it. Paths from ``reg_ing_cfg`` end at
+the configuration flop stage, the free and spare flags of the pool, the
+threshold of virtual time and the trace taps, so none reaches an output.
 
 Tracker table
 -------------
