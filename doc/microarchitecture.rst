@@ -1657,64 +1657,63 @@ include the same properties and the exact count of each partition.
    * - ``fifo_depth3``
      - Unbounded (PDR)
      - abc pdr
-     - 2
-     - 1
+     - 3
+     - 3
    * - ``fifo_depth4``
      - Unbounded (PDR)
      - abc pdr
-     - 3
-     - 1
+     - 6
+     - 8
    * - ``rr_arbiter_n3``
      - Unbounded (PDR)
      - abc pdr
-     - 2
-     - 4
+     - 1
+     - 3
    * - ``rr_arbiter_n8``
      - Unbounded (PDR)
      - abc pdr
-     - 1
      - 4
+     - 3
    * - ``trk_lowest_default``
      - Combinational, k-induction at depth 1
      - smtbmc, yices
-     - 3
-     - 2
+     - 5
+     - 5
    * - ``trk_lowest_small``
      - Combinational, k-induction at depth 1
      - smtbmc, yices
-     - 1
-     - 1
+     - 2
+     - 3
    * - ``secded_data48``
      - Combinational, k-induction at depth 1
      - smtbmc, bitwuzla
-     - 25
-     - 26
+     - 99
+     - 69
    * - ``secded_data52``
      - Combinational, k-induction at depth 1
      - smtbmc, bitwuzla
-     - 36
-     - 29
+     - 112
+     - 65
    * - ``credit_arb``
      - k-induction at depth 2
      - smtbmc, bitwuzla
-     - 49
-     - 42
+     - 165
+     - 138
    * - ``age``
      - k-induction at depth 2
      - smtbmc, yices
-     - 29
-     - 52
+     - 71
+     - 55
    * - ``pool``
      - k-induction at depth 3
      - smtbmc, bitwuzla
-     - 53
-     - 
+     - 27
+     - 24
 
 The times are those printed by ``make formal`` on the 8-core development
-machine while other builds and simulations kept its load average between 30
-and 45. The whole
-``make formal`` took 2 min 50 s there, and 3 min 22 s under
-``taskset -c 0,1``. An earlier run under heavier load took 6 min 43 s.
+machine while other builds and simulations kept its load average near 30.
+The proofs run one after another, so ``make formal`` takes about their sum,
+495 s there, and 381 s under ``taskset -c 0,1``.
 
 Coverage
 ~~~~~~~~
