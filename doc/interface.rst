@@ -1184,9 +1184,9 @@ RESERVED_PER_REQUESTER reserved trackers, else as shared.
 Each tracker, and each credit not yet spent, is counted in the pool it was
 taken from until it is freed, whatever the registers say by then. A shared
 credit is counted in the partition that admission sees for its requester in
-the cycle of the grant. The credited request that spends it is accepted on the tracker set
-aside by the grant, and that tracker stays counted in the same partition
-until it is freed. The transaction itself has the partition of its requester
+the cycle of the grant. The credited request that spends it is accepted on
+the tracker set aside by the grant, and that tracker stays counted in the
+same partition until it is freed. The transaction itself has the partition of its requester
 at acceptance (see Trace records), which selects its filter ways and can
 differ from the partition its tracker is counted in.
 
@@ -1312,8 +1312,8 @@ back no one. A request that moves on REQ in cycle t counts from cycle t + 1 to
 cycle t + 32. A credit counts as sent from the cycle after its CreditGrant
 leaves RSP out. A requester is held by its cap while it uses all its reserved
 trackers and its partition uses at least SHARED_CAP shared trackers, where
-SHARED_CAP is less than SHARED. Such a requester cannot be accepted until its own
-partition frees a tracker, so it must not hold back the others. A partition
+SHARED_CAP is less than SHARED. Such a requester cannot be accepted until its
+own partition frees a tracker, so it must not hold back the others. A partition
 whose cap is SHARED or more is limited only by the pool, which all partitions
 share, and its requesters are never held by their cap. The window is about
 twice the time a cluster waits for its turn when REQ is served round-robin
@@ -2171,8 +2171,8 @@ states are the victim's state before and I after.
      - 0
 
 A transaction's partition is the one its requester had in admission when
-it was accepted, and a slot's is that of the victim's way. The I/O port's responses
-carry states 0, because they name no home txn_id.
+it was accepted, and a slot's is that of the victim's way. The I/O port's
+responses carry states 0, because they name no home txn_id.
 
 The error flag is set on DAT out with ``dat_out_error``, on memory R and B
 with a response other than OKAY, on I/O responses other than OKAY, on every
