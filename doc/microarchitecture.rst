@@ -165,8 +165,17 @@ that cycle, so the arbiter starts from a flag rather than from a comparison.
 A cluster's request in I2 takes a shared tracker only when the free flags
 allow it and, if the arbiter's choice of the cycle needs a shared tracker,
 the spare flag of the pool and, for a choice in the same partition, of the
-partition. A write to SHARED_CAP or BURST_ALLOWANCE reaches admission one
-cycle after the register changes.
+partition.
+
+The partitions, classes, weights and caps of ``reg_ing_cfg`` enter ingress
+through one flop stage, which loads when the register outputs differ from
+it, and BURST_ALLOWANCE enters through the threshold register of virtual
+time. Every write therefore reaches admission, the credit arbiter and
+virtual time one cycle after the register changes. The free and spare flags
+are compared against the cap that the flop stage takes next, so in every
+cycle they match the registered caps. The REQ and RSP out taps read the
+partition from ``reg_ing_cfg`` directly, because their records carry the
+register of the handshake cycle.
 
 A cluster is active for 32 cycles after a request of its own enters I0
 from REQ, while it has unanswered Retries, and while a credit granted to it
@@ -203,17 +212,22 @@ The checker asserts that no lead reaches 2^22, where the lag clamp would
 take it for a lag.
 
 A credited request or a CreditReturn spends the requester's shared credits
-before its reserved ones. A credit spent after its requester moved to another
-partition is counted from then on in the partition the tracker records. A
-shared credit is granted only in the partition of the shared credits the
-requester already holds, so a requester whose partition changes while it
-holds shared credits waits for them to be spent before its next shared grant.
+before its reserved ones. A spent shared credit hands its count to the
+tracker, so the partition counts change only on a shared take, a grant, a
+return and a free. A shared credit is granted only in the partition of the
+shared credits the requester already holds, so a requester whose partition
+changes while it holds shared credits waits for them to be spent before its
+next shared grant.
 
-Ingress keeps one flag per tracker that is set when the tracker was taken
-from the shared pool. The flag is written in I2 at the free index of the CAM
-result, where the tracker table allocates, and read at the index that
-``trk_ing_free`` carries, so a freed tracker returns to the pool it was
-taken from.
+Ingress keeps, per tracker, a flag that is set when the tracker was taken
+from the shared pool and the partition it is counted in. That partition is
+the requester's for a shared take and the credit's for a credited request,
+which differ when the requester moved between the grant and the re-send.
+Both are written in I2 at the free index of the CAM result, where the
+tracker table allocates, and read at the index that ``trk_ing_free``
+carries, so a freed tracker returns to the pool and partition it was taken
+from. The partition that ``trk_ing_free`` reports is the transaction's and
+is not used.
 
 Credit arbiter
 ~~~~~~~~~~~~~~
@@ -262,7 +276,9 @@ grant does not follow the decision. The virtual time update
 adds the step to the start time in I2, and the leads for the next cycle are
 taken from the same registers in parallel. The minimum over the active
 requesters takes one subtraction and five signed comparisons, and its result
-is registered before ``vt_sys`` uses it.
+is registered before ``vt_sys`` uses it. Paths from ``reg_ing_cfg`` end at
+the configuration flop stage, the free and spare flags of the pool, the
+threshold of virtual time and the trace taps, so none reaches an output.
 
 Tracker table
 -------------
@@ -1200,9 +1216,9 @@ had 72,477 cells and a worst slack of 484.6 ps.
      - 1,075.1
      - 0
    * - ``mhn_ingress``
-     - 39,629
-     - -556.1
-     - 2
+     - 43,099
+     - 489.6
+     - 0
    * - ``mhn_atomic_alu``
      - 32,633
      - 1,602.9
@@ -1216,20 +1232,57 @@ had 72,477 cells and a worst slack of 484.6 ps.
      - 1,313.9
      - 0
 
-The ``mhn_ingress`` row is of the RTL with the I/O port ahead of virtual
-time and rule 4's spare check. Its two failing endpoints are the outputs
-``ing_trk_alloc_i2`` and ``ing_io_admit``, reached from the input
-``reg_ing_cfg`` through the credit arbiter's choice, the spare check of the
-pool and the I2 decision. The path carries both 900 ps port delays of the SDC
-and takes 1,756 ps inside the unit. Every path that ends in a flop of the
-unit meets 3.0 ns (85.9 ps at the pool counts, also from ``reg_ing_cfg``).
-In the slice ``reg_ing_cfg`` comes straight from the configuration flops of
-``mhn_regs``, and the tracker table's path from ``ing_trk_alloc_i2`` to its
-entry flops takes 840 ps (``mhn_tracker_table`` alone, before the rule 5
-change). The composed path is about 2.7 ns of the 3.0 ns, which no
-whole-slice run has measured yet. On the RTL before the I/O change the unit
-alone had 144 failing endpoints at -93.0 ps, all from ``reg_ing_cfg`` into
-flops, with 456.5 ps of slack in the whole slice.
+The ``mhn_ingress`` row is of the RTL of commit 890900e, in which
+``reg_ing_cfg`` passes one flop stage at entry. Its worst path runs from that
+stage through the credit arbiter's choice, the spare check of the pool and
+the I2 decision to the output ``ing_io_admit`` (1,610.4 ps), and its worst
+path into a flop ends at the registered minimum of virtual time (923.6 ps of
+slack). The paths from an input to an output that remain are listed below
+from ``port_paths.txt`` of the same run, one row per output with its worst
+input, with the time inside the unit (the arrival less the 900 ps input
+delay). Every one meets the 1,200 ps that the two port delays of the SDC
+leave.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 20 20
+
+   * - Output
+     - Worst input
+     - Inside the unit (ps)
+     - Slack (ps)
+   * - ``ing_io_admit``
+     - ``trk_ing_cam_i2``
+     - 547.0
+     - 653.0
+   * - ``ing_trk_alloc_i2``
+     - ``trk_ing_cam_i2``
+     - 543.6
+     - 656.4
+   * - ``ing_io_req_ready``
+     - ``sf_init_done``
+     - 282.7
+     - 917.3
+   * - ``ing_trc_query_rsp_out``
+     - ``rsp_out_ready``
+     - 225.0
+     - 975.0
+   * - ``req_ready``
+     - ``sf_init_done``
+     - 189.5
+     - 1,010.5
+   * - ``ing_snp_forced_wb_i2``
+     - ``trk_ing_cam_i2``
+     - 147.5
+     - 1,052.5
+   * - ``ing_trk_rsp_left``
+     - ``rsp_out_ready``
+     - 125.0
+     - 1,075.0
+   * - ``ing_snp_inv_query_i2``
+     - ``trk_ing_cam_i2``
+     - 94.7
+     - 1,105.3
 
 The worst path of ``mhn_sf_pipeline`` alone runs from the ``reg_sf_way_masks``
 input through the victim choice to the ``sf_bi_evict`` output. In the slice
@@ -1551,13 +1604,16 @@ last block of ``mhn_ingress_chk``).
        the same cycle, and no other pair changes order.
    * - ``pool``
      - ``mhn_ingress_pool``
-     - Reduced build (32 trackers, 17 requesters with 1 reserved tracker
-       each, 15 shared, 8 partitions), partitions and caps held after reset
-     - Shared use never grows past 15 nor past a partition's cap, at most
-       one reserved tracker per requester, the table never full while a
-       requester has its reserved tracker unused or a credit is unspent,
-       every allocation finds a free tracker, and every count back at zero
-       with the free flags set once every tracker and credit is free.
+     - 6 trackers, 3 requesters (the last one the I/O port) with 1
+       reserved tracker each, 3 shared, 2 partitions, with partitions and
+       caps written in any cycle
+     - No partition takes a shared tracker past its cap, and one above its
+       cap only shrinks. Shared use never passes the pool, no requester
+       holds more than its reserved trackers, and busy trackers and unspent
+       credits never outnumber the trackers. A credited request always
+       finds a free tracker. A requester's shared credits are all counted in
+       one partition, and every count and flag of the pool matches the
+       table and credits tracker by tracker.
 
 The weighted round-robin of the credit arbiter is proved against this rule.
 The class that holds the turn keeps it while it has a candidate and has had
@@ -1575,17 +1631,19 @@ its inputs: a requester takes a reserved tracker only while it uses none, a
 shared one only when it has no reserved one left and the pool and its
 partition have room, neither while it is waiting or holds a credit, and a
 credit is spent or returned only while held. The tracker table offers its
-lowest free tracker and frees only busy ones, with the requester and
-partition recorded at allocation. A grant goes only to a waiting requester
-with a tracker available. A change of partition or cap while trackers are
-held is left out, because the interface lets it leave use above a new cap.
+lowest free tracker and frees only busy ones. A grant goes only to a waiting
+requester with a tracker available. The wrapper registers the partitions and
+caps as ``mhn_ingress`` does and lets both change in every cycle, so writes
+fall between a Retry and its grant, between a grant and its credited
+re-send, and below a partition's use. Caps range from 0 to the pool plus
+one, because a larger cap acts as that one. The wrapper keeps its own table
+of busy trackers with the pool and partition each was taken from, and its
+own credits, and the pool's counts are compared with them.
 
-The pool proof is bounded. By k-induction it needs the pool's counts tied to
-the table tracker by tracker, which are sums over 32 trackers, and neither
-yices nor bitwuzla decided the step within 10 minutes. The bound reaches the
-SP-5 case (a grant and an admission on the last shared tracker of a partition
-with a small cap) but not a full pool of 15 shared trackers, which is left to
-the assertions of ``mhn_ingress_chk`` in simulation.
+The pool proof is unbounded at this size. Its properties tie every count to
+the table tracker by tracker, which makes them inductive at depth 3. The
+package sizes are left to the assertions of ``mhn_ingress_chk``, which
+include the same properties and the exact count of each partition.
 
 .. list-table::
    :header-rows: 1
@@ -1599,64 +1657,63 @@ the assertions of ``mhn_ingress_chk`` in simulation.
    * - ``fifo_depth3``
      - Unbounded (PDR)
      - abc pdr
-     - 2
-     - 1
+     - 3
+     - 3
    * - ``fifo_depth4``
      - Unbounded (PDR)
      - abc pdr
-     - 3
-     - 1
+     - 6
+     - 8
    * - ``rr_arbiter_n3``
      - Unbounded (PDR)
      - abc pdr
-     - 2
-     - 4
+     - 1
+     - 3
    * - ``rr_arbiter_n8``
      - Unbounded (PDR)
      - abc pdr
-     - 1
      - 4
+     - 3
    * - ``trk_lowest_default``
      - Combinational, k-induction at depth 1
      - smtbmc, yices
-     - 3
-     - 2
+     - 5
+     - 5
    * - ``trk_lowest_small``
      - Combinational, k-induction at depth 1
      - smtbmc, yices
-     - 1
-     - 1
+     - 2
+     - 3
    * - ``secded_data48``
      - Combinational, k-induction at depth 1
      - smtbmc, bitwuzla
-     - 25
-     - 26
+     - 99
+     - 69
    * - ``secded_data52``
      - Combinational, k-induction at depth 1
      - smtbmc, bitwuzla
-     - 36
-     - 29
+     - 112
+     - 65
    * - ``credit_arb``
      - k-induction at depth 2
      - smtbmc, bitwuzla
-     - 49
-     - 42
+     - 165
+     - 138
    * - ``age``
      - k-induction at depth 2
      - smtbmc, yices
-     - 29
-     - 52
+     - 71
+     - 55
    * - ``pool``
-     - Bounded to depth 6 (reset and five cycles)
-     - abc bmc3
-     - 19
-     - 34
+     - k-induction at depth 3
+     - smtbmc, bitwuzla
+     - 27
+     - 24
 
 The times are those printed by ``make formal`` on the 8-core development
-machine while other builds and simulations kept its load average between 30
-and 45. The whole
-``make formal`` took 2 min 50 s there, and 3 min 22 s under
-``taskset -c 0,1``. An earlier run under heavier load took 6 min 43 s.
+machine while other builds and simulations kept its load average near 30.
+The proofs run one after another, so ``make formal`` takes about their sum,
+495 s there, and 381 s under ``taskset -c 0,1``.
 
 Coverage
 ~~~~~~~~

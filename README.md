@@ -111,11 +111,11 @@ registers run at the top level. What is measured:
 | Shares under weights 8, 4, 2 and 1 (target within 10%) | within 10% on the default build (worst cluster 2.2% over its share) at 0.688 accepted requests per cycle, a weight-1 cluster at 1.87/60 against 1/60 on the reduced build | `make test` (default build), `make regress` (reduced build), `test_second_review.SharesUnderWeights` |
 | Dropped trace records, single-line filter on a hot line at full load, 20,000 cycles (target 0) | 0 on both builds | `make test` (default build), `make regress` (reduced build), `test_trace_drops.TraceZeroDropHotLine` |
 | Protocol models, the pipeline model with the filter's direct S3 write | no error in the three configurations, each within five minutes, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
-| Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order and the tracker pools | 11 of 11 pass, the pool bounded to depth 6 and the others unbounded, in 2 min 50 s on the shared machine and 3 min 22 s on two cores | `make formal` |
+| Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order and the tracker pools | 11 of 11 pass, all unbounded, in 8 min 15 s on the shared machine (load average near 30) and 6 min 21 s on two cores | `make formal` |
 | Mutants of all twelve units, each against the test that kills it soonest | 51 of 52 killed, M18 waived as equivalent | `make mutants` |
 | CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, while the other six cores ran the regression and a layout (target 45 minutes) | 2,997 s in all: `make test` 1,731 s, `make mutants` 1,020 s (52 rows), `make elab` 142 s, `make formal` 53 s, `make lint` 44 s; an earlier run on a more loaded machine took 3,220 s | `.ci/run` |
 | Line and branch coverage per unit, both builds, every test (target 90%) | at least 98.6% of the lines and 97.6% of the branches of every unit (trace lowest), after 40 points excluded as unreachable with reasons; 120 of 125 cover points reached | `make coverage` |
-| Full-size synthesis at 3.0 ns, slow corner, data pins | 760,664 cells, every endpoint met, worst slack 267.5 ps (data buffer), on the RTL before the I/O admission, rule 5, acknowledgment table and data buffer changes; of those units, `mhn_data_buffer` alone meets 3.0 ns and `mhn_ingress` alone fails by 556.1 ps on two input-to-output paths that carry both 900 ps port delays, whose slice path is estimated below (`doc/microarchitecture.rst`) | `make synth`, `make synth-unit` |
+| Full-size synthesis at 3.0 ns, slow corner, data pins | 760,664 cells, every endpoint met, worst slack 267.5 ps (data buffer), on the RTL before the I/O admission, rule 5, acknowledgment table and data buffer changes; of those units, `mhn_data_buffer` and `mhn_ingress` alone meet 3.0 ns, `mhn_ingress` with 489.6 ps of slack and every input-to-output path within what the port delays leave (`doc/microarchitecture.rst`) | `make synth`, `make synth-unit` |
 | Reduced build after synthesis | 534,532 cells, every endpoint met (worst slack 356.4 ps), so `make pnr` runs unit by unit | `make synth-small` |
 | Layout of the reduced build, unit by unit, slow and fast corners | `mhn_regs`, `mhn_bi_engine` and `mhn_snoop` routed with no DRC, setup and hold met at both corners (worst setup 200.1 ps, worst hold 12.0 ps); `mhn_atomic_alu` stopped in clock tree synthesis on hold repair; `mhn_ingress` stopped in detailed routing for time; six units not laid out | `make pnr-<module>`, `make pnr-table` |
 
@@ -124,12 +124,7 @@ The figures of the performance tests are also written to `build/results/`.
 the I/O port outside virtual time, the rule 5 search on the second CAM port,
 the two-bit acknowledgment kind of the snoop unit and the two data buffer
 changes. The units changed later were synthesized alone with
-`make synth-unit` (tables in `doc/microarchitecture.rst`). `mhn_ingress`
-alone fails on two paths from its `reg_ing_cfg` input to its allocation
-outputs, which carry both 900 ps port delays of the SDC and take 1,756 ps in
-the unit. In the slice that input comes from configuration flops and the
-tracker table's side of the path takes 840 ps, about 2.7 ns in all, which no
-whole-slice run has measured yet.
+`make synth-unit` (tables in `doc/microarchitecture.rst`).
 
 ## Known issues
 
@@ -188,8 +183,9 @@ the reason. Beyond those tests:
   throughput is at most 16 lines per memory write latency.
 - The reference model reorders only the last twelve lookups of a filter set,
   so a seed whose slice order differs further back can stop in the model.
-- The pool proof of `make formal` is bounded to reset and five cycles, so a
-  full shared pool is checked only by the ingress checker in simulation.
+- The pool proof of `make formal` runs at 6 trackers, 3 requesters and 2
+  partitions, so the package sizes are checked only by the ingress checker
+  in simulation.
 - The trace checker cannot tell that an I/O B record was deleted, because
   the record names only its burst's first line, nor that a CreditReturn was
   deleted, because nothing answers it. The mutation check of
