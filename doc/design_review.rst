@@ -492,3 +492,61 @@ The Covered by column names the test or run and says whether it exists. Tests li
        ``test_second_review`` SharesUnderWeights and ``test_perf_throughput``
        Throughput under the old rule, and ``ingress/test_ingress``
        grant_yields_to_admission.
+   * - SP-16
+     - A cluster of partition 0 is refused and granted a shared credit,
+       which is counted in partition 0. REQUESTER_CFG then moves the cluster
+       to partition 1 before its credited re-send. The credit's count moved
+       to partition 1 at the re-send, which is accepted without a check, so
+       partition 1 could hold more shared trackers than its cap, and
+       partition 1's requesters were refused for trackers that partition 0
+       had set aside.
+     - Serious
+     - A shared credit and the tracker that spends it stay counted in the
+       partition of the grant until the tracker is freed. Ingress records
+       that partition per tracker and frees the tracker there. A requester
+       that holds a shared credit counted in another partition is granted
+       only a reserved tracker. REQUESTER_CFG and SHARED_CAP reach
+       admission through one flop stage, and the free flags follow the
+       registered caps.
+     - ``ingress/test_ingress`` partition_and_cap_writes, the ingress
+       checker's a_shared_within_cap, a_shared_above_cap_shrinks and
+       a_partition_count_exact, and the ``pool`` proof of ``make formal``
+       (k-induction). Planned: ``test_partitions``
+       PartitionWriteBeforeGrant, PartitionWriteBeforeResend and
+       CapWriteBelowUse.
+   * - SP-17
+     - BURST_ALLOWANCE is lowered from 65535 to 0 while cluster 0 leads
+       vt_sys by several steps and sends in every cycle. The register map
+       says that the write decides admission from the second cycle after
+       its access phase, so cluster 0's request decided in that cycle must
+       be refused as ahead. Ingress accepts it and refuses from the third
+       cycle on, because the allowance passes the threshold register of
+       virtual time and then the registered ahead flags. The
+       microarchitecture also states one cycle after the register changes.
+     - Minor
+     - Not yet fixed. The register map should give the third cycle after
+       the access phase for BURST_ALLOWANCE, both in admission and in the
+       credit arbiter, and the microarchitecture should say the same.
+       Taking the allowance into the ahead flags without the threshold
+       register would instead lengthen the path that the flop stage was
+       added to cut.
+     - ``ingress/test_ingress`` allowance_write_takes_effect, which fails
+       and is listed in ``dv/known_issues.txt``.
+   * - SP-18
+     - Cluster 2 of partition 0 is refused three times while one of its
+       reserved trackers is free (for running ahead, then while waiting).
+       Its first grant is a reserved credit and its second a shared credit
+       counted in partition 0. REQUESTER_CFG then moves it to partition 1,
+       and it re-sends one credited request. The interface does not say
+       which credit the request spends. Ingress spends the shared one, so
+       the third grant can follow at once as a shared credit of partition
+       1. Spent in grant order, the reserved credit goes first, the shared
+       credit still counts in partition 0, and the third grant must wait
+       for the next re-send. The CreditGrant can therefore come at
+       different cycles under two readings of the interface.
+     - Minor
+     - Not yet fixed. Tracker accounting should state that a credited
+       request or a CreditReturn spends a shared credit of its requester
+       before a reserved one, as ingress does.
+     - ``ingress/test_ingress`` partition_and_cap_writes, whose model spends
+       shared credits first, once the rule is in the interface.

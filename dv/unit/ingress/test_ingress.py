@@ -1136,6 +1136,47 @@ async def sp5_grant_and_admit(dut):
     assert int(dut.u_pool.partition_used_q.value) & 0x7F == 3
 
 
+class AllowanceWriteBench(ScriptedBench):
+    """A ScriptedBench that writes BURST_ALLOWANCE to a new value in the cycle
+    after the mover's given number of acceptances."""
+
+    def __init__(self, dut, seed, cfg, script, mover, after, allowance):
+        super().__init__(dut, seed, cfg, script)
+        self.mover = mover
+        self.after = after
+        self.new_allowance = allowance
+        self.mover_accepts = 0
+        self.write_cycle = None
+
+    def drive(self):
+        super().drive()
+        if self.write_cycle is None and self.mover_accepts >= self.after:
+            self.reg.allowance = self.new_allowance
+            self.dut.reg_ing_cfg.value = self.reg.word()
+            self.write_cycle = self.cycle
+
+    def check_i2(self, msg, decision, free_index):
+        if msg is not None and msg.requester == self.mover and decision.kind == "accept":
+            self.mover_accepts += 1
+        super().check_i2(msg, decision, free_index)
+
+
+@cocotb.test()
+async def allowance_write_takes_effect(dut):
+    """Cluster 0 sends in every cycle while cluster 1, accepted once, holds
+    vt_sys back, so cluster 0 leads vt_sys by several steps. BURST_ALLOWANCE
+    falls from 65535 to 0 in the cycle after cluster 0's fourth acceptance.
+    Like the other admission registers, the new value must decide the
+    request in I2 in the next cycle, which is refused as ahead."""
+    cfg = Config(partition=[0] * REQUESTERS, qos_class=[0] * REQUESTERS, weight=[1, 1, 1, 1],
+                 allowance=65535, cap=[SHARED] * PARTITIONS)
+    script = [Message(1, READ_SHARED, 1, 1 << 20)]
+    script += [Message(0, READ_SHARED, t, (2 << 20) | (t << 6)) for t in range(1, 13)]
+    bench = AllowanceWriteBench(dut, 22, cfg, script, mover=0, after=4, allowance=0)
+    await bench.run()
+    require(bench, "refuse_ahead")
+
+
 def test_ingress():
     """Builds mhn_ingress with Verilator and runs the cocotb tests above."""
     from cocotb_tools.runner import get_runner
