@@ -524,14 +524,11 @@ The Covered by column names the test or run and says whether it exists. Tests li
        virtual time and then the registered ahead flags. The
        microarchitecture also states one cycle after the register changes.
      - Minor
-     - Not yet fixed. The register map should give the third cycle after
-       the access phase for BURST_ALLOWANCE, both in admission and in the
-       credit arbiter, and the microarchitecture should say the same.
-       Taking the allowance into the ahead flags without the threshold
-       register would instead lengthen the path that the flop stage was
-       added to cut.
-     - ``ingress/test_ingress`` allowance_write_takes_effect, which fails
-       and is listed in ``dv/known_issues.txt``.
+     - The register map gives the third cycle after the access phase for
+       BURST_ALLOWANCE, and the microarchitecture says the same. Taking the
+       allowance into the ahead flags without the threshold register would
+       lengthen the path that the flop stage was added to cut.
+     - ``ingress/test_ingress`` allowance_write_takes_effect.
    * - SP-18
      - Cluster 2 of partition 0 is refused three times while one of its
        reserved trackers is free (for running ahead, then while waiting).
@@ -545,8 +542,7 @@ The Covered by column names the test or run and says whether it exists. Tests li
        for the next re-send. The CreditGrant can therefore come at
        different cycles under two readings of the interface.
      - Minor
-     - Not yet fixed. Tracker accounting should state that a credited
-       request or a CreditReturn spends a shared credit of its requester
-       before a reserved one, as ingress does.
+     - Tracker accounting states that a credited request or a CreditReturn
+       spends a shared credit of its requester before a reserved one.
      - ``ingress/test_ingress`` partition_and_cap_writes, whose model spends
-       shared credits first, once the rule is in the interface.
+       shared credits first.

@@ -1186,7 +1186,9 @@ taken from until it is freed, whatever the registers say by then. A shared
 credit is counted in the partition that admission sees for its requester in
 the cycle of the grant. The credited request that spends it is accepted on
 the tracker set aside by the grant, and that tracker stays counted in the
-same partition until it is freed. The transaction itself has the partition of its requester
+same partition until it is freed. A credited request or a CreditReturn
+spends a shared credit of its requester before a reserved one. The
+transaction itself has the partition of its requester
 at acceptance (see Trace records), which selects its filter ways and can
 differ from the partition its tracker is counted in.
 
@@ -2512,11 +2514,13 @@ Admission
      - How far, in virtual time, a requester may run ahead of the
        system before its requests are refused.
 
-Ingress registers REQUESTER_CFG, CLASS_WEIGHT, BURST_ALLOWANCE and
-SHARED_CAP again where it takes them in. A write to one of them therefore
-takes effect in admission, in the credit arbiter and in virtual time in the
-second cycle after its access phase, one cycle later than the general rule
-for writes. The partition carried by REQ records and by the Retry and
+Ingress registers REQUESTER_CFG, CLASS_WEIGHT and SHARED_CAP again where it
+takes them in. A write to one of them therefore takes effect in admission,
+in the credit arbiter and in virtual time in the second cycle after its
+access phase, one cycle later than the general rule for writes. A write to
+BURST_ALLOWANCE takes effect in the third cycle after its access phase,
+because the allowance is compared with each requester's lead in a stage of
+its own. The partition carried by REQ records and by the Retry and
 CreditGrant records of RSP out is read from the register without this delay.
 
 The CLASS field of the I/O port (REQUESTER_CFG[16]) has no effect, because

@@ -170,8 +170,9 @@ partition.
 The partitions, classes, weights and caps of ``reg_ing_cfg`` enter ingress
 through one flop stage, which loads when the register outputs differ from
 it, and BURST_ALLOWANCE enters through the threshold register of virtual
-time. Every write therefore reaches admission, the credit arbiter and
-virtual time one cycle after the register changes. The free and spare flags
+time, whose ahead flags are registered again. A write therefore reaches
+admission, the credit arbiter and virtual time one cycle after the register
+changes, and a BURST_ALLOWANCE write two cycles after it. The free and spare flags
 are compared against the cap that the flop stage takes next, so in every
 cycle they match the registered caps. The REQ and RSP out taps read the
 partition from ``reg_ing_cfg`` directly, because their records carry the

@@ -491,6 +491,7 @@ class Bench:
         self.write_chance = write_chance
         # the registers as driven, which admission sees one cycle later
         self.reg = copy.deepcopy(cfg)
+        self.allowance_q = cfg.allowance
         self.cycles = cycles
         self.free_policy = free_policy
         self.rsp_ready_chance = rsp_ready_chance
@@ -789,8 +790,12 @@ class Bench:
                 decision is not None and decision.pool == ("shared", p) and not decision.from_credit)
             self.check(not grew or model.partition_used[p] <= model.cfg.cap[p],
                        f"partition {p} took a shared tracker to {model.partition_used[p]} over cap {model.cfg.cap[p]}")
-        if self.reg != model.cfg:
+        # the allowance reaches admission one cycle after the other fields
+        allowance = self.allowance_q
+        self.allowance_q = self.reg.allowance
+        if self.reg != model.cfg or allowance != model.cfg.allowance:
             model.cfg = copy.deepcopy(self.reg)
+            model.cfg.allowance = allowance
         if granted is not None:
             self.count("grant")
             if granted == IO:
@@ -1166,8 +1171,9 @@ async def allowance_write_takes_effect(dut):
     """Cluster 0 sends in every cycle while cluster 1, accepted once, holds
     vt_sys back, so cluster 0 leads vt_sys by several steps. BURST_ALLOWANCE
     falls from 65535 to 0 in the cycle after cluster 0's fourth acceptance.
-    Like the other admission registers, the new value must decide the
-    request in I2 in the next cycle, which is refused as ahead."""
+    The new value decides the request in I2 two cycles later, one cycle
+    after a write to the other admission registers would, and that request
+    is refused as ahead."""
     cfg = Config(partition=[0] * REQUESTERS, qos_class=[0] * REQUESTERS, weight=[1, 1, 1, 1],
                  allowance=65535, cap=[SHARED] * PARTITIONS)
     script = [Message(1, READ_SHARED, 1, 1 << 20)]
