@@ -32,9 +32,13 @@ for file in *.sby; do
     timeout "$limit" sby -f -d "$out/$name" "$file" $task > "$out/$name.log" 2>&1
     status=$?
     seconds=$(($(date +%s) - start))
+    mode=$(sed -n -e 's/^mode \([a-z]*\)$/\1/p' -e "s/^$task: *mode \([a-z]*\)$/\1/p" "$file")
+    depth=$(sed -n -e 's/^depth \([0-9]*\)$/\1/p' -e "s/^$task: *depth \([0-9]*\)$/\1/p" "$file")
     if [ "$status" -eq 0 ] && grep -q "DONE (PASS" "$out/$name.log"; then
-      if grep -q "^mode bmc" "$file"; then
-        kind="bounded to depth $(sed -n 's/^depth \([0-9]*\)$/\1/p' "$file")"
+      if [ "$mode" = bmc ]; then
+        kind="bounded to depth $depth"
+      elif [ "$mode" = cover ]; then
+        kind="every cover reached within depth $depth"
       elif grep -q "successful proof by k-induction" "$out/$name.log"; then
         kind="k-induction"
       elif grep -q "^abc pdr" "$file"; then

@@ -1,0 +1,671 @@
+module mhn_trk_chain_formal
+  import mhn_pkg::*;
+  import mhn_trk_pkg::*;
+#(
+    parameter bit HOLD_PULLED_AT_INSERT = 1'b0,
+    localparam int unsigned USED = 4,
+    localparam int unsigned USED_W = 2,
+    localparam int unsigned NODES = USED + 1,
+    localparam int unsigned NODE_W = 3,
+    localparam int unsigned SLOT_NODE = USED,
+    localparam int unsigned WAIT_W = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // ingress
+    input logic search_valid,
+    input logic search_line,
+    input logic [REQUESTER_W-1:0] search_requester,
+    input req_op_e search_opcode,
+    input logic admit,
+
+    // filter pipeline
+    input logic lookup_ready,
+    input logic result_valid,
+    input logic [USED_W-1:0] result_index,
+    input lookup_outcome_e result_outcome,
+
+    // back-invalidation slot 0
+    input logic create_valid,
+    input logic create_line,
+    input logic done_valid,
+
+    // rule 5 search and snapshot
+    input logic pull_valid,
+    input logic pull_line,
+    input logic [CLUSTERS-1:0] pull_targets,
+    input logic pull_data_valid,
+    input logic [CLUSTER_W-1:0] pull_data_cluster,
+    input logic snap_valid,
+    input logic snap_line,
+
+    // trackers ready to retire
+    input logic [USED-1:0] retire_ready
+);
+
+  function automatic logic [LINE_ADDR_W-1:0] line_of(input logic which);
+    return LINE_ADDR_W'(which);
+  endfunction
+
+  function automatic logic [ENTRY_W-1:0] node_entry(input logic [NODE_W-1:0] node);
+    return (node == NODE_W'(SLOT_NODE)) ? slot_entry('0) : ENTRY_W'(node);
+  endfunction
+
+  function automatic logic [NODE_W-1:0] entry_node(input logic [ENTRY_W-1:0] entry);
+    return (entry == slot_entry('0)) ? NODE_W'(SLOT_NODE) : NODE_W'(entry);
+  endfunction
+
+  function automatic logic entry_used(input logic [ENTRY_W-1:0] entry);
+    return (entry < ENTRY_W'(USED)) || (entry == slot_entry('0));
+  endfunction
+
+  // reset in the first cycle
+  logic first_q = 1'b1;
+
+  always @(posedge clk) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_q) begin
+      assume (!rst_n);
+    end
+  end
+
+  // i1 search and i2 allocation
+  cam_search_t search;
+  cam_result_t result_i2;
+  alloc_req_t alloc;
+  logic search_valid_q;
+  logic search_line_q;
+  logic [REQUESTER_W-1:0] search_requester_q;
+  req_op_e search_opcode_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_valid_q <= 1'b0;
+      search_line_q <= 1'b0;
+      search_requester_q <= '0;
+      search_opcode_q <= REQ_READ_SHARED;
+    end else begin
+      search_valid_q <= search_valid;
+      search_line_q <= search_line;
+      search_requester_q <= search_requester;
+      search_opcode_q <= search_opcode;
+    end
+  end
+
+  assign search = '{
+          valid: search_valid,
+          line_addr: line_of(search_line),
+          requester: search_requester,
+          opcode: search_opcode
+      };
+
+  always_comb begin
+    alloc = '0;
+    alloc.valid = admit && search_valid_q && result_i2.free_valid &&
+        (result_i2.free_index < TRACKER_W'(USED));
+    alloc.addr = {line_of(search_line_q), LINE_OFFSET_W'(0)};
+    alloc.requester = search_requester_q;
+    alloc.opcode = search_opcode_q;
+  end
+
+  always_comb begin
+    assume (search_requester < REQUESTER_W'(REQUESTERS));
+    assume ((search_opcode != REQ_CREDIT_RETURN) && (search_opcode <= REQ_WRITE_UNIQUE) &&
+            (search_opcode != 4'd7));
+    assume ((search_requester == REQUESTER_W'(IO_REQUESTER)) ==
+            ((search_opcode == REQ_READ_ONCE) || (search_opcode == REQ_WRITE_UNIQUE)));
+  end
+
+  // back-invalidation slot 0: created when free, done after its start
+  slot_create_t slot_create;
+  slot_event_t slot_start;
+  slot_event_t slot_done;
+  logic slot_live_q;
+  logic slot_started_q;
+  logic slot_freed_q;
+  logic slot_line_q;
+  logic [1:0] slot_starts_q;
+
+  assign slot_create = '{
+          valid: create_valid,
+          slot: '0,
+          line_addr: line_of(create_line),
+          partition: '0
+      };
+  assign slot_done = '{valid: done_valid, slot: '0};
+
+  always_comb begin
+    if (create_valid) begin
+      assume (!slot_live_q && !slot_freed_q);
+    end
+    if (done_valid) begin
+      assume (slot_live_q && slot_started_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_live_q <= 1'b0;
+      slot_started_q <= 1'b0;
+      slot_freed_q <= 1'b0;
+      slot_line_q <= 1'b0;
+      slot_starts_q <= '0;
+    end else begin
+      slot_freed_q <= done_valid;
+      if (create_valid) begin
+        slot_live_q <= 1'b1;
+        slot_line_q <= create_line;
+        slot_started_q <= 1'b0;
+        slot_starts_q <= '0;
+      end else if (done_valid) begin
+        slot_live_q <= 1'b0;
+      end
+      if (slot_start.valid) begin
+        slot_started_q <= 1'b1;
+        if (slot_starts_q != 2'd3) begin
+          slot_starts_q <= slot_starts_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // units under proof
+  entry_view_t [TRACKERS-1:0] view;
+  logic [TRACKERS-1:0][REQUESTER_W-1:0] tracker_requester;
+  logic [TRACKERS-1:0] tracker_unanswered;
+  logic [TRACKERS-1:0] looked_up;
+  logic [TRACKERS-1:0] pull_eligible;
+  logic alloc_linked;
+  logic remove_valid;
+  logic [ENTRY_W-1:0] remove_entry;
+  logic release_valid;
+  logic [ENTRY_W-1:0] release_entry;
+  logic demote_valid;
+  logic [ENTRY_W-1:0] demote_entry;
+  logic insert_valid;
+  logic [LINE_ADDR_W-1:0] insert_line;
+  logic [PARTITION_W-1:0] insert_partition;
+  logic [BI_SLOT_W-1:0] insert_slot;
+  logic [TXN_W-1:0] insert_follows;
+  logic pull_taken;
+  logic [TRACKERS-1:0] pull_mark;
+  logic alloc_pulled;
+  logic [CLUSTERS-1:0] pulled_clusters;
+  hid_event_t owner_pulled;
+  logic snap_done;
+  logic [ENTRIES-1:0] snap_match;
+  logic [ENTRIES-1:0] entry_valid;
+  logic [ENTRIES-1:0] head;
+  logic [TRACKERS-1:0] head_next;
+  logic [ENTRIES-1:0] next_valid;
+  logic [ENTRIES-1:0][ENTRY_W-1:0] next;
+  logic [ENTRIES-1:0][LINE_ADDR_W-1:0] lines;
+  wb_pull_search_t pull;
+  line_req_t snap_req;
+
+  assign pull = '{
+          valid: pull_valid,
+          owner_hid: '0,
+          line_addr: line_of(pull_line),
+          targets: pull_targets,
+          data_valid: pull_data_valid,
+          data_cluster: pull_data_cluster
+      };
+  assign snap_req = '{valid: snap_valid, line_addr: line_of(snap_line)};
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      tracker_requester[t] = view[t].requester;
+      tracker_unanswered[t] = view[t].unanswered;
+      looked_up[t] = (view[t].lk_state == LK_ACTIVE);
+      pull_eligible[t] = view[t].pull_eligible;
+    end
+  end
+
+  mhn_trk_cam u_cam (
+      .clk(clk),
+      .rst_n(rst_n),
+      .search_valid(search.valid),
+      .search_line(search.line_addr),
+      .search_requester(search.requester),
+      .result_i2(result_i2),
+      .alloc_valid(alloc.valid),
+      .alloc_line(alloc.addr[ADDR_W-1:LINE_OFFSET_W]),
+      .alloc_opcode(alloc.opcode),
+      .alloc_requester(alloc.requester),
+      .alloc_linked_i2(alloc_linked),
+      .tracker_requester(tracker_requester),
+      .tracker_unanswered(tracker_unanswered),
+      .remove_valid(remove_valid),
+      .remove_entry(remove_entry),
+      .release_valid(release_valid),
+      .release_entry(release_entry),
+      .slot_create(slot_create),
+      .looked_up(looked_up),
+      .demote_valid(demote_valid),
+      .demote_entry(demote_entry),
+      .slot_start(slot_start),
+      .insert_valid(insert_valid),
+      .insert_line(insert_line),
+      .insert_partition(insert_partition),
+      .insert_slot(insert_slot),
+      .insert_follows(insert_follows),
+      .pull(pull),
+      .pull_eligible(pull_eligible),
+      .pull_taken(pull_taken),
+      .pull_mark(pull_mark),
+      .alloc_pulled(alloc_pulled),
+      .pulled_clusters(pulled_clusters),
+      .owner_pulled(owner_pulled),
+      .snap_req(snap_req),
+      .snap_done(snap_done),
+      .snap_match(snap_match),
+      .entry_valid(entry_valid),
+      .head(head),
+      .head_next(head_next),
+      .next_valid(next_valid),
+      .next(next),
+      .lines(lines)
+  );
+
+  // lookup order
+  logic [TRACKERS-1:0] wake_request;
+  logic [TRACKERS-1:0] wake_grant;
+  logic [TRACKERS-1:0] lookup_ready_set;
+  logic [TRACKERS-1:0] issue;
+  logic lookup_valid;
+  lookup_req_t lookup;
+  logic release_tracker;
+  logic [TRACKER_W-1:0] release_index;
+  logic release_push;
+
+  assign release_tracker = release_valid && (release_entry < ENTRY_W'(TRACKERS));
+  assign release_index = release_entry[TRACKER_W-1:0];
+  assign release_push = release_tracker && (view[release_index].lk_state == LK_WAIT) &&
+      !view[release_index].pulled;
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      wake_request[t] = view[t].valid && (view[t].lk_state == LK_WAKE);
+      lookup_ready_set[t] = view[t].valid && (view[t].lk_state == LK_READY);
+    end
+  end
+
+  mhn_trk_lookup_arb u_lookup (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_push(alloc.valid && !alloc_linked),
+      .alloc_index(result_i2.free_index),
+      .release_push(release_push),
+      .release_index(release_index),
+      .wake_request(wake_request),
+      .wake_grant(wake_grant),
+      .ready(lookup_ready_set),
+      .alloc_valid(alloc.valid),
+      .alloc_line(alloc.addr[ADDR_W-1:LINE_OFFSET_W]),
+      .alloc_requester(alloc.requester),
+      .alloc_partition(alloc.partition),
+      .alloc_opcode(alloc.opcode),
+      .issue(issue),
+      .lookup_valid(lookup_valid),
+      .lookup(lookup),
+      .lookup_ready(lookup_ready)
+  );
+
+  // retirement and slot removal
+  logic [TRACKERS-1:0] retire_request;
+  logic [TRACKERS-1:0] retire_pick;
+  logic [TRACKERS-1:0][PARTITION_W-1:0] tracker_partition;
+  tracker_free_t free;
+  logic [USED-1:0] picked_q;
+
+  always_comb begin
+    retire_request = '0;
+    tracker_partition = '0;
+    for (int unsigned t = 0; t < USED; t++) begin
+      retire_request[t] = retire_ready[t] && view[t].valid && !picked_q[t] &&
+          (view[t].pulled ? (head[t] && (view[t].lk_state == LK_WAIT)) :
+                            (view[t].lk_state == LK_ACTIVE));
+      if (HOLD_PULLED_AT_INSERT && view[t].pulled && insert_valid && (insert_line == lines[t])) begin
+        retire_request[t] = 1'b0;
+      end
+    end
+  end
+
+  mhn_trk_retire u_retire (
+      .clk(clk),
+      .rst_n(rst_n),
+      .retire_request(retire_request),
+      .retire_pick(retire_pick),
+      .requester(tracker_requester),
+      .partition(tracker_partition),
+      .slot_done(slot_done),
+      .slot_create_valid(create_valid),
+      .remove_valid(remove_valid),
+      .remove_entry(remove_entry),
+      .free(free)
+  );
+
+  // trackers
+  logic [USED-1:0] alloc_hit;
+  logic [USED-1:0] result_hit;
+  lookup_result_t result;
+
+  assign result = '{
+          valid: result_valid,
+          hid: TXN_W'(result_index),
+          outcome: result_outcome,
+          slot: '0,
+          decision: '0
+      };
+
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_entry
+    if (t < USED) begin : g_used
+      assign alloc_hit[t]  = alloc.valid && (result_i2.free_index == TRACKER_W'(t));
+      assign result_hit[t] = result_valid && (result_index == USED_W'(t));
+
+      mhn_trk_entry #(
+          .HID(TXN_W'(t))
+      ) u_entry (
+          .clk(clk),
+          .rst_n(rst_n),
+          .alloc(alloc_hit[t]),
+          .alloc_req(alloc),
+          .alloc_linked(alloc_linked),
+          .alloc_pulled(alloc_pulled),
+          .pull_hid(pull.owner_hid),
+          .pull_data_valid(pull.data_valid),
+          .pull_data_cluster(pull.data_cluster),
+          .head(head[t]),
+          .head_next(head_next[t]),
+          .release_event(release_tracker && (release_index == TRACKER_W'(t))),
+          .demote(demote_valid && (demote_entry == ENTRY_W'(t))),
+          .pull_mark(pull_mark[t]),
+          .owner_pulled(owner_pulled.valid && (owner_pulled.hid == TXN_W'(t))),
+          .issue(issue[t]),
+          .wake_grant(wake_grant[t]),
+          .result_hit(result_hit[t]),
+          .result_outcome(result.outcome),
+          .result_decision(result.decision),
+          .slot_done_any(slot_done.valid),
+          .status('0),
+          .compack_hit(1'b0),
+          .pick_line(1'b0),
+          .sent_line(1'b0),
+          .reserved_line('0),
+          .pick_snoop(1'b0),
+          .sent_snoop(1'b0),
+          .pick_read(1'b0),
+          .sent_read(1'b0),
+          .sent_read_direct(1'b0),
+          .pick_data(1'b0),
+          .sent_data(1'b0),
+          .pick_rsp(1'b0),
+          .sent_rsp(1'b0),
+          .pick_write(1'b0),
+          .sent_write(1'b0),
+          .pick_alu(1'b0),
+          .pick_io(1'b0),
+          .sent_io(1'b0),
+          .pick_release(1'b0),
+          .sent_release(1'b0),
+          .pick_retire(retire_pick[t]),
+          .remove(remove_valid && (remove_entry == ENTRY_W'(t))),
+          .fill_hit(1'b0),
+          .fill_line('0),
+          .fill_error(1'b0),
+          .dat_sent_hit(1'b0),
+          .handed_hit(1'b0),
+          .alu_done_hit(1'b0),
+          .alu_error(1'b0),
+          .view(view[t])
+      );
+    end else begin : g_unused
+      assign view[t] = '0;
+    end
+  end
+
+  // pipeline: one result per taken lookup, done only with no slot on the line
+  logic [USED-1:0] taken_q;
+  logic [USED-1:0] tracker_line;
+
+  always_comb begin
+    for (int unsigned t = 0; t < USED; t++) begin
+      tracker_line[t] = lines[t][0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q  <= '0;
+      picked_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < USED; t++) begin
+        if (alloc_hit[t] || result_hit[t]) begin
+          taken_q[t] <= 1'b0;
+        end else if (lookup_valid && lookup_ready && (lookup.hid == TXN_W'(t))) begin
+          taken_q[t] <= 1'b1;
+        end
+        if (alloc_hit[t]) begin
+          picked_q[t] <= 1'b0;
+        end else if (retire_pick[t]) begin
+          picked_q[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (result_valid) begin
+      assume (taken_q[result_index] && (view[result_index].lk_state == LK_LOOKUP));
+      if (result_outcome == LOOKUP_DONE) begin
+        assume (!(slot_live_q && (slot_line_q == tracker_line[result_index])));
+        assume (!(create_valid && (create_line == tracker_line[result_index])));
+      end
+    end
+    assume (result_outcome != 2'd3);
+  end
+
+  // accept order of the trackers
+  logic [USED-1:0][USED-1:0] older_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      older_q <= '0;
+    end else begin
+      for (int unsigned a = 0; a < USED; a++) begin
+        if (alloc_hit[a]) begin
+          for (int unsigned o = 0; o < USED; o++) begin
+            older_q[o][a] <= (o != a);
+            older_q[a][o] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // chain state of the trackers and the slot in use
+  logic [NODES-1:0] node_valid;
+  logic [NODES-1:0] node_head;
+  logic [NODES-1:0] node_next_valid;
+  logic [NODES-1:0] node_next_used;
+  logic [NODES-1:0][NODE_W-1:0] node_next;
+  logic [NODES-1:0] node_line;
+  logic [NODES-1:0] node_line_known;
+
+  always_comb begin
+    for (int unsigned n = 0; n < NODES; n++) begin
+      node_valid[n] = entry_valid[node_entry(NODE_W'(n))];
+      node_head[n] = head[node_entry(NODE_W'(n))];
+      node_next_valid[n] = next_valid[node_entry(NODE_W'(n))];
+      node_next_used[n] = entry_used(next[node_entry(NODE_W'(n))]);
+      node_next[n] = entry_node(next[node_entry(NODE_W'(n))]);
+      node_line[n] = lines[node_entry(NODE_W'(n))][0];
+      node_line_known[n] = (lines[node_entry(NODE_W'(n))][LINE_ADDR_W-1:1] == '0);
+    end
+  end
+
+  // walk every chain from its head
+  logic [NODES-1:0][NODE_W-1:0] visits;
+  logic walk_too_long;
+
+  always_comb begin
+    logic [NODE_W-1:0] node;
+    logic alive;
+    visits = '0;
+    walk_too_long = 1'b0;
+    for (int unsigned h = 0; h < NODES; h++) begin
+      node  = NODE_W'(h);
+      alive = node_head[h];
+      for (int unsigned step = 0; step < NODES; step++) begin
+        if (alive) begin
+          visits[node] = visits[node] + 1'b1;
+          alive = node_next_valid[node];
+          node = node_next[node];
+        end
+      end
+      if (alive) begin
+        walk_too_long = 1'b1;
+      end
+    end
+  end
+
+  // ready trackers waiting on a free lookup output
+  logic out_free;
+  logic [USED-1:0][WAIT_W-1:0] ready_wait_q;
+
+  assign out_free = !lookup_valid || lookup_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_wait_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < USED; t++) begin
+        if (!lookup_ready_set[t] || issue[t]) begin
+          ready_wait_q[t] <= '0;
+        end else if (out_free && (ready_wait_q[t] != '1)) begin
+          ready_wait_q[t] <= ready_wait_q[t] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // properties
+  logic slot_unlinked;
+  logic [NODE_W-1:0] release_node;
+  logic [NODE_W-1:0] remove_node;
+
+  assign slot_unlinked = insert_valid && (insert_slot == '0);
+  assign release_node  = entry_node(release_entry);
+  assign remove_node   = entry_node(remove_entry);
+
+  always_comb begin
+    if (rst_n && !first_q) begin
+      // only the trackers and the slot in use, on the two lines
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        if (!entry_used(ENTRY_W'(e))) begin
+          assert (!entry_valid[e] && !head[e] && !next_valid[e]);
+        end
+      end
+      for (int unsigned n = 0; n < NODES; n++) begin
+        if (node_valid[n]) begin
+          assert (node_line_known[n]);
+        end
+      end
+
+      // each valid entry reached from exactly one head, exactly once
+      assert (!walk_too_long);
+      for (int unsigned n = 0; n < NODES; n++) begin
+        if ((n == SLOT_NODE) && slot_unlinked) begin
+          assert (visits[n] == '0);
+        end else begin
+          assert (visits[n] == NODE_W'(node_valid[n]));
+        end
+        if (node_head[n] || node_next_valid[n]) begin
+          assert (node_valid[n]);
+        end
+        if (node_valid[n] && node_next_valid[n]) begin
+          assert (node_next_used[n]);
+          assert (node_line[node_next[n]] == node_line[n]);
+        end
+      end
+      for (int unsigned a = 0; a < NODES; a++) begin
+        for (int unsigned b = a + 1; b < NODES; b++) begin
+          assert (!(node_valid[a] && node_valid[b] && node_head[a] && node_head[b] &&
+                    (node_line[a] == node_line[b])));
+        end
+      end
+
+      // trackers linked in accept order, a slot only behind a looked-up head
+      for (int unsigned t = 0; t < USED; t++) begin
+        if (node_valid[t] && node_next_valid[t]) begin
+          if (node_next[t] < NODE_W'(USED)) begin
+            assert (older_q[t][node_next[t][USED_W-1:0]]);
+          end else begin
+            assert (node_head[t] && (view[t].lk_state == LK_ACTIVE));
+            if (node_next_valid[SLOT_NODE] && (node_next[SLOT_NODE] < NODE_W'(USED))) begin
+              assert (older_q[t][node_next[SLOT_NODE][USED_W-1:0]]);
+            end
+          end
+        end
+      end
+
+      // removal from the head only
+      if (remove_valid) begin
+        assert (entry_used(remove_entry) && node_valid[remove_node] && node_head[remove_node]);
+      end
+
+      // a released tracker is the oldest of its line
+      if (release_tracker) begin
+        assert (release_node < NODE_W'(USED));
+        for (int unsigned t = 0; t < USED; t++) begin
+          if (node_valid[t] && (NODE_W'(t) != remove_node) &&
+              (node_line[t] == node_line[release_node])) begin
+            assert (!older_q[t][release_node[USED_W-1:0]]);
+          end
+        end
+      end
+
+      // at most one tracker of a line past its lookup, and only at the head
+      for (int unsigned t = 0; t < USED; t++) begin
+        if (view[t].valid && (view[t].lk_state == LK_ACTIVE)) begin
+          assert (node_head[t]);
+          assert (!(slot_started_q && slot_live_q && (slot_line_q == node_line[t])));
+        end
+        for (int unsigned u = t + 1; u < USED; u++) begin
+          if (view[t].valid && view[u].valid && (node_line[t] == node_line[u])) begin
+            assert (!(((view[t].lk_state == LK_LOOKUP) || (view[t].lk_state == LK_ACTIVE)) &&
+                      ((view[u].lk_state == LK_LOOKUP) || (view[u].lk_state == LK_ACTIVE))));
+          end
+        end
+      end
+
+      // a slot starts once, at the head
+      assert (slot_starts_q <= 2'd1);
+      if (slot_start.valid) begin
+        assert (node_head[SLOT_NODE] && node_valid[SLOT_NODE]);
+      end
+
+      // a ready tracker is issued within USED free output cycles
+      for (int unsigned t = 0; t < USED; t++) begin
+        assert (ready_wait_q[t] < WAIT_W'(USED));
+      end
+    end
+  end
+
+  // reach of the bound
+  always_comb begin
+    if (rst_n && !first_q) begin
+      cover (node_valid == '1);
+      cover (node_valid[0] && node_next_valid[0] && (node_next[0] == NODE_W'(SLOT_NODE)) &&
+             node_next_valid[SLOT_NODE]);
+      cover (release_tracker && release_push);
+      cover (ready_wait_q[0] == WAIT_W'(1));
+    end
+  end
+
+endmodule
