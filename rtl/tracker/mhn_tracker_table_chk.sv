@@ -187,6 +187,167 @@ module mhn_tracker_table_chk
     end
   end
 
+  // accept stamps of the trackers
+  localparam int unsigned STAMP_W = 32;
+  localparam int unsigned WAIT_W = TRACKER_W + 1;
+
+  logic [STAMP_W-1:0] accept_count_q;
+  logic [TRACKERS-1:0][STAMP_W-1:0] accept_stamp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_count_q <= '0;
+      accept_stamp_q <= '0;
+    end else if (ing_trk_alloc_i2.valid) begin
+      accept_count_q <= accept_count_q + 1'b1;
+      accept_stamp_q[alloc_index] <= accept_count_q;
+    end
+  end
+
+  // every valid entry reached once from one head
+  logic [ENTRIES-1:0][ENTRY_W:0] visits;
+  logic chain_reach_wrong;
+
+  always_comb begin
+    logic [ENTRY_W-1:0] node;
+    logic alive;
+    int unsigned steps;
+    visits = '0;
+    for (int unsigned h = 0; h < ENTRIES; h++) begin
+      node  = ENTRY_W'(h);
+      alive = head[h];
+      steps = 0;
+      while (alive && (steps <= ENTRIES)) begin
+        visits[node] = visits[node] + 1'b1;
+        alive = next_valid[node] && (visits[node] == 1);
+        node = next[node];
+        steps = steps + 1;
+      end
+    end
+    chain_reach_wrong = 1'b0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (!(insert_q && (ENTRY_W'(e) == slot_entry(
+              insert_slot_q
+          ))) && (visits[e] != (ENTRY_W + 1)'(entry_valid[e]))) begin
+        chain_reach_wrong = 1'b1;
+      end
+    end
+  end
+
+  // accept order along the chains, a slot only behind a looked-up head
+  logic order_broken;
+  logic slot_misplaced;
+  logic release_out_of_order;
+  logic [ENTRY_W-1:0] released;
+
+  assign released = next[remove_entry];
+
+  always_comb begin
+    order_broken   = 1'b0;
+    slot_misplaced = 1'b0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (entry_valid[e] && next_valid[e]) begin
+        if (next[e] < ENTRY_W'(TRACKERS)) begin
+          if ((e < TRACKERS) && (accept_stamp_q[e] >= accept_stamp_q[next[e]])) begin
+            order_broken = 1'b1;
+          end
+        end else if ((e >= TRACKERS) || !head[e] || (view[e].lk_state != LK_ACTIVE)) begin
+          slot_misplaced = 1'b1;
+        end else if (next_valid[next[e]] && (next[next[e]] < ENTRY_W'(TRACKERS)) &&
+                     (accept_stamp_q[e] >= accept_stamp_q[next[next[e]]])) begin
+          order_broken = 1'b1;
+        end
+      end
+    end
+    release_out_of_order = 1'b0;
+    if (remove_valid && next_valid[remove_entry] && (released < ENTRY_W'(TRACKERS))) begin
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        if (entry_valid[t] && (ENTRY_W'(t) != remove_entry) && (ENTRY_W'(t) != released) &&
+            (lines[t] == lines[released]) && (accept_stamp_q[t] < accept_stamp_q[released])) begin
+          release_out_of_order = 1'b1;
+        end
+      end
+    end
+  end
+
+  // trackers past their lookup, and started slots
+  logic [TRACKERS-1:0] past_lookup;
+  logic [BI_SLOTS-1:0] slot_started_q;
+  logic two_past_lookup;
+  logic active_under_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_started_q <= '0;
+    end else begin
+      if (bi_trk_slot_done.valid) begin
+        slot_started_q[bi_trk_slot_done.slot] <= 1'b0;
+      end
+      if (trk_bi_slot_start.valid) begin
+        slot_started_q[trk_bi_slot_start.slot] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      past_lookup[t] = view[t].valid &&
+          ((view[t].lk_state == LK_LOOKUP) || (view[t].lk_state == LK_ACTIVE));
+    end
+    two_past_lookup = 1'b0;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      if (past_lookup[t]) begin
+        for (int unsigned u = t + 1; u < TRACKERS; u++) begin
+          if (past_lookup[u] && (lines[u] == lines[t])) begin
+            two_past_lookup = 1'b1;
+          end
+        end
+      end
+    end
+    active_under_slot = 1'b0;
+    for (int unsigned s = 0; s < BI_SLOTS; s++) begin
+      if (slot_started_q[s]) begin
+        for (int unsigned t = 0; t < TRACKERS; t++) begin
+          if (view[t].valid && (view[t].lk_state == LK_ACTIVE) &&
+              (lines[t] == lines[TRACKERS+s])) begin
+            active_under_slot = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // free lookup output cycles that a ready tracker has waited
+  logic lookup_out_free;
+  logic [TRACKERS-1:0][WAIT_W-1:0] ready_wait_q;
+
+  logic ready_overdue;
+
+  assign lookup_out_free = !trk_sf_lookup_valid || sf_trk_lookup_ready;
+
+  always_comb begin
+    ready_overdue = 1'b0;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      if (ready_wait_q[t] >= WAIT_W'(TRACKERS)) begin
+        ready_overdue = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_wait_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        if (!view[t].valid || (view[t].lk_state != LK_READY) || issue[t]) begin
+          ready_wait_q[t] <= '0;
+        end else if (lookup_out_free && (ready_wait_q[t] != '1)) begin
+          ready_wait_q[t] <= ready_wait_q[t] + 1'b1;
+        end
+      end
+    end
+  end
+
   // grants and the status of the granting tracker
   logic data_grant;
   logic direct_grant;
@@ -319,6 +480,31 @@ module mhn_tracker_table_chk
 
   pulled_never_looks_up :
   assert property (@(posedge clk) disable iff (off) (issue & pulled) == '0);
+
+  each_entry_reached_once :
+  assert property (@(posedge clk) disable iff (off) !chain_reach_wrong);
+
+  chain_in_accept_order :
+  assert property (@(posedge clk) disable iff (off) !order_broken);
+
+  slot_behind_looked_up_head :
+  assert property (@(posedge clk) disable iff (off) !slot_misplaced);
+
+  release_oldest_of_line :
+  assert property (@(posedge clk) disable iff (off) !release_out_of_order);
+
+  one_past_lookup_per_line :
+  assert property (@(posedge clk) disable iff (off) !two_past_lookup);
+
+  no_active_under_started_slot :
+  assert property (@(posedge clk) disable iff (off) !active_under_slot);
+
+  slot_starts_once :
+  assert property (@(posedge clk) disable iff (off)
+    trk_bi_slot_start.valid |-> !slot_started_q[trk_bi_slot_start.slot]);
+
+  ready_issued_in_bound :
+  assert property (@(posedge clk) disable iff (off) !ready_overdue);
 
   one_removal :
   assert property (@(posedge clk) disable iff (off) !(retire_q && slot_done_q));
