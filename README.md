@@ -79,7 +79,7 @@ a change to the RTL lands. It adds what CI leaves out:
 | `make test` | the first fixed seed of every unit and top-level test, from random initial state with assertions on, the four target tests on the default build only; ends with `N passed, N failed` |
 | `make regress` | every fixed seed of every test on every build it names, outside CI, before a change to the RTL lands |
 | `make elab` | Yosys read_slang of both builds, failing on a latch, a loop, an undriven or a multiply driven net |
-| `make formal` | SymbiYosys proofs of the FIFO, the arbiters, SECDED, the credit arbiter, the wait order and the tracker pools (`formal/`), one line per proof, ending with `N passed, N failed` (kinds, depths and times in `doc/microarchitecture.rst`) |
+| `make formal` | SymbiYosys proofs of the FIFO, the arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains (`formal/`), one line per proof, ending with `N passed, N failed` (kinds, depths and times in `doc/microarchitecture.rst`) |
 | `make mutants` | every row of the mutation table, each against the one test that kills it soonest; CI runs it after the four above |
 | `make coverage` | every test of `make test` on both builds with Verilator line, branch and cover-point coverage under `build/cov`, merged and reported per unit by `dv/coverage_report.py`, outside CI |
 | `make model` | both rumur models, outside CI (installs rumur) |
@@ -111,7 +111,7 @@ registers run at the top level. What is measured:
 | Shares under weights 8, 4, 2 and 1 (target within 10%) | within 10% on the default build (worst cluster 2.2% over its share) at 0.688 accepted requests per cycle, a weight-1 cluster at 1.87/60 against 1/60 on the reduced build | `make test` (default build), `make regress` (reduced build), `test_second_review.SharesUnderWeights` |
 | Dropped trace records, single-line filter on a hot line at full load, 20,000 cycles (target 0) | 0 on both builds | `make test` (default build), `make regress` (reduced build), `test_trace_drops.TraceZeroDropHotLine` |
 | Protocol models, the pipeline model with the filter's direct S3 write | no error in the three configurations, each within five minutes, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
-| Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order and the tracker pools | 11 of 11 pass, the pool bounded to depth 6 and the others unbounded, in 2 min 50 s on the shared machine and 3 min 22 s on two cores | `make formal` |
+| Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains | 13 of 13 pass, the pool bounded to depth 6, the tracker chains to depth 10 with one retirement held back (an open fault) and their cover task reached, the others unbounded; 10 min 25 s on the shared machine at a load average near 30, the tracker chain proofs 122 s and 22 s on two cores | `make formal` |
 | Mutants of all twelve units, each against the test that kills it soonest | 51 of 52 killed, M18 waived as equivalent | `make mutants` |
 | CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, while the other six cores ran the regression and a layout (target 45 minutes) | 2,997 s in all: `make test` 1,731 s, `make mutants` 1,020 s (52 rows), `make elab` 142 s, `make formal` 53 s, `make lint` 44 s; an earlier run on a more loaded machine took 3,220 s | `.ci/run` |
 | Line and branch coverage per unit, both builds, every test (target 90%) | at least 98.6% of the lines and 97.6% of the branches of every unit (trace lowest), after 40 points excluded as unreachable with reasons; 120 of 125 cover points reached | `make coverage` |
@@ -190,6 +190,12 @@ the reason. Beyond those tests:
   so a seed whose slice order differs further back can stop in the model.
 - The pool proof of `make formal` is bounded to reset and five cycles, so a
   full shared pool is checked only by the ingress checker in simulation.
+- The tracker chain proof of `make formal` is bounded to reset and nine
+  cycles at four trackers, one slot and two lines. It holds back the
+  retirement of a pulled WriteBack in the cycle in which a slot of its line
+  is linked, because the table then removes the WriteBack from behind the
+  slot and leaves two heads on the line (an open fault, described under
+  Formal proofs in `doc/microarchitecture.rst`).
 - The trace checker cannot tell that an I/O B record was deleted, because
   the record names only its burst's first line, nor that a CreditReturn was
   deleted, because nothing answers it. The mutation check of
