@@ -251,11 +251,15 @@ module mhn_tracker_table_chk
           if ((e < TRACKERS) && (accept_stamp_q[e] >= accept_stamp_q[next[e]])) begin
             order_broken = 1'b1;
           end
-        end else if ((e >= TRACKERS) || !head[e] || (view[e].lk_state != LK_ACTIVE)) begin
+        end else if (!head[e]) begin
           slot_misplaced = 1'b1;
-        end else if (next_valid[next[e]] && (next[next[e]] < ENTRY_W'(TRACKERS)) &&
-                     (accept_stamp_q[e] >= accept_stamp_q[next[next[e]]])) begin
-          order_broken = 1'b1;
+        end else if (e < TRACKERS) begin
+          if (view[e].lk_state != LK_ACTIVE) begin
+            slot_misplaced = 1'b1;
+          end else if (next_valid[next[e]] && (next[next[e]] < ENTRY_W'(TRACKERS)) &&
+                       (accept_stamp_q[e] >= accept_stamp_q[next[next[e]]])) begin
+            order_broken = 1'b1;
+          end
         end
       end
     end
