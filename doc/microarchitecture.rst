@@ -1622,8 +1622,10 @@ is then released as a second head of the line, or, with no successor, the
 slot keeps a link to the freed tracker. Without the hold the proof fails at
 depth 9 on ``removal_from_head``, and one cycle later on
 ``each_entry_reached_once`` and ``one_head_per_line`` (about a minute with
-``smtbmc yices``). The fault is open, and the proof
-keeps the hold through ``HOLD_PULLED_AT_INSERT`` until it is fixed.
+``smtbmc yices``). ``test_cases`` PulledWritebackEvictedAtHead makes the
+same event at the ports and fails on ``removal_from_head`` on both builds.
+The fault is open, and the proof keeps the hold through
+``HOLD_PULLED_AT_INSERT`` until it is fixed.
 
 The proof (task ``bounded``) is bounded to depth 10, reset and nine cycles.
 The ``cover`` task of the same file checks that the bound is deep enough. It

@@ -100,3 +100,8 @@ class Sr5EvictWithWaiters(CaseTest):
 @pyuvm.test()
 class Sr5EvictWithWaitersServed(CaseTest):
     case = "sr5_evict_with_waiters_served"
+
+
+@pyuvm.test()
+class PulledWritebackEvictedAtHead(CaseTest):
+    case = "pulled_writeback_evicted_at_head"

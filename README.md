@@ -195,7 +195,8 @@ the reason. Beyond those tests:
   retirement of a pulled WriteBack in the cycle in which a slot of its line
   is linked, because the table then removes the WriteBack from behind the
   slot and leaves two heads on the line (an open fault, described under
-  Formal proofs in `doc/microarchitecture.rst`).
+  Formal proofs in `doc/microarchitecture.rst` and reproduced by the known
+  failure `test_cases.PulledWritebackEvictedAtHead`).
 - The trace checker cannot tell that an I/O B record was deleted, because
   the record names only its burst's first line, nor that a CreditReturn was
   deleted, because nothing answers it. The mutation check of
