@@ -1564,13 +1564,14 @@ last block of ``mhn_ingress_chk`` and the chain block of
        ``mhn_trk_entry``
      - Reduced build (32 trackers, 8 slots), with allocation held to
        trackers 0 to 3, slot 0 only, and two line addresses (0 and 1)
-     - Every valid entry is reached from exactly one head, exactly once, and
-       no two heads share a line. Trackers are linked in accept order, and a
-       released tracker is the oldest valid one of its line. A slot follows
-       only a head that has looked its line up, and starts once. At most one
-       tracker of a line is in lookup or active, an active tracker is a
-       head, and none is active under a started slot. A ready tracker is
-       issued within 4 cycles in which the lookup output is free.
+     - Every valid entry is reached from exactly one head, exactly once, no
+       two heads share a line, and an entry leaves only from the head.
+       Trackers are linked in accept order, and a released tracker is the
+       oldest valid one of its line. A slot follows only a head that has
+       looked its line up, and starts once. At most one tracker of a line is
+       in lookup or active, an active tracker is a head, and none is active
+       under a started slot. A ready tracker is issued within 4 cycles in
+       which the lookup output is free.
 
 The weighted round-robin of the credit arbiter is proved against this rule.
 The class that holds the turn keeps it while it has a candidate and has had
@@ -1600,8 +1601,11 @@ SP-5 case (a grant and an admission on the last shared tracker of a partition
 with a small cap) but not a full pool of 15 shared trackers, which is left to
 the assertions of ``mhn_ingress_chk`` in simulation.
 
-The tracker chain proof drives the events around the chains by the rules of
-the units that send them. Ingress searches in I1 and may allocate the free
+The tracker and slot counts are constants of the package, so the tracker
+chain proof takes the reduced build and keeps allocation to trackers 0 to 3
+and creation to slot 0. It asserts that every other entry stays invalid. The
+proof drives the events around the chains by the rules of the units that
+send them. Ingress searches in I1 and may allocate the free
 tracker of the I2 result in the next cycle, for the same line. A lookup gets
 one result, in any later cycle after the filter pipeline took it, with any
 outcome except that it is not LOOKUP_DONE while slot 0 of its line is created
@@ -1629,10 +1633,11 @@ The fault is open, and the proof keeps the hold through
 
 The proof (task ``bounded``) is bounded to depth 10, reset and nine cycles.
 The ``cover`` task of the same file checks that the bound is deep enough. It
-reaches all four trackers and the slot valid at step 6, a slot behind an
-active tracker with a waiter behind it at step 8, a waiter released into the lookup order at step 5, and a ready
-tracker passed over for one free lookup cycle at step 8. Depth 12 also passes
-but takes about 11 minutes, past the budget of ``make formal``. abc pdr did
+reaches all four trackers and the slot valid at step 6, a waiter released
+into the lookup order at step 5, a slot behind an active tracker with a
+waiter behind it at step 8, and a ready tracker passed over for one free
+lookup cycle at step 8. Depth 12 also passes but takes about 11 minutes, past
+the budget of ``make formal``. abc pdr did
 not converge within 15 minutes, and k-induction would need the lookup order
 and the chains tied together entry by entry.
 
