@@ -1636,7 +1636,7 @@ The ``cover`` task of the same file checks that the bound is deep enough. It
 reaches all four trackers and the slot valid at step 6, a waiter released
 into the lookup order at step 5, a slot behind an active tracker with a
 waiter behind it at step 8, and a ready tracker passed over for one free
-lookup cycle at step 8. Depth 12 also passes but takes about 11 minutes, past
+lookup cycle at step 8. Depth 12 also passes but takes about 10 minutes, past
 the budget of ``make formal``. abc pdr did
 not converge within 15 minutes, and k-induction would need the lookup order
 and the chains tied together entry by entry.
