@@ -817,9 +817,13 @@ class SliceModel:
             msg, owner = payload
             if owner is txn:
                 return True
+            if kind != "rsp_out" or msg.opcode != 4 or owner.kind != Kind.WRITE_BACK or decision.snoop is None:
+                return False
+            if msg.inv_valid:
+                # forced WriteBack pulled ahead of the Invalidate it answers
+                return decision.snoop == Snoop.INVALIDATE and bool(decision.targets >> owner.requester & 1)
             # a WriteBack waiting in the chain stands in for the snoop of the next transaction
-            return (kind == "rsp_out" and msg.opcode == 4 and not msg.inv_valid and owner.kind == Kind.WRITE_BACK
-                    and decision.snoop is not None and bool(decision.targets >> owner.requester & 1))
+            return bool(decision.targets >> owner.requester & 1)
         if kind == "ar":
             return decision.memory_read == MEM_NOW
         if kind == "write":
@@ -1459,6 +1463,11 @@ class SliceModel:
                 if target is not None and target.retired:
                     target = None
             if target is None:
+                target = self._outstanding_invalidate(record, c)
+            if target is None and (record.active is None or record.active.retired):
+                # the WbPull may leave before the Invalidate it names is on SNP, so it can be
+                # the first output of the line's next transaction
+                self._current(record, ("rsp_out", cycle, (msg, wb)))
                 target = self._outstanding_invalidate(record, c)
             if target is not None and target.hid is None and (msg.inv_txn_id >= SLOT_BASE) == target.is_slot:
                 self._bind(target, msg.inv_txn_id, cycle)
