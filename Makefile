@@ -42,13 +42,20 @@ regress: deps
 	$(VENV_PYTHON) dv/run_tests.py
 
 # random tests over seeds of their own, outside CI, for example
-# make soak BUILDS=small SOAK_SEEDS=1000001-1000040
+# make soak BUILDS=small SOAK_SEEDS=1000001-1000040; an empty test list
+# leaves its group out
 SOAK_TESTS ?= test_random.*
 SOAK_SEEDS ?= 100001-100020,1000001-1000020
+SOAK_IO_RACE_TESTS ?= test_io_race.*
+SOAK_IO_RACE_SEEDS ?= 200001-200020
 
 .PHONY: soak
 soak: deps
-	$(VENV_PYTHON) dv/run_tests.py --tests '$(SOAK_TESTS)' --seeds '$(SOAK_SEEDS)'
+	status=0; \
+	$(if $(SOAK_TESTS),$(VENV_PYTHON) dv/run_tests.py --tests '$(SOAK_TESTS)' --seeds '$(SOAK_SEEDS)' || status=1;) \
+	$(if $(SOAK_IO_RACE_TESTS),$(VENV_PYTHON) dv/run_tests.py --tests '$(SOAK_IO_RACE_TESTS)' \
+		--seeds '$(SOAK_IO_RACE_SEEDS)' || status=1;) \
+	exit $$status
 
 # Line, branch and cover-point coverage of every test of make test on both
 # builds, outside CI, with models under build/cov. The report is written even
