@@ -76,7 +76,6 @@ class Admission:
         self.vt_sys = 0
         self.vt_high = [0] * REQUESTERS
         self.vt_sys_high = 0
-        self.vt_exact = True
         self.retries_given = [0] * REQUESTERS
         self.spent = [0] * REQUESTERS
         self.retries_sent = [[] for _ in range(REQUESTERS)]
@@ -175,8 +174,6 @@ class Admission:
     def ahead_at(self, requester, cycle):
         """True or False when the lead over vt_sys decides it over the whole
         decision window, None when the decision cycle matters."""
-        if not self.vt_exact:
-            return None
         low, high = self.lead_bounds(requester)
         # a requester may be accepted in every cycle of the decision window
         margin = (SLACK + 2) * self.step(requester)
@@ -204,10 +201,6 @@ class Admission:
             if len(states) > 1:
                 return True
         return False
-
-    def io_accepted(self):
-        # an I/O acceptance is not seen at the ports, so later virtual times are unknown
-        self.vt_exact = False
 
     def retry_sent(self, requester, cycle):
         self.retries_sent[requester].append(cycle)

@@ -863,7 +863,6 @@ class SliceModel:
         if choice.io is not None:
             record.io_pending.remove(choice.io)
             self.admission.io_outstanding -= 1
-            self.admission.io_accepted()
         else:
             record.chain.remove(choice)
         self._activate(record, choice, self.cycle)
