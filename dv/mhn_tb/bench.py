@@ -263,7 +263,7 @@ class Bench:
 
     def _apply_register(self, offset, value):
         if 0x100 <= offset < 0x100 + 4 * 17:
-            self.model.set_requester((offset - 0x100) // 4, value & 7, value >> 4 & 3)
+            self.model.set_requester((offset - 0x100) // 4, value & 7, value >> 4 & 3, self.clock_reset.cycle)
         elif offset == 0x180:
             self.model.set_weights([value >> (4 * k) & 0xF for k in range(4)])
         elif offset == 0x184:
@@ -271,7 +271,7 @@ class Bench:
         elif 0x200 <= offset < 0x220:
             self.model.set_way_mask((offset - 0x200) // 4, value & 0xFFFF, self.clock_reset.cycle)
         elif 0x220 <= offset < 0x240:
-            self.model.set_cap((offset - 0x220) // 4, value & 0xFF)
+            self.model.set_cap((offset - 0x220) // 4, value & 0xFF, self.clock_reset.cycle)
 
     # scripted operations
 

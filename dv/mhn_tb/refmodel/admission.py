@@ -19,6 +19,16 @@ ACTIVE_WINDOW = 32
 SLACK = 6
 RETIRE_SLACK = 64
 
+# Cycles before a CreditGrant leaves RSP out in which its grant may have been
+# made, beyond the bound of the admission latencies to allow for backpressure
+GRANT_WINDOW = 128
+
+# A REQ message is decided this many cycles after its handshake. Admission
+# sees a register write up to REGISTER_LAG cycles after the testbench has
+# applied it, and a cycle either side is allowed for the testbench's stamp.
+DECISION_DELAY = 3
+REGISTER_LAG = 2
+
 
 def vt_diff(a, b):
     value = (a - b) & VT_MASK
@@ -29,12 +39,14 @@ class TrackerUse:
     """A tracker held by a transaction or set aside for a credit.
 
     It is certainly held from `held_from` and possibly from `possible_from`,
-    and freed between the bounds its owner reports (None while unknown).
+    and freed between the bounds its owner reports (None while unknown). It
+    counts in one of `partitions`, more than one when a REQUESTER_CFG write
+    came too close to its decision to tell.
     """
 
-    def __init__(self, requester, partition, pool, possible_from, held_from, owner=None):
+    def __init__(self, requester, partitions, pool, possible_from, held_from, owner=None):
         self.requester = requester
-        self.partition = partition
+        self.partitions = frozenset(partitions)
         self.pool = pool
         self.possible_from = possible_from
         self.held_from = held_from
@@ -72,6 +84,9 @@ class Admission:
         self.weights = [1] * 4
         self.allowance = ALLOWANCE_RESET
         self.caps = [self.shared] * 8
+        # (cycle the write takes effect, index, value before, value after)
+        self.cap_writes = []
+        self.partition_writes = []
         self.vt = [0] * REQUESTERS
         self.vt_sys = 0
         self.vt_high = [0] * REQUESTERS
@@ -94,6 +109,39 @@ class Admission:
         self.waiter_partitions = collections.defaultdict(collections.Counter)
         self.vt_cycle = None
         self.vt_jump = None
+
+    def set_partition(self, requester, partition, cycle):
+        self.partition_writes.append((cycle, requester, self.partition[requester], partition))
+        self.partition[requester] = partition
+
+    def set_cap(self, partition, cap, cycle):
+        self.cap_writes.append((cycle, partition, self.caps[partition], cap))
+        self.caps[partition] = cap
+
+    @staticmethod
+    def _values(writes, index, now, first, last):
+        """Values of one register in effect at some cycle of [first, last]."""
+        value = now
+        for cycle, which, old, _ in reversed(writes):
+            if which == index and cycle > first:
+                value = old
+        values = {value}
+        for cycle, which, _, new in writes:
+            if which == index and first < cycle <= last:
+                values.add(new)
+        return values
+
+    @staticmethod
+    def register_window(cycle):
+        """Cycles whose register writes may decide an admission or grant made in the cycle."""
+        return cycle - REGISTER_LAG - 1, cycle + 1
+
+    def partitions_at(self, requester, first, last=None):
+        return self._values(self.partition_writes, requester, self.partition[requester], first,
+                            first if last is None else last)
+
+    def caps_at(self, partition, first, last=None):
+        return self._values(self.cap_writes, partition, self.caps[partition], first, first if last is None else last)
 
     def step(self, requester):
         return STEP[self.weights[self.klass[requester]] or 1]
@@ -125,15 +173,21 @@ class Admission:
         """Whether the requester uses its reserved trackers and its partition
         is at a cap below the shared pool: True, False, or None when the
         bounds on the tracker counts cannot tell."""
-        cap = self.caps[self.partition[requester]]
-        if cap >= self.shared:
-            return False
-        reserved_low, reserved_high, shared_low, shared_high, part_low, part_high = self._counts(cycle, requester)
-        if reserved_low >= self.reserved and part_low >= cap:
-            return True
-        if reserved_high < self.reserved or part_high < cap:
-            return False
-        return None
+        outcomes = set()
+        first, last = self.register_window(cycle)
+        for partition in self.partitions_at(requester, first, last):
+            for cap in self.caps_at(partition, first, last):
+                if cap >= self.shared:
+                    outcomes.add(False)
+                    continue
+                reserved_low, reserved_high, _, _, part_low, part_high = self._counts(cycle, requester, partition)
+                if reserved_low >= self.reserved and part_low >= cap:
+                    outcomes.add(True)
+                elif reserved_high < self.reserved or part_high < cap:
+                    outcomes.add(False)
+                else:
+                    outcomes.add(None)
+        return outcomes.pop() if len(outcomes) == 1 else None
 
     def advance(self, cycle):
         """The system virtual time up to the given cycle: it follows the
@@ -212,13 +266,48 @@ class Admission:
             return
         retry_cycle = self.retries_sent[requester][len(grants)]
         grants.append(cycle)
-        use = TrackerUse(requester, self.partition[requester], "?", retry_cycle, cycle)
+        # the grant was made after its Retry left RSP out and at least two cycles before the CreditGrant
+        first, last = retry_cycle + 1, max(retry_cycle + 1, cycle - 2)
+        self._grant_check(requester, first, last, cycle)
+        # the requester is refused while it waits, so its reserved count cannot grow over the window
+        if self._counts(last, requester)[0] >= self.reserved:
+            pool = "S"
+        elif self._counts(first, requester)[1] < self.reserved:
+            pool = "R"
+        else:
+            pool = "?"
+        use = TrackerUse(requester, self.partitions_at(requester, self.register_window(first)[0],
+                                                       self.register_window(last)[1]), pool, retry_cycle, cycle)
         self.credit_uses[requester].append(use)
         self.uses.append(use)
 
-    def _counts(self, cycle, requester):
+    def _grant_check(self, requester, first, last, sent):
+        """A grant sets a tracker aside, so it is made in a cycle in which one
+        may have been available to its requester."""
+        for cycle in range(last, max(first, last - GRANT_WINDOW) - 1, -1):
+            if self._available(requester, cycle):
+                return
+        self.fail(f"CreditGrant to {requester} at {sent}: no tracker was available to it in any cycle from "
+                  f"{first} to {last}, in which the grant was made")
+
+    def _available(self, requester, cycle, decided=None):
+        """Whether a tracker may have been available to the requester, under
+        any partition and cap that a register write near the decision leaves
+        open. The counts are those of `cycle`, the registers those of the
+        decision cycle."""
+        first, last = self.register_window(cycle if decided is None else decided)
+        reserved_low, _, shared_low, _, _, _ = self._counts(cycle, requester)
+        if reserved_low < self.reserved:
+            return True
+        if shared_low >= self.shared:
+            return False
+        return any(self._counts(cycle, requester, partition)[4] < max(self.caps_at(partition, first, last))
+                   for partition in self.partitions_at(requester, first, last))
+
+    def _counts(self, cycle, requester, partition=None):
         reserved_low = reserved_high = shared_low = shared_high = part_low = part_high = 0
-        partition = self.partition[requester]
+        if partition is None:
+            partition = self.partition[requester]
         for use in self.uses:
             if not use.possibly_used(cycle):
                 continue
@@ -229,11 +318,11 @@ class Admission:
             if use.pool in ("S", "?"):
                 shared_high += 1
                 shared_low += certain and use.pool == "S"
-                if use.partition == partition:
+                if partition in use.partitions:
                     part_high += 1
-                    part_low += certain and use.pool == "S"
+                    part_low += certain and use.pool == "S" and len(use.partitions) == 1
         shared_high += self.io_outstanding
-        if self.partition[IO_REQUESTER] == partition:
+        if partition in self.partitions_at(IO_REQUESTER, cycle - SLACK, cycle + SLACK):
             part_high += self.io_outstanding
         return reserved_low, reserved_high, shared_low, shared_high, part_low, part_high
 
@@ -251,7 +340,8 @@ class Admission:
                 use = self.credit_uses[r].pop(0) if self.credit_uses[r] else None
                 if fate == "accepted":
                     if use is None:
-                        use = TrackerUse(r, self.partition[r], "?", cycle, cycle)
+                        use = TrackerUse(r, self.partitions_at(r, *self.register_window(cycle + DECISION_DELAY)),
+                                         "?", cycle, cycle)
                         self.uses.append(use)
                     use.owner = txn
                     self.accept_time(r)
@@ -265,8 +355,7 @@ class Admission:
         self.advance(cycle)
         waiting = self._waiting(r)
         ahead = self.ahead_at(r, cycle)
-        reserved_low, reserved_high, shared_low, shared_high, part_low, part_high = self._counts(cycle, r)
-        cap = self.caps[self.partition[r]]
+        reserved_low, reserved_high, _, _, _, _ = self._counts(cycle, r)
         if fate == "refused":
             self.retries_given[r] += 1
             self.refusals.append((cycle, r))
@@ -278,7 +367,7 @@ class Admission:
             self.fail(f"{where}: accepted while the requester waited for a credit")
         elif ahead:
             self.fail(f"{where}: accepted while the requester was ahead of the system time ({self._times(cycle)})")
-        elif reserved_low >= self.reserved and (shared_low >= self.shared or part_low >= cap):
+        elif not self._available(r, cycle, cycle + DECISION_DELAY):
             self.fail(f"{where}: accepted with no tracker available")
         if reserved_high < self.reserved:
             pool = "R"
@@ -286,7 +375,8 @@ class Admission:
             pool = "S"
         else:
             pool = "?"
-        self.uses.append(TrackerUse(r, self.partition[r], pool, cycle, cycle, owner=txn))
+        partitions = self.partitions_at(r, *self.register_window(cycle + DECISION_DELAY))
+        self.uses.append(TrackerUse(r, partitions, pool, cycle, cycle, owner=txn))
         self.accept_time(r)
         self.acceptances.append((cycle, r, txn.kind))
         self.decisions.append((cycle, r, txn.txn_id, None))
@@ -308,17 +398,23 @@ class Admission:
             return "waiting"
         if ahead:
             return "ahead"
-        reserved_low, reserved_high, shared_low, shared_high, part_low, part_high = self._counts(cycle, r)
-        cap = self.caps[self.partition[r]]
+        reserved_low, reserved_high, shared_low, shared_high, _, _ = self._counts(cycle, r)
+        # the partition counts and caps that make a refusal most likely
+        first, last = self.register_window(cycle + DECISION_DELAY)
+        partitions = self.partitions_at(r, first, last)
+        capped = any(self._counts(cycle, r, partition)[5] >= min(self.caps_at(partition, first, last))
+                     for partition in partitions)
+        certainly_capped = all(self._counts(cycle, r, partition)[4] >= min(self.caps_at(partition, first, last))
+                               for partition in partitions)
         if reserved_high < self.reserved:
             if ahead is None:
                 return "ahead"
             self.fail(f"{where}: refused while its own reserved tracker was free")
             return "no tracker"
-        if shared_low >= self.shared or part_low >= cap:
+        if shared_low >= self.shared or certainly_capped:
             return "no tracker"
         waiters = self._eligible_waiters(cycle, r)
-        if waiters or shared_high >= self.shared or part_high >= cap:
+        if waiters or shared_high >= self.shared or capped:
             if ahead is None:
                 self.lead_open.append((cycle, r))
             if waiters:
@@ -346,9 +442,7 @@ class Admission:
             granted = bisect.bisect_left(self.grants_sent[w], cycle - SLACK)
             if not sent or self.retries_given[w] <= granted:
                 continue
-            reserved_low, _, shared_low, _, part_low, _ = self._counts(cycle, w)
-            if reserved_low >= self.reserved and (shared_low >= self.shared
-                                                  or part_low >= self.caps[self.partition[w]]):
+            if not self._available(w, cycle, cycle + DECISION_DELAY):
                 continue
             low, _ = self.lead_bounds(w)
             if low - self.allowance > (SLACK + 2) * self.step(w):

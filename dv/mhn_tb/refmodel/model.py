@@ -156,8 +156,8 @@ class SliceModel:
 
     # configuration, applied in the cycle a register write takes effect
 
-    def set_requester(self, requester, partition, klass):
-        self.admission.partition[requester] = partition
+    def set_requester(self, requester, partition, klass, cycle=None):
+        self.admission.set_partition(requester, partition, self.cycle if cycle is None else cycle)
         self.admission.klass[requester] = klass
 
     def set_weights(self, weights):
@@ -170,8 +170,8 @@ class SliceModel:
         self.mask_changes.append((self.cycle if cycle is None else cycle, partition, self.filter.way_masks[partition]))
         self.filter.way_masks[partition] = mask
 
-    def set_cap(self, partition, cap):
-        self.admission.caps[partition] = cap
+    def set_cap(self, partition, cap, cycle=None):
+        self.admission.set_cap(partition, cap, self.cycle if cycle is None else cycle)
 
     # views for the checkers
 
