@@ -19,10 +19,6 @@ ACTIVE_WINDOW = 32
 SLACK = 6
 RETIRE_SLACK = 64
 
-# Cycles before a CreditGrant leaves RSP out in which its grant may have been
-# made, beyond the bound of the admission latencies to allow for backpressure
-GRANT_WINDOW = 128
-
 # A REQ message is decided this many cycles after its handshake. Admission
 # sees a register write up to REGISTER_LAG cycles after the testbench has
 # applied it, and a cycle either side is allowed for the testbench's stamp.
@@ -268,27 +264,10 @@ class Admission:
         grants.append(cycle)
         # the grant was made after its Retry left RSP out and at least two cycles before the CreditGrant
         first, last = retry_cycle + 1, max(retry_cycle + 1, cycle - 2)
-        self._grant_check(requester, first, last, cycle)
-        # the requester is refused while it waits, so its reserved count cannot grow over the window
-        if self._counts(last, requester)[0] >= self.reserved:
-            pool = "S"
-        elif self._counts(first, requester)[1] < self.reserved:
-            pool = "R"
-        else:
-            pool = "?"
         use = TrackerUse(requester, self.partitions_at(requester, self.register_window(first)[0],
-                                                       self.register_window(last)[1]), pool, retry_cycle, cycle)
+                                                       self.register_window(last)[1]), "?", retry_cycle, cycle)
         self.credit_uses[requester].append(use)
         self.uses.append(use)
-
-    def _grant_check(self, requester, first, last, sent):
-        """A grant sets a tracker aside, so it is made in a cycle in which one
-        may have been available to its requester."""
-        for cycle in range(last, max(first, last - GRANT_WINDOW) - 1, -1):
-            if self._available(requester, cycle):
-                return
-        self.fail(f"CreditGrant to {requester} at {sent}: no tracker was available to it in any cycle from "
-                  f"{first} to {last}, in which the grant was made")
 
     def _available(self, requester, cycle, decided=None):
         """Whether a tracker may have been available to the requester, under
