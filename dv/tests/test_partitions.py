@@ -9,6 +9,7 @@ SEEDS = [3301]
 
 IRQ_STATUS = 0x0008
 REQUESTER_CFG = 0x0100
+SHARED_CAP = 0x0220
 WAY_MASK = 0x0200
 CFG_STATUS = 0x0440
 CFG_INFO = 0x0444
@@ -338,3 +339,229 @@ class WayMaskWriteMeetsLookups(PartitionTest):
         assert evicted, "no pass evicted a line, so the old mask never met a lookup"
         assert evicted < 2 * len(self.offsets), "every miss evicted a line, so the new mask never met a lookup"
         await self.finish()
+
+
+class SharedCapTest(PartitionTest):
+    """Directed cap and partition writes on clusters 1 to 3, whose requests
+    are held open by forwards to holder clusters with held snoops, while
+    clusters 12 to 15 of partition 0 run random traffic. The reference model
+    checks every acceptance and every grant against the caps and partitions
+    in effect, and the test checks the refusals and grants that the
+    specification fixes."""
+
+    settle = 150
+
+    def prepare(self):
+        super().prepare()
+        build = self.env.build_config
+        self.reserved = build.reserved_per_requester
+        self.shared = build.trackers - 17 * self.reserved
+        self.rsp_out = []
+        self.bench.message_hooks.append(self.observe_rsp_out)
+        self.next_line = 0x52000
+        self.background = self.lines(64, base=0x53000, stride=3)
+        self.bench.init_lines(self.background)
+        self.holders = {}
+
+    def observe_rsp_out(self, cycle, pending):
+        for msg in pending.get("rsp_out", ()):
+            self.rsp_out.append((cycle, msg))
+
+    def fresh(self):
+        line = self.next_line
+        self.next_line += 3
+        self.bench.init_lines([line])
+        return line
+
+    def retries(self, cluster, since=0):
+        return [cycle for cycle, msg in self.rsp_out if cycle >= since and msg.opcode == 0 and msg.dst == cluster]
+
+    def grants(self, cluster, since=0):
+        return [cycle for cycle, msg in self.rsp_out if cycle >= since and msg.opcode == 1 and msg.dst == cluster]
+
+    def forwards(self, cluster, line, since=0):
+        return [cycle for cycle, msg in self.snoops
+                if cycle >= since and msg.opcode == 1 and msg.fwd_cluster == cluster and msg.addr >> 6 == line]
+
+    async def start_background(self):
+        await self.bench.write_register(SHARED_CAP, self.shared - 8)
+        self.running = [True]
+        for cluster in range(12, 16):
+            self.bench.cluster(cluster).workload = RandomWorkload(
+                self.bench.cluster(cluster).rng, self.background, depth=2, rate=0.3, stop=lambda: not self.running[0])
+
+    async def holder_line(self, holder):
+        """A line that the holder takes in E; its later snoops wait in the interconnect."""
+        line = self.fresh()
+        await self.bench.load(holder, line)
+        self.holders.setdefault(holder, []).append(line)
+        return line
+
+    async def park(self, cluster, holder):
+        """A ReadShared of a holder's line, accepted and left open on its held forward."""
+        line = await self.holder_line(holder)
+        self.env.interconnect.hold("snp", holder)
+        mark = self.cycle
+        done = self.bench.start(cluster, Op("load", line))
+        await self.until(lambda: self.forwards(cluster, line, mark) or self.retries(cluster, mark),
+                         what=f"cluster {cluster}'s ReadShared of {line:#x} answered")
+        assert not self.retries(cluster, mark), f"cluster {cluster}'s ReadShared of {line:#x} was refused"
+        return done
+
+    async def refused(self, cluster, holder):
+        """A ReadShared that must be refused; returns its line and completion."""
+        line = await self.holder_line(holder)
+        self.env.interconnect.hold("snp", holder)
+        mark = self.cycle
+        done = self.bench.start(cluster, Op("load", line))
+        await self.until(lambda: self.forwards(cluster, line, mark) or self.retries(cluster, mark),
+                         what=f"cluster {cluster}'s ReadShared of {line:#x} answered")
+        if not self.retries(cluster, mark):
+            # the reference model judges the acceptance first, once the requests before it are decided
+            await ClockCycles(self.env.dut.clk, self.settle)
+        assert self.retries(cluster, mark), \
+            f"cluster {cluster}'s ReadShared of {line:#x} was accepted although its partition was at its cap"
+        return line, done
+
+    async def accepted_at_once(self, cluster):
+        """A ReadShared of a line that no one holds, which must be accepted at its first attempt."""
+        line = self.fresh()
+        mark = self.cycle
+        await self.bench.load(cluster, line)
+        assert not self.retries(cluster, mark), \
+            f"cluster {cluster}'s ReadShared of {line:#x} was refused while its partition had a shared tracker free"
+
+    async def release(self, holder, parked):
+        self.env.interconnect.release("snp", holder)
+        for done in parked:
+            await done.wait()
+        await ClockCycles(self.env.dut.clk, self.settle)
+
+    def compack_cycle(self, cluster):
+        return max(cycle for cycle, msg in self.responses if msg.src == cluster and msg.opcode == 4)
+
+    async def wind_up(self):
+        for holder in self.holders:
+            self.env.interconnect.release("snp", holder)
+        self.running[0] = False
+        await self.finish()
+
+
+@pyuvm.test()
+class PartitionWriteBeforeCreditGrant(SharedCapTest):
+    """Cluster 1 is refused because partition 1 is at its cap of one, and is
+    moved to partition 2 before its credit. The grant is made in partition 2,
+    so cluster 3 of partition 2 is refused while cluster 1's credited request
+    is open, and partition 1 gets its tracker back for cluster 2."""
+
+    async def body(self):
+        bench = self.bench
+        await self.start_background()
+        await self.assign([1, 2], 1)
+        await self.assign([3], 2)
+        await bench.write_register(SHARED_CAP + 4, 1)
+        await bench.write_register(SHARED_CAP + 8, 1)
+
+        reserved = [await self.park(cluster, 4) for cluster in (1, 2, 3) for _ in range(self.reserved)]
+        partition_one = [await self.park(2, 5)]
+        line, credited = await self.refused(1, 6)
+        await ClockCycles(self.env.dut.clk, self.settle)
+        assert not self.grants(1), "cluster 1 was granted a credit while partition 1 was at its cap"
+
+        moved = self.cycle
+        await bench.write_register(REQUESTER_CFG + 4, 2)
+        await self.until(lambda: self.forwards(1, line, moved), what="cluster 1's credited ReadShared accepted")
+        assert self.grants(1, moved), "cluster 1's credited request was accepted without a CreditGrant"
+
+        # the credit was set aside in partition 2
+        _, waiting = await self.refused(3, 7)
+        mark = self.cycle
+        await self.release(5, partition_one)
+        await self.accepted_at_once(2)
+        assert not self.grants(3, mark), "cluster 3 was granted while cluster 1's credit held partition 2's cap"
+
+        await self.release(6, [credited])
+        grant = self.grants(3, mark)
+        assert grant and grant[0] > self.compack_cycle(1), \
+            f"cluster 3's CreditGrant {grant} came before cluster 1's credited request completed"
+        await self.release(7, [waiting])
+        await self.release(4, reserved)
+        await self.wind_up()
+
+
+@pyuvm.test()
+class PartitionWriteAfterCreditGrant(SharedCapTest):
+    """Cluster 1 is moved from partition 1 to partition 2 after its
+    CreditGrant and before its credited request, which its held REQ channel
+    keeps back. The credited request is accepted, and its tracker counts in
+    partition 1, where the credit was set aside: cluster 2 of partition 1 is
+    refused until it completes, and cluster 3 of partition 2 is accepted."""
+
+    async def body(self):
+        bench = self.bench
+        await self.start_background()
+        await self.assign([1, 2], 1)
+        await self.assign([3], 2)
+        await bench.write_register(SHARED_CAP + 4, 1)
+        await bench.write_register(SHARED_CAP + 8, 1)
+
+        reserved = [await self.park(cluster, 4) for cluster in (1, 2, 3) for _ in range(self.reserved)]
+        partition_one = [await self.park(2, 5)]
+        line, credited = await self.refused(1, 6)
+
+        self.env.interconnect.hold("req", 1)
+        mark = self.cycle
+        self.env.interconnect.release("snp", 5)
+        await self.until(lambda: self.grants(1, mark), what="cluster 1's CreditGrant")
+        await bench.write_register(REQUESTER_CFG + 4, 2)
+        moved = self.cycle
+        self.env.interconnect.release("req", 1)
+        await self.until(lambda: self.forwards(1, line, moved), what="cluster 1's credited ReadShared accepted")
+        for done in partition_one:
+            await done.wait()
+        await ClockCycles(self.env.dut.clk, self.settle)
+
+        _, waiting = await self.refused(2, 7)
+        await self.accepted_at_once(3)
+        mark = self.cycle
+        await ClockCycles(self.env.dut.clk, self.settle)
+        assert not self.grants(2, mark), "cluster 2 was granted while cluster 1's credited tracker held partition 1"
+
+        await self.release(6, [credited])
+        grant = self.grants(2, mark)
+        assert grant and grant[0] > self.compack_cycle(1), \
+            f"cluster 2's CreditGrant {grant} came before cluster 1's credited request completed"
+        await self.release(7, [waiting])
+        await self.release(4, reserved)
+        await self.wind_up()
+
+
+@pyuvm.test()
+class CapWriteBelowUse(SharedCapTest):
+    """Partition 1 holds three shared trackers at its cap of three when the
+    cap is written to one. The trackers are not taken back, and cluster 2 of
+    partition 1 is refused and granted only once all three are free."""
+
+    async def body(self):
+        bench = self.bench
+        await self.start_background()
+        await self.assign([1, 2], 1)
+        await bench.write_register(SHARED_CAP + 4, 3)
+
+        reserved = [await self.park(cluster, 4) for cluster in (1, 2) for _ in range(self.reserved)]
+        shared = [(await self.park(1, 5), 5), (await self.park(1, 6), 6), (await self.park(2, 7), 7)]
+        await bench.write_register(SHARED_CAP + 4, 1)
+        _, waiting = await self.refused(2, 8)
+        mark = self.cycle
+
+        for done, holder in shared[:2]:
+            await self.release(holder, [done])
+            assert not self.grants(2, mark), "cluster 2 was granted while partition 1 was still at its cap of one"
+        await self.release(7, [shared[2][0]])
+        grant = self.grants(2, mark)
+        assert grant, "cluster 2 was not granted after partition 1's shared trackers were freed"
+        assert grant[0] > self.compack_cycle(2), \
+            f"cluster 2's CreditGrant at {grant[0]} came before partition 1's last shared tracker was freed"
+        await self.release(8, [waiting])
+        await self.release(4, reserved)
+        await self.wind_up()
