@@ -156,8 +156,8 @@ class SliceModel:
 
     # configuration, applied in the cycle a register write takes effect
 
-    def set_requester(self, requester, partition, klass):
-        self.admission.partition[requester] = partition
+    def set_requester(self, requester, partition, klass, cycle=None):
+        self.admission.set_partition(requester, partition, self.cycle if cycle is None else cycle)
         self.admission.klass[requester] = klass
 
     def set_weights(self, weights):
@@ -170,8 +170,8 @@ class SliceModel:
         self.mask_changes.append((self.cycle if cycle is None else cycle, partition, self.filter.way_masks[partition]))
         self.filter.way_masks[partition] = mask
 
-    def set_cap(self, partition, cap):
-        self.admission.caps[partition] = cap
+    def set_cap(self, partition, cap, cycle=None):
+        self.admission.set_cap(partition, cap, self.cycle if cycle is None else cycle)
 
     # views for the checkers
 
@@ -817,9 +817,13 @@ class SliceModel:
             msg, owner = payload
             if owner is txn:
                 return True
+            if kind != "rsp_out" or msg.opcode != 4 or owner.kind != Kind.WRITE_BACK or decision.snoop is None:
+                return False
+            if msg.inv_valid:
+                # forced WriteBack pulled ahead of the Invalidate it answers
+                return decision.snoop == Snoop.INVALIDATE and bool(decision.targets >> owner.requester & 1)
             # a WriteBack waiting in the chain stands in for the snoop of the next transaction
-            return (kind == "rsp_out" and msg.opcode == 4 and not msg.inv_valid and owner.kind == Kind.WRITE_BACK
-                    and decision.snoop is not None and bool(decision.targets >> owner.requester & 1))
+            return bool(decision.targets >> owner.requester & 1)
         if kind == "ar":
             return decision.memory_read == MEM_NOW
         if kind == "write":
@@ -859,7 +863,6 @@ class SliceModel:
         if choice.io is not None:
             record.io_pending.remove(choice.io)
             self.admission.io_outstanding -= 1
-            self.admission.io_accepted()
         else:
             record.chain.remove(choice)
         self._activate(record, choice, self.cycle)
@@ -1459,6 +1462,11 @@ class SliceModel:
                 if target is not None and target.retired:
                     target = None
             if target is None:
+                target = self._outstanding_invalidate(record, c)
+            if target is None and (record.active is None or record.active.retired):
+                # the WbPull may leave before the Invalidate it names is on SNP, so it can be
+                # the first output of the line's next transaction
+                self._current(record, ("rsp_out", cycle, (msg, wb)))
                 target = self._outstanding_invalidate(record, c)
             if target is not None and target.hid is None and (msg.inv_txn_id >= SLOT_BASE) == target.is_slot:
                 self._bind(target, msg.inv_txn_id, cycle)
