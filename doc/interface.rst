@@ -2460,6 +2460,10 @@ Partitions
      - 94 (``MHN_SMALL``: 15)
      - Most shared trackers partition p may hold.
 
+The filter pipeline registers the way masks where it takes them in. A
+WAY_MASK write therefore takes effect for lookups in the second cycle after
+its access phase, one cycle later than the general rule for writes.
+
 A way mask of 0 is used as 0xFFFF. A write that leaves WAYS at 0 logs one
 configuration error (kind 0, index p). A change of mask moves no line and
 affects only later allocations. A change of cap affects only later

@@ -46,6 +46,22 @@ module mhn_sf_pipeline
 
   assign sf_init_done = init_done_q;
 
+  // way masks, one cycle behind the register block
+  localparam way_masks_t WAY_MASKS_RESET = '1;
+
+  way_masks_t way_masks_q;
+  logic way_masks_load;
+
+  assign way_masks_load = reg_sf_way_masks != way_masks_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      way_masks_q <= WAY_MASKS_RESET;
+    end else if (way_masks_load) begin
+      way_masks_q <= reg_sf_way_masks;
+    end
+  end
+
   // debug read request, held until S0 takes it
   logic debug_pending_q;
   logic [LINE_ADDR_W-1:0] debug_line_q;
@@ -264,7 +280,7 @@ module mhn_sf_pipeline
       .op            (s2_op_q),
       .row           (s2_row),
       .row_had_error (s2_row_had_error),
-      .way_mask      (reg_sf_way_masks[s2_op_q.req.partition]),
+      .way_mask      (way_masks_q[s2_op_q.req.partition]),
       .slot_valid    (bi_sf_slot_valid),
       .slot_line     (bi_sf_slot_line),
       .free_valid    (bi_sf_free_valid),

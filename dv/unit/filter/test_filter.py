@@ -455,7 +455,9 @@ class Harness:
 
     def compare_lookup(self, request, result, cycle):
         s2 = cycle - 1
-        visible, free, masks = self.views[s2]
+        visible, free, _ = self.views[s2]
+        # the pipeline registers the way masks where they enter
+        masks = self.views[s2 - 1][2]
         previous = self.evicts.get(s2 - 1)
         previous = (previous["slot"], previous["line"]) if previous else None
         expected = self.model.lookup(request, masks[request["partition"]], visible, previous, free)
