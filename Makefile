@@ -128,8 +128,7 @@ synth-unit:
 # technology mapping, with the macros as black boxes; quicker than synth-unit
 # for comparing two versions of a unit, for example
 # make generic-stat UNIT=mhn_data_buffer
-GENERIC_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeregfile_64x64 \
-	fakeregfile_128x64 fakeregfile_32x46
+GENERIC_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64
 GENERIC_DIR = build/generic
 
 .PHONY: generic-stat

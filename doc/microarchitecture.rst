@@ -924,6 +924,55 @@ note) and the slot line reads.
 RAM mapping
 -----------
 
+The single-port wrapper (``mhn_ram_sp``) and the 1R1W wrapper
+(``mhn_ram_1r1w``) keep an array of fewer than 4,096 bits in flops, unless a
+1R1W instance sets ``MACROS``. A larger array is tiled onto one macro type,
+the one whose tiles take the least area, and fewer instances break a tie. The
+areas are a constant table in each wrapper, typed in from the SIZE line of
+each macro's LEF.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - Macro
+     - Ports
+     - Size (um)
+     - Area (um2)
+   * - ``fakeram7_256x256``
+     - single
+     - 33.250 by 84.000
+     - 2,793.0
+   * - ``fakeram7_64x256``
+     - single
+     - 33.250 by 46.800
+     - 1,556.1
+   * - ``fakeram7_2048x39``
+     - single
+     - 20.330 by 166.600
+     - 3,387.0
+   * - ``fakeregfile_64x64``
+     - 1R1W
+     - 8.360 by 28.000
+     - 234.1
+   * - ``fakeregfile_128x64``
+     - 1R1W
+     - 8.360 by 33.600
+     - 280.9
+   * - ``fakeregfile_32x46``
+     - 1R1W
+     - 6.080 by 16.800
+     - 102.1
+
+Counting macro bits instead of area would put the three 128-row arrays of 20
+to 73 bits (trace line copies, snoop decisions, memory read contexts) on
+``fakeregfile_32x46`` at full size. By area each copy of 42 bits takes one
+``fakeregfile_128x64`` (280.9 um2) instead of four ``fakeregfile_32x46``
+(408.6 um2), and the full-size build uses no ``fakeregfile_32x46``. The
+reduced build maps as it would by macro bits, with no ``fakeregfile_128x64``.
+``syn/config.mk`` gives each build the LEF and Liberty files of its own macro
+types.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 25 55
@@ -947,7 +996,7 @@ RAM mapping
        build option.
    * - Trace lines by home txn_id
      - Five copies of ``TRACKERS`` by 42 bits, 1R1W
-     - Four ``fakeregfile_32x46`` each at full size, flops for
+     - One ``fakeregfile_128x64`` each at full size, flops for
        ``MHN_SMALL``. The eight slot lines are flops.
    * - Trace snapshot entries
      - ``HOME_IDS`` / 2 rows of two 30-bit entries, 1R1W
@@ -956,7 +1005,8 @@ RAM mapping
        write enables and read mux in flops cost more than a macro.
    * - Memory read contexts
      - 128 by 73 bits (64 with ``MHN_SMALL``), 1R1W
-     - Eight ``fakeregfile_32x46`` at full size, four for ``MHN_SMALL``.
+     - Two ``fakeregfile_128x64`` at full size, four ``fakeregfile_32x46``
+       for ``MHN_SMALL``.
    * - Operand store
      - ``TRACKERS`` by 128 bits, 1R1W
      - Two ``fakeregfile_128x64`` at full size. Three ``fakeregfile_32x46``
@@ -970,7 +1020,8 @@ RAM mapping
        their width over every tracker.
    * - Snoop decisions
      - ``TRACKERS`` by 20 bits, 1R1W
-     - Four ``fakeregfile_32x46`` at full size, one for ``MHN_SMALL``.
+     - One ``fakeregfile_128x64`` at full size, one ``fakeregfile_32x46``
+       for ``MHN_SMALL``.
    * - Tracker entries, CAM, slots, queues
      - small
      - Flops.

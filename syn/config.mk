@@ -9,10 +9,12 @@ ifeq ($(BUILD),small)
 export DESIGN_NICKNAME = mhn_slice_small
 export VERILOG_DEFINES = -DSYNTHESIS -DMHN_SMALL
 SF_MACRO = fakeram7_64x256
+REGFILE_MACROS = fakeregfile_64x64 fakeregfile_32x46
 else
 export DESIGN_NICKNAME = mhn_slice
 export VERILOG_DEFINES = -DSYNTHESIS
 SF_MACRO = fakeram7_256x256
+REGFILE_MACROS = fakeregfile_64x64 fakeregfile_128x64
 endif
 
 # the macro models only give slang the port lists, the flow blackboxes them
@@ -23,7 +25,7 @@ export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 
 # macros behind the ram wrappers
-MACROS = $(SF_MACRO) fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46
+MACROS = $(SF_MACRO) fakeram7_2048x39 $(REGFILE_MACROS)
 export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export CORNER = WC

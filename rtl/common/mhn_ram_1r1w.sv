@@ -1,8 +1,7 @@
-// Arrays of 4,096 bits or more are tiled onto one macro type, the one that
-// spends the fewest macro bits on the array (fewer instances break a tie):
-// fakeregfile_64x64, fakeregfile_128x64 or fakeregfile_32x46. Smaller arrays
-// are kept in flops unless MACROS is set. The write mask of the macros is
-// tied on.
+// Arrays of 4,096 bits or more are tiled onto one macro type, the one whose
+// tiles take the least area (fewer instances break a tie): fakeregfile_64x64,
+// fakeregfile_128x64 or fakeregfile_32x46. Smaller arrays are kept in flops
+// unless MACROS is set. The write mask of the macros is tied on.
 //
 // A read and a write of the same address in one cycle return the old word on
 // read_data; the new word is read from the next cycle on. Both the macros and
@@ -53,30 +52,33 @@ module mhn_ram_1r1w #(
         ((DEPTH + macro_depth(kind) - 1) / macro_depth(kind));
   endfunction
 
-  function automatic int unsigned tile_bits(input int unsigned kind);
-    return tile_count(kind) * macro_width(kind) * macro_depth(kind);
+  // macro areas in thousandths of a square micron, width by height from the
+  // SIZE line of each LEF
+  function automatic longint unsigned macro_area(input int unsigned kind);
+    case (kind)
+      MACRO_64X64: return 234_080;  // fakeregfile_64x64, 8.360 by 28.000
+      MACRO_128X64: return 280_896;  // fakeregfile_128x64, 8.360 by 33.600
+      MACRO_32X46: return 102_144;  // fakeregfile_32x46, 6.080 by 16.800
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic longint unsigned tiles_area(input int unsigned kind);
+    return longint'(tile_count(kind)) * macro_area(kind);
   endfunction
 
   function automatic int unsigned pick_macro();
     int unsigned best;
+    logic smaller;
+    logic fewer;
     if (!MACROS && (WIDTH * DEPTH < FLOP_LIMIT_BITS)) begin
       return MACRO_FLOPS;
     end
     best = MACRO_64X64;
-    for (int unsigned kind = MACRO_128X64; kind <= MACRO_32X46; kind++) begin
-      if (tile_bits(
-              kind
-          ) < tile_bits(
-              best
-          ) || (tile_bits(
-              kind
-          ) == tile_bits(
-              best
-          ) && tile_count(
-              kind
-          ) < tile_count(
-              best
-          ))) begin
+    for (int unsigned kind = MACRO_64X64 + 1; kind <= MACRO_32X46; kind++) begin
+      smaller = tiles_area(kind) < tiles_area(best);
+      fewer   = tiles_area(kind) == tiles_area(best) && tile_count(kind) < tile_count(best);
+      if (smaller || fewer) begin
         best = kind;
       end
     end

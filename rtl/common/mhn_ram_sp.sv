@@ -1,8 +1,7 @@
-// Arrays of 4,096 bits or more are tiled onto one macro type, the one that
-// spends the fewest macro bits on the array (fewer instances break a tie):
-// fakeram7_256x256, fakeram7_64x256 or fakeram7_2048x39. Smaller arrays are
-// kept in flops. The macros have no write mask, so a write always replaces
-// the whole word.
+// Arrays of 4,096 bits or more are tiled onto one macro type, the one whose
+// tiles take the least area (fewer instances break a tie): fakeram7_256x256,
+// fakeram7_64x256 or fakeram7_2048x39. Smaller arrays are kept in flops. The
+// macros have no write mask, so a write always replaces the whole word.
 module mhn_ram_sp #(
     parameter  int unsigned WIDTH  = 32,
     parameter  int unsigned DEPTH  = 256,
@@ -47,30 +46,33 @@ module mhn_ram_sp #(
         ((DEPTH + macro_depth(kind) - 1) / macro_depth(kind));
   endfunction
 
-  function automatic int unsigned tile_bits(input int unsigned kind);
-    return tile_count(kind) * macro_width(kind) * macro_depth(kind);
+  // macro areas in thousandths of a square micron, width by height from the
+  // SIZE line of each LEF
+  function automatic longint unsigned macro_area(input int unsigned kind);
+    case (kind)
+      MACRO_256X256: return 2_793_000;  // fakeram7_256x256, 33.250 by 84.000
+      MACRO_64X256: return 1_556_100;  // fakeram7_64x256, 33.250 by 46.800
+      MACRO_2048X39: return 3_386_978;  // fakeram7_2048x39, 20.330 by 166.600
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic longint unsigned tiles_area(input int unsigned kind);
+    return longint'(tile_count(kind)) * macro_area(kind);
   endfunction
 
   function automatic int unsigned pick_macro();
     int unsigned best;
+    logic smaller;
+    logic fewer;
     if (WIDTH * DEPTH < FLOP_LIMIT_BITS) begin
       return MACRO_FLOPS;
     end
     best = MACRO_256X256;
-    for (int unsigned kind = MACRO_64X256; kind <= MACRO_2048X39; kind++) begin
-      if (tile_bits(
-              kind
-          ) < tile_bits(
-              best
-          ) || (tile_bits(
-              kind
-          ) == tile_bits(
-              best
-          ) && tile_count(
-              kind
-          ) < tile_count(
-              best
-          ))) begin
+    for (int unsigned kind = MACRO_256X256 + 1; kind <= MACRO_2048X39; kind++) begin
+      smaller = tiles_area(kind) < tiles_area(best);
+      fewer   = tiles_area(kind) == tiles_area(best) && tile_count(kind) < tile_count(best);
+      if (smaller || fewer) begin
         best = kind;
       end
     end
