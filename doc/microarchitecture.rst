@@ -810,12 +810,14 @@ The ALU accepts one request per cycle into a two-entry queue and reads the
 line from the data buffer. Read data cannot be stalled, so a read is issued
 only while fewer than six operations are between the read and the write back,
 and each stage after the read has room for all six. The first stage registers
-the line and the aligned 64-bit word, and the second computes the new value on
-a 64-bit datapath and merges it into the line. The 32-bit forms run
-zero-extended, with the sign for smin and smax taken from bit 31. The line is
-written back with a full mask, and ``alu_trk_done`` follows one cycle after
-the write. A line read with its error flag set is not written, and its done
-carries the error and an old value of 0.
+the aligned 64-bit word, and the second computes the new value on a 64-bit
+datapath. The 32-bit forms run zero-extended, with the sign for smin and smax
+taken from bit 31. Only the operand's 4 or 8 bytes are written back. The
+write repeats the word in every position of the line and sets the byte mask
+of those bytes alone, and the data buffer merges them into the line with a
+merge read in W1, so the ALU holds no line. ``alu_trk_done`` follows one
+cycle after the write. A line read with its error flag set is not written,
+and its done carries the error and an old value of 0.
 
 Trace
 -----

@@ -28,15 +28,18 @@ module mhn_atomic_alu
   localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
   localparam int unsigned WORD_W = 64;
   localparam int unsigned HALF_W = 32;
+  localparam int unsigned WORD_BYTES = WORD_W / 8;
   localparam int unsigned WORDS = DATA_W / WORD_W;
   localparam int unsigned WORD_INDEX_W = $clog2(WORDS);
 
   typedef struct packed {
-    logic [TXN_W-1:0]     hid;
-    logic [DB_LINE_W-1:0] line;
-    logic [DATA_W-1:0]    data;
-    logic [WORD_W-1:0]    old_value;
-    logic                 error;
+    logic [TXN_W-1:0]        hid;
+    logic [DB_LINE_W-1:0]    line;
+    logic [WORD_INDEX_W-1:0] word_index;
+    logic [WORD_BYTES-1:0]   word_bytes;
+    logic [WORD_W-1:0]       word;
+    logic [WORD_W-1:0]       old_value;
+    logic                    error;
   } alu_result_t;
 
   localparam int unsigned RESULT_W = $bits(alu_result_t);
@@ -110,10 +113,9 @@ module mhn_atomic_alu
       .count(context_count)
   );
 
-  // s1: line and old word
+  // s1: old word
   logic s1_valid_q;
   alu_req_t s1_context_q;
-  logic [DATA_W-1:0] s1_data_q;
   logic [WORD_W-1:0] s1_word_q;
   logic s1_error_q;
   logic [WORD_INDEX_W-1:0] read_word_index;
@@ -131,13 +133,12 @@ module mhn_atomic_alu
   always_ff @(posedge clk) begin
     if (db_alu_rd_data.valid) begin
       s1_context_q <= read_context;
-      s1_data_q <= db_alu_rd_data.data;
       s1_word_q <= db_alu_rd_data.data[read_word_index*WORD_W+:WORD_W];
       s1_error_q <= db_alu_rd_data.error;
     end
   end
 
-  // s2: operation and merge
+  // s2: operation
   logic [WORD_W-1:0] old_value;
   logic [WORD_W-1:0] operand_value;
   logic [WORD_W-1:0] compare_value;
@@ -147,7 +148,7 @@ module mhn_atomic_alu
   logic unsigned_less;
   logic [WORD_W-1:0] new_value;
   logic [WORD_W-1:0] new_word;
-  logic [DATA_W-1:0] new_line;
+  logic [WORD_BYTES-1:0] new_word_bytes;
   logic [WORD_INDEX_W-1:0] word_index;
   logic upper_half;
 
@@ -198,15 +199,16 @@ module mhn_atomic_alu
 
   always_comb begin
     new_word = s1_word_q;
-    if (s1_context_q.size) begin
-      new_word = new_value;
-    end else if (upper_half) begin
+    new_word_bytes = '1;
+    if (!s1_context_q.size && upper_half) begin
       new_word[WORD_W-1:HALF_W] = new_value[HALF_W-1:0];
-    end else begin
+      new_word_bytes = {{(WORD_BYTES / 2) {1'b1}}, {(WORD_BYTES / 2) {1'b0}}};
+    end else if (!s1_context_q.size) begin
       new_word[HALF_W-1:0] = new_value[HALF_W-1:0];
+      new_word_bytes = {{(WORD_BYTES / 2) {1'b0}}, {(WORD_BYTES / 2) {1'b1}}};
+    end else begin
+      new_word = new_value;
     end
-    new_line = s1_data_q;
-    new_line[word_index*WORD_W+:WORD_W] = new_word;
   end
 
   // result queue
@@ -224,7 +226,9 @@ module mhn_atomic_alu
   assign s2_result = '{
           hid: s1_context_q.hid,
           line: s1_context_q.line,
-          data: new_line,
+          word_index: word_index,
+          word_bytes: new_word_bytes,
+          word: new_word,
           old_value: s1_error_q ? '0 : old_value,
           error: s1_error_q
       };
@@ -244,11 +248,22 @@ module mhn_atomic_alu
       .count(result_count)
   );
 
-  // write back, skipped for an errored line
+  // word write back, skipped for an errored line
+  // The word is repeated across the line and the byte mask selects it, so the
+  // data buffer merges it into the line and no line is held here.
+  logic [MASK_W-1:0] write_mask;
+
+  always_comb begin
+    for (int word = 0; word < WORDS; word++) begin
+      write_mask[word*WORD_BYTES+:WORD_BYTES] =
+          (result.word_index == WORD_INDEX_W'(word)) ? result.word_bytes : '0;
+    end
+  end
+
   assign alu_db_wr.valid = result_valid && !result.error;
   assign alu_db_wr.line = result.line;
-  assign alu_db_wr.data = result.data;
-  assign alu_db_wr.mask = '1;
+  assign alu_db_wr.data = {WORDS{result.word}};
+  assign alu_db_wr.mask = write_mask;
   assign alu_db_wr.error = 1'b0;
   assign result_ready = result.error || db_alu_wr_ready;
   assign retire = result_valid && result_ready;

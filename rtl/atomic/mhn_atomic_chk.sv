@@ -102,9 +102,24 @@ module mhn_atomic_chk
       alu_db_wr
   ));
 
-  write_full_mask :
+  // an aligned 32- or 64-bit word of the line
+  function automatic logic word_write_mask(input logic [MASK_W-1:0] mask);
+    logic found;
+    found = 1'b0;
+    for (int word = 0; word < MASK_W / 8; word++) begin
+      if (mask == (MASK_W'(8'hFF) << (8 * word)) || mask == (MASK_W'(8'h0F) << (8 * word)) ||
+          mask == (MASK_W'(8'hF0) << (8 * word))) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  write_one_word :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    alu_db_wr.valid |-> alu_db_wr.mask == '1 && !alu_db_wr.error);
+    alu_db_wr.valid |-> word_write_mask(
+      alu_db_wr.mask
+  ) && !alu_db_wr.error);
 
   // queues and credits
   context_no_overflow :

@@ -85,6 +85,7 @@ class DataBuffer:
         self.lines = [rng.getrandbits(LINE_BITS) for _ in range(LINES)]
         self.errors = [False] * LINES
         self.writes = []
+        self.write_masks = [None] * LINES
         self.pending = []
         dut.db_alu_rd_ready.value = 0
         dut.db_alu_wr_ready.value = 0
@@ -113,9 +114,13 @@ class DataBuffer:
                 last_return = due
                 self.pending.append((due, read["line"]))
             if write["valid"] and write_ready:
-                assert write["mask"] == (1 << 64) - 1, "atomic write without a full mask"
                 assert not write["error"]
-                self.lines[write["line"]] = write["data"]
+                bits = 0
+                for byte in range(64):
+                    if write["mask"] >> byte & 1:
+                        bits |= 0xFF << (8 * byte)
+                self.lines[write["line"]] = (self.lines[write["line"]] & ~bits) | (write["data"] & bits)
+                self.write_masks[write["line"]] = write["mask"]
                 self.writes.append(write["line"])
             await RisingEdge(dut.clk)
             cycle += 1
@@ -179,7 +184,9 @@ class Bench:
         field = ((1 << bits) - 1) << (offset * 8)
         new_line = (current & ~field) | (new << (offset * 8))
         self.busy_lines.add(line)
+        self.buffer.write_masks[line] = None
         self.expected[hid] = {"line": line, "old": 0 if error else old, "error": error,
+                              "mask": None if error else ((1 << width) - 1) << offset,
                               "new_line": current if error else new_line, "op": OPS[op], "bits": bits}
         # address bits below the size are ignored
         offset |= rng.randrange(width) if rng.random() < 0.25 else 0
@@ -202,6 +209,9 @@ class Bench:
             assert done["old_value"] == expect["old"], \
                 f"{label}: old value {done['old_value']:#x}, expected {expect['old']:#x}"
             assert self.buffer.lines[expect["line"]] == expect["new_line"], f"{label}: line after write"
+            # only the bytes of the operand size are written
+            mask = self.buffer.write_masks[expect["line"]]
+            assert mask == expect["mask"], f"{label}: write mask {mask}, expected {expect['mask']}"
             self.busy_lines.discard(expect["line"])
             self.done_count += 1
 
