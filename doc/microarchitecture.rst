@@ -819,6 +819,12 @@ merge read in W1, so the ALU holds no line. ``alu_trk_done`` follows one
 cycle after the write. A line read with its error flag set is not written,
 and its done carries the error and an old value of 0.
 
+``make synth-unit UNIT=mhn_atomic_alu`` gives 15,272 cells (2,036 um2) and a
+worst slack of 1,585.2 ps, with no failing endpoint and no path from an input
+to an output. A write back of the whole line would keep a line in the first
+stage and one per result queue entry. The same target on that form (commit
+40fea32) gives 32,633 cells (4,470 um2) and 1,602.9 ps.
+
 Trace
 -----
 
@@ -917,8 +923,8 @@ register, direct queue and output queue), and a direct fill would need the
 line from the memory master's read context. The copies would move rather than
 go, so they are kept.
 
-``make generic-stat UNIT=mhn_trace_info`` gives 50,957 generic cells, 1,654
-flops and 20 ``fakeregfile_32x46``. The copies are the macros. The cells are
+``make generic-stat UNIT=mhn_trace_info`` gives 49,752 generic cells, 1,644
+flops and five ``fakeregfile_128x64``. The copies are the macros. The cells are
 in the table of partition, states and given bit (136 entries of 8 bits), its
 ten lookups (the nine taps that name a transaction and the memory write
 note) and the slot line reads.
@@ -1224,9 +1230,8 @@ Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The units below were synthesized alone by the same target
-(``make synth-unit UNIT=<module>``). The ``mhn_ingress`` and
-``mhn_data_buffer`` rows are of the current RTL, and the other rows are of
-the RTL of the whole-slice run above. The data buffer's worst path alone runs
+(``make synth-unit UNIT=<module>``). The ``mhn_regs`` row is of the RTL of
+the whole-slice run above, and the other rows are of the current RTL. The data buffer's worst path alone runs
 from the fill input ``mem_db_fill`` to the count of I/O lines, and the
 free-line count path that is the slice's worst has 461.1 ps of slack. On
 the RTL before the W1 merge and the unbind on home id reuse, the unit alone
@@ -1240,33 +1245,45 @@ had 72,477 cells and a worst slack of 484.6 ps.
      - Cells
      - Worst setup slack (ps)
      - Failing endpoints
+   * - ``mhn_tracker_table``
+     - TRK_CELLS
+     - TRK_SLACK
+     - 0
    * - ``mhn_sf_pipeline``
-     - 78,214
-     - 226.6
+     - 78,764
+     - 682.8
      - 0
    * - ``mhn_data_buffer``
      - 71,710
      - 425.3
      - 0
+   * - ``mhn_mem_master``
+     - 54,093
+     - 874.9
+     - 0
    * - ``mhn_io_slave``
-     - 46,600
-     - 1,075.1
+     - 46,689
+     - 1,028.5
      - 0
    * - ``mhn_ingress``
      - 39,629
      - -556.1
      - 2
+   * - ``mhn_snoop``
+     - 35,488
+     - 398.8
+     - 0
    * - ``mhn_atomic_alu``
-     - 32,633
-     - 1,602.9
+     - 15,272
+     - 1,585.2
      - 0
    * - ``mhn_regs``
      - 6,100
      - 1,068.9
      - 0
    * - ``mhn_bi_engine``
-     - 4,809
-     - 1,313.9
+     - 4,692
+     - 1,331.0
      - 0
 
 The ``mhn_ingress`` row is of the RTL with the I/O port ahead of virtual
@@ -1284,11 +1301,97 @@ whole-slice run has measured yet. On the RTL before the I/O change the unit
 alone had 144 failing endpoints at -93.0 ps, all from ``reg_ing_cfg`` into
 flops, with 456.5 ps of slack in the whole slice.
 
-The worst path of ``mhn_sf_pipeline`` alone runs from the ``reg_sf_way_masks``
-input through the victim choice to the ``sf_bi_evict`` output. In the slice
-the way masks come straight from register flops and the back-invalidation
-engine registers the eviction after a slot decode, so most of the 1.8 ns of
-port delay is returned to this path there.
+Input-to-output paths
+~~~~~~~~~~~~~~~~~~~~~
+
+A unit laid out alone has 1.2 ns for a path from an input port to an output
+port, because the SDC puts 900 ps of delay on both ends. ``syn/timing.tcl``
+writes every such path to ``port_paths.txt`` in the unit's reports. The table
+lists the paths that remain in the units below, from ``make synth-unit
+UNIT=<module>`` on commit de260dd (``mhn_snoop`` on commit 40fea32, whose
+snoop RTL is the same). The delay is the arrival time less the 900 ps input
+delay, for the worst bit of the output, and every path meets 3.0 ns. The inputs
+are those with a combinational path to the output.
+``mhn_atomic_alu`` and ``mhn_bi_engine`` have none. The filter pipeline
+registers ``reg_sf_way_masks`` where it enters, and no other unit below takes
+an input from ``mhn_regs``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 24 12 12
+
+   * - Module
+     - Inputs
+     - Output
+     - Delay (ps)
+     - Slack (ps)
+   * - ``mhn_sf_pipeline``
+     - ``bi_sf_slot_valid``, ``bi_sf_slot_line``, ``bi_sf_free_valid``,
+       ``bi_sf_free_slot``
+     - ``sf_bi_evict``
+     - 517.2
+     - 682.8
+TRK_ROWS
+   * - ``mhn_snoop``
+     - ``ing_snp_inv_query_i2``, ``trk_snp_pulled``
+     - ``snp_ing_inv_data_i2``
+     - 801.2
+     - 398.8
+   * - ``mhn_snoop``
+     - ``ing_snp_inv_query_i2``, ``trk_snp_pulled``
+     - ``snp_ing_inv_pending_i2``
+     - 767.3
+     - 432.7
+   * - ``mhn_snoop``
+     - ``trk_snp_req_valid``, ``bi_snp_req_valid``, ``trk_snp_pull_taken``
+     - ``snp_trk_req_ready``
+     - 147.1
+     - 1,052.9
+   * - ``mhn_snoop``
+     - ``trk_snp_req_valid``, ``bi_snp_req_valid``, ``trk_snp_pull_taken``
+     - ``snp_bi_req_ready``
+     - 142.5
+     - 1,057.5
+   * - ``mhn_mem_master``
+     - ``trk_mem_wr_valid``, ``trk_mem_wr``, ``bi_mem_wr_valid``,
+       ``bi_mem_wr``
+     - ``mem_trc_wr_hid``
+     - 325.1
+     - 874.9
+   * - ``mhn_mem_master``
+     - ``trk_mem_wr_valid``, ``bi_mem_wr_valid``
+     - ``mem_bi_wr_ready``
+     - 198.4
+     - 1,001.6
+   * - ``mhn_mem_master``
+     - ``trk_mem_wr_valid``, ``bi_mem_wr_valid``
+     - ``mem_trk_wr_ready``
+     - 196.7
+     - 1,003.3
+   * - ``mhn_io_slave``
+     - ``db_io_rd_data``, ``trk_io_done``, ``mem_io_b``
+     - ``io_db_release``
+     - 171.5
+     - 1,028.5
+   * - ``mhn_io_slave``
+     - ``sf_init_done``
+     - ``s_axi_wready``
+     - 93.3
+     - 1,106.7
+   * - ``mhn_io_slave``
+     - ``sf_init_done``
+     - ``s_axi_awready``, ``s_axi_arready``
+     - 54.1
+     - 1,145.9
+
+The worst of them runs in the snoop unit from the WriteBack classification
+query of I2 through the acknowledgment table read to
+``snp_ing_inv_data_i2``. It is part of the ingress I1 and I2 timing, and it is
+kept combinational because the answer is needed in the cycle of the query.
+The filter pipeline's path runs from ``bi_sf_slot_line`` through the slot
+check to the valid bit of ``sf_bi_evict``. In the slice the slot lines come
+from flops of the back-invalidation engine, which registers the eviction
+after a slot decode.
 
 Rule 5 search and acknowledgment table
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
