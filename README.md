@@ -153,9 +153,6 @@ the reason. Beyond those tests:
   `mhn_trace` (132,510 cells) and the three units of 64,000 to 76,000 cells
   need more memory than a layout of 60,000 cells (18 GB of 24 GiB). The
   synthesized netlist has not been simulated in Icarus.
-- The atomics ALU still writes back its whole line. Writing back only its word
-  halves it alone and was not tried again with the reference model's new
-  lookup order.
 - The trace keeps five copies of its tracker line table, because all five
   queries can be asked in one cycle and each macro has one read port
   (`doc/microarchitecture.rst`, Line copies).
