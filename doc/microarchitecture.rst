@@ -1146,11 +1146,12 @@ and 3.2 GB of memory. Every endpoint meets 3.0 ns.
      - 267.5
      - 0
 
-The macros are 64 ``fakeram7_256x256`` (filter rows), 8 ``fakeram7_2048x39``
-(trace buffer), 8 ``fakeregfile_64x64`` (data buffer), 7
-``fakeregfile_128x64`` (operand store, tracker request copies, trace
+The macros of that run are 64 ``fakeram7_256x256`` (filter rows), 8
+``fakeram7_2048x39`` (trace buffer), 8 ``fakeregfile_64x64`` (data buffer),
+7 ``fakeregfile_128x64`` (operand store, tracker request copies, trace
 snapshot) and 32 ``fakeregfile_32x46`` (line copies of the trace and the
 acknowledgment collector, tracker snoop decisions, memory read contexts).
+The RAM mapping above gives the macros of the current RTL.
 
 The 20 worst paths:
 
