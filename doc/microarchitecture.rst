@@ -1232,8 +1232,9 @@ Units synthesized alone
 
 The units below were synthesized alone by the same target
 (``make synth-unit UNIT=<module>``). The ``mhn_regs`` row is of the RTL of
-the whole-slice run above, and the other rows are of the current RTL. The data buffer's worst path alone runs
-from the fill input ``mem_db_fill`` to the count of I/O lines, and the
+the whole-slice run above, and the other rows are of the current RTL. The
+data buffer's worst path alone runs from the fill input ``mem_db_fill`` to
+the count of I/O lines, and the
 free-line count path that is the slice's worst has 461.1 ps of slack. On
 the RTL before the W1 merge and the unbind on home id reuse, the unit alone
 had 72,477 cells and a worst slack of 484.6 ps.
@@ -1246,10 +1247,6 @@ had 72,477 cells and a worst slack of 484.6 ps.
      - Cells
      - Worst setup slack (ps)
      - Failing endpoints
-   * - ``mhn_tracker_table``
-     - TRK_CELLS
-     - TRK_SLACK
-     - 0
    * - ``mhn_sf_pipeline``
      - 78,764
      - 682.8
@@ -1311,8 +1308,8 @@ writes every such path to ``port_paths.txt`` in the unit's reports. The table
 lists the paths that remain in the units below, from ``make synth-unit
 UNIT=<module>`` on commit de260dd (``mhn_snoop`` on commit 40fea32, whose
 snoop RTL is the same). The delay is the arrival time less the 900 ps input
-delay, for the worst bit of the output, and every path meets 3.0 ns. The inputs
-are those with a combinational path to the output.
+delay, for the worst bit of the output, and every path meets 3.0 ns. The
+inputs are those with a combinational path to the output.
 ``mhn_atomic_alu`` and ``mhn_bi_engine`` have none. The filter pipeline
 registers ``reg_sf_way_masks`` where it enters, and no other unit below takes
 an input from ``mhn_regs``.
@@ -1332,7 +1329,16 @@ an input from ``mhn_regs``.
      - ``sf_bi_evict``
      - 517.2
      - 682.8
-TRK_ROWS
+   * - ``mhn_tracker_table``
+     - ``ing_trk_rsp_ready``
+     - ``trk_snp_expect_data``
+     - not measured
+     - not measured
+   * - ``mhn_tracker_table``
+     - ``snp_trk_pull``, ``bi_trk_slot_create``, ``trc_trk_snap_req``
+     - ``trk_snp_pull_taken``
+     - not measured
+     - not measured
    * - ``mhn_snoop``
      - ``ing_snp_inv_query_i2``, ``trk_snp_pulled``
      - ``snp_ing_inv_data_i2``
@@ -1384,6 +1390,11 @@ TRK_ROWS
      - ``s_axi_awready``, ``s_axi_arready``
      - 54.1
      - 1,145.9
+
+``make synth-unit UNIT=mhn_tracker_table`` did not finish on commit de260dd
+in the time it was given, so the tracker table's two paths are taken from
+its RTL without figures, and the unit alone is not measured on the current
+RTL.
 
 The worst of them runs in the snoop unit from the WriteBack classification
 query of I2 through the acknowledgment table read to
