@@ -1203,10 +1203,12 @@ The memory master was synthesized alone after its read contexts were reduced
 (``make synth-unit UNIT=mhn_mem_master``, flat, with the port delays of the
 SDC on every port of the unit). With the B port used unregistered it had 55,209
 cells and a worst setup slack of 830.8 ps, so the failure of the first
-whole-slice run is not seen in the unit alone. With the B port registered it has 53,123 cells and a worst
-setup slack of 854.4 ps. Neither has a failing endpoint. The worst path runs
-from ``trk_mem_wr_valid`` to ``mem_trc_wr_hid``, every path from the R port has
-at least 1,434.0 ps of slack, and the B port drives only its register.
+whole-slice run is not seen in the unit alone. With the B port registered
+and the read contexts on two ``fakeregfile_128x64`` it has 54,093 cells and
+a worst setup slack of 874.9 ps. Neither has a failing endpoint. The worst
+path runs from ``trk_mem_wr_valid`` to ``mem_trc_wr_hid``, every path from
+the R port has at least 1,449.9 ps of slack, and the B port drives only its
+register.
 
 The trace alone meets 3.0 ns (``make synth-unit UNIT=mhn_trace``, 106,939
 cells, worst slack 484.8 ps, no failing endpoint). Its worst paths start at
@@ -1217,11 +1219,11 @@ trace RTL as it stood before the head pair read, the snapshot macro and the
 narrower staged record, the same target gave 168,826 cells and 455.3 ps.
 
 The tracker table alone meets 3.0 ns (``make synth-unit UNIT=mhn_tracker_table``,
-218,568 cells, worst slack 886.5 ps, no failing endpoint). Its worst paths
-start at ``snp_trk_status``, which carries 900 ps of input delay although the
-snoop unit drives it from flops, and end in the pick stage of the memory write
-and I/O completion arbiters. It holds 24,543 flops, six ``fakeregfile_128x64``
-(operand store and request copies) and four ``fakeregfile_32x46`` (snoop
+210,329 cells, worst slack 813.8 ps, no failing endpoint). Its worst path runs
+from the ``bi_trk_slot_create`` input to the ``trk_snp_pull_taken`` output
+(see Input-to-output paths), and its worst path into a flop ends at the
+pulled-cluster flops of the CAM with 888.3 ps. It holds 24,471 flops and
+seven ``fakeregfile_128x64`` (operand store, request copies and snoop
 decisions). On the tracker RTL as it stood before the request copies, the
 snoop decision RAM and the prefix-OR arbiters, the same target gave 245,293
 cells, 27,169 flops and 735.5 ps, with the worst paths from ``snp_trk_status``
@@ -1247,6 +1249,10 @@ had 72,477 cells and a worst slack of 484.6 ps.
      - Cells
      - Worst setup slack (ps)
      - Failing endpoints
+   * - ``mhn_tracker_table``
+     - 210,329
+     - 813.8
+     - 0
    * - ``mhn_sf_pipeline``
      - 78,764
      - 682.8
@@ -1330,15 +1336,15 @@ an input from ``mhn_regs``.
      - 517.2
      - 682.8
    * - ``mhn_tracker_table``
-     - ``ing_trk_rsp_ready``
-     - ``trk_snp_expect_data``
-     - not measured
-     - not measured
-   * - ``mhn_tracker_table``
      - ``snp_trk_pull``, ``bi_trk_slot_create``, ``trc_trk_snap_req``
      - ``trk_snp_pull_taken``
-     - not measured
-     - not measured
+     - 386.2
+     - 813.8
+   * - ``mhn_tracker_table``
+     - ``ing_trk_rsp_ready``
+     - ``trk_snp_expect_data``
+     - 144.0
+     - 1,056.0
    * - ``mhn_snoop``
      - ``ing_snp_inv_query_i2``, ``trk_snp_pulled``
      - ``snp_ing_inv_data_i2``
@@ -1390,11 +1396,6 @@ an input from ``mhn_regs``.
      - ``s_axi_awready``, ``s_axi_arready``
      - 54.1
      - 1,145.9
-
-``make synth-unit UNIT=mhn_tracker_table`` did not finish on commit de260dd
-in the time it was given, so the tracker table's two paths are taken from
-its RTL without figures, and the unit alone is not measured on the current
-RTL.
 
 The worst of them runs in the snoop unit from the WriteBack classification
 query of I2 through the acknowledgment table read to
