@@ -827,12 +827,20 @@ The ALU accepts one request per cycle into a two-entry queue and reads the
 line from the data buffer. Read data cannot be stalled, so a read is issued
 only while fewer than six operations are between the read and the write back,
 and each stage after the read has room for all six. The first stage registers
-the line and the aligned 64-bit word, and the second computes the new value on
-a 64-bit datapath and merges it into the line. The 32-bit forms run
-zero-extended, with the sign for smin and smax taken from bit 31. The line is
-written back with a full mask, and ``alu_trk_done`` follows one cycle after
-the write. A line read with its error flag set is not written, and its done
-carries the error and an old value of 0.
+the aligned 64-bit word, and the second computes the new value on a 64-bit
+datapath. The 32-bit forms run zero-extended, with the sign for smin and smax
+taken from bit 31. Only the operand's 4 or 8 bytes are written back. The
+write repeats the word in every position of the line and sets the byte mask
+of those bytes alone, and the data buffer merges them into the line with a
+merge read in W1, so the ALU holds no line. ``alu_trk_done`` follows one
+cycle after the write. A line read with its error flag set is not written,
+and its done carries the error and an old value of 0.
+
+``make synth-unit UNIT=mhn_atomic_alu`` gives 15,272 cells (2,036 um2) and a
+worst slack of 1,585.2 ps, with no failing endpoint and no path from an input
+to an output. A write back of the whole line would keep a line in the first
+stage and one per result queue entry. The same target on that form (commit
+40fea32) gives 32,633 cells (4,470 um2) and 1,602.9 ps.
 
 Trace
 -----
@@ -932,14 +940,63 @@ register, direct queue and output queue), and a direct fill would need the
 line from the memory master's read context. The copies would move rather than
 go, so they are kept.
 
-``make generic-stat UNIT=mhn_trace_info`` gives 50,957 generic cells, 1,654
-flops and 20 ``fakeregfile_32x46``. The copies are the macros. The cells are
+``make generic-stat UNIT=mhn_trace_info`` gives 49,752 generic cells, 1,644
+flops and five ``fakeregfile_128x64``. The copies are the macros. The cells are
 in the table of partition, states and given bit (136 entries of 8 bits), its
 ten lookups (the nine taps that name a transaction and the memory write
 note) and the slot line reads.
 
 RAM mapping
 -----------
+
+The single-port wrapper (``mhn_ram_sp``) and the 1R1W wrapper
+(``mhn_ram_1r1w``) keep an array of fewer than 4,096 bits in flops, unless a
+1R1W instance sets ``MACROS``. A larger array is tiled onto one macro type,
+the one whose tiles take the least area, and fewer instances break a tie. The
+areas are a constant table in each wrapper, typed in from the SIZE line of
+each macro's LEF.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - Macro
+     - Ports
+     - Size (um)
+     - Area (um2)
+   * - ``fakeram7_256x256``
+     - single
+     - 33.250 by 84.000
+     - 2,793.0
+   * - ``fakeram7_64x256``
+     - single
+     - 33.250 by 46.800
+     - 1,556.1
+   * - ``fakeram7_2048x39``
+     - single
+     - 20.330 by 166.600
+     - 3,387.0
+   * - ``fakeregfile_64x64``
+     - 1R1W
+     - 8.360 by 28.000
+     - 234.1
+   * - ``fakeregfile_128x64``
+     - 1R1W
+     - 8.360 by 33.600
+     - 280.9
+   * - ``fakeregfile_32x46``
+     - 1R1W
+     - 6.080 by 16.800
+     - 102.1
+
+Counting macro bits instead of area would put the three 128-row arrays of 20
+to 73 bits (trace line copies, snoop decisions, memory read contexts) on
+``fakeregfile_32x46`` at full size. By area each copy of 42 bits takes one
+``fakeregfile_128x64`` (280.9 um2) instead of four ``fakeregfile_32x46``
+(408.6 um2), and the full-size build uses no ``fakeregfile_32x46``. The
+reduced build maps as it would by macro bits, with no ``fakeregfile_128x64``.
+``syn/config.mk`` gives each build the LEF and Liberty files of its own macro
+types.
 
 .. list-table::
    :header-rows: 1
@@ -964,7 +1021,7 @@ RAM mapping
        build option.
    * - Trace lines by home txn_id
      - Five copies of ``TRACKERS`` by 42 bits, 1R1W
-     - Four ``fakeregfile_32x46`` each at full size, flops for
+     - One ``fakeregfile_128x64`` each at full size, flops for
        ``MHN_SMALL``. The eight slot lines are flops.
    * - Trace snapshot entries
      - ``HOME_IDS`` / 2 rows of two 30-bit entries, 1R1W
@@ -973,7 +1030,8 @@ RAM mapping
        write enables and read mux in flops cost more than a macro.
    * - Memory read contexts
      - 128 by 73 bits (64 with ``MHN_SMALL``), 1R1W
-     - Eight ``fakeregfile_32x46`` at full size, four for ``MHN_SMALL``.
+     - Two ``fakeregfile_128x64`` at full size, four ``fakeregfile_32x46``
+       for ``MHN_SMALL``.
    * - Operand store
      - ``TRACKERS`` by 128 bits, 1R1W
      - Two ``fakeregfile_128x64`` at full size. Three ``fakeregfile_32x46``
@@ -987,7 +1045,8 @@ RAM mapping
        their width over every tracker.
    * - Snoop decisions
      - ``TRACKERS`` by 20 bits, 1R1W
-     - Four ``fakeregfile_32x46`` at full size, one for ``MHN_SMALL``.
+     - One ``fakeregfile_128x64`` at full size, one ``fakeregfile_32x46``
+       for ``MHN_SMALL``.
    * - Tracker entries, CAM, slots, queues
      - small
      - Flops.
@@ -1104,11 +1163,12 @@ and 3.2 GB of memory. Every endpoint meets 3.0 ns.
      - 267.5
      - 0
 
-The macros are 64 ``fakeram7_256x256`` (filter rows), 8 ``fakeram7_2048x39``
-(trace buffer), 8 ``fakeregfile_64x64`` (data buffer), 7
-``fakeregfile_128x64`` (operand store, tracker request copies, trace
+The macros of that run are 64 ``fakeram7_256x256`` (filter rows), 8
+``fakeram7_2048x39`` (trace buffer), 8 ``fakeregfile_64x64`` (data buffer),
+7 ``fakeregfile_128x64`` (operand store, tracker request copies, trace
 snapshot) and 32 ``fakeregfile_32x46`` (line copies of the trace and the
 acknowledgment collector, tracker snoop decisions, memory read contexts).
+The RAM mapping above gives the macros of the current RTL.
 
 The 20 worst paths:
 
@@ -1160,10 +1220,12 @@ The memory master was synthesized alone after its read contexts were reduced
 (``make synth-unit UNIT=mhn_mem_master``, flat, with the port delays of the
 SDC on every port of the unit). With the B port used unregistered it had 55,209
 cells and a worst setup slack of 830.8 ps, so the failure of the first
-whole-slice run is not seen in the unit alone. With the B port registered it has 53,123 cells and a worst
-setup slack of 854.4 ps. Neither has a failing endpoint. The worst path runs
-from ``trk_mem_wr_valid`` to ``mem_trc_wr_hid``, every path from the R port has
-at least 1,434.0 ps of slack, and the B port drives only its register.
+whole-slice run is not seen in the unit alone. With the B port registered
+and the read contexts on two ``fakeregfile_128x64`` it has 54,093 cells and
+a worst setup slack of 874.9 ps. Neither has a failing endpoint. The worst
+path runs from ``trk_mem_wr_valid`` to ``mem_trc_wr_hid``, every path from
+the R port has at least 1,449.9 ps of slack, and the B port drives only its
+register.
 
 The trace alone meets 3.0 ns (``make synth-unit UNIT=mhn_trace``, 106,939
 cells, worst slack 484.8 ps, no failing endpoint). Its worst paths start at
@@ -1174,11 +1236,11 @@ trace RTL as it stood before the head pair read, the snapshot macro and the
 narrower staged record, the same target gave 168,826 cells and 455.3 ps.
 
 The tracker table alone meets 3.0 ns (``make synth-unit UNIT=mhn_tracker_table``,
-218,568 cells, worst slack 886.5 ps, no failing endpoint). Its worst paths
-start at ``snp_trk_status``, which carries 900 ps of input delay although the
-snoop unit drives it from flops, and end in the pick stage of the memory write
-and I/O completion arbiters. It holds 24,543 flops, six ``fakeregfile_128x64``
-(operand store and request copies) and four ``fakeregfile_32x46`` (snoop
+210,329 cells, worst slack 813.8 ps, no failing endpoint). Its worst path runs
+from the ``bi_trk_slot_create`` input to the ``trk_snp_pull_taken`` output
+(see Input-to-output paths), and its worst path into a flop ends at the
+pulled-cluster flops of the CAM with 888.3 ps. It holds 24,471 flops and
+seven ``fakeregfile_128x64`` (operand store, request copies and snoop
 decisions). On the tracker RTL as it stood before the request copies, the
 snoop decision RAM and the prefix-OR arbiters, the same target gave 245,293
 cells, 27,169 flops and 735.5 ps, with the worst paths from ``snp_trk_status``
@@ -1188,10 +1250,10 @@ Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The units below were synthesized alone by the same target
-(``make synth-unit UNIT=<module>``). The ``mhn_ingress`` and
-``mhn_data_buffer`` rows are of the current RTL, and the other rows are of
-the RTL of the whole-slice run above. The data buffer's worst path alone runs
-from the fill input ``mem_db_fill`` to the count of I/O lines, and the
+(``make synth-unit UNIT=<module>``). The ``mhn_regs`` row is of the RTL of
+the whole-slice run above, and the other rows are of the current RTL. The
+data buffer's worst path alone runs from the fill input ``mem_db_fill`` to
+the count of I/O lines, and the
 free-line count path that is the slice's worst has 461.1 ps of slack. On
 the RTL before the W1 merge and the unbind on home id reuse, the unit alone
 had 72,477 cells and a worst slack of 484.6 ps.
@@ -1204,33 +1266,45 @@ had 72,477 cells and a worst slack of 484.6 ps.
      - Cells
      - Worst setup slack (ps)
      - Failing endpoints
+   * - ``mhn_tracker_table``
+     - 210,329
+     - 813.8
+     - 0
    * - ``mhn_sf_pipeline``
-     - 78,214
-     - 226.6
+     - 78,764
+     - 682.8
      - 0
    * - ``mhn_data_buffer``
      - 71,710
      - 425.3
      - 0
+   * - ``mhn_mem_master``
+     - 54,093
+     - 874.9
+     - 0
    * - ``mhn_io_slave``
-     - 46,600
-     - 1,075.1
+     - 46,689
+     - 1,028.5
      - 0
    * - ``mhn_ingress``
      - 43,099
      - 489.6
      - 0
+   * - ``mhn_snoop``
+     - 35,488
+     - 398.8
+     - 0
    * - ``mhn_atomic_alu``
-     - 32,633
-     - 1,602.9
+     - 15,272
+     - 1,585.2
      - 0
    * - ``mhn_regs``
      - 6,100
      - 1,068.9
      - 0
    * - ``mhn_bi_engine``
-     - 4,809
-     - 1,313.9
+     - 4,692
+     - 1,331.0
      - 0
 
 The ``mhn_ingress`` row is of the RTL of commit 890900e, in which
@@ -1285,11 +1359,106 @@ leave.
      - 94.7
      - 1,105.3
 
-The worst path of ``mhn_sf_pipeline`` alone runs from the ``reg_sf_way_masks``
-input through the victim choice to the ``sf_bi_evict`` output. In the slice
-the way masks come straight from register flops and the back-invalidation
-engine registers the eviction after a slot decode, so most of the 1.8 ns of
-port delay is returned to this path there.
+Input-to-output paths
+~~~~~~~~~~~~~~~~~~~~~
+
+A unit laid out alone has 1.2 ns for a path from an input port to an output
+port, because the SDC puts 900 ps of delay on both ends. ``syn/timing.tcl``
+writes every such path to ``port_paths.txt`` in the unit's reports. The table
+lists the paths that remain in the units below, from ``make synth-unit
+UNIT=<module>`` on commit de260dd (``mhn_snoop`` on commit 40fea32, whose
+snoop RTL is the same). The delay is the arrival time less the 900 ps input
+delay, for the worst bit of the output, and every path meets 3.0 ns. The
+inputs are those with a combinational path to the output.
+``mhn_atomic_alu`` and ``mhn_bi_engine`` have none. The filter pipeline
+registers ``reg_sf_way_masks`` where it enters, and no other unit below takes
+an input from ``mhn_regs``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 24 12 12
+
+   * - Module
+     - Inputs
+     - Output
+     - Delay (ps)
+     - Slack (ps)
+   * - ``mhn_sf_pipeline``
+     - ``bi_sf_slot_valid``, ``bi_sf_slot_line``, ``bi_sf_free_valid``,
+       ``bi_sf_free_slot``
+     - ``sf_bi_evict``
+     - 517.2
+     - 682.8
+   * - ``mhn_tracker_table``
+     - ``snp_trk_pull``, ``bi_trk_slot_create``, ``trc_trk_snap_req``
+     - ``trk_snp_pull_taken``
+     - 386.2
+     - 813.8
+   * - ``mhn_tracker_table``
+     - ``ing_trk_rsp_ready``
+     - ``trk_snp_expect_data``
+     - 144.0
+     - 1,056.0
+   * - ``mhn_snoop``
+     - ``ing_snp_inv_query_i2``, ``trk_snp_pulled``
+     - ``snp_ing_inv_data_i2``
+     - 801.2
+     - 398.8
+   * - ``mhn_snoop``
+     - ``ing_snp_inv_query_i2``, ``trk_snp_pulled``
+     - ``snp_ing_inv_pending_i2``
+     - 767.3
+     - 432.7
+   * - ``mhn_snoop``
+     - ``trk_snp_req_valid``, ``bi_snp_req_valid``, ``trk_snp_pull_taken``
+     - ``snp_trk_req_ready``
+     - 147.1
+     - 1,052.9
+   * - ``mhn_snoop``
+     - ``trk_snp_req_valid``, ``bi_snp_req_valid``, ``trk_snp_pull_taken``
+     - ``snp_bi_req_ready``
+     - 142.5
+     - 1,057.5
+   * - ``mhn_mem_master``
+     - ``trk_mem_wr_valid``, ``trk_mem_wr``, ``bi_mem_wr_valid``,
+       ``bi_mem_wr``
+     - ``mem_trc_wr_hid``
+     - 325.1
+     - 874.9
+   * - ``mhn_mem_master``
+     - ``trk_mem_wr_valid``, ``bi_mem_wr_valid``
+     - ``mem_bi_wr_ready``
+     - 198.4
+     - 1,001.6
+   * - ``mhn_mem_master``
+     - ``trk_mem_wr_valid``, ``bi_mem_wr_valid``
+     - ``mem_trk_wr_ready``
+     - 196.7
+     - 1,003.3
+   * - ``mhn_io_slave``
+     - ``db_io_rd_data``, ``trk_io_done``, ``mem_io_b``
+     - ``io_db_release``
+     - 171.5
+     - 1,028.5
+   * - ``mhn_io_slave``
+     - ``sf_init_done``
+     - ``s_axi_wready``
+     - 93.3
+     - 1,106.7
+   * - ``mhn_io_slave``
+     - ``sf_init_done``
+     - ``s_axi_awready``, ``s_axi_arready``
+     - 54.1
+     - 1,145.9
+
+The worst of them runs in the snoop unit from the WriteBack classification
+query of I2 through the acknowledgment table read to
+``snp_ing_inv_data_i2``. It is part of the ingress I1 and I2 timing, and it is
+kept combinational because the answer is needed in the cycle of the query.
+The filter pipeline's path runs from ``bi_sf_slot_line`` through the slot
+check to the valid bit of ``sf_bi_evict``. In the slice the slot lines come
+from flops of the back-invalidation engine, which registers the eviction
+after a slot decode.
 
 Rule 5 search and acknowledgment table
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
