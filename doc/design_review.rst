@@ -100,7 +100,7 @@ The Covered by column names the test or run and says whether it exists. Tests li
        (the WriteBack is held until the Invalidate has left SNP), and
        ``test_corner`` CrossingWritebackWbPullFirst.
        ``test_cases`` Dr5WbpullOvertakesInvalidate expects a forced
-       WriteBack, which the specification no longer gives for its timing.
+       WriteBack, which the specification does not give for its timing.
        Its WriteBack reaches the home before the Atomic's Invalidate is
        dispatched, so by WriteBack classification it waits in the chain and
        stands in (WbPull with ``rsp_out_inv_valid`` low), and the reference
@@ -203,7 +203,7 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - The reduced layout build kept large flop arrays.
      - Minor
      - The operand store maps onto ``fakeregfile_32x46``, and the cell count
-       is measured at the first synthesis.
+       is measured by synthesis.
      - ``make synth-small`` measured 534,532 cells, so ``make pnr`` lays out
        the units one at a time. ``mhn_regs``, ``mhn_bi_engine`` and
        ``mhn_snoop`` are routed with no DRC violation and with setup and hold
@@ -218,7 +218,7 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - The cluster re-sends the WriteBack at once, uncredited, as the answer,
        and it is classified as forced. The Retry still gets one CreditGrant,
        spent on a re-send of a refused request that still exists, on the
-       next request, or on the new opcode CreditReturn, which frees the
+       next request, or on the opcode CreditReturn, which frees the
        tracker and gets no answer. Every Retry is matched by one CreditGrant
        and one credited REQ message, so a cancellation cannot race a grant.
      - ``make model`` (capacity configuration and its replay), and
@@ -330,9 +330,9 @@ The Covered by column names the test or run and says whether it exists. Tests li
        shared tracker free, and shared use then exceeds the pool or the cap,
        eating into another requester's reserved trackers.
      - Serious
-     - In such a cycle only one of the two takes the tracker. Since SP-15
-       the grant takes it and a cluster's request is refused, and an I/O
-       line request takes it and the grant waits.
+     - In such a cycle only one of the two takes the tracker. The grant
+       takes it and a cluster's request is refused (SP-15), and an I/O line
+       request takes it and the grant waits.
      - Assertions ``a_shared_within_pool`` and ``a_shared_within_cap`` in
        the ingress checker, the ingress unit test ``sp5_grant_and_admit``,
        and the ``pool`` proof of ``make formal``.
@@ -348,8 +348,8 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - ``test_writeback`` StandInForFwdShared, StandInForFwdExclusive and
        StandInForIoReadOnce (the I/O port's ReadOnce).
    * - SP-7
-     - The I/O port shares ingress with REQ. With REQ ready in every cycle,
-       as first planned, I/O line requests starve under full cluster load.
+     - The I/O port shares ingress with REQ. If REQ is ready in every
+       cycle, I/O line requests starve under full cluster load.
      - Serious
      - When an I/O request waited in a cycle in which REQ moved a message,
        req_ready falls for one cycle and the I/O request enters. REQ is never
@@ -432,24 +432,24 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - ``make model`` (pipeline replay), and ``test_cases``
        Mc4DrainDuringSkippedRead.
    * - SP-12
-     - The first virtual-time rule moved vt_sys to the start time of every
-       acceptance. A requester then never leads vt_sys by more than its own
-       step (4,096 at most), which is below the default allowance of 8,192,
-       so no request is ever refused for running ahead and weights 8, 4, 2
-       and 1 give equal shares.
+     - vt_sys is moved to the start time of every acceptance. A requester
+       then never leads vt_sys by more than its own step (4,096 at most),
+       which is below the default allowance of 8,192, so no request is ever
+       refused for running ahead and weights 8, 4, 2 and 1 give equal
+       shares.
      - Serious
      - vt_sys follows the smallest vt among the requesters active in the
-       last 64 cycles or waiting for a credit, and an acceptance no longer
-       moves it.
+       last 64 cycles or waiting for a credit, and an acceptance does not
+       move it.
      - ``test_second_review`` SharesUnderWeights (passes on the default
        build, listed as a known issue on the reduced build).
    * - SP-13
-     - Under SP-12, a cluster that was refused once for running ahead kept
-       being refused, because requests it had sent before its Retry arrived
-       were refused for the unanswered Retry and each of their Retries held
+     - With the SP-12 fix alone, a cluster refused once for running ahead
+       keeps being refused. The requests it sent before its Retry arrived
+       are refused for the unanswered Retry, and each of their Retries holds
        it again after its CreditGrant. ReadShared traffic from 16 clusters
-       reached 0.503 accepted requests per cycle, and 9,327 of 9,573
-       refusals were of requests that had crossed a Retry.
+       gave 0.503 accepted requests per cycle, and 9,327 of 9,573 refusals
+       were of requests that had crossed a Retry.
      - Serious
      - Cluster obligation 10 and rule 1 of Admission of a request refuse
        only the requests sent before the cluster received its Retry, so one
@@ -488,10 +488,10 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - A cluster's request leaves a shared tracker only to the grant of the
        same cycle, and only when that grant takes the last one of the pool
        or of the request's partition.
-     - The ingress checker's a_no_idle_shared_refusal, which fired in
+     - The ingress checker's a_no_idle_shared_refusal, which fails in
        ``test_second_review`` SharesUnderWeights and ``test_perf_throughput``
-       Throughput under the old rule, and ``ingress/test_ingress``
-       grant_yields_to_admission.
+       Throughput when rule 4 refuses for any eligible requester, and
+       ``ingress/test_ingress`` grant_yields_to_admission.
    * - SP-16
      - A cluster of partition 0 is refused and granted a shared credit,
        which is counted in partition 0. REQUESTER_CFG then moves the cluster
@@ -515,14 +515,15 @@ The Covered by column names the test or run and says whether it exists. Tests li
        PartitionWriteBeforeGrant, PartitionWriteBeforeResend and
        CapWriteBelowUse.
    * - SP-17
-     - BURST_ALLOWANCE is lowered from 65535 to 0 while cluster 0 leads
-       vt_sys by several steps and sends in every cycle. The register map
-       says that the write decides admission from the second cycle after
-       its access phase, so cluster 0's request decided in that cycle must
-       be refused as ahead. Ingress accepts it and refuses from the third
-       cycle on, because the allowance passes the threshold register of
-       virtual time and then the registered ahead flags. The
-       microarchitecture also states one cycle after the register changes.
+     - BURST_ALLOWANCE is written from 65535 to 0 while cluster 0 leads
+       vt_sys by several steps and sends in every cycle. A register map
+       that lets the write decide admission from the second cycle after its
+       access phase requires cluster 0's request decided in that cycle to
+       be refused as ahead, and a microarchitecture that states one cycle
+       after the register changes agrees with it. Ingress accepts that
+       request and refuses from the third cycle on, because the allowance
+       passes the threshold register of virtual time and then the
+       registered ahead flags.
      - Minor
      - The register map gives the third cycle after the access phase for
        BURST_ALLOWANCE, and the microarchitecture says the same. Taking the
