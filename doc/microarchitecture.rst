@@ -839,8 +839,8 @@ and its done carries the error and an old value of 0.
 ``make synth-unit UNIT=mhn_atomic_alu`` gives 15,272 cells (2,036 um2) and a
 worst slack of 1,585.2 ps, with no failing endpoint and no path from an input
 to an output. A write back of the whole line would keep a line in the first
-stage and one per result queue entry. The same target on that form (commit
-40fea32) gives 32,633 cells (4,470 um2) and 1,602.9 ps.
+stage and one per result queue entry. That form, measured with the same
+target on commit 40fea32, gives 32,633 cells (4,470 um2) and 1,602.9 ps.
 
 Trace
 -----
@@ -1079,8 +1079,8 @@ Budgets
      - One 136-entry 42-bit CAM search, one 128-entry arbiter, or one 16-way
        SECDED decode per stage at 3.0 ns.
    * - ``MHN_SMALL`` size
-     - The cell count is measured at the first synthesis. Past 40,000 cells
-       the layout is run unit by unit from the same configuration.
+     - Over 40,000 cells (see Reduced build), so the layout is run unit by
+       unit from the same configuration.
 
 Synthesis
 ---------
@@ -1623,8 +1623,10 @@ ASAP7 flops.
      - -(94.3 + 12.3), rounded up in size
 
 The units were laid out one at a time, smallest first, on the RTL of the
-whole-slice synthesis above, so the snoop unit is laid out without the
-two-bit acknowledgment kind. Every net is routed with no DRC or antenna
+whole-slice synthesis and with a minimum delay of 50 ps on every data port.
+These layouts were not rerun on the current RTL, which adds the two-bit
+acknowledgment kind to ``mhn_snoop`` and the ID register to ``mhn_regs``, or
+with the minimum delays above. Every net is routed with no DRC or antenna
 violation, and setup and hold are met at both corners.
 
 .. list-table::
@@ -1675,15 +1677,17 @@ violation, and setup and hold are met at both corners.
 Total negative slack is 0 in each. The three layouts took 36, 47 and 57
 minutes on the shared machine.
 
-``mhn_atomic_alu`` (32,633 cells after synthesis) stopped in clock tree
-synthesis. Its operand and line inputs are registered straight from the
-ports, whose 50 ps minimum input delay is measured from the ideal clock,
-while the capturing flops see the clock after the tree's insertion delay. The
-hold repair inserted 6,618 buffers for a worst hold slack of -62.6 ps and
-then reached the flow's limit on inserted buffers. ``mhn_ingress`` (39,552
-cells) passed clock tree synthesis and global routing, with a worst setup
-slack of -1.3 ps at the slow corner after global routing and no hold
-violation, and was stopped in detailed routing for time. The other six units
+``mhn_atomic_alu`` was run in its whole-line write-back form (32,633 cells
+after synthesis) and stopped in clock tree synthesis. Its operand and line
+inputs are registered straight from the ports, whose 50 ps minimum input
+delay is measured from the ideal clock, while the capturing flops see the
+clock after the tree's insertion delay. The hold repair inserted 6,618
+buffers for a worst hold slack of -62.6 ps and then reached the flow's limit
+on inserted buffers. ``mhn_ingress`` (39,552 cells) was run with the same
+50 ps minimum delay, before the last RTL change of the unit. It passed clock
+tree synthesis and global routing, with a worst setup slack of -1.3 ps at
+the slow corner after global routing and no hold violation, and was stopped
+in detailed routing for time. The other six units
 (``mhn_io_slave``, ``mhn_mem_master``, ``mhn_tracker_table``,
 ``mhn_data_buffer``, ``mhn_sf_pipeline`` and ``mhn_trace``) have not been laid
 out. At about 30,000 cells routed an hour they need about 17 hours in all,
