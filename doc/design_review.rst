@@ -432,11 +432,10 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - ``make model`` (pipeline replay), and ``test_cases``
        Mc4DrainDuringSkippedRead.
    * - SP-12
-     - vt_sys is moved to the start time of every acceptance. A requester
-       then never leads vt_sys by more than its own step (4,096 at most),
-       which is below the default allowance of 8,192, so no request is ever
-       refused for running ahead and weights 8, 4, 2 and 1 give equal
-       shares.
+     - If vt_sys moves to the start time of every acceptance, a requester
+       never leads vt_sys by more than its own step (4,096 at most), which
+       is below the default allowance of 8,192. No request is then refused
+       for running ahead, and weights 8, 4, 2 and 1 give equal shares.
      - Serious
      - vt_sys follows the smallest vt among the requesters active in the
        last 64 cycles or waiting for a credit, and an acceptance does not
@@ -488,7 +487,7 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - A cluster's request leaves a shared tracker only to the grant of the
        same cycle, and only when that grant takes the last one of the pool
        or of the request's partition.
-     - The ingress checker's a_no_idle_shared_refusal, which fails in
+     - The ingress checker's a_no_idle_shared_refusal, which fires in
        ``test_second_review`` SharesUnderWeights and ``test_perf_throughput``
        Throughput when rule 4 refuses for any eligible requester, and
        ``ingress/test_ingress`` grant_yields_to_admission.
