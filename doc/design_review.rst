@@ -546,3 +546,18 @@ The Covered by column names the test or run and says whether it exists. Tests li
        spends a shared credit of its requester before a reserved one.
      - ``ingress/test_ingress`` partition_and_cap_writes, whose model spends
        shared credits first.
+   * - SP-19
+     - A pulled WriteBack waits at the head of line Y's chain and asks to
+       retire when a back-invalidation slot for Y is created. The slot is
+       linked in the next cycle, ahead of the WriteBack because it has not
+       looked Y up. The retirement arbiter picks the WriteBack in that
+       linking cycle, and it is removed from behind the slot one cycle
+       later. Its successor is released as a second head of Y, or the slot
+       keeps a link to the freed tracker.
+     - Serious
+     - The retirement arbiter picks no tracker in the linking cycle either,
+       so the WriteBack is no longer at the head when picks resume and
+       retires only after the slot completes.
+     - ``make formal`` trk_chain_bounded (removal_from_head, one head per
+       line, each entry reached once), ``test_cases``
+       PulledWritebackEvictedAtHead on both builds.

@@ -1849,19 +1849,14 @@ and the snapshot search run freely on either line. Each property is also a
 concurrent assertion of ``mhn_tracker_table_chk``, where the lookup bound is
 128 free cycles at full size.
 
-The proof holds back one event that the table allows. A pulled WriteBack at
-the head of its chain is not looked up, so a slot linked on its line goes to
-the head in front of it. The retirement arbiter does not pick in the cycle of
-``bi_trk_slot_create`` but does pick in the linking cycle that follows, so
-the WriteBack is removed from behind the slot one cycle later. Its successor
-is then released as a second head of the line, or, with no successor, the
-slot keeps a link to the freed tracker. Without the hold the proof fails at
-depth 9 on ``removal_from_head``, and one cycle later on
-``each_entry_reached_once`` and ``one_head_per_line`` (about a minute with
-``smtbmc yices``). ``test_cases`` PulledWritebackEvictedAtHead makes the
-same event at the ports and fails on ``removal_from_head`` on both builds.
-The fault is open, and the proof keeps the hold through
-``HOLD_PULLED_AT_INSERT`` until it is fixed.
+A pulled WriteBack at the head of its chain is not looked up, so a slot
+linked on its line goes to the head in front of it. The retirement arbiter
+picks no tracker in the cycle of ``bi_trk_slot_create`` nor in the linking
+cycle that follows, because the WriteBack's head flag only clears at the end
+of the linking cycle. A pick in that cycle would remove the WriteBack from
+behind the slot and leave two heads on the line. The proof found this case
+(``removal_from_head`` at depth 9), and ``test_cases``
+PulledWritebackEvictedAtHead makes it at the ports.
 
 The proof (task ``bounded``) is bounded to depth 10, reset and nine cycles.
 The ``cover`` task of the same file checks that the bound is deep enough. It

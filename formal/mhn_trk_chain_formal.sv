@@ -2,7 +2,6 @@ module mhn_trk_chain_formal
   import mhn_pkg::*;
   import mhn_trk_pkg::*;
 #(
-    parameter bit HOLD_PULLED_AT_INSERT = 1'b0,
     localparam int unsigned USED = 4,
     localparam int unsigned USED_W = 2,
     localparam int unsigned NODES = USED + 1,
@@ -330,9 +329,6 @@ module mhn_trk_chain_formal
       retire_request[t] = retire_ready[t] && view[t].valid && !picked_q[t] &&
           (view[t].pulled ? (head[t] && (view[t].lk_state == LK_WAIT)) :
                             (view[t].lk_state == LK_ACTIVE));
-      if (HOLD_PULLED_AT_INSERT && view[t].pulled && insert_valid && (insert_line == lines[t])) begin
-        retire_request[t] = 1'b0;
-      end
     end
   end
 

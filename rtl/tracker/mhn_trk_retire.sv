@@ -27,13 +27,15 @@ module mhn_trk_retire
   logic pick_allowed;
   logic retire_q;
   logic [TRACKER_W-1:0] retire_index_q;
+  logic create_q;
   slot_event_t done_q;
 
   // A slot removal takes the cycle after its done pulse, and a slot
   // insertion the cycle after its create pulse, so no tracker is picked in
-  // either pulse cycle. A tracker never leaves its chain in the cycle in
-  // which a slot is linked behind it.
-  assign pick_allowed = !slot_done.valid && !slot_create_valid;
+  // either pulse cycle. No tracker is picked in the insertion cycle either,
+  // because a slot placed ahead of a pulled WriteBack at the head only
+  // clears the WriteBack's head flag at the end of that cycle.
+  assign pick_allowed = !slot_done.valid && !slot_create_valid && !create_q;
   assign retire_pick  = grant & {TRACKERS{pick_allowed}};
 
   mhn_rr_arbiter #(
@@ -52,10 +54,12 @@ module mhn_trk_retire
     if (!rst_n) begin
       retire_q <= 1'b0;
       retire_index_q <= '0;
+      create_q <= 1'b0;
       done_q <= '0;
     end else begin
       retire_q <= grant_valid && pick_allowed;
       retire_index_q <= grant_index;
+      create_q <= slot_create_valid;
       done_q <= slot_done;
     end
   end

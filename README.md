@@ -184,12 +184,8 @@ the reason. Beyond those tests:
   partitions, so the package sizes are checked only by the ingress checker
   in simulation.
 - The tracker chain proof of `make formal` is bounded to reset and nine
-  cycles at four trackers, one slot and two lines. It holds back the
-  retirement of a pulled WriteBack in the cycle in which a slot of its line
-  is linked, because the table then removes the WriteBack from behind the
-  slot and leaves two heads on the line (an open fault, described under
-  Formal proofs in `doc/microarchitecture.rst` and reproduced by the known
-  failure `test_cases.PulledWritebackEvictedAtHead`).
+  cycles at four trackers, one slot and two lines. The abc pdr engine did
+  not converge within 900 s, so it is not unbounded.
 - The trace checker cannot tell that an I/O B record was deleted, because
   the record names only its burst's first line, nor that a CreditReturn was
   deleted, because nothing answers it. The mutation check of
