@@ -105,6 +105,14 @@ synth:
 synth-small:
 	$(MAKE) synth SYNTH_BUILD=small
 
+# the reduced build's netlist from make synth-small in Icarus with the ASAP7
+# cell models, outside CI, under build/gls
+GLS_NETLIST ?= build/syn/small/results/asap7/mhn_slice_small/base/1_2_yosys.v
+
+.PHONY: gls
+gls: deps
+	$(VENV_PYTHON) dv/gls/run.py $(GLS_NETLIST)
+
 # one unit of the full-size build alone, from the same configuration and
 # constraints, for example make synth-unit UNIT=mhn_mem_master
 UNIT ?= mhn_mem_master
