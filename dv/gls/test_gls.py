@@ -4,8 +4,6 @@ from mhn_tb.cluster import I, M
 from mhn_tb.flows import WORD, FlowTest
 from mhn_tb.refmodel import Grant, Kind, Snoop
 
-SEEDS = [4242]
-
 # valid, ready and status outputs that must never be unknown out of reset
 CONTROL_OUTPUTS = [
     "req_ready",
@@ -39,36 +37,31 @@ OFFSET = 8
 
 
 class KnownOutputs:
-    """Samples the control outputs at every rising edge after reset release
-    and keeps the first cycles that saw an unknown bit."""
+    """Fails the test at the first rising edge after reset release that
+    samples an unknown bit on a control output."""
 
     def __init__(self, env):
-        self.dut = env.dut
         self.clock_reset = env.clock_reset
-        self.signals = [(name, getattr(self.dut, name)) for name in CONTROL_OUTPUTS]
+        self.signals = [(name, getattr(env.dut, name)) for name in CONTROL_OUTPUTS]
         self.checked = 0
-        self.unknown = []
         env.clock_reset.on_edge(self._sample, -1)
 
     def _sample(self):
         if self.clock_reset.in_reset:
             return
         self.checked += 1
-        for name, signal in self.signals:
-            value = signal.value
-            if not value.is_resolvable and len(self.unknown) < 20:
-                self.unknown.append(f"{name}={value} at cycle {self.checked}")
+        unknown = [f"{name}={signal.value}" for name, signal in self.signals if not signal.value.is_resolvable]
+        if unknown:
+            raise AssertionError(f"cycle {self.checked} after reset release: {', '.join(unknown)}")
 
     def check(self):
-        assert not self.unknown, "unknown control outputs: " + ", ".join(self.unknown)
         assert self.checked >= MIN_CHECKED_CYCLES, \
             f"control outputs checked for {self.checked} cycles, at least {MIN_CHECKED_CYCLES} needed"
 
 
 def hold_axi_in_reset(env):
-    """cocotbext-axi only sees a reset at an edge of rst_n, and rst_n is low
-    from time 0, so its channels would sample the X outputs of the first
-    reset cycles. Each channel is held in its own reset until rst_n rises."""
+    """cocotbext-axi notices a reset only at an edge of rst_n, which is low
+    from time 0, so its channels are held in reset until rst_n rises."""
     parts = [env.memory.ar, env.memory.r, env.memory.aw, env.memory.w, env.memory.b, env.apb.master]
     for side in (env.io.master.write_if, env.io.master.read_if):
         parts.append(side)
