@@ -88,6 +88,7 @@ a change to the RTL lands. It adds what CI leaves out:
 | `make synth-small` | the same for the reduced build |
 | `make synth-unit UNIT=<module>` | one unit of the full size alone, flat, from the same configuration and SDC |
 | `make generic-stat UNIT=<module>` | Yosys generic gates and flops of one module of the full size, flat, macros as black boxes, for comparing two versions of a unit |
+| `make gls` | the reduced build's netlist from `make synth-small` in Icarus with the ASAP7 cell models and `rtl/macros`, started from X: one top-level test of a memory fill, a forward, a WriteBack and an I/O read, with every control output checked for unknown bits in each cycle after reset release, outside CI (`dv/README.rst`) |
 | `make pnr` | layout of the reduced build unit by unit (`make pnr-<module>`), because it is past 40,000 cells, outside CI |
 | `make pnr-table` | die and core area, utilization, setup and hold slack at the slow and fast corners, total negative slack, DRC and antenna counts and power of each laid-out unit (`syn/pnr_table.py`) |
 
