@@ -109,9 +109,20 @@ synth-small:
 # cell models, outside CI, under build/gls
 GLS_NETLIST ?= build/syn/small/results/asap7/mhn_slice_small/base/1_2_yosys.v
 
-.PHONY: gls
+.PHONY: gls gls-elab
 gls: deps
 	$(VENV_PYTHON) dv/gls/run.py $(GLS_NETLIST)
+
+# the same test on the reduced build elaborated by Yosys without synthesis,
+# which checks the test itself in minutes
+GLS_ELAB = build/gls/mhn_slice_small_elab.v
+
+gls-elab: deps
+	@mkdir -p build/gls
+	env TMPDIR=/tmp yosys -q -l build/gls/elab.log -p "read_slang -DSYNTHESIS -f $(RTL_small) -f rtl/macros/sim.f \
+		--top $(TOP); hierarchy -top $(TOP); proc; bwmuxmap; bmuxmap; demuxmap; opt_clean; \
+		write_verilog -noattr $(GLS_ELAB)"
+	$(VENV_PYTHON) dv/gls/run.py $(GLS_ELAB)
 
 # one unit of the full-size build alone, from the same configuration and
 # constraints, for example make synth-unit UNIT=mhn_mem_master

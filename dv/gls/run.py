@@ -10,7 +10,6 @@ from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
-BUILD_DIR = ROOT / "build" / "gls"
 SEED = 4242
 
 
@@ -45,6 +44,8 @@ def main():
     netlist = Path(sys.argv[1] if len(sys.argv) > 1 else
                    ROOT / "build/syn/small/results/asap7/mhn_slice_small/base/1_2_yosys.v").resolve()
     files = sources(netlist)
+    build_dir = ROOT / "build" / "gls" / netlist.stem
+    log_dir = build_dir.relative_to(ROOT)
     for tool in ("iverilog", "vvp"):
         if shutil.which(tool) is None:
             stop(f"{tool} not found on PATH")
@@ -55,19 +56,19 @@ def main():
         runner.build(
             sources=files,
             hdl_toplevel="mhn_slice",
-            build_dir=BUILD_DIR,
+            build_dir=build_dir,
             timescale=("1ns", "1ps"),
             always=True,
-            log_file=BUILD_DIR / "build.log",
+            log_file=build_dir / "build.log",
         )
     except (RuntimeError, SystemExit) as error:
-        stop(f"the netlist did not compile: {error} (log: build/gls/build.log)")
+        stop(f"the netlist did not compile: {error} (log: {log_dir}/build.log)")
     built = time.monotonic() - started
     build_peak = peak_gb()
     print(f"gls: compiled {netlist.name} in {built:.0f} s, peak {build_peak:.1f} GB", flush=True)
 
     sys.path[:0] = [str(HERE), str(ROOT / "dv")]
-    results = BUILD_DIR / "results.xml"
+    results = build_dir / "results.xml"
     results.unlink(missing_ok=True)
     started = time.monotonic()
     try:
@@ -75,23 +76,23 @@ def main():
             test_module="test_gls",
             hdl_toplevel="mhn_slice",
             hdl_toplevel_lang="verilog",
-            build_dir=BUILD_DIR,
-            test_dir=BUILD_DIR,
+            build_dir=build_dir,
+            test_dir=build_dir,
             seed=SEED,
             results_xml=str(results),
-            log_file=BUILD_DIR / "sim.log",
+            log_file=build_dir / "sim.log",
             extra_env={"MHN_BUILD": "small"},
         )
     except (RuntimeError, SystemExit):
         pass
     ran = time.monotonic() - started
     if not results.exists():
-        stop("the simulation left no results (log: build/gls/sim.log)")
+        stop(f"the simulation left no results (log: {log_dir}/sim.log)")
     verdicts = [all(case.find(tag) is None for tag in ("failure", "error", "skipped"))
                 for case in ElementTree.parse(results).getroot().iter("testcase")]
     print(f"gls: simulated in {ran:.0f} s, peak {max(build_peak, peak_gb()):.1f} GB", flush=True)
     if not verdicts or not all(verdicts):
-        stop("the netlist test failed (log: build/gls/sim.log)")
+        stop(f"the netlist test failed (log: {log_dir}/sim.log)")
     print("gls: the netlist test passed")
 
 

@@ -89,6 +89,7 @@ a change to the RTL lands. It adds what CI leaves out:
 | `make synth-unit UNIT=<module>` | one unit of the full size alone, flat, from the same configuration and SDC |
 | `make generic-stat UNIT=<module>` | Yosys generic gates and flops of one module of the full size, flat, macros as black boxes, for comparing two versions of a unit |
 | `make gls` | the reduced build's netlist from `make synth-small` in Icarus with the ASAP7 cell models and `rtl/macros`, started from X: one top-level test of a memory fill, a forward, a WriteBack and an I/O read, with every control output checked for unknown bits in each cycle after reset release, outside CI (`dv/README.rst`) |
+| `make gls-elab` | the same test on the reduced build elaborated by Yosys without synthesis, a check of the test itself in minutes, outside CI |
 | `make pnr` | layout of the reduced build unit by unit (`make pnr-<module>`), because it is past 40,000 cells, outside CI |
 | `make pnr-table` | die and core area, utilization, setup and hold slack at the slow and fast corners, total negative slack, DRC and antenna counts and power of each laid-out unit (`syn/pnr_table.py`) |
 
@@ -118,6 +119,8 @@ registers run at the top level. What is measured:
 | Line and branch coverage per unit, both builds, every test (target 90%) | at least 98.6% of the lines and 97.6% of the branches of every unit (trace lowest), after 40 points excluded as unreachable with reasons; 120 of 125 cover points reached | `make coverage` |
 | Full-size synthesis at 3.0 ns, slow corner, data pins | 760,664 cells, every endpoint met, worst slack 267.5 ps (data buffer), on the RTL before the I/O admission, rule 5, acknowledgment table and data buffer changes; of those units, `mhn_data_buffer` alone meets 3.0 ns and `mhn_ingress` alone fails by 556.1 ps on two input-to-output paths that carry both 900 ps port delays, whose slice path is estimated below (`doc/microarchitecture.rst`) | `make synth`, `make synth-unit` |
 | Reduced build after synthesis | 534,532 cells, every endpoint met (worst slack 356.4 ps), so `make pnr` runs unit by unit | `make synth-small` |
+| Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
+| Netlist of `make synth-small` in Icarus 13 with the ASAP7 cell models, the same test | not run | `make gls` |
 | Layout of the reduced build, unit by unit, slow and fast corners | `mhn_regs`, `mhn_bi_engine` and `mhn_snoop` routed with no DRC, setup and hold met at both corners (worst setup 200.1 ps, worst hold 12.0 ps); `mhn_atomic_alu` stopped in clock tree synthesis on hold repair; `mhn_ingress` stopped in detailed routing for time; six units not laid out | `make pnr-<module>`, `make pnr-table` |
 
 The figures of the performance tests are also written to `build/results/`.
@@ -152,8 +155,11 @@ the reason. Beyond those tests:
   time, with -1.3 ps of setup slack after global routing. The other six
   units have not been laid out, and
   `mhn_trace` (132,510 cells) and the three units of 64,000 to 76,000 cells
-  need more memory than a layout of 60,000 cells (18 GB of 24 GiB). The
-  synthesized netlist has not been simulated in Icarus.
+  need more memory than a layout of 60,000 cells (18 GB of 24 GiB).
+- `make gls` has not been run on a netlist of `make synth-small`, so the
+  synthesized netlist has not been simulated. Its test passes only on the
+  elaborated design of `make gls-elab`, whose flops are behavioural and
+  which therefore shows less X pessimism than the ASAP7 cell models.
 - The atomics ALU still writes back its whole line. Writing back only its word
   halves it alone and was not tried again with the reference model's new
   lookup order.
