@@ -68,7 +68,7 @@ module mhn_ingress_age_formal
     started_q <= rst_n && !first_q;
   end
 
-  // Strict total order over every requester. A tournament is transitive
+  // strict total order over every requester. a tournament is transitive
   // exactly when it has no cycle of three, so only those are searched.
   logic order_fault;
   logic update_fault;
@@ -87,8 +87,8 @@ module mhn_ingress_age_formal
     end
   end
 
-  // A new wait goes behind every other, a granted requester ahead of a
-  // refused one, and every other pair keeps its order.
+  // a new wait goes behind every other, a granted requester ahead of a
+  // refused one, and every other pair keeps its order
   always_comb begin
     update_fault = 1'b0;
     for (int unsigned i = 0; i < REQUESTERS; i++) begin

@@ -51,7 +51,7 @@ module mhn_ingress_credit_arb_formal
     assume (ing_new_wait_i2.requester < REQUESTER_W'(REQUESTERS));
   end
 
-  // candidates as the interface defines them
+  // candidates
   logic req_idle_q;
   logic [REQUESTERS-1:0] eligible;
   logic [REQUESTERS-1:0] candidate;
@@ -81,7 +81,7 @@ module mhn_ingress_credit_arb_formal
     end
   end
 
-  // turn and grants in the turn, as the interface defines them
+  // turn and grants in the turn
   logic [QOS_W-1:0] turn_q;
   logic [WEIGHT_W-1:0] turn_grants_q;
   logic keep_turn;
@@ -143,8 +143,8 @@ module mhn_ingress_credit_arb_formal
     end
   end
 
-  // The oldest candidate exists only while the wait order has no cycle, so
-  // the proof carries that invariant of the age proof along.
+  // the oldest candidate exists only while the wait order has no cycle, so
+  // the proof carries that invariant of the age proof along
   always_comb begin
     order_fault = 1'b0;
     for (int unsigned i = 0; i < REQUESTERS; i++) begin

@@ -98,9 +98,9 @@ module mhn_ingress_pool_formal
     end
   end
 
-  // Tracker table and credits as the interface counts them: each busy
-  // tracker with its owner and the pool and partition it was taken from,
-  // and each requester's unspent credits by pool.
+  // reference trackers and credits: each busy tracker with its owner and the
+  // pool and partition it was taken from, and each requester's unspent
+  // credits by pool
   logic [TRACKER_COUNT-1:0] busy_q;
   logic [TRACKER_COUNT-1:0][REQUESTER_W-1:0] owner_q;
   logic [TRACKER_COUNT-1:0] shared_q;

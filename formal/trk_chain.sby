@@ -13,7 +13,7 @@ bounded: abc bmc3
 cover: smtbmc yices
 
 [script]
-# a pulled WriteBack is held from retiring in the cycle a slot of its line is linked, see doc
+# a pulled WriteBack is held from retiring in the cycle a slot of its line is linked
 read_slang -D MHN_SMALL mhn_pkg.sv mhn_trk_pkg.sv mhn_rr_arbiter.sv mhn_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv mhn_trk_cam.sv mhn_trk_entry.sv mhn_trk_lookup_arb.sv mhn_trk_retire.sv mhn_trk_chain_formal.sv --top mhn_trk_chain_formal -G HOLD_PULLED_AT_INSERT=1
 prep -top mhn_trk_chain_formal
 

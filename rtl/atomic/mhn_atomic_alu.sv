@@ -21,8 +21,8 @@ module mhn_atomic_alu
     input logic db_alu_wr_ready
 );
 
-  // Operations in flight are counted from the line read to the write, and
-  // the result queue holds that many, because read data cannot be stalled.
+  // operations in flight are counted from the line read to the write, and
+  // the result queue holds that many, because read data cannot be stalled
   localparam int unsigned IN_DEPTH = 2;
   localparam int unsigned CREDITS = 6;
   localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
@@ -155,7 +155,7 @@ module mhn_atomic_alu
   assign word_index = s1_context_q.offset[LINE_OFFSET_W-1:3];
   assign upper_half = s1_context_q.offset[2];
 
-  // 32-bit forms run zero-extended on the 64-bit datapath. The signed compare
+  // 32-bit forms run zero-extended on the 64-bit datapath. the signed compare
   // takes their sign from bit 31, and only the low half of the result is kept.
   always_comb begin
     if (s1_context_q.size) begin
@@ -249,8 +249,8 @@ module mhn_atomic_alu
   );
 
   // word write back, skipped for an errored line
-  // The word is repeated across the line and the byte mask selects it, so the
-  // data buffer merges it into the line and no line is held here.
+  // the word is repeated across the line and the byte mask selects it, so the
+  // data buffer merges it into the line and no line is held here
   logic [MASK_W-1:0] write_mask;
 
   always_comb begin

@@ -61,9 +61,8 @@ module mhn_atomic_chk
     end
   end
 
-  // The checks are disabled while rst_n is low, and until reset has been
-  // seen at a clock edge, because state before the first reset is random.
-  // The flops see the same net as an asynchronous reset, which is intended.
+  // the checks wait for a first reset, because state before it is random.
+  // the unit's flops see rst_n as an asynchronous reset, which is intended.
   /* verilator lint_off SYNCASYNCNET */
   logic reset_seen;
 

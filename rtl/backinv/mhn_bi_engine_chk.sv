@@ -37,8 +37,8 @@ module mhn_bi_engine_chk
   localparam logic [2:0] WAIT_START = 3'd1;
   localparam logic [2:0] MEM_WRITE = 3'd5;
 
-  // The checks wait for a first reset, because state before it is random.
-  // The unit's flops see rst_n as an asynchronous reset, which is intended.
+  // the checks wait for a first reset, because state before it is random.
+  // the unit's flops see rst_n as an asynchronous reset, which is intended.
   /* verilator lint_off SYNCASYNCNET */
   logic reset_seen;
 

@@ -1,5 +1,3 @@
-// Picks one requesting slot for a valid/ready port and keeps it until the
-// handshake, so the payload stays stable while the port is stalled.
 module mhn_bi_port
   import mhn_pkg::*;
 (
@@ -37,6 +35,7 @@ module mhn_bi_port
   assign slot  = held_q ? held_slot_q : grant_index;
   assign fire  = valid && ready;
 
+  // a stalled pick is held until the handshake, so the payload stays stable
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= 1'b0;

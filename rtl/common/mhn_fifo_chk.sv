@@ -16,7 +16,7 @@ module mhn_fifo_chk #(
     input logic [COUNT_W-1:0] count
 );
 
-  // The checks wait for a first reset, because state before it is random.
+  // the checks wait for a first reset, because state before it is random
   /* verilator lint_off SYNCASYNCNET */
   logic reset_seen;
 

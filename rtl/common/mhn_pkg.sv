@@ -468,7 +468,7 @@ package mhn_pkg;
     dat_out_cmd_t           direct_cmd;
   } mem_read_req_t;
 
-  // the i/o fields lead, so the older fields keep their bit positions
+  // write request
   typedef struct packed {
     logic                   io_write;
     logic [IO_TAG_W-1:0]    io_tag;

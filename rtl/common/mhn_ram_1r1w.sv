@@ -1,11 +1,3 @@
-// Arrays of 4,096 bits or more are tiled onto one macro type, the one whose
-// tiles take the least area (fewer instances break a tie): fakeregfile_64x64,
-// fakeregfile_128x64 or fakeregfile_32x46. Smaller arrays are kept in flops
-// unless MACROS is set. The write mask of the macros is tied on.
-//
-// A read and a write of the same address in one cycle return the old word on
-// read_data; the new word is read from the next cycle on. Both the macros and
-// the flop array behave so.
 module mhn_ram_1r1w #(
     parameter  int unsigned WIDTH  = 64,
     parameter  int unsigned DEPTH  = 64,
@@ -67,6 +59,9 @@ module mhn_ram_1r1w #(
     return longint'(tile_count(kind)) * macro_area(kind);
   endfunction
 
+  // arrays below FLOP_LIMIT_BITS stay in flops unless MACROS is set. larger
+  // ones are tiled onto the macro type of least area, and fewer instances
+  // break a tie.
   function automatic int unsigned pick_macro();
     int unsigned best;
     logic smaller;
@@ -93,6 +88,8 @@ module mhn_ram_1r1w #(
   localparam int unsigned TILE_ADDR_W = (TILE_D > 1) ? $clog2(TILE_D) : 1;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
+  // a read of the address written in the same cycle returns the old word, in
+  // the macros and in the flop array alike
   if (MACRO == MACRO_FLOPS) begin : g_flops
 
     logic [WIDTH-1:0] mem[DEPTH];

@@ -1,7 +1,3 @@
-// Arrays of 4,096 bits or more are tiled onto one macro type, the one whose
-// tiles take the least area (fewer instances break a tie): fakeram7_256x256,
-// fakeram7_64x256 or fakeram7_2048x39. Smaller arrays are kept in flops. The
-// macros have no write mask, so a write always replaces the whole word.
 module mhn_ram_sp #(
     parameter  int unsigned WIDTH  = 32,
     parameter  int unsigned DEPTH  = 256,
@@ -61,6 +57,9 @@ module mhn_ram_sp #(
     return longint'(tile_count(kind)) * macro_area(kind);
   endfunction
 
+  // arrays below FLOP_LIMIT_BITS stay in flops. larger ones are tiled onto the
+  // macro type of least area, and fewer instances break a tie. the macros
+  // have no write mask, so a write always replaces the whole word.
   function automatic int unsigned pick_macro();
     int unsigned best;
     logic smaller;

@@ -17,8 +17,8 @@ module mhn_rr_arbiter #(
   logic [N-1:0] plain_seen;
   logic masked_any;
 
-  // Each request looks for an earlier one through a prefix OR, which is
-  // log2(N) gates deep where an increment ripples through every bit.
+  // each request looks for an earlier one through a prefix OR, which is
+  // log2(N) gates deep where an increment ripples through every bit
   function automatic logic [N-1:0] prefix_or(input logic [N-1:0] vector);
     logic [N-1:0] result;
     result = vector;

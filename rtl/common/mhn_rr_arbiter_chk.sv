@@ -14,7 +14,7 @@ module mhn_rr_arbiter_chk #(
     input logic               grant_valid
 );
 
-  // The checks wait for a first reset, because state before it is random.
+  // the checks wait for a first reset, because state before it is random
   /* verilator lint_off SYNCASYNCNET */
   logic reset_seen;
 

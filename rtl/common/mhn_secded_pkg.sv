@@ -5,7 +5,7 @@ package mhn_secded_pkg;
 
   // Hsiao code: data bit j gets the j-th odd-weight column of at least three
   // ones, weight 3 before weight 5 before weight 7, and in numeric order
-  // within a weight. Check bit i is the unit column 1 << i.
+  // within a weight. check bit i is the unit column 1 << i.
   function automatic logic [SECDED_CHECK_W-1:0] secded_column(input int unsigned index);
     int unsigned seen;
     seen = 0;

@@ -21,7 +21,7 @@ module mhn_sf_banks
     input sf_row_t                     write_row
 );
 
-  // Every bank takes the same write row. It is all zero during the init walk,
+  // every bank takes the same write row. it is all zero during the init walk,
   // and the all-zero word is a valid codeword, so an empty row needs no encoder.
   for (genvar bank = 0; bank < SF_BANKS; bank++) begin : g_bank
     logic read_here;

@@ -87,8 +87,8 @@ module mhn_sf_pipeline
   sf_row_errors_t s3_errors_q;
 
   // S0 arbitration
-  // Only the op in S3 can add a write queue entry in this cycle, and only when
-  // this cycle's S0 op takes its bank, so one free entry is enough. Every op in
+  // only the op in S3 can add a write queue entry in this cycle, and only when
+  // this cycle's S0 op takes its bank, so one free entry is enough. every op in
   // S1 to S3 may still add a ras record, so room is kept for all of them.
   logic [1:0] inflight_s0;
   logic wq_room_s0;
@@ -122,8 +122,8 @@ module mhn_sf_pipeline
 
   // S0 row source, newest first: an op in S1 (taken from S3 when this op is
   // in S2), an op in S2 (taken from S3 in S1), the op in S3 or the write
-  // queue (captured now), else the bank. An op in S3 that writes nothing left
-  // the row as the queue or the bank holds it, so the row is read there. A
+  // queue (captured now), else the bank. an op in S3 that writes nothing left
+  // the row as the queue or the bank holds it, so the row is read there. a
   // write queue entry that is found drains in the same cycle.
   logic [SF_SET_W-1:0] s0_set;
   logic s0_match_s1;
@@ -241,7 +241,7 @@ module mhn_sf_pipeline
     end
   end
 
-  // A row taken from an op that wrote it back is clean. A row taken from an op
+  // a row taken from an op that wrote it back is clean. a row taken from an op
   // that wrote nothing (a debug read) still has its errors in the bank, so
   // they are taken along and logged again.
   always_ff @(posedge clk) begin

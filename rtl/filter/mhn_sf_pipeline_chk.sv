@@ -45,8 +45,8 @@ module mhn_sf_pipeline_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // The checks wait for a first reset, because state before it is random.
-  // The unit's flops see rst_n as an asynchronous reset, which is intended.
+  // the checks wait for a first reset, because state before it is random.
+  // the unit's flops see rst_n as an asynchronous reset, which is intended.
   /* verilator lint_off SYNCASYNCNET */
   logic reset_seen;
 

@@ -1,8 +1,3 @@
-// Tree pseudo-LRU, node n with children 2n + 1 (lower ways) and 2n + 2. A
-// node bit of 0 sends the victim walk to the lower half. The walk only enters
-// halves that hold a way of the partition mask, so a partition never picks a
-// victim outside its ways. A touch turns every node on the path away from the
-// touched way, whatever the mask.
 module mhn_sf_plru
   import mhn_pkg::*;
 (
@@ -16,7 +11,8 @@ module mhn_sf_plru
 
   localparam int unsigned NODES = 2 * SF_WAYS - 1;
 
-  // heap of nodes: inner nodes first, then one leaf per way
+  // node n has children 2n + 1 (lower ways) and 2n + 2, inner nodes first,
+  // then one leaf per way
   logic [NODES-1:0] subtree_allowed;
 
   assign subtree_allowed[NODES-1:SF_PLRU_W] = allowed;
@@ -26,6 +22,9 @@ module mhn_sf_plru
   end
 
   // victim walk
+  // a node bit of 0 goes to the lower half, and only halves that hold a way
+  // of the partition mask are entered, so a partition never picks a victim
+  // outside its ways
   always_comb begin
     int unsigned node;
     logic lower_ok;
@@ -42,6 +41,7 @@ module mhn_sf_plru
   end
 
   // touch
+  // every node on the path turns away from the touched way, whatever the mask
   always_comb begin
     int unsigned node;
     logic in_upper;

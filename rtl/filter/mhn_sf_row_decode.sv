@@ -23,8 +23,8 @@ module mhn_sf_row_decode
         .uncorrected   (errors.uncorrected[way])
     );
 
-    // An uncorrectable way is dropped by clearing its state alone, because
-    // nothing reads the tag or presence of an invalid way.
+    // an uncorrectable way is dropped by clearing its state alone, because
+    // nothing reads the tag or presence of an invalid way
     always_comb begin
       plain.entries[way] = corrected_entry;
       if (errors.uncorrected[way]) begin

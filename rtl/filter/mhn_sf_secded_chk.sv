@@ -9,7 +9,7 @@ module mhn_sf_secded_chk
     input logic rst_n
 );
 
-  // The checks wait for a first reset, because state before it is random.
+  // the checks wait for a first reset, because state before it is random
   /* verilator lint_off SYNCASYNCNET */
   logic reset_seen;
 
@@ -22,7 +22,7 @@ module mhn_sf_secded_chk
   end
   /* verilator lint_on SYNCASYNCNET */
 
-  // Every decoder of S1 is checked against its received codeword. A word one
+  // every decoder of S1 is checked against its received codeword. a word one
   // flip from a codeword must come out as that codeword, and a word two
   // flips from one has an even nonzero syndrome and must be flagged.
   for (genvar way = 0; way < SF_WAYS; way++) begin : g_way

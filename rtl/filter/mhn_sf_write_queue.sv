@@ -61,7 +61,7 @@ module mhn_sf_write_queue
   assign direct = s3_write_valid && !search_drain && !bank_busy[set_bank(s3_write_set)];
   assign push = s3_write_valid && !direct;
 
-  // A found entry is drained, so its row comes out of the one read mux. Its
+  // a found entry is drained, so its row comes out of the one read mux. its
   // bank is free because the lookup skips the read.
   always_comb begin
     if (search_drain) begin
@@ -85,15 +85,15 @@ module mhn_sf_write_queue
 
   assign search_row = drain_row;
 
-  // The queue is empty during the init walk, so the write row is all zero
-  // there, which is what the walk writes.
+  // the queue is empty during the init walk, so the write row is all zero
+  // there, which is what the walk writes
   assign write_valid = direct || (drained != '0);
   assign write_bank = set_bank(direct ? s3_write_set : drain_set);
   assign write_row_addr = set_row(direct ? s3_write_set : drain_set);
   assign write_row = direct ? s3_write_row : drain_row;
 
-  // A push merges into its set, else takes the lowest free entry. An entry
-  // that drains in the same cycle stays valid with the newer row. A direct
+  // a push merges into its set, else takes the lowest free entry. an entry
+  // that drains in the same cycle stays valid with the newer row. a direct
   // write drops the older row of its set.
   assign push_pick = (s3_match != '0) ? s3_match : lowest(~valid_q);
   assign replaced = direct ? s3_match : '0;

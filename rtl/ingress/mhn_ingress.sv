@@ -130,8 +130,8 @@ module mhn_ingress
   proto_error_e proto_kind_i2;
   ras_event_t ras_q;
 
-  // The admission registers are taken in through one flop stage, so a write
-  // reaches admission one cycle after the register changes. The burst
+  // the admission registers are taken in through one flop stage, so a write
+  // reaches admission one cycle after the register changes. the burst
   // allowance has its own stage in the virtual time threshold.
   assign cfg_next.partition = reg_ing_cfg.partition;
   assign cfg_next.qos_class = reg_ing_cfg.qos_class;
@@ -159,8 +159,8 @@ module mhn_ingress
     if (i2_valid_q && i2_class_q.write_back) write_backs_in_flight += 1'b1;
   end
 
-  // Every REQ message still in i0 to i2 may need a Retry or a forced pull,
-  // so the queues keep a slot for each of them and for the next one.
+  // every REQ message still in i0 to i2 may need a Retry or a forced pull,
+  // so the queues keep a slot for each of them and for the next one
   assign queues_ready = RETRY_COUNT_W'(rsp_retry_count) + RETRY_COUNT_W'(req_in_flight)
       < RETRY_COUNT_W'(RETRY_QUEUE_DEPTH)
       && FORCED_COUNT_W'(rsp_forced_count) + FORCED_COUNT_W'(write_backs_in_flight)
@@ -223,8 +223,8 @@ module mhn_ingress
     end
   end
 
-  // A request makes its requester active for virtual time, whatever its
-  // outcome. A CreditReturn or an unknown opcode does not, so a requester
+  // a request makes its requester active for virtual time, whatever its
+  // outcome. a CreditReturn or an unknown opcode does not, so a requester
   // whose messages are all dropped holds back no one.
   assign req_request = req_msg.opcode inside {REQ_READ_SHARED, REQ_READ_EXCLUSIVE, REQ_UPGRADE,
                                               REQ_WRITE_BACK, REQ_CLEAN_EVICT}
@@ -279,7 +279,7 @@ module mhn_ingress
       && trk_ing_cam_i2.free_valid;
   assign take_reserved_i2 = request_i2 && !i2_msg_q.credited && !forced_i2
       && admissible_i2 && pool_reserved_free_i2;
-  // A cluster leaves the last shared tracker to the grant of the cycle. The
+  // a cluster leaves the last shared tracker to the grant of the cycle. the
   // i/o port would be granted ahead of any cluster, so it takes it.
   assign shared_open_i2 = request_i2 && !i2_msg_q.credited && !forced_i2
       && admissible_i2 && !pool_reserved_free_i2 && pool_shared_free_i2;
@@ -424,7 +424,7 @@ module mhn_ingress
       .ing_trc_query_rsp_out(ing_trc_query_rsp_out)
   );
 
-  // The i/o credit is registered because the grant is decided late in the cycle.
+  // the i/o credit is registered because the grant is decided late in the cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       io_credit_q <= 1'b0;
@@ -439,8 +439,8 @@ module mhn_ingress
   assign grant_unsent  = {io_credit_q, rsp_grant_unsent};
 
   // REQ tap, registered at the handshake
-  // The record carries the partition register of the handshake cycle, as the
-  // trace's other taps do, rather than the copy that admission uses.
+  // the record carries the partition register of the handshake cycle, as the
+  // trace's other taps do, rather than the copy that admission uses
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_trc_tap_req <= '0;
@@ -466,8 +466,8 @@ module mhn_ingress
     end
   end
 
-  // The record's error flag follows from i2, and the trace puts it into the
-  // record, which is already staged by then.
+  // the record's error flag follows from i2, and the trace puts it into the
+  // record, which is already staged by then
   logic req_error_i2;
 
   assign req_error_i2 = unknown_i2 || credit_error_i2 || duplicate_i2;

@@ -49,7 +49,7 @@ module mhn_ingress_chk
   default clocking @(posedge clk);
   endclocking
 
-  // The checks wait for a first reset, because state before it is random.
+  // the checks wait for a first reset, because state before it is random
   /* verilator lint_off SYNCASYNCNET */
   logic reset_seen;
 
@@ -122,8 +122,8 @@ module mhn_ingress_chk
   c_wb_forced_credited :
   cover property (forced_i2 && i2_msg_q.credited);
 
-  // A writeback sent before its source saw the invalidate looks the same at
-  // the home as the invalidate's answer, so the crossing is the classification.
+  // a writeback sent before its source saw the invalidate looks the same at
+  // the home as the invalidate's answer, so the crossing is the classification
   c_corner_wb_crossing_invalidate :
   cover property (forced_i2);
 
@@ -293,9 +293,9 @@ module mhn_ingress_chk
   cover property (io_turn_q);
 
   // no refusal for want of a tracker while a shared one stays idle
-  // A shared tracker is idle when it is neither held nor earmarked, counting
+  // a shared tracker is idle when it is neither held nor earmarked, counting
   // the grant of this cycle, and the refused requester's partition has room
-  // under its cap as registered for this cycle. A refusal because the
+  // under its cap as registered for this cycle. a refusal because the
   // tracker table has no free entry is left out, as the pool counts cannot
   // show room then unless the table is driven alone, as in the unit tests.
   localparam int unsigned ROOM_W = CAP_W + 2;
@@ -411,7 +411,7 @@ module mhn_ingress_chk
   a_arb_longest_waiter :
   assert property (u_credit_arb.arb_choice.valid && !arb_io_first |-> !arb_older_fault);
 
-  // The wait order is transitive exactly when it has no cycle of three. A
+  // the wait order is transitive exactly when it has no cycle of three. a
   // new wait goes behind every other, and a requester granted with Retries
   // left goes ahead of one refused in the same cycle.
   logic [REQUESTERS-1:0][REQUESTERS-1:0] age_older_q;
@@ -467,8 +467,8 @@ module mhn_ingress_chk
   a_age_update :
   assert property (settled_q |-> !age_update_fault);
 
-  // Shared use never grows past the pool, and a partition takes a shared
-  // tracker only to end the cycle within its registered cap. A cap written
+  // shared use never grows past the pool, and a partition takes a shared
+  // tracker only to end the cycle within its registered cap. a cap written
   // below the use leaves the use above it until trackers are freed.
   logic [USE_W-1:0] pool_shared_next;
   logic [PARTITIONS-1:0][USE_W-1:0] pool_partition_next;
@@ -501,7 +501,7 @@ module mhn_ingress_chk
                      + USE_W'(u_pool.partition_increment[p]));
   end
 
-  // Trackers and credits as the table and the grants show them. A reserved
+  // trackers and credits as the table and the grants show them. a reserved
   // tracker is never lent, and every count returns to zero with them.
   logic [TRACKERS-1:0] pool_busy_q;
   logic [ TOTAL_W-1:0] pool_credits_q;

@@ -32,7 +32,7 @@ module mhn_ingress_credit_arb
   logic req_idle_q;
   logic [QOS_W-1:0] turn_q;
   logic [CLASS_COUNT_W-1:0] turn_grants_q;
-  // Only the pairs i < j are stored, because the order of j and i is the
+  // only the pairs i < j are stored, because the order of j and i is the
   // inverse. older[i][j]: requester i has waited longer than requester j.
   logic [PAIRS-1:0] first_older_q;
   logic [REQUESTERS-1:0][REQUESTERS-1:0] older;
@@ -91,8 +91,8 @@ module mhn_ingress_credit_arb
     end
   end
 
-  // The i/o port is granted ahead of the classes, so that a refused line
-  // request waits only for a tracker. It holds at most IO_DB_LINES of them.
+  // the i/o port is granted ahead of the classes, so that a refused line
+  // request waits only for a tracker. it holds at most IO_DB_LINES of them.
   assign io_first = candidate[IO_REQUESTER];
   assign chosen = io_first ? REQUESTERS'(1) << IO_REQUESTER : oldest & class_member[chosen_class];
   assign arb_choice.valid = |chosen;
@@ -125,8 +125,8 @@ module mhn_ingress_credit_arb
   end
 
   // wait order
-  // A requester granted with retries left and a newly refused one start
-  // their waits in the same cycle, and the granted one counts as older.
+  // a requester granted with retries left and a newly refused one start
+  // their waits in the same cycle, and the granted one counts as older
   always_comb begin
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
       rewait[r] = pool_grant.valid && pool_grant_rewait && pool_grant.requester == REQUESTER_W'(r);

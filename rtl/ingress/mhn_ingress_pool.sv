@@ -106,8 +106,8 @@ module mhn_ingress_pool
   assign requester_partition = cfg_partition;
 
   // availability at the start of the cycle
-  // A shared credit is only granted in the partition of the shared credits
-  // the requester already holds, so one partition per requester is enough.
+  // a shared credit is only granted in the partition of the shared credits
+  // the requester already holds, so one partition per requester is enough
   always_comb begin
     for (int unsigned r = 0; r < REQUESTER_COUNT; r++) begin
       reserved_free[r] = RESERVED_SUM_W'(held_reserved_q[r]) + RESERVED_SUM_W'(credit_reserved_q[r])
@@ -152,8 +152,8 @@ module mhn_ingress_pool
       || (admit_i2.valid && admit_i2.refuse && admit_i2.requester == arb_choice.requester);
 
   // pool recorded at allocation
-  // A tracker taken on a shared credit stays in the credit's partition,
-  // which the requester may have left since the grant.
+  // a tracker taken on a shared credit stays in the credit's partition,
+  // which the requester may have left since the grant
   assign allocate_i2 = admit_i2.valid
       && (admit_i2.take_reserved || admit_i2.take_shared || admit_i2.spend_credit);
   assign allocate_shared_i2 = admit_i2.take_shared || (admit_i2.spend_credit && credit_shared_i2);
@@ -235,8 +235,8 @@ module mhn_ingress_pool
   end
 
   // per-partition and total shared counts
-  // A spent credit hands its count to the tracker, so only a return, a grant,
-  // a shared take and a free move them.
+  // a spent credit hands its count to the tracker, so only a return, a grant,
+  // a shared take and a free move them
   always_comb begin
     logic return_shared;
     logic grant_takes_shared;
@@ -256,8 +256,8 @@ module mhn_ingress_pool
     shared_decrement = CHANGE_W'(return_shared) + CHANGE_W'(free_takes_shared);
   end
 
-  // The free flags for the next cycle are compared from the room left now,
-  // so the late admission and grant only add a small change to it. The room
+  // the free flags for the next cycle are compared from the room left now,
+  // so the late admission and grant only add a small change to it. the room
   // is taken against the cap of the next cycle, so the flags always match
   // the registered caps.
   always_comb begin

@@ -49,8 +49,8 @@ module mhn_ingress_vtime
   logic sys_advance;
   logic [VT_W-1:0] vt_sys_next;
 
-  // The burst allowance plus one is registered, so a lead is tested with one
-  // subtraction after the time it is taken against.
+  // the burst allowance plus one is registered, so a lead is tested with one
+  // subtraction after the time it is taken against
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       threshold_q <= (ALLOWANCE_W + 1)'(ALLOWANCE_RESET) + 1'b1;
@@ -80,8 +80,8 @@ module mhn_ingress_vtime
     end
   end
 
-  // Leads stay well inside half the range of 24 bits, so every difference
-  // below is exact and its sign is the comparison.
+  // leads stay well inside half the range of 24 bits, so every difference
+  // below is exact and its sign is the comparison
   always_comb begin
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
       active[r] = (active_count_q[r] != '0 || pool_unanswered[r] || grant_unsent[r])
@@ -149,8 +149,8 @@ module mhn_ingress_vtime
   assign vt_sys_next  = sys_advance ? min_vt_q : vt_sys_q;
 
   // next time and ahead flag, for an acceptance and for none
-  // Each candidate time is taken against one shared bound, and the step is
-  // added after the subtraction, which is exact modulo 2^24.
+  // each candidate time is taken against one shared bound, and the step is
+  // added after the subtraction, which is exact modulo 2^24
   assign bound = sys_advance ? min_vt_q + VT_W'(threshold_q) : vt_sys_q + VT_W'(threshold_q);
   assign over_sys = vt_sys_q - bound;
   assign over_lag = vt_sys_q - VT_LAG_LIMIT - bound;
@@ -159,7 +159,7 @@ module mhn_ingress_vtime
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
       over_own[r] = vt_q[r] - bound;
 
-      // A requester held by its cap follows vt_sys, so it banks nothing while kept out.
+      // a requester held by its cap follows vt_sys, so it banks nothing while kept out
       if (pool_cap_held[r] && lead_sys[r][VT_W-1]) begin
         vt_idle[r] = vt_sys_q;
         over_idle[r] = over_sys;
@@ -188,8 +188,8 @@ module mhn_ingress_vtime
         vt_q[r] <= accepted_here[r] ? vt_accepted[r] : vt_idle[r];
         ahead_q[r] <= accepted_here[r] ? ahead_accepted[r] : ahead_idle[r];
       end
-      // The i/o port is paced by its data buffer lines, not by virtual time,
-      // so it is never ahead and its time only follows vt_sys.
+      // the i/o port is paced by its data buffer lines, not by virtual time,
+      // so it is never ahead and its time only follows vt_sys
       vt_q[IO_REQUESTER] <= vt_sys_q;
       ahead_q[IO_REQUESTER] <= 1'b0;
       if (sys_advance) begin

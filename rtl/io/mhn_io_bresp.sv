@@ -88,8 +88,8 @@ module mhn_io_bresp
   assign predecessor_open = predecessor_found && !slot_complete_q[predecessor] &&
       !(burst_done && done_slot == predecessor);
 
-  // A burst is queued for B once every line has its memory B and the
-  // previous burst of its id is queued, because memory B returns out of order.
+  // a burst is queued for B once every line has its memory B and the
+  // previous burst of its id is queued, because memory B returns out of order
   logic [IO_BURSTS-1:0] b_eligible;
   logic queue_push;
   logic [IO_BURST_W-1:0] queue_push_slot;
@@ -138,7 +138,7 @@ module mhn_io_bresp
       .count(queue_count)
   );
 
-  // The credit record takes the tap first. A B response also waits out a
+  // the credit record takes the tap first. a B response also waits out a
   // refusal, whose record on the other tap must follow it in the buffer.
   assign b_load = queue_out_valid && (!s_axi_bvalid || s_axi_bready) && !ing_io_credit && !refusal;
 

@@ -83,9 +83,8 @@ module mhn_io_chk
   assign done_entry   = trk_io_done.io_tag[IO_ENTRY_W-1:0];
   assign held_entries = ($bits(held_entries))'($countones(entry_valid_q));
 
-  // The checks are disabled while rst_n is low, and until reset has been
-  // seen at a clock edge, because state before the first reset is random.
-  // The flops see the same net as an asynchronous reset, which is intended.
+  // the checks wait for a first reset, because state before it is random.
+  // the unit's flops see rst_n as an asynchronous reset, which is intended.
   /* verilator lint_off SYNCASYNCNET */
   logic reset_seen;
 

@@ -39,8 +39,8 @@ module mhn_io_rdata
     output trace_tap_t data_tap
 );
 
-  // Lines read and not yet sent are bounded by the stream queue, because
-  // read data cannot be stalled.
+  // lines read and not yet sent are bounded by the stream queue, because
+  // read data cannot be stalled
   localparam int unsigned SLOTS = 3;
   localparam int unsigned SLOT_COUNT_W = $clog2(SLOTS + 1);
 

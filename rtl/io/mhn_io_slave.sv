@@ -419,7 +419,7 @@ module mhn_io_slave
     end
   end
 
-  // line request register. After a refusal nothing new is offered until
+  // line request register. after a refusal nothing new is offered until
   // every refused line has been re-sent with its credit.
   logic present_valid_q;
   io_req_t present_q;
@@ -543,7 +543,7 @@ module mhn_io_slave
   end
 
   // commits: a done for a write line, or an empty line whose turn came.
-  // An empty line waits for a cycle free of other commits, releases and
+  // an empty line waits for a cycle free of other commits, releases and
   // memory B, and counts as both committed and written.
   logic done_write;
   logic [IO_ENTRY_W-1:0] done_entry;
@@ -606,7 +606,7 @@ module mhn_io_slave
   assign io_db_release.valid = read_returned || empty_commit;
   assign io_db_release.line  = read_returned ? read_returned_db_line : entry_db_line_q[empty_entry];
 
-  // entry control state. A write line keeps its entry until it has both
+  // entry control state. a write line keeps its entry until it has both
   // committed and had its memory B, which come in either order.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

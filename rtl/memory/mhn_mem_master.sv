@@ -189,7 +189,7 @@ module mhn_mem_master
   end
 
   // youngest write to a line, the one a newer access must wait for
-  // A write whose B arrives in this cycle is already done.
+  // a write whose B arrives in this cycle is already done
   always_comb begin
     write_tail_found = 1'b0;
     write_tail = '0;
@@ -404,7 +404,7 @@ module mhn_mem_master
   // b is taken in every cycle out of reset
   assign m_axi_bready  = rst_n;
   // B is registered before the per-id tables, because the fanout of bvalid
-  // into them does not meet the clock at full size. A write therefore
+  // into them does not meet the clock at full size. a write therefore
   // completes in the cycle after its B.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -421,8 +421,8 @@ module mhn_mem_master
     end
   end
 
-  // A response whose id has nothing outstanding, left over from before a
-  // reset, is dropped.
+  // a response whose id has nothing outstanding, left over from before a
+  // reset, is dropped
   assign b_fire  = b_valid_q && write_busy_q[b_id_q];
   assign b_line  = write_context_q[b_id_q].line_addr;
   assign b_hid   = write_context_q[b_id_q].hid;
@@ -437,7 +437,7 @@ module mhn_mem_master
   end
 
   // r waits in reset and while the fill queue or the error log is full.
-  // The beat is registered while its context is read from the ram, so the
+  // the beat is registered while its context is read from the ram, so the
   // fill queue keeps a place for it.
   assign m_axi_rready = rst_n && ras_room &&
       ((32'(fill_count) + 32'(r1_valid_q)) < FILL_QUEUE_DEPTH);
@@ -528,8 +528,8 @@ module mhn_mem_master
     end
   end
 
-  // A partial write whose strobes cover the line counts as a full one, so it
-  // can take the line out of the poison table.
+  // a partial write whose strobes cover the line counts as a full one, so it
+  // can take the line out of the poison table
   always_ff @(posedge clk) begin
     if (write_accept) begin
       write_context_q[write_id] <= write_context;
@@ -542,7 +542,7 @@ module mhn_mem_master
 
   // memory errors, one event out per cycle
   // R is held back while the log queue could not take both an R and a B
-  // event, because B is never held. The R event comes a cycle after its
+  // event, because B is never held. the R event comes a cycle after its
   // beat, which a queue of four still holds.
   always_comb begin
     read_ras = '0;
@@ -589,7 +589,7 @@ module mhn_mem_master
 
   assign mem_reg_ras = ras_q;
 
-  // taps, one cycle after the handshake. The r record is built from the
+  // taps, one cycle after the handshake. the r record is built from the
   // registered beat and the context that the ram returns in that cycle.
   always_comb begin
     tap_r = '0;

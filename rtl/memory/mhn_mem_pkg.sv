@@ -2,8 +2,8 @@ package mhn_mem_pkg;
 
   import mhn_pkg::*;
 
-  // Reads queue in order behind each ID, deep enough for every tracker to wait
-  // on a fill at once. Two per ID is the floor, which avoids a zero-width slot
+  // reads queue in order behind each ID, deep enough for every tracker to wait
+  // on a fill at once. two per ID is the floor, which avoids a zero-width slot
   // pointer in the reduced build.
   localparam int unsigned READS_PER_ID = (TRACKERS / MEM_IDS > 2) ? TRACKERS / MEM_IDS : 2;
   localparam int unsigned READ_SLOT_W = $clog2(READS_PER_ID);
@@ -35,7 +35,7 @@ package mhn_mem_pkg;
   // memory error info: response, and the channel in bit 4
   localparam int unsigned RAS_CHANNEL_BIT = 4;
 
-  // what a read remembers until its R. A direct read keeps only the fields
+  // what a read remembers until its R. a direct read keeps only the fields
   // of its dat out command that the hid and the line do not give.
   typedef struct packed {
     logic [LINE_ADDR_W-1:0] line_addr;

@@ -81,7 +81,7 @@ module mhn_mem_read_contexts
     end
   end
 
-  // The contexts sit in a ram. The head of an id is never the slot written
+  // the contexts sit in a ram. the head of an id is never the slot written
   // in the same cycle, because an id with a response is not empty and one
   // that takes a read is not full.
   mhn_ram_1r1w #(

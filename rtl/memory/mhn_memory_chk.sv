@@ -64,9 +64,8 @@ module mhn_memory_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // The first clock edge can come before reset with every flop at a random
-  // initial value, so the checks start once an edge has seen reset low.
-  // Checker code may start from an initial value.
+  // the checks wait for a clock edge with reset low, because state before it
+  // is random. an initial value is fine in a checker.
   /* verilator lint_off PROCASSINIT */
   logic armed_q = 1'b0;
   /* verilator lint_on PROCASSINIT */

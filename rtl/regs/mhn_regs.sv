@@ -393,8 +393,8 @@ module mhn_regs
   end
 
   // ras events sorted into the log parts
-  // Filter events carry the set in the low line address bits and the way and
-  // syndrome in info. Protocol and configuration events carry the low bits
+  // filter events carry the set in the low line address bits and the way and
+  // syndrome in info. protocol and configuration events carry the low bits
   // of PROTO_INFO and CFG_INFO in info.
   always_comb begin
     sf_ce_event = '0;

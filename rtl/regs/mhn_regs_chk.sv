@@ -36,7 +36,7 @@ module mhn_regs_chk
   default clocking @(posedge clk);
   endclocking
 
-  // The checks wait for a first reset, because state before it is random.
+  // the checks wait for a first reset, because state before it is random
   /* verilator lint_off SYNCASYNCNET */
   logic reset_seen;
 

@@ -79,8 +79,8 @@ module mhn_snoop
   trace_tap_t tap_snp_q;
 
   // request arbitration, one snoop per cycle
-  // A request is taken only when the queue has room for it and for the two
-  // snoops still in the search, because S2 never stalls.
+  // a request is taken only when the queue has room for it and for the two
+  // snoops still in the search, because S2 never stalls
   assign source_request = {bi_snp_req_valid, trk_snp_req_valid};
   assign queue_claimed = (QUEUE_COUNT_W + 1)'(queue_count) + (QUEUE_COUNT_W + 1)'(s1_valid_q) +
       (QUEUE_COUNT_W + 1)'(s2_valid_q);
@@ -189,8 +189,8 @@ module mhn_snoop
   );
 
   // snp tap, one cycle after the handshake
-  // The record carries the lowest target as its destination and the whole
-  // target vector in the hash field, which the trace expands per target.
+  // the record carries the lowest target as its destination and the whole
+  // target vector in the hash field, which the trace expands per target
   assign snp_fire = snp_valid && snp_ready;
 
   always_comb begin
@@ -228,7 +228,7 @@ module mhn_snoop
   assign snp_trc_tap_snp = tap_snp_q;
 
   // rsp in, never back-pressured out of reset
-  // The lane registers are held in reset, so the lanes need no qualification.
+  // the lane registers are held in reset, so the lanes need no qualification
   assign rsp_in_ready = rst_n;
 
   mhn_snoop_acks u_acks (

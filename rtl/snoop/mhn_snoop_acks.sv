@@ -92,8 +92,8 @@ module mhn_snoop_acks
   end
 
   // lane checks against the table at the start of the cycle
-  // Lane 1 is handled as if lane 0 came first, so a second answer for the
-  // same bit in one beat finds it already cleared.
+  // lane 1 is handled as if lane 0 came first, so a second answer for the
+  // same bit in one beat finds it already cleared
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       lane_index[lane] = ack_index(lane_hid_q[lane]);
@@ -175,8 +175,8 @@ module mhn_snoop_acks
       end
       entry_next.pending = base.pending & ~clear;
 
-      // The home copy of forwarded data may overtake its FwdAck, so a FwdAck
-      // expects data only if none has arrived for this snoop.
+      // the home copy of forwarded data may overtake its FwdAck, so a FwdAck
+      // expects data only if none has arrived for this snoop
       data_set = (trk_snp_expect_data.valid && expect_index.known &&
                   (expect_index.index == INDEX)) ||
           (forced_hit && base.owner_valid) ||

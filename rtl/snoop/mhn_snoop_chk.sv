@@ -42,7 +42,7 @@ module mhn_snoop_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // The checks wait for a first reset, because state before it is random.
+  // the checks wait for a first reset, because state before it is random
   /* verilator lint_off SYNCASYNCNET */
   logic reset_seen;
 
@@ -61,8 +61,8 @@ module mhn_snoop_chk
   ack_index_t commit_index;
   ack_index_t forced_index;
 
-  // The table is seen through the ack collector's own ports, so that every
-  // property on it samples signals of one scope.
+  // the table is seen through the ack collector's own ports, so that every
+  // property on it samples signals of one scope
   assign accept_index = ack_index(acks_accept_hid);
   assign commit_index = ack_index(acks_commit.hid);
   assign forced_index = ack_index(acks_forced.hid);

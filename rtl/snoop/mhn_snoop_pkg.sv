@@ -27,8 +27,8 @@ package mhn_snoop_pkg;
     ACK_FWD_HOME      = 2'd3
   } ack_kind_e;
 
-  // The owner itself is not kept, because an owner is the only target of
-  // its snoop, so any pending bit of an owner-valid snoop is the owner's.
+  // the owner itself is not kept, because an owner is the only target of
+  // its snoop, so any pending bit of an owner-valid snoop is the owner's
   typedef struct packed {
     logic [CLUSTERS-1:0] pending;
     logic                in_flight;

@@ -38,7 +38,7 @@ module mhn_slice_reset_chk
   localparam int unsigned INIT_CYCLES = SF_SETS / SF_INIT_ROWS_PER_CYCLE;
   localparam int unsigned INIT_COUNT_W = $clog2(INIT_CYCLES + 2);
 
-  // The checks wait for a first reset, because state before it is random.
+  // the checks wait for a first reset, because state before it is random
   /* verilator lint_off SYNCASYNCNET */
   logic reset_seen;
 

@@ -535,7 +535,7 @@ module mhn_tracker_table
     end
   end
 
-  // A CompAck for a tracker that waits for none is a protocol error. Each
+  // a CompAck for a tracker that waits for none is a protocol error. each
   // lane has its own event, so both are counted in the cycle they arrive.
   localparam int unsigned PROTO_INFO_BITS = 24;
 

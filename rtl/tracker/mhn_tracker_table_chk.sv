@@ -73,10 +73,9 @@ module mhn_tracker_table_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // The first clock edge can come before the synchronized reset reaches the
-  // unit, with every flop at its random initial value, so the checks start
-  // only after an edge has seen reset low. Checker code may start from an
-  // initial value.
+  // the checks wait for a clock edge with reset low, because the synchronized
+  // reset can reach the unit after the first edge. an initial value is fine
+  // in a checker.
   /* verilator lint_off PROCASSINIT */
   logic armed_q = 1'b0;
   /* verilator lint_on PROCASSINIT */
@@ -373,8 +372,7 @@ module mhn_tracker_table_chk
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The checks are disabled while rst_n is low. The flops see the same net
-  // as an asynchronous reset, which is intended.
+  // the unit's flops see rst_n as an asynchronous reset, which is intended
   /* verilator lint_off SYNCASYNCNET */
 
   // handshakes

@@ -86,8 +86,8 @@ module mhn_trk_actions
     return hits;
   endfunction
 
-  // Each arbiter that sends a line address reads it from its own copy of the
-  // request fields, written at allocation. The copies are macros, because a
+  // each arbiter that sends a line address reads it from its own copy of the
+  // request fields, written at allocation. the copies are macros, because a
   // 42-bit mux over every tracker per arbiter costs far more than a RAM read
   // in the load stage, and the fields that a command takes from the request
   // fill the rest of the macro word.
@@ -133,8 +133,8 @@ module mhn_trk_actions
     );
   end
 
-  // The snoop targets and the E owner are kept from the lookup result in a
-  // RAM that the snoop arbiter reads with its request copy.
+  // the snoop targets and the E owner are kept from the lookup result in a
+  // RAM that the snoop arbiter reads with its request copy
   typedef struct packed {
     logic [CLUSTERS-1:0]  targets;
     logic [CLUSTER_W-1:0] owner;
@@ -188,8 +188,8 @@ module mhn_trk_actions
     logic                error;
   } io_payload_t;
 
-  // Only what differs between trackers and is not in the request copies goes
-  // through the payload muxes. The home id is the winner's index, and the
+  // only what differs between trackers and is not in the request copies goes
+  // through the payload muxes. the home id is the winner's index, and the
   // data command of a direct read is rebuilt from the read payload.
   typedef struct packed {
     snp_op_e opcode;
@@ -573,9 +573,9 @@ module mhn_trk_actions
   assign read_sent  = index_decode(read_out_valid && mem_trk_rd_ready, read_out_index);
   assign data_sent  = index_decode(data_out_valid && data_out_ready, data_out_index);
 
-  // A response counts as sent when it leaves RSP out, not when ingress takes
+  // a response counts as sent when it leaves RSP out, not when ingress takes
   // it, because a Comp or Nack that retires its tracker early lets the next
-  // transaction on the line overtake it. Ingress keeps the order of the
+  // transaction on the line overtake it. ingress keeps the order of the
   // tracker's messages, so their indices wait here in the same order.
   logic rsp_left_valid;
   logic [TRACKER_W-1:0] rsp_left_index;

@@ -85,8 +85,8 @@ module mhn_trk_atomic
   assign trk_alu_req_valid = alu_out_valid;
   assign alu_out_ready = alu_trk_req_ready;
 
-  // Every atomic picked for the alu holds a result slot until its
-  // AtomicData command leaves, because alu_trk_done has no back-pressure.
+  // every atomic picked for the alu holds a result slot until its
+  // AtomicData command leaves, because alu_trk_done has no back-pressure
   logic [AMO_COUNT_W-1:0] tokens_q;
   logic result_push;
   logic result_ready;

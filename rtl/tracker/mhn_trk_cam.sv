@@ -113,9 +113,9 @@ module mhn_trk_cam
   assign alloc_duplicate = alloc_same_search && (alloc_opcode != REQ_WRITE_BACK) &&
       (alloc_requester == search_requester);
 
-  // The i2 result is registered from the chain flags as they will be after
+  // the i2 result is registered from the chain flags as they will be after
   // this cycle's removal, insertion and allocation, so the request in i2
-  // sees the tail of its line as it stands in that cycle. Both outcomes of
+  // sees the tail of its line as it stands in that cycle. both outcomes of
   // the allocation are prepared and alloc_valid, which comes late from the
   // admission decision, only selects between them.
   logic [ENTRIES-1:0] head_i1;
@@ -183,7 +183,7 @@ module mhn_trk_cam
       };
 
   // slot search, shared with the snapshot and rule 5 searches
-  // A slot create takes the port first and a snapshot next. The rule 5
+  // a slot create takes the port first and a snapshot next. the rule 5
   // search takes a free cycle and otherwise holds the snoop unit for a cycle,
   // so the snapshot and the slot insertion keep their timing.
   logic snap_pending_q;

@@ -518,9 +518,9 @@ module mhn_trk_entry
     view.granted = granted_q || owner_delivered;
     view.compack_pending = compack_expected;
     view.compack_expected = compack_expected;
-    // A cluster may send a new request for the line once it has its answer,
+    // a cluster may send a new request for the line once it has its answer,
     // which can be on its way as soon as the grant, the response or the
-    // forward to it has left, so only requests unanswered until then count.
+    // forward to it has left, so only requests unanswered until then count
     view.unanswered = valid_q && (opcode_q != REQ_WRITE_BACK) && !granted_q && !rsp_sent_q &&
         !(snoop_sent_q && forward && !fwd_home_q);
 

@@ -145,8 +145,8 @@ module mhn_trk_lookup_arb
     end
   end
 
-  // The request is read from a copy of the tracker requests, written at
-  // allocation, in place of a mux over every tracker.
+  // the request is read from a copy of the tracker requests, written at
+  // allocation, in place of a mux over every tracker
   typedef struct packed {
     logic [LINE_ADDR_W-1:0] line_addr;
     logic [REQUESTER_W-1:0] requester;

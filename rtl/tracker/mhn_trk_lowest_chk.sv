@@ -9,7 +9,7 @@ module mhn_trk_lowest_chk #(
     input logic [N-1:0] grant
 );
 
-  // The checks wait for a first reset, because state before it is random.
+  // the checks wait for a first reset, because state before it is random
   /* verilator lint_off SYNCASYNCNET */
   logic reset_seen;
 

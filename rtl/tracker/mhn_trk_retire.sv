@@ -29,9 +29,9 @@ module mhn_trk_retire
   logic [TRACKER_W-1:0] retire_index_q;
   slot_event_t done_q;
 
-  // A slot removal takes the cycle after its done pulse, and a slot
+  // a slot removal takes the cycle after its done pulse, and a slot
   // insertion the cycle after its create pulse, so no tracker is picked in
-  // either pulse cycle. A tracker never leaves its chain in the cycle in
+  // either pulse cycle. a tracker never leaves its chain in the cycle in
   // which a slot is linked behind it.
   assign pick_allowed = !slot_done.valid && !slot_create_valid;
   assign retire_pick  = grant & {TRACKERS{pick_allowed}};

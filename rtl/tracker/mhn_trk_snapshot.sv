@@ -39,8 +39,8 @@ module mhn_trk_snapshot
     return result;
   endfunction
 
-  // The two lowest matching home ids are passed on per cycle, as they stand
-  // in that cycle, and done marks the last pair.
+  // the two lowest matching home ids are passed on per cycle, as they stand
+  // in that cycle, and done marks the last pair
   logic walking_q;
   logic [ENTRIES-1:0] remaining_q;
   logic [ENTRIES-1:0] first;
