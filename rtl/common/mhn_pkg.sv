@@ -620,8 +620,8 @@ package mhn_pkg;
 
   // entries of a snapshot search, two per cycle, with done on the last pair
   typedef struct packed {
-    logic                  done;
-    snap_entry_t [1:0]     entries;
+    logic              done;
+    snap_entry_t [1:0] entries;
   } snap_stream_t;
 
   typedef struct packed {

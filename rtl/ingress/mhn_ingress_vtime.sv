@@ -145,8 +145,8 @@ module mhn_ingress_vtime
 
   // vt_sys follows the minimum registered in the cycle before, never back
   assign min_lead_sys = min_vt_q - vt_sys_q;
-  assign sys_advance  = min_valid_q && !min_lead_sys[VT_W-1];
-  assign vt_sys_next  = sys_advance ? min_vt_q : vt_sys_q;
+  assign sys_advance = min_valid_q && !min_lead_sys[VT_W-1];
+  assign vt_sys_next = sys_advance ? min_vt_q : vt_sys_q;
 
   // next time and ahead flag, for an acceptance and for none
   // each candidate time is taken against one shared bound, and the step is
@@ -161,13 +161,13 @@ module mhn_ingress_vtime
 
       // a requester held by its cap follows vt_sys, so it banks nothing while kept out
       if (pool_cap_held[r] && lead_sys[r][VT_W-1]) begin
-        vt_idle[r] = vt_sys_q;
+        vt_idle[r]   = vt_sys_q;
         over_idle[r] = over_sys;
       end else if (lagging[r]) begin
-        vt_idle[r] = vt_sys_q - VT_LAG_LIMIT;
+        vt_idle[r]   = vt_sys_q - VT_LAG_LIMIT;
         over_idle[r] = over_lag;
       end else begin
-        vt_idle[r] = vt_q[r];
+        vt_idle[r]   = vt_q[r];
         over_idle[r] = over_own[r];
       end
       vt_accepted[r] = (lead_sys[r][VT_W-1] ? vt_sys_q : vt_q[r]) + VT_W'(step[r]);

@@ -20,13 +20,13 @@ module mhn_mem_write_path
     /* verilator lint_on UNUSEDSIGNAL */
 
     // id of the returning data and what it remembers
-    output logic [   MEM_ID_W-1:0] return_id,
-    input  logic [LINE_ADDR_W-1:0] return_line,
-    input  logic [      TXN_W-1:0] return_hid,
-    input  logic [  DB_LINE_W-1:0] return_db_line,
-    input  logic                   return_partial,
-    input  logic                   return_release,
-    input  trace_note_t            return_note,
+    output logic        [   MEM_ID_W-1:0] return_id,
+    input  logic        [LINE_ADDR_W-1:0] return_line,
+    input  logic        [      TXN_W-1:0] return_hid,
+    input  logic        [  DB_LINE_W-1:0] return_db_line,
+    input  logic                          return_partial,
+    input  logic                          return_release,
+    input  trace_note_t                   return_note,
 
     // hand-off
     output hid_event_t  mem_wr_handed,
