@@ -689,8 +689,8 @@ package mhn_pkg;
 
   localparam int unsigned RAS_INFO_W = 24;
 
-  // info layout depends on kind: set, way and syndrome; line and response;
-  // source, opcode and error code; or the configuration error and its index
+  // info by kind: set, way and syndrome, or line and response, or source,
+  // opcode and error code, or the configuration error and its index
   typedef struct packed {
     logic                   valid;
     ras_kind_e              kind;

@@ -37,7 +37,7 @@ module mhn_rr_arbiter #(
       (request & ~(plain_seen << 1));
   assign grant_valid = plain_seen[N-1];
 
-  // the grant is one-hot, so each index bit is an OR of grant bits
+  // grant index
   always_comb begin
     grant_index = '0;
     for (int unsigned b = 0; b < INDEX_W; b++) begin

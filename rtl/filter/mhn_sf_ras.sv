@@ -79,7 +79,8 @@ module mhn_sf_ras
     end
   end
 
-  // set in the low line address bits; info holds the way and the syndrome
+  // the set goes in the low line address bits, and info holds the way and the
+  // syndrome
   always_comb begin
     ras_next = '0;
     ras_next.valid = (pending != '0);

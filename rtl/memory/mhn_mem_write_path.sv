@@ -118,7 +118,7 @@ module mhn_mem_write_path
       .count    (tag_count)
   );
 
-  // data inside the master: the write is handed
+  // returned data and its write
   assign return_strb = return_partial ? db_mem_rd_data.mask : '1;
 
   always_comb begin

@@ -68,7 +68,7 @@ package mhn_trk_pkg;
     logic                     io_error;
   } entry_view_t;
 
-  // one-hot to index, one or-reduction per index bit
+  // one-hot to index
   function automatic logic [TRACKER_W-1:0] tracker_index(input logic [TRACKERS-1:0] onehot);
     logic [TRACKER_W-1:0] index;
     index = '0;
