@@ -468,7 +468,7 @@ package mhn_pkg;
     dat_out_cmd_t           direct_cmd;
   } mem_read_req_t;
 
-  // the i/o fields lead, so the older fields keep their bit positions
+  // write request
   typedef struct packed {
     logic                   io_write;
     logic [IO_TAG_W-1:0]    io_tag;
@@ -620,8 +620,8 @@ package mhn_pkg;
 
   // entries of a snapshot search, two per cycle, with done on the last pair
   typedef struct packed {
-    logic                  done;
-    snap_entry_t [1:0]     entries;
+    logic              done;
+    snap_entry_t [1:0] entries;
   } snap_stream_t;
 
   typedef struct packed {
@@ -689,8 +689,8 @@ package mhn_pkg;
 
   localparam int unsigned RAS_INFO_W = 24;
 
-  // info layout depends on kind: set, way and syndrome; line and response;
-  // source, opcode and error code; or the configuration error and its index
+  // info by kind: set, way and syndrome, or line and response, or source,
+  // opcode and error code, or the configuration error and its index
   typedef struct packed {
     logic                   valid;
     ras_kind_e              kind;

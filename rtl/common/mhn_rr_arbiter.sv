@@ -17,8 +17,8 @@ module mhn_rr_arbiter #(
   logic [N-1:0] plain_seen;
   logic masked_any;
 
-  // Each request looks for an earlier one through a prefix OR, which is
-  // log2(N) gates deep where an increment ripples through every bit.
+  // each request looks for an earlier one through a prefix OR, which is
+  // log2(N) gates deep where an increment ripples through every bit
   function automatic logic [N-1:0] prefix_or(input logic [N-1:0] vector);
     logic [N-1:0] result;
     result = vector;
@@ -37,7 +37,7 @@ module mhn_rr_arbiter #(
       (request & ~(plain_seen << 1));
   assign grant_valid = plain_seen[N-1];
 
-  // the grant is one-hot, so each index bit is an OR of grant bits
+  // grant index
   always_comb begin
     grant_index = '0;
     for (int unsigned b = 0; b < INDEX_W; b++) begin

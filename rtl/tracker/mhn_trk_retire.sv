@@ -30,11 +30,11 @@ module mhn_trk_retire
   logic create_q;
   slot_event_t done_q;
 
-  // A slot removal takes the cycle after its done pulse, and a slot
+  // a slot removal takes the cycle after its done pulse, and a slot
   // insertion the cycle after its create pulse, so no tracker is picked in
-  // either pulse cycle. No tracker is picked in the insertion cycle either,
-  // because a slot placed ahead of a pulled WriteBack at the head only
-  // clears the WriteBack's head flag at the end of that cycle.
+  // either pulse cycle. Nor in the insertion cycle, because a slot placed
+  // ahead of a pulled WriteBack at the head clears the WriteBack's head flag
+  // only at the end of that cycle.
   assign pick_allowed = !slot_done.valid && !slot_create_valid && !create_q;
   assign retire_pick  = grant & {TRACKERS{pick_allowed}};
 
