@@ -61,13 +61,11 @@ module mhn_data_buffer
     output logic db_io_wr_ready,
 
     // trace and ras
-    output trace_tap_t db_trc_tap_dat_in,
-    output trace_tap_t db_trc_tap_dat_out,
+    output trace_tap_t   db_trc_tap_dat_in,
+    output trace_tap_t   db_trc_tap_dat_out,
     output trace_query_t db_trc_query_dat_out,
-    output ras_event_t db_reg_ras
+    output ras_event_t   db_reg_ras
 );
-
-  localparam int unsigned CLIENT_INDEX_W = $clog2(READ_CLIENTS);
 
   // line state
   db_alloc_req_t [ALLOC_PORTS-1:0] alloc_req;
@@ -113,19 +111,11 @@ module mhn_data_buffer
   db_release_t dat_out_release;
 
   // read port
-  logic [READ_CLIENTS-1:0] client_valid;
-  logic [READ_CLIENTS-1:0][DB_LINE_W-1:0] client_line;
-  logic [READ_CLIENTS-1:0] client_request;
-  logic [READ_CLIENTS-1:0] client_grant;
-  logic [CLIENT_INDEX_W-1:0] client_grant_index;
-  logic client_grant_valid;
+  logic dat_out_read_grant;
   logic client_read;
-  logic ram_read;
   logic [DB_LINE_W-1:0] ram_read_line;
   logic [DATA_W-1:0] ram_read_data;
-  logic [READ_CLIENTS-1:0] read_return_q;
-  logic [MASK_W-1:0] read_mask_q;
-  logic read_error_q;
+  logic read_error;
 
   // dat in is never back-pressured out of reset
   assign dat_in_ready = rst_n;
@@ -220,117 +210,63 @@ module mhn_data_buffer
       .db_reg_ras       (db_reg_ras)
   );
 
-  // read port: the merge read first, then the clients in turn
-  // A client read of a line that w1 or w2 is about to write waits, so it
-  // never sees the ram's old word.
-  always_comb begin
-    client_valid[READ_DAT_OUT] = dat_out_read_request;
-    client_line[READ_DAT_OUT] = dat_out_read_line;
-    client_valid[READ_MEMORY] = mem_db_rd.valid;
-    client_line[READ_MEMORY] = mem_db_rd.line;
-    client_valid[READ_ALU] = alu_db_rd.valid;
-    client_line[READ_ALU] = alu_db_rd.line;
-    client_valid[READ_IO] = io_db_rd.valid;
-    client_line[READ_IO] = io_db_rd.line;
-    for (int client = 0; client < READ_CLIENTS; client++) begin
-      client_request[client] = client_valid[client] && !merge_read &&
-          !(w1_valid && (w1_line == client_line[client])) &&
-          !(w2_valid && (w2_line == client_line[client]));
-    end
-  end
-
-  mhn_rr_arbiter #(
-      .N(READ_CLIENTS)
-  ) u_read_arbiter (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (client_request),
-      .advance    (client_read),
-      .grant      (client_grant),
-      .grant_index(client_grant_index),
-      .grant_valid(client_grant_valid)
+  // read port
+  mhn_db_read u_read (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .dat_out_read_request(dat_out_read_request),
+      .dat_out_read_line   (dat_out_read_line),
+      .dat_out_read_grant  (dat_out_read_grant),
+      .mem_db_rd           (mem_db_rd),
+      .db_mem_rd_ready     (db_mem_rd_ready),
+      .db_mem_rd_data      (db_mem_rd_data),
+      .alu_db_rd           (alu_db_rd),
+      .db_alu_rd_ready     (db_alu_rd_ready),
+      .db_alu_rd_data      (db_alu_rd_data),
+      .io_db_rd            (io_db_rd),
+      .db_io_rd_ready      (db_io_rd_ready),
+      .db_io_rd_data       (db_io_rd_data),
+      .merge_read          (merge_read),
+      .merge_read_line     (merge_read_line),
+      .w1_valid            (w1_valid),
+      .w1_line             (w1_line),
+      .w2_valid            (w2_valid),
+      .w2_line             (w2_line),
+      .ram_write           (ram_write),
+      .ram_write_line      (ram_write_line),
+      .ram_write_data      (ram_write_data),
+      .line_mask           (line_mask),
+      .line_error          (line_error),
+      .client_read         (client_read),
+      .ram_read_line       (ram_read_line),
+      .ram_read_data       (ram_read_data),
+      .read_error          (read_error)
   );
-
-  assign client_read = client_grant_valid;
-  assign ram_read = merge_read || client_read;
-  assign ram_read_line = merge_read ? merge_read_line : client_line[client_grant_index];
-  assign db_mem_rd_ready = client_grant[READ_MEMORY];
-  assign db_alu_rd_ready = client_grant[READ_ALU];
-  assign db_io_rd_ready = client_grant[READ_IO];
-
-  mhn_ram_1r1w #(
-      .WIDTH(DATA_W),
-      .DEPTH(DB_LINES)
-  ) u_ram (
-      .clk         (clk),
-      .read_enable (ram_read),
-      .read_addr   (ram_read_line),
-      .read_data   (ram_read_data),
-      .write_enable(ram_write),
-      .write_addr  (ram_write_line),
-      .write_data  (ram_write_data)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_return_q <= '0;
-    end else begin
-      read_return_q <= client_grant;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (client_read) begin
-      read_mask_q  <= line_mask[ram_read_line];
-      read_error_q <= line_error[ram_read_line];
-    end
-  end
-
-  always_comb begin
-    db_mem_rd_data = '{
-        valid: read_return_q[READ_MEMORY],
-        data: ram_read_data,
-        mask: read_mask_q,
-        error: read_error_q
-    };
-    db_alu_rd_data = '{
-        valid: read_return_q[READ_ALU],
-        data: ram_read_data,
-        mask: read_mask_q,
-        error: read_error_q
-    };
-    db_io_rd_data = '{
-        valid: read_return_q[READ_IO],
-        data: ram_read_data,
-        mask: read_mask_q,
-        error: read_error_q
-    };
-  end
 
   // dat out
   mhn_db_dat_out u_dat_out (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .trk_db_datout_valid(trk_db_datout_valid),
-      .trk_db_datout      (trk_db_datout),
-      .db_trk_datout_ready(db_trk_datout_ready),
-      .db_trk_sent        (db_trk_sent),
-      .direct_push        (direct_push),
-      .direct_cmd         (direct_cmd),
-      .direct_count       (direct_count),
-      .bypass_valid       (bypass_valid),
-      .bypass_entry       (bypass_entry),
-      .dat_out_idle       (dat_out_idle),
-      .read_request       (dat_out_read_request),
-      .read_line          (dat_out_read_line),
-      .read_grant         (client_grant[READ_DAT_OUT]),
-      .ram_read_data      (ram_read_data),
-      .read_error         (read_error_q),
-      .dat_out_valid      (dat_out_valid),
-      .dat_out_ready      (dat_out_ready),
-      .dat_out_msg        (dat_out_msg),
-      .release_line       (dat_out_release),
-      .db_trc_tap_dat_out (db_trc_tap_dat_out),
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .trk_db_datout_valid (trk_db_datout_valid),
+      .trk_db_datout       (trk_db_datout),
+      .db_trk_datout_ready (db_trk_datout_ready),
+      .db_trk_sent         (db_trk_sent),
+      .direct_push         (direct_push),
+      .direct_cmd          (direct_cmd),
+      .direct_count        (direct_count),
+      .bypass_valid        (bypass_valid),
+      .bypass_entry        (bypass_entry),
+      .dat_out_idle        (dat_out_idle),
+      .read_request        (dat_out_read_request),
+      .read_line           (dat_out_read_line),
+      .read_grant          (dat_out_read_grant),
+      .ram_read_data       (ram_read_data),
+      .read_error          (read_error),
+      .dat_out_valid       (dat_out_valid),
+      .dat_out_ready       (dat_out_ready),
+      .dat_out_msg         (dat_out_msg),
+      .release_line        (dat_out_release),
+      .db_trc_tap_dat_out  (db_trc_tap_dat_out),
       .db_trc_query_dat_out(db_trc_query_dat_out)
   );
 
