@@ -42,6 +42,18 @@ module mhn_trace
     end
   end
 
+  // The partition registers are delayed like the taps, so a record carries
+  // the value of its handshake cycle.
+  logic [REQUESTERS-1:0][PARTITION_W-1:0] partitions_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      partitions_q <= '0;
+    end else begin
+      partitions_q <= reg_trc_partitions;
+    end
+  end
+
   // registers
   trace_config_t config_q;
   logic start;
@@ -155,7 +167,7 @@ module mhn_trace
       .ing_trc_req_error(ing_trc_req_error),
       .query_lines(query_lines),
       .infos(infos),
-      .partitions(reg_trc_partitions),
+      .partitions(partitions_q),
       .keys(keys),
       .config_q(config_q),
       .stamp(stamp_q),

@@ -133,9 +133,12 @@ module mhn_trace_info
 
     assign query_index = info_index(queries[query].hid);
 
+    // The reduced build would keep each copy in flops, five identical
+    // tables, so the copies are placed in macros in every build.
     mhn_ram_1r1w #(
-        .WIDTH(LINE_ADDR_W),
-        .DEPTH(TRACKERS)
+        .WIDTH (LINE_ADDR_W),
+        .DEPTH (TRACKERS),
+        .MACROS(1'b1)
     ) u_lines (
         .clk(clk),
         .read_enable(queries[query].valid && query_index.known && !query_index.slot),
