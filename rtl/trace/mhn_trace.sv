@@ -27,35 +27,9 @@ module mhn_trace
     input snap_stream_t trk_trc_snap
 );
 
-  // The taps arrive one cycle after their handshake, so records are stamped
-  // with a second counter that runs one behind TRACE_TIME.
-  logic [TIMESTAMP_W-1:0] timestamp_q;
-  logic [TIMESTAMP_W-1:0] stamp_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      timestamp_q <= '0;
-      stamp_q <= '1;
-    end else begin
-      timestamp_q <= timestamp_q + 1'b1;
-      stamp_q <= stamp_q + 1'b1;
-    end
-  end
-
-  // The partition registers are delayed like the taps, so a record carries
-  // the value of its handshake cycle.
-  logic [REQUESTERS-1:0][PARTITION_W-1:0] partitions_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      partitions_q <= '0;
-    end else begin
-      partitions_q <= reg_trc_partitions;
-    end
-  end
-
   // registers
   trace_config_t config_q;
+  logic [TIMESTAMP_W-1:0] stamp;
   logic start;
   logic stop;
   logic register_trigger;
@@ -105,7 +79,7 @@ module mhn_trace
       .trigger_index(trigger_index),
       .pad_written(pad_written),
       .drops(drops),
-      .timestamp(timestamp_q),
+      .stamp(stamp),
       .buffer_read(buffer_read),
       .buffer_read_row(buffer_read_row),
       .buffer_read_data(buffer_read_data),
@@ -159,6 +133,14 @@ module mhn_trace
   logic incoming;
   logic [SOURCE_W:0] write_count;
   logic [SOURCE_W:0] drop_count;
+  logic [STAGE_LANES-1:0] lane_write;
+  logic [STAGE_LANES-1:0] lane_row;
+  logic [STAGE_LANES-1:0][STAGE_RECORD_W-1:0] lane_records;
+  logic req_patch;
+  logic [STAGE_PTR_W-1:0] req_patch_position;
+  logic req_patch_error;
+  logic [STAGE_PAIR_W-1:0] head_pair_q;
+  logic [TIMESTAMP_W-1:0] time_s2_q;
 
   mhn_trace_capture u_capture (
       .clk(clk),
@@ -167,10 +149,10 @@ module mhn_trace
       .ing_trc_req_error(ing_trc_req_error),
       .query_lines(query_lines),
       .infos(infos),
-      .partitions(partitions_q),
+      .reg_trc_partitions(reg_trc_partitions),
       .keys(keys),
       .config_q(config_q),
-      .stamp(stamp_q),
+      .stamp(stamp),
       .capture_on(capture_on),
       .stage_on(stage_on),
       .marker_request(marker_request),
@@ -179,23 +161,41 @@ module mhn_trace
       .flush(flush),
       .pop_count(pop_count),
       .stage_count(stage_count),
-      .head_record(head_record),
-      .next_record(next_record),
       .head_ready(head_ready),
       .next_ready(next_ready),
       .incoming(incoming),
       .write_count(write_count),
-      .drop_count(drop_count)
+      .drop_count(drop_count),
+      .lane_write(lane_write),
+      .lane_row(lane_row),
+      .lane_records(lane_records),
+      .req_patch(req_patch),
+      .req_patch_position(req_patch_position),
+      .req_patch_error(req_patch_error),
+      .head_pair_q(head_pair_q),
+      .time_s2_q(time_s2_q)
   );
 
-  // trigger, freeze and buffer writes
-  logic buffer_write;
-  logic [TRACE_ROW_W_ADDR-1:0] buffer_row;
-  logic [ROW_W-1:0] buffer_data;
+  mhn_trace_stage u_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lane_write(lane_write),
+      .lane_row(lane_row),
+      .lane_records(lane_records),
+      .req_patch(req_patch),
+      .req_patch_position(req_patch_position),
+      .req_patch_error(req_patch_error),
+      .head_pair_q(head_pair_q),
+      .count_q(stage_count),
+      .pop_count(pop_count),
+      .time_s2_q(time_s2_q),
+      .head_record(head_record),
+      .next_record(next_record)
+  );
+
+  // trigger, freeze and the record buffer
   logic trigger_event;
   logic [LINE_ADDR_W-1:0] trigger_line;
-  logic freeze_event;
-  logic drop_event;
 
   mhn_trace_control u_control (
       .clk(clk),
@@ -217,9 +217,9 @@ module mhn_trace
       .drop_count(drop_count),
       .flush(flush),
       .pop_count(pop_count),
-      .buffer_write(buffer_write),
-      .buffer_row(buffer_row),
-      .buffer_data(buffer_data),
+      .buffer_read(buffer_read),
+      .buffer_read_row(buffer_read_row),
+      .buffer_read_data(buffer_read_data),
       .running(running),
       .triggered(triggered),
       .frozen(frozen),
@@ -231,21 +231,7 @@ module mhn_trace
       .drops(drops),
       .trigger_event(trigger_event),
       .trigger_line(trigger_line),
-      .freeze_event(freeze_event),
-      .drop_event(drop_event)
-  );
-
-  // record buffer, written while capture runs and read while it does not
-  mhn_ram_sp #(
-      .WIDTH(ROW_W),
-      .DEPTH(TRACE_ROWS)
-  ) u_buffer (
-      .clk(clk),
-      .enable(buffer_write || buffer_read),
-      .write(buffer_write),
-      .addr(buffer_write ? buffer_row : buffer_read_row),
-      .wdata(buffer_data),
-      .rdata(buffer_read_data)
+      .trc_reg_irq(trc_reg_irq)
   );
 
   // snapshot
@@ -270,16 +256,5 @@ module mhn_trace
       .entry_read_row(entry_read_row),
       .entry_read_data(entry_read_data)
   );
-
-  // interrupt events
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trc_reg_irq <= '0;
-    end else begin
-      trc_reg_irq[TRACE_IRQ_TRIGGERED] <= trigger_event;
-      trc_reg_irq[TRACE_IRQ_FROZEN] <= freeze_event;
-      trc_reg_irq[TRACE_IRQ_OVERFLOW] <= drop_event;
-    end
-  end
 
 endmodule

@@ -10,7 +10,7 @@ module mhn_trace_capture
     input trace_req_error_t ing_trc_req_error,
     input logic [QUERIES-1:0][LINE_ADDR_W-1:0] query_lines,
     input trace_info_t [TAPS-1:0] infos,
-    input logic [REQUESTERS-1:0][PARTITION_W-1:0] partitions,
+    input logic [REQUESTERS-1:0][PARTITION_W-1:0] reg_trc_partitions,
     output logic [TAPS-1:0][TXN_W-1:0] keys,
 
     // settings
@@ -26,16 +26,36 @@ module mhn_trace_capture
     input logic flush,
     input logic [1:0] pop_count,
     output logic [STAGE_COUNT_W-1:0] stage_count,
-    output logic [RECORD_W-1:0] head_record,
-    output logic [RECORD_W-1:0] next_record,
     output logic head_ready,
     output logic next_ready,
     output logic incoming,
 
     // per-cycle results
     output logic [SOURCE_W:0] write_count,
-    output logic [SOURCE_W:0] drop_count
+    output logic [SOURCE_W:0] drop_count,
+
+    // staging rows, kept in mhn_trace_stage
+    output logic [STAGE_LANES-1:0] lane_write,
+    output logic [STAGE_LANES-1:0] lane_row,
+    output logic [STAGE_LANES-1:0][STAGE_RECORD_W-1:0] lane_records,
+    output logic req_patch,
+    output logic [STAGE_PTR_W-1:0] req_patch_position,
+    output logic req_patch_error,
+    output logic [STAGE_PAIR_W-1:0] head_pair_q,
+    output logic [TIMESTAMP_W-1:0] time_s2_q
 );
+
+  // The partition registers are delayed like the taps, so a record carries
+  // the value of its handshake cycle.
+  logic [REQUESTERS-1:0][PARTITION_W-1:0] partitions_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      partitions_q <= '0;
+    end else begin
+      partitions_q <= reg_trc_partitions;
+    end
+  end
 
   // s1: complete each tap's fields and filter them
   trace_fields_t [TAPS-1:0] tap_fields_s1;
@@ -87,18 +107,18 @@ module mhn_trace_capture
     for (int unsigned lane = 0; lane < 2; lane++) begin
       if (!infos[TAP_RSP_IN0+lane].given) begin
         tap_fields_s1[TAP_RSP_IN0+lane].partition =
-            partitions[CLUSTER_W'(trc_taps[TAP_RSP_IN0+lane].src)];
+            partitions_q[CLUSTER_W'(trc_taps[TAP_RSP_IN0+lane].src)];
       end
     end
     if (!infos[TAP_DAT_IN].given) begin
-      tap_fields_s1[TAP_DAT_IN].partition = partitions[CLUSTER_W'(trc_taps[TAP_DAT_IN].src)];
+      tap_fields_s1[TAP_DAT_IN].partition = partitions_q[CLUSTER_W'(trc_taps[TAP_DAT_IN].src)];
     end
     if (!infos[TAP_DAT_OUT].given) begin
-      tap_fields_s1[TAP_DAT_OUT].partition = partitions[CLUSTER_W'(trc_taps[TAP_DAT_OUT].dst)];
+      tap_fields_s1[TAP_DAT_OUT].partition = partitions_q[CLUSTER_W'(trc_taps[TAP_DAT_OUT].dst)];
     end
-    tap_fields_s1[TAP_IO_REQ].partition = partitions[IO_REQUESTER];
-    tap_fields_s1[TAP_IO_RSP].partition = partitions[IO_REQUESTER];
-    tap_fields_s1[TAP_IO_B].partition   = partitions[IO_REQUESTER];
+    tap_fields_s1[TAP_IO_REQ].partition = partitions_q[IO_REQUESTER];
+    tap_fields_s1[TAP_IO_RSP].partition = partitions_q[IO_REQUESTER];
+    tap_fields_s1[TAP_IO_B].partition   = partitions_q[IO_REQUESTER];
 
     for (int unsigned tap = 0; tap < TAPS; tap++) begin
       tap_pass_s1[tap] = capture_on && trc_taps[tap].valid &&
@@ -145,7 +165,6 @@ module mhn_trace_capture
   logic [SOURCES-1:0][SOURCE_W:0] offset;
   logic [SOURCE_W:0] total;
   stage_fields_t [SOURCES-1:0] fields_s2_q;
-  logic [TIMESTAMP_W-1:0] time_s2_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -258,13 +277,8 @@ module mhn_trace_capture
     lanes_placed = rotate_level(lanes_level4, 4);
   end
 
-  // staging rows, written lane by lane
-  // packed, so synthesis keeps the staging rows in flops rather than
-  // inferring a memory the layout flow would refuse
-  logic [1:0][STAGE_LANES-1:0][STAGE_RECORD_W-1:0] stage_q;
+  // lane writes, each record packed with the low bits of its stamp
   logic [STAGE_DEPTH-1:0] pending_q;
-  logic [STAGE_LANES-1:0] lane_write;
-  logic [STAGE_LANES-1:0] lane_row;
 
   always_comb begin
     for (int unsigned lane = 0; lane < STAGE_LANES; lane++) begin
@@ -274,6 +288,7 @@ module mhn_trace_capture
       position = tail_q + STAGE_PTR_W'(distance);
       lane_write[lane] = ({1'b0, distance} < (STAGE_LANE_W + 1)'(write_count));
       lane_row[lane] = position[STAGE_PTR_W-1];
+      lane_records[lane] = stage_pack(lanes_placed[lane].fields, time_s2_q[STAMP_LOW_W-1:0]);
     end
   end
 
@@ -284,13 +299,12 @@ module mhn_trace_capture
   logic [STAGE_PTR_W-1:0] req_position;
   logic [REQ_ERROR_DELAY-1:0] req_wait_q;
   logic [REQ_ERROR_DELAY-1:0][STAGE_PTR_W-1:0] req_wait_position_q;
-  logic req_patch;
-  logic [STAGE_PTR_W-1:0] req_patch_position;
 
   assign req_staged = valid_s2_q[SOURCE_REQ] && (offset[SOURCE_REQ] < write_count);
   assign req_position = tail_q + STAGE_PTR_W'(offset[SOURCE_REQ]);
   assign req_patch = req_wait_q[REQ_ERROR_DELAY-1] && ing_trc_req_error.valid;
   assign req_patch_position = req_wait_position_q[REQ_ERROR_DELAY-1];
+  assign req_patch_error = ing_trc_req_error.error;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -314,62 +328,16 @@ module mhn_trace_capture
     req_wait_position_q <= {req_wait_position_q[REQ_ERROR_DELAY-2:0], req_position};
   end
 
-  always_ff @(posedge clk) begin
-    for (int unsigned lane = 0; lane < STAGE_LANES; lane++) begin
-      if (lane_write[lane]) begin
-        stage_q[lane_row[lane]][lane] <=
-            stage_pack(lanes_placed[lane].fields, time_s2_q[STAMP_LOW_W-1:0]);
-      end
-    end
-    if (req_patch) begin
-      stage_q[req_patch_position[STAGE_PTR_W-1]][req_patch_position[STAGE_LANE_W-1:0]]
-          [REC_ERROR_LSB] <= ing_trc_req_error.error;
-    end
-  end
-
   // The head is always at an even position, so it is kept as a pair index
   // and the pair is read with one mux. A single pop ends capture and leaves
   // the fifo empty, so it clears the pointers like a flush.
-  localparam int unsigned STAGE_PAIR_W = STAGE_PTR_W - 1;
-
-  logic [STAGE_PAIR_W-1:0] head_pair_q;
-  logic [1:0][STAGE_RECORD_W-1:0] head_pair;
   logic [1:0] head_pending;
-  logic [TIMESTAMP_W-1:0] head_stamp_q;
-  logic [TIMESTAMP_W-1:0] next_stamp;
 
   assign head_q = {head_pair_q, 1'b0};
-  assign head_pair = {
-    stage_q[head_pair_q[STAGE_PAIR_W-1]][{head_pair_q[STAGE_LANE_W-2:0], 1'b1}],
-    stage_q[head_pair_q[STAGE_PAIR_W-1]][{head_pair_q[STAGE_LANE_W-2:0], 1'b0}]
-  };
   assign head_pending = pending_q[head_q+:2];
-  assign head_record = stage_unpack(head_pair[0], head_stamp_q);
-  assign next_record = stage_unpack(head_pair[1], next_stamp);
   assign head_ready = (count_q != '0) && !head_pending[0];
   assign next_ready = (count_q >= STAGE_COUNT_W'(2)) && !head_pending[1];
   assign stage_count = count_q;
-
-  // Timestamps are rebuilt from their low bits against the stamp of the
-  // records being written, except the head's, which can wait alone for a
-  // partner without bound. Its full stamp is taken when it becomes the head,
-  // on its write into an empty fifo or from the pair that follows a pop.
-  logic [STAGE_PAIR_W-1:0] after_pair;
-  logic [ STAMP_LOW_W-1:0] after_stamp_low;
-
-  assign after_pair = head_pair_q + 1'b1;
-  assign after_stamp_low = stage_q[after_pair[STAGE_PAIR_W-1]][{
-    after_pair[STAGE_LANE_W-2:0], 1'b0
-  }][REC_TIME_LSB+:STAMP_LOW_W];
-  assign next_stamp = stamp_expand(head_pair[1][REC_TIME_LSB+:STAMP_LOW_W], time_s2_q);
-
-  always_ff @(posedge clk) begin
-    if (count_q == STAGE_COUNT_W'(pop_count)) begin
-      head_stamp_q <= time_s2_q;
-    end else if (pop_count == 2'd2) begin
-      head_stamp_q <= stamp_expand(after_stamp_low, time_s2_q);
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -227,7 +227,7 @@ module mhn_trace_chk
   c_trace_trigger_register :
   cover property (@(posedge clk) disable iff (!rst_n) mhn_trace.u_control.register_now);
   c_trace_freeze :
-  cover property (@(posedge clk) disable iff (!rst_n) mhn_trace.freeze_event);
+  cover property (@(posedge clk) disable iff (!rst_n) mhn_trace.u_control.freeze_now);
   c_trace_overflow :
   cover property (@(posedge clk) disable iff (!rst_n) drop_count != '0);
   c_trace_snapshot :
@@ -269,11 +269,11 @@ bind mhn_trace mhn_trace_chk u_trace_chk (
     .triggered(triggered),
     .frozen(frozen),
     .record_count(record_count),
-    .buffer_write(buffer_write),
-    .buffer_data(buffer_data),
+    .buffer_write(u_control.buffer_write),
+    .buffer_data(u_control.buffer_data),
     .buffer_read(buffer_read),
     .snap_waiting(u_snapshot.state_q == u_snapshot.SNAP_WAIT),
-    .timestamp_q(timestamp_q),
+    .timestamp_q(u_regs.timestamp_q),
     .trc_taps(trc_taps),
     .ing_trc_req_error(ing_trc_req_error),
     .trk_trc_snap(trk_trc_snap),

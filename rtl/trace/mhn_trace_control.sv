@@ -26,10 +26,10 @@ module mhn_trace_control
     output logic flush,
     output logic [1:0] pop_count,
 
-    // buffer writes
-    output logic buffer_write,
-    output logic [TRACE_ROW_W_ADDR-1:0] buffer_row,
-    output logic [ROW_W-1:0] buffer_data,
+    // buffer reads from the register window
+    input logic buffer_read,
+    input logic [TRACE_ROW_W_ADDR-1:0] buffer_read_row,
+    output logic [ROW_W-1:0] buffer_read_data,
 
     // status
     output logic running,
@@ -42,11 +42,10 @@ module mhn_trace_control
     output logic pad_written,
     output logic [APB_DATA_W-1:0] drops,
 
-    // events
+    // snapshot and interrupt events
     output logic trigger_event,
     output logic [LINE_ADDR_W-1:0] trigger_line,
-    output logic freeze_event,
-    output logic drop_event
+    output logic [TRACE_IRQ_W-1:0] trc_reg_irq
 );
 
   typedef enum logic [1:0] {
@@ -68,6 +67,9 @@ module mhn_trace_control
   logic [APB_DATA_W-1:0] drops_q;
   logic [APB_DATA_W-1:0] marker_drops_q;
   logic pad_written_q;
+  logic buffer_write;
+  logic [TRACE_ROW_W_ADDR-1:0] buffer_row;
+  logic [ROW_W-1:0] buffer_data;
 
   assign capture_on = (state_q == TRACE_CAPTURE);
   assign stage_on = (state_q == TRACE_CAPTURE) || (state_q == TRACE_STOP);
@@ -83,10 +85,12 @@ module mhn_trace_control
   assign armed = capture_on && !triggered_q;
   assign head_armed = pre_written_q >= config_q.pre_count;
   assign next_armed = (pre_written_q + 1'b1 >= config_q.pre_count) || (pre_written_q == '1);
-  assign head_match = armed && head_ready && next_ready && head_armed &&
-      trigger_match(head_record, config_q);
-  assign next_match = armed && head_ready && next_ready && next_armed &&
-      trigger_match(next_record, config_q) && !head_match;
+  assign head_match = armed && head_ready && next_ready && head_armed && trigger_match(
+      head_record, config_q
+  );
+  assign next_match = armed && head_ready && next_ready && next_armed && trigger_match(
+      next_record, config_q
+  ) && !head_match;
 
   // the drain, in pairs, with a pad where capture ends on an odd record
   logic [POSITION_W-1:0] remaining;
@@ -112,18 +116,18 @@ module mhn_trace_control
       !incoming;
 
   always_comb begin
-    write_pair = 1'b0;
+    write_pair   = 1'b0;
     write_single = 1'b0;
     if (!stage_on) begin
       write_pair = 1'b0;
     end else if (head_match || next_match) begin
-      write_pair = match_left >= POSITION_W'(2);
+      write_pair   = match_left >= POSITION_W'(2);
       write_single = match_left == POSITION_W'(1);
     end else if (triggered_q) begin
-      write_pair = head_ready && next_ready && remaining >= POSITION_W'(2);
+      write_pair   = head_ready && next_ready && remaining >= POSITION_W'(2);
       write_single = (head_ready && remaining == POSITION_W'(1)) || stop_last;
     end else begin
-      write_pair = head_ready && next_ready;
+      write_pair   = head_ready && next_ready;
       write_single = stop_last;
     end
   end
@@ -271,7 +275,29 @@ module mhn_trace_control
   assign drops = drops_q;
 
   assign trigger_event = trigger_now;
-  assign freeze_event = freeze_now;
-  assign drop_event = (drop_count != '0);
+
+  // record buffer, written while capture runs and read while it does not
+  mhn_ram_sp #(
+      .WIDTH(ROW_W),
+      .DEPTH(TRACE_ROWS)
+  ) u_buffer (
+      .clk(clk),
+      .enable(buffer_write || buffer_read),
+      .write(buffer_write),
+      .addr(buffer_write ? buffer_row : buffer_read_row),
+      .wdata(buffer_data),
+      .rdata(buffer_read_data)
+  );
+
+  // interrupt events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trc_reg_irq <= '0;
+    end else begin
+      trc_reg_irq[TRACE_IRQ_TRIGGERED] <= trigger_now;
+      trc_reg_irq[TRACE_IRQ_FROZEN] <= freeze_now;
+      trc_reg_irq[TRACE_IRQ_OVERFLOW] <= (drop_count != '0);
+    end
+  end
 
 endmodule

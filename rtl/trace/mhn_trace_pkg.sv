@@ -87,6 +87,7 @@ package mhn_trace_pkg;
   localparam int unsigned STAGE_DEPTH = 2 * STAGE_LANES;
   localparam int unsigned STAGE_PTR_W = $clog2(STAGE_DEPTH);
   localparam int unsigned STAGE_COUNT_W = STAGE_PTR_W + 1;
+  localparam int unsigned STAGE_PAIR_W = STAGE_PTR_W - 1;
 
   // the REQ error flag arrives this many cycles after the REQ record is staged
   localparam int unsigned REQ_ERROR_DELAY = 2;

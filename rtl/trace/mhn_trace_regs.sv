@@ -26,7 +26,7 @@ module mhn_trace_regs
     input logic [RECORD_INDEX_W-1:0] trigger_index,
     input logic pad_written,
     input logic [APB_DATA_W-1:0] drops,
-    input logic [TIMESTAMP_W-1:0] timestamp,
+    output logic [TIMESTAMP_W-1:0] stamp,
 
     // buffer readout
     output logic buffer_read,
@@ -52,6 +52,23 @@ module mhn_trace_regs
 
   localparam int unsigned LINE_LO_W = APB_DATA_W - LINE_OFFSET_W;
   localparam int unsigned LINE_HI_W = LINE_ADDR_W - LINE_LO_W;
+
+  // The taps arrive one cycle after their handshake, so records are stamped
+  // with a second counter that runs one behind TRACE_TIME.
+  logic [TIMESTAMP_W-1:0] timestamp_q;
+  logic [TIMESTAMP_W-1:0] stamp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timestamp_q <= '0;
+      stamp_q <= '1;
+    end else begin
+      timestamp_q <= timestamp_q + 1'b1;
+      stamp_q <= stamp_q + 1'b1;
+    end
+  end
+
+  assign stamp = stamp_q;
 
   // One access at a time: the request is taken, answered two cycles later,
   // and a gap cycle follows so that a request still held in the cycle after
@@ -227,7 +244,7 @@ module mhn_trace_regs
         read_value[27:16] = trigger_index;
       end
       TRC_DROPS: read_value = drops;
-      TRC_TIME: read_value = timestamp;
+      TRC_TIME: read_value = timestamp_q;
       TRC_PRE: read_value[COUNT_W-1:0] = config_q.pre_count;
       TRC_POST: read_value[COUNT_W-1:0] = config_q.post_count;
       TRC_FILTER_ADDR_LO: read_value = line_words(config_q.filter_addr) [APB_DATA_W-1:0];
