@@ -71,7 +71,7 @@ def unit_row(unit, libs):
 
 
 def main(units):
-    header = ["unit", "die_um2", "core_um2", "util_%", "wc_setup_ps", "wc_hold_ps", "bc_setup_ps",
+    header = ["module", "die_um2", "core_um2", "util_%", "wc_setup_ps", "wc_hold_ps", "bc_setup_ps",
               "bc_hold_ps", "tns_ps", "drc", "antenna", "power_mw"]
     libs = corner_libs()
     rows, errors = [header], []
