@@ -124,20 +124,21 @@ synth-unit:
 	grep -E 'cells$$' $(UNIT_WORK)/reports/$(UNIT_BASE)/synth_stat.txt | tail -1
 	test -s $(UNIT_WORK)/reports/$(UNIT_BASE)/endpoints.txt
 
-# generic gates and flops of one module of the full-size build, flat, before
-# technology mapping, with the macros as black boxes; quicker than synth-unit
-# for comparing two versions of a unit, for example
-# make generic-stat UNIT=mhn_data_buffer
+# generic gates and flops of one module of the full-size build (or the
+# reduced one with GENERIC_BUILD=small), flat, before technology mapping, with
+# the macros as black boxes; quicker than synth-unit for comparing two
+# versions of a unit, for example make generic-stat UNIT=mhn_data_buffer
 GENERIC_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeregfile_64x64 \
 	fakeregfile_128x64 fakeregfile_32x46
-GENERIC_DIR = build/generic
+GENERIC_BUILD ?= default
+GENERIC_DIR = build/generic/$(GENERIC_BUILD)
 
 .PHONY: generic-stat
 generic-stat:
 	@mkdir -p $(GENERIC_DIR)
 	env TMPDIR=/tmp yosys -q -l $(GENERIC_DIR)/$(UNIT).log -p " \
 		$(foreach m,$(GENERIC_MACROS),read_liberty -lib $(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib;) \
-		read_slang -DSYNTHESIS -f $(RTL_default) --top $(UNIT); hierarchy -top $(UNIT); \
+		read_slang -DSYNTHESIS -f $(RTL_$(GENERIC_BUILD)) --top $(UNIT); hierarchy -top $(UNIT); \
 		synth -top $(UNIT) -flatten; tee -q -o $(GENERIC_DIR)/$(UNIT).txt stat"
 	grep -E 'cells$$|DFF|fake' $(GENERIC_DIR)/$(UNIT).txt
 
