@@ -160,6 +160,15 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 pnr-table:
 	python3 syn/pnr_table.py $(PNR_UNITS)
 
+PNR_FLOW = $(FLOW_MAKE) BUILD=small WORK_HOME=$(CURDIR)/build/pnr/$* DESIGN_NAME=$* DESIGN_NICKNAME=$* \
+	SYNTH_HIERARCHICAL=0
+
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
-	$(FLOW_MAKE) BUILD=small WORK_HOME=$(CURDIR)/build/pnr/$* DESIGN_NAME=$* DESIGN_NICKNAME=$* \
-		SYNTH_HIERARCHICAL=0 finish
+	$(PNR_FLOW) finish
+
+# only the synthesis step of a layout, for the cell count it will place,
+# which the layout then reuses
+.PHONY: $(addprefix pnr-synth-,$(PNR_UNITS))
+$(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
+	$(PNR_FLOW) synth
+	grep -E 'cells$$' build/pnr/$*/reports/asap7/$*/base/synth_stat.txt | tail -1
