@@ -2105,11 +2105,13 @@ states are the victim's state before and I after.
    * - RSP in and DAT in whose home txn_id is 0xFF, names no tracker or slot,
        or has not been given since reset, Retry, CreditGrant
      - The refused request's line for a Retry, else 0
-     - Partition register of the cluster at the far end
+     - Partition register of the cluster at the far end in the handshake
+       cycle
      - 0
    * - I/O read data, write response, refusal and credit grant
      - The line of the message
-     - Partition register of the I/O port (requester 16)
+     - Partition register of the I/O port (requester 16) in the handshake
+       cycle
      - 0
    * - Marker, pad
      - Drop count, 0
