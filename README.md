@@ -87,9 +87,22 @@ a change to the RTL lands. It adds what CI leaves out:
 | `make synth` | ASAP7 synthesis of the full size with the OpenROAD flow (`$FLOW_HOME`), then OpenSTA (`sta`) times data pins at the slow corner and `syn/units.sh` prints cells, macros and worst slack per unit, outside CI |
 | `make synth-small` | the same for the reduced build |
 | `make synth-unit UNIT=<module>` | one unit of the full size alone, flat, from the same configuration and SDC |
-| `make generic-stat UNIT=<module>` | Yosys generic gates and flops of one module of the full size, flat, macros as black boxes, for comparing two versions of a unit |
-| `make pnr` | layout of the reduced build unit by unit (`make pnr-<module>`), because it is past 40,000 cells, outside CI |
-| `make pnr-table` | die and core area, utilization, setup and hold slack at the slow and fast corners, total negative slack, DRC and antenna counts and power of each laid-out unit (`syn/pnr_table.py`) |
+| `make generic-stat UNIT=<module>` | Yosys generic gates and flops of one module of the full size (or of the reduced build with `GENERIC_BUILD=small`), flat, macros as black boxes, for comparing two versions of a unit |
+| `make pnr` | layout of the reduced build module by module (`make pnr-<module>`), because it is past 40,000 cells, outside CI |
+| `make pnr-synth-<module>` | only the synthesis step of that layout, for the cells it will place |
+| `make pnr-table` | die and core area, utilization, setup and hold slack at the slow and fast corners, total negative slack, DRC and antenna counts and power of each laid-out module (`syn/pnr_table.py`) |
+
+`make pnr` lays out every unit whole except the two below, which are past
+about 55,000 cells after synthesis of the reduced build and are laid out as
+their submodules, each from the same configuration and SDC. The split
+proposed for the tracker table and the filter pipeline is described in
+`doc/microarchitecture.rst` (Layout), and until their top-level logic sits
+in submodules they are laid out whole.
+
+| Unit | Modules laid out |
+|---|---|
+| `mhn_trace` | `mhn_trace_info`, `mhn_trace_capture`, `mhn_trace_stage`, `mhn_trace_control`, `mhn_trace_regs`, `mhn_trace_snapshot` |
+| `mhn_data_buffer` | `mhn_db_lines`, `mhn_db_write`, `mhn_db_read`, `mhn_db_dat_out` |
 
 ## Status
 
