@@ -27,72 +27,101 @@ module mhn_trace_info
     output trace_note_t note
 );
 
-  localparam int unsigned INDEX_W = $clog2(HOME_IDS);
+  // A home txn_id names a tracker by its low bits or a slot by its own. The
+  // two tables are read by exactly those bits, because an index computed over
+  // all home ids makes every read a wide shifter.
+  function automatic logic names_tracker(input logic [TXN_W-1:0] hid);
+    return 32'(hid) < TRACKERS;
+  endfunction
 
-  typedef struct packed {
-    logic               known;
-    logic               slot;
-    logic [INDEX_W-1:0] index;
-  } info_index_t;
-
-  function automatic info_index_t info_index(input logic [TXN_W-1:0] hid);
-    info_index_t result;
-    result = '0;
-    if (hid_is_slot(hid) && hid[TXN_W-2:BI_SLOT_W] == '0) begin
-      result.known = 1'b1;
-      result.slot  = 1'b1;
-      result.index = INDEX_W'(TRACKERS) + INDEX_W'(hid[BI_SLOT_W-1:0]);
-    end else if (32'(hid) < TRACKERS) begin
-      result.known = 1'b1;
-      result.index = INDEX_W'(hid);
-    end
-    return result;
+  function automatic logic names_slot(input logic [TXN_W-1:0] hid);
+    return hid_is_slot(hid) && hid[TXN_W-2:BI_SLOT_W] == '0;
   endfunction
 
   // partition and states per home txn_id
-  trace_info_t [HOME_IDS-1:0] info_q;
-  info_index_t accept_index;
-  /* verilator lint_off UNUSEDSIGNAL */
-  info_index_t result_index;
-  /* verilator lint_on UNUSEDSIGNAL */
+  trace_info_t [TRACKERS-1:0] tracker_info_q;
+  trace_info_t [BI_SLOTS-1:0] slot_info_q;
+  logic [TRACKER_W-1:0] accept_tracker;
+  logic [BI_SLOT_W-1:0] accept_slot;
+  logic [TRACKER_W-1:0] result_tracker;
+  logic [BI_SLOT_W-1:0] result_slot;
+  logic result_done;
 
-  assign accept_index = info_index(accept_hid);
-  assign result_index = info_index(sf_trc_result.hid);
+  assign accept_tracker = accept_hid[TRACKER_W-1:0];
+  assign accept_slot = accept_hid[BI_SLOT_W-1:0];
+  assign result_tracker = sf_trc_result.hid[TRACKER_W-1:0];
+  assign result_slot = sf_trc_result.hid[BI_SLOT_W-1:0];
+  assign result_done = sf_trc_result.valid && sf_trc_result.outcome == LOOKUP_DONE;
 
+  // Each entry compares its own index, where a write through a computed
+  // index into the packed table would shift the whole table.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      info_q <= '0;
+      tracker_info_q <= '0;
     end else begin
-      if (accept_valid && accept_index.known) begin
-        info_q[accept_index.index] <= '{
-            given: 1'b1,
-            partition: accept_partition,
-            state_before: DIR_I,
-            state_after: DIR_I
-        };
-      end
-      if (sf_trc_result.valid && sf_trc_result.outcome == LOOKUP_DONE && result_index.known) begin
-        info_q[result_index.index].state_before <= sf_trc_result.decision.state_before;
-        info_q[result_index.index].state_after  <= sf_trc_result.decision.state_after;
-      end
-      if (sf_trc_evict.valid) begin
-        info_q[TRACKERS+32'(sf_trc_evict.slot)] <= '{
-            given: 1'b1,
-            partition: sf_trc_evict.partition,
-            state_before: sf_trc_evict.state,
-            state_after: DIR_I
-        };
+      for (int unsigned entry = 0; entry < TRACKERS; entry++) begin
+        if (accept_valid && names_tracker(accept_hid) && accept_tracker == TRACKER_W'(entry)) begin
+          tracker_info_q[entry] <= '{
+              given: 1'b1,
+              partition: accept_partition,
+              state_before: DIR_I,
+              state_after: DIR_I
+          };
+        end
+        if (result_done && names_tracker(
+                sf_trc_result.hid
+            ) && result_tracker == TRACKER_W'(entry)) begin
+          tracker_info_q[entry].state_before <= sf_trc_result.decision.state_before;
+          tracker_info_q[entry].state_after  <= sf_trc_result.decision.state_after;
+        end
       end
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_info_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < BI_SLOTS; entry++) begin
+        if (accept_valid && names_slot(accept_hid) && accept_slot == BI_SLOT_W'(entry)) begin
+          slot_info_q[entry] <= '{
+              given: 1'b1,
+              partition: accept_partition,
+              state_before: DIR_I,
+              state_after: DIR_I
+          };
+        end
+        if (result_done && names_slot(sf_trc_result.hid) && result_slot == BI_SLOT_W'(entry)) begin
+          slot_info_q[entry].state_before <= sf_trc_result.decision.state_before;
+          slot_info_q[entry].state_after  <= sf_trc_result.decision.state_after;
+        end
+        if (sf_trc_evict.valid && sf_trc_evict.slot == BI_SLOT_W'(entry)) begin
+          slot_info_q[entry] <= '{
+              given: 1'b1,
+              partition: sf_trc_evict.partition,
+              state_before: sf_trc_evict.state,
+              state_after: DIR_I
+          };
+        end
+      end
+    end
+  end
+
+  function automatic trace_info_t info_read(input trace_info_t [TRACKERS-1:0] trackers,
+                                            input trace_info_t [BI_SLOTS-1:0] slots,
+                                            input logic [TXN_W-1:0] hid);
+    if (names_tracker(hid)) begin
+      return trackers[hid[TRACKER_W-1:0]];
+    end
+    if (names_slot(hid)) begin
+      return slots[hid[BI_SLOT_W-1:0]];
+    end
+    return '0;
+  endfunction
+
   always_comb begin
     for (int unsigned tap = 0; tap < TAPS; tap++) begin
-      /* verilator lint_off UNUSEDSIGNAL */
-      info_index_t key_index;
-      /* verilator lint_on UNUSEDSIGNAL */
-      key_index  = info_index(keys[tap]);
-      infos[tap] = key_index.known ? info_q[key_index.index] : '0;
+      infos[tap] = info_read(tracker_info_q, slot_info_q, keys[tap]);
     end
   end
 
@@ -100,11 +129,7 @@ module mhn_trace_info
   trace_info_t note_info;
 
   always_comb begin
-    /* verilator lint_off UNUSEDSIGNAL */
-    info_index_t note_index;
-    /* verilator lint_on UNUSEDSIGNAL */
-    note_index = info_index(note_hid);
-    note_info = note_index.known ? info_q[note_index.index] : '0;
+    note_info = info_read(tracker_info_q, slot_info_q, note_hid);
     note = '0;
     if (note_info.given) begin
       note.partition = note_info.partition;
@@ -124,14 +149,15 @@ module mhn_trace_info
 
   // tracker lines, one copy per query
   for (genvar query = 0; query < QUERIES; query++) begin : g_query
-    info_index_t query_index;
-    /* verilator lint_off UNUSEDSIGNAL */
-    info_index_t query_index_q;
-    /* verilator lint_on UNUSEDSIGNAL */
+    logic query_tracker;
+    logic query_slot;
+    logic query_tracker_q;
+    logic query_slot_q;
     logic [LINE_ADDR_W-1:0] tracker_line;
     logic [LINE_ADDR_W-1:0] slot_line_read_q;
 
-    assign query_index = info_index(queries[query].hid);
+    assign query_tracker = names_tracker(queries[query].hid);
+    assign query_slot = names_slot(queries[query].hid);
 
     // The reduced build would keep each copy in flops, five identical
     // tables, so the copies are placed in macros in every build.
@@ -141,30 +167,32 @@ module mhn_trace_info
         .MACROS(1'b1)
     ) u_lines (
         .clk(clk),
-        .read_enable(queries[query].valid && query_index.known && !query_index.slot),
-        .read_addr(TRACKER_W'(queries[query].hid)),
+        .read_enable(queries[query].valid && query_tracker),
+        .read_addr(queries[query].hid[TRACKER_W-1:0]),
         .read_data(tracker_line),
-        .write_enable(accept_valid && accept_index.known && !accept_index.slot),
-        .write_addr(TRACKER_W'(accept_hid)),
+        .write_enable(accept_valid && names_tracker(accept_hid)),
+        .write_addr(accept_tracker),
         .write_data(accept_line)
     );
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        query_index_q <= '0;
+        query_tracker_q <= 1'b0;
+        query_slot_q <= 1'b0;
       end else if (queries[query].valid) begin
-        query_index_q <= query_index;
+        query_tracker_q <= query_tracker;
+        query_slot_q <= query_slot;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (queries[query].valid && query_index.slot) begin
+      if (queries[query].valid && query_slot) begin
         slot_line_read_q <= slot_line_q[queries[query].hid[BI_SLOT_W-1:0]];
       end
     end
 
-    assign query_lines[query] = !query_index_q.known ? '0 :
-        query_index_q.slot ? slot_line_read_q : tracker_line;
+    assign query_lines[query] = query_slot_q ? slot_line_read_q :
+        query_tracker_q ? tracker_line : '0;
   end
 
 endmodule
