@@ -28,15 +28,18 @@ module mhn_trace_stage
   // inferring a memory the layout flow would refuse
   logic [1:0][STAGE_LANES-1:0][STAGE_RECORD_W-1:0] stage_q;
 
+  // Every entry compares its own row and lane, where a write through a
+  // computed position would shift the whole array.
   always_ff @(posedge clk) begin
-    for (int unsigned lane = 0; lane < STAGE_LANES; lane++) begin
-      if (lane_write[lane]) begin
-        stage_q[lane_row[lane]][lane] <= lane_records[lane];
+    for (int unsigned row = 0; row < 2; row++) begin
+      for (int unsigned lane = 0; lane < STAGE_LANES; lane++) begin
+        if (lane_write[lane] && lane_row[lane] == row[0]) begin
+          stage_q[row][lane] <= lane_records[lane];
+        end
+        if (req_patch && req_patch_position == {row[0], STAGE_LANE_W'(lane)}) begin
+          stage_q[row][lane][REC_ERROR_LSB] <= req_patch_error;
+        end
       end
-    end
-    if (req_patch) begin
-      stage_q[req_patch_position[STAGE_PTR_W-1]][req_patch_position[STAGE_LANE_W-1:0]]
-          [REC_ERROR_LSB] <= req_patch_error;
     end
   end
 
