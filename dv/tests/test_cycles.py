@@ -1071,7 +1071,10 @@ class TracePartitionCycles(CycleTest):
     moves it from partition 0 to partition 5. The write takes effect in the
     cycle after its access phase, so REQ records carry partition 0 up to
     that access phase and 5 after it, and each tracker accept record, three
-    cycles after its REQ, carries the partition at its own cycle."""
+    cycles after its REQ, carries the partition at its own cycle. Around the
+    write the cluster also sends DAT in with home txn_id 0xFF in every cycle,
+    whose records take the cluster's partition register in their handshake
+    cycle and so change in the same cycle as the REQ records."""
 
     BUDGET = 30000
 
@@ -1080,23 +1083,32 @@ class TracePartitionCycles(CycleTest):
         count = self.count
         reader = TraceReader(env.apb)
         env.watchdog.add_progress(lambda: reader.accesses)
-        types = 1 << ReqOp.CLEAN_EVICT | 1 << T_ACCEPT
+        types = 1 << ReqOp.CLEAN_EVICT | 1 << T_ACCEPT | 1 << T_DAT_IN
         await reader.set_filter(TraceFilter(types=types))
         await reader.start()
         self.stream(env.req, lambda i: ReqMsg(ReqOp.CLEAN_EVICT, 3, i & 0xFF, (0x70000 + i) << 6), 1 << 30)
         await env.cycles(40)
+        # three records a cycle outrun the drain, so DAT in runs only around the write
+        self.stream(env.dat_in, lambda i: DatInMsg(3, 0xFF, i), 1 << 30)
         await env.apb.write(REQUESTER_CFG + 4 * 3, 5)
         moved = count.last_access(REQUESTER_CFG + 4 * 3)["done"]
-        await env.cycles(40)
+        await env.cycles(12)
+        env.dat_in.supplier = dict(self.suppliers)[env.dat_in]
+        await env.cycles(28)
         self.quiet_inputs()
         await env.cycles(20)
         await reader.write(TRACE_CTRL, 0)
         await env.cycles(20)
+        dropped = await reader.read(TRACE_DROPS)
         _, records = await reader.read_all()
         requests = [r for r in records if r.type == ReqOp.CLEAN_EVICT]
         accepts = [r for r in records if r.type == T_ACCEPT]
+        data = [r for r in records if r.type == T_DAT_IN]
+        assert dropped == 0, f"{dropped} records dropped"
         assert len(requests) > 60 and len(accepts) > 60, f"{len(requests)} REQ and {len(accepts)} accept records"
-        wrong = [r for r in requests + accepts if r.partition != (5 if r.time > moved else 0)]
+        assert any(r.time == moved for r in data) and any(r.time == moved + 1 for r in data), \
+            f"no DAT in record in cycle {moved} or {moved + 1}: {sorted(r.time for r in data)}"
+        wrong = [r for r in requests + accepts + data if r.partition != (5 if r.time > moved else 0)]
         assert not wrong, f"register written in cycle {moved}, records {[str(r) for r in wrong[:3]]} carry " \
             f"partitions {[r.partition for r in wrong[:3]]}"
         stamps = {r.time for r in requests}
