@@ -159,8 +159,8 @@ module mhn_trace_info
     assign query_tracker = names_tracker(queries[query].hid);
     assign query_slot = names_slot(queries[query].hid);
 
-    // The reduced build would keep each copy in flops, five identical
-    // tables, so the copies are placed in macros in every build.
+    // In flops the reduced build's copies would cost a table and five read
+    // selects, so they are placed in macros in every build.
     mhn_ram_1r1w #(
         .WIDTH (LINE_ADDR_W),
         .DEPTH (TRACKERS),
