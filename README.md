@@ -162,10 +162,13 @@ the reason. Beyond those tests:
   insertion delay) reached the flow's limit of inserted buffers after 6,618
   buffers at -62.6 ps. `mhn_ingress` was stopped in detailed routing for
   time, with -1.3 ps of setup slack after global routing. The other six
-  units have not been laid out, and
-  `mhn_trace` (132,510 cells) and the three units of 64,000 to 76,000 cells
-  need more memory than a layout of 60,000 cells (18 GB of 24 GiB). The
-  synthesized netlist has not been simulated in Icarus.
+  units have not been laid out. The trace and the data buffer are laid out
+  as their submodules, none of which has been laid out yet. The tracker
+  table (64,470 cells) and the filter pipeline (64,131 cells) are still laid
+  out whole and need more memory than a layout of 60,000 cells (18 GB of 24
+  GiB), until their top-level logic moves into the parts proposed in
+  `doc/microarchitecture.rst` (Layout by submodule). The synthesized netlist
+  has not been simulated in Icarus.
 - The atomics ALU still writes back its whole line. Writing back only its word
   halves it alone and was not tried again with the reference model's new
   lookup order.
