@@ -166,9 +166,17 @@ PNR_FLOW = $(FLOW_MAKE) BUILD=small WORK_HOME=$(CURDIR)/build/pnr/$* DESIGN_NAME
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	$(PNR_FLOW) finish
 
-# only the synthesis step of a layout, for the cell count it will place,
-# which the layout then reuses
+# only the synthesis step of a layout, which the layout then reuses, timed
+# like synth-unit, for the cells it will place and the paths through it
+PNR_BASE = $(CURDIR)/build/pnr/$*/%s/asap7/$*/base
+
 .PHONY: $(addprefix pnr-synth-,$(PNR_UNITS))
 $(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
 	$(PNR_FLOW) synth
-	grep -E 'cells$$' build/pnr/$*/reports/asap7/$*/base/synth_stat.txt | tail -1
+	rm -f $(subst %s,reports,$(PNR_BASE))/endpoints.txt
+	env LIB_FILES="$$($(PNR_FLOW) -s --no-print-directory print-LIB_FILES | sed 's/^LIB_FILES: //')" \
+		RESULTS_DIR=$(subst %s,results,$(PNR_BASE)) REPORTS_DIR=$(subst %s,reports,$(PNR_BASE)) \
+		DESIGN_NAME=$* sta -no_init -no_splash -exit syn/timing.tcl \
+		| grep -v 'Warning 1212' > $(subst %s,reports,$(PNR_BASE))/timing.txt
+	grep -E 'cells$$' $(subst %s,reports,$(PNR_BASE))/synth_stat.txt | tail -1
+	test -s $(subst %s,reports,$(PNR_BASE))/endpoints.txt
