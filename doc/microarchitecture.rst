@@ -596,7 +596,10 @@ tracker table and the snoop unit one cycle after W2.
 
 The RAM read port serves the merge read first, then DAT out, the memory
 master, the ALU and the I/O slave in turn. A client read of a line that W1 or
-W2 holds waits, so it never returns the word before that write.
+W2 holds waits, so it never returns the word before that write. The read
+port and the RAM form ``mhn_db_read``, so ``mhn_data_buffer`` only connects
+its four submodules (``mhn_db_lines``, ``mhn_db_write``, ``mhn_db_read`` and
+``mhn_db_dat_out``).
 
 DAT out takes commands from the tracker table and direct fills from W2 in
 turn, reads the line in O1 and queues the message in O2 (three entries). A
@@ -614,27 +617,47 @@ example, is one generic cell and a flop and a multiplexer in ASAP7. A
 submodule synthesized alone keeps outputs and logic that the whole unit
 removes, so the module rows do not add up to the unit.
 
+The table gives the unit and its submodules at commit 9adbe0e and at commit
+d85aa1c, where the read port and the RAM form ``mhn_db_read``. The other
+three submodules are the same RTL at both commits.
+
 .. list-table::
    :header-rows: 1
-   :widths: 26 16 12 46
+   :widths: 24 14 12 14 12 24
 
    * - Module
-     - Generic cells
-     - Flops
+     - Cells, 9adbe0e
+     - Flops, 9adbe0e
+     - Cells, d85aa1c
+     - Flops, d85aa1c
      - Main structures
    * - ``mhn_data_buffer``
-     - 45,870
+     - 50,509
      - 8,839
-     - The modules below, the read port and eight ``fakeregfile_64x64``
+     - 50,416
+     - 8,839
+     - The modules below and eight ``fakeregfile_64x64``
    * - ``mhn_db_lines``
-     - 16,356
+     - 20,686
      - 4,938
-     - Bookkeeping per line, free-line search, DAT in match
+     - 20,686
+     - 4,938
+     - Bookkeeping per line, free-line search, DAT in match, unbind
    * - ``mhn_db_write``
      - 15,633
      - 1,875
+     - 15,633
+     - 1,875
      - D1, W0 to W2, merge, events
+   * - ``mhn_db_read``
+     -
+     -
+     - 9,600
+     - 72
+     - Read arbiter, mask and error select, RAM
    * - ``mhn_db_dat_out``
+     - 6,417
+     - 2,218
      - 6,417
      - 2,218
      - O1, O2, direct and output queues, tap
@@ -645,7 +668,8 @@ The structures, with their flop bits counted from the RTL:
   (64-bit byte mask, 8-bit home id and five flags), 4,928 in all, and
   compares five releases, three reservations, three binds, the fill, the DAT
   in landing and the W2 update with its own index. The DAT in match compares
-  the home id of all 64 lines.
+  the home id of all 64 lines, and the unbind compares the home ids of the
+  three reservation ports with every line's, 192 comparisons of 8 bits.
 * The byte mask and error flag are read through two 64-way selections of 65
   bits, one in W1 for the merge decision and one at the read port for the
   read data. A client read can be granted while W1 holds a write that needs
@@ -655,14 +679,19 @@ The structures, with their flop bits counted from the RTL:
   twice, once in W1 for a write that follows W2 on the same line and once in
   W2 over the RAM word.
 * The read data is one RAM word, which goes to the memory master, the ALU,
-  the I/O slave and O2 without a copy. The read port itself adds a 4-way
-  arbiter, the line select and the 65-bit mask and error register.
+  the I/O slave and O2 without a copy. The read port (``mhn_db_read``) adds
+  a 4-way arbiter, the line select and the 65-bit mask and error register.
 * DAT out staging is three 550-bit entries of the output queue, the O2
   command, four direct commands, the selects in front of the queue (RAM word
   or immediate, O2 or bypass) and the 32-bit hash of the sent word.
 * The free-line search is four 16-line priority encoders and the ranking of
   the fill and three reservations, and the two free counts are 64-bit
   population counts.
+
+No structure of the data buffer was found without a use. Synthesis already
+removes the constant bits that the RTL carries along, such as the immediate
+field of a direct command (``make synth-unit`` keeps 30 of its 96 bits in each
+direct queue entry) and the W2 copy of the write mask.
 
 A write that follows W2 on the same line takes W2's bytes in W1, as above.
 The alternative, keeping the word that W2 wrote in a 512-bit register and
@@ -838,12 +867,17 @@ The lines are kept in five 1R1W copies, one for each of RSP in lane 0, lane 1,
 DAT in, RSP out and DAT out, which ask with the home txn_id in the handshake
 cycle and get the line with the tap. The copies are kept because each macro
 has one read port, and a flop array would need a 128-entry, 42-bit mux for
-every reader. An RSP out and a DAT out ask with the tracker that sends them
-rather than the home txn_id on the port, which is 0xFF for a Nack, a Comp and
+every reader. They are placed in ``fakeregfile_32x46`` macros in both
+builds, because the reduced build's 32-entry copies would otherwise fall below
+the RAM wrapper's flop limit and cost a flop table and five read selects. An
+RSP out and a DAT out ask with the tracker that sends them rather than the home txn_id on the port, which is 0xFF for a Nack, a Comp and
 AtomicData. A memory write reads its transaction's partition and states from
 the table when it is handed to the memory master, and keeps them in its write
 context for the AW and B records, because the transaction may retire and its
-home txn_id be given again before those.
+home txn_id be given again before those. Records that take a partition
+register (RSP in and DAT in without a transaction, and the I/O records) read
+a copy of the registers delayed by one cycle like the taps, so they carry the
+value of their handshake cycle and the unit's partition inputs end in flops.
 
 Capture then takes two stages.
 
@@ -864,11 +898,13 @@ Capture then takes two stages.
        each level is one 2:1 multiplexer per lane. The lanes below the limit
        are written.
 
-The FIFO has 32 lanes of two rows (64 records) in flops. The drain takes the
-two records at the head, which is always at an even position, so the head is
-kept as a pair index and the pair is read through one mux. It writes them as
-one buffer row, and a single record with its pad ends capture and clears the
-pointers.
+The FIFO has 32 lanes of two rows (64 records) in flops, kept in
+``mhn_trace_stage`` apart from the S1 and S2 logic of ``mhn_trace_capture``,
+which keeps the pointers and writes the placed records lane by lane. The
+drain takes the two records at the head, which is always at an even
+position, so the head is kept as a pair index and the pair is read through
+one mux. It writes them as one buffer row, and a single record with its pad
+ends capture and clears the pointers.
 
 A staged record is narrower than the record. A snoop carries no data, so its
 targets travel in the hash bits with a flag, and the other records drop their
@@ -915,11 +951,97 @@ register, direct queue and output queue), and a direct fill would need the
 line from the memory master's read context. The copies would move rather than
 go, so they are kept.
 
-``make generic-stat UNIT=mhn_trace_info`` gives 50,957 generic cells, 1,654
-flops and 20 ``fakeregfile_32x46``. The copies are the macros. The cells are
-in the table of partition, states and given bit (136 entries of 8 bits), its
-ten lookups (the nine taps that name a transaction and the memory write
-note) and the slot line reads.
+The copies are the macros, 20 ``fakeregfile_32x46`` at full size and five in
+the reduced build. The cells of ``mhn_trace_info`` are in the table of
+partition, states and given bit (128 tracker entries and 8 slot entries of 8
+bits), its ten reads (the nine taps that name a transaction and the memory
+write note) and the slot line reads.
+
+Trace area
+~~~~~~~~~~
+
+The figures are generic gates and flops from ``make generic-stat
+UNIT=<module>`` as in the data buffer's area section, on the full-size build
+unless the row names the reduced one (``GENERIC_BUILD=small``). At commit
+9adbe0e the staging rows were part of ``mhn_trace_capture``. At commit
+d85aa1c they form ``mhn_trace_stage``, the record buffer and the interrupt
+flags sit in ``mhn_trace_control``, and the two counters in
+``mhn_trace_regs``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 12 14 12
+
+   * - Module
+     - Cells, 9adbe0e
+     - Flops, 9adbe0e
+     - Cells, d85aa1c
+     - Flops, d85aa1c
+   * - ``mhn_trace``
+     - 82,289
+     - 11,955
+     - 76,852
+     - 12,006
+   * - ``mhn_trace_capture``
+     - 43,567
+     - 9,430
+     - 24,347
+     - 1,961
+   * - ``mhn_trace_stage``
+     -
+     -
+     - 19,199
+     - 7,520
+   * - ``mhn_trace_info``
+     - 50,957
+     - 1,654
+     - 37,977
+     - 1,654
+   * - ``mhn_trace_info``, reduced build
+     - 27,811
+     - 2,430
+     - 13,255
+     - 876
+   * - ``mhn_trace_control``
+     - 2,134
+     - 142
+     - 2,131
+     - 145
+   * - ``mhn_trace_regs``
+     - 2,836
+     - 396
+     - 3,014
+     - 460
+   * - ``mhn_trace_snapshot``
+     - 1,258
+     - 296
+     - 1,258
+     - 296
+
+Where the cells go, with flop bits counted from the RTL:
+
+* Staging holds most of the flops, 64 staged records of 117 bits (7,488
+  flops), written through the placement network of five rotate levels over
+  32 lanes, about 126 lane selects of 115 bits, and read through the head
+  pair select.
+* S1 and S2 complete and filter the 16 taps and register 17 sources of 109
+  bits with their positions, about 1,900 flops.
+* The partition and state table is read ten times in a cycle, and each read
+  is a 128-way select of 8 bits, so the reads are most of
+  ``mhn_trace_info``.
+* The line copies, the record buffer and the snapshot store are macros.
+  Control, the register window and the snapshot are small.
+
+Three structures of commit 9adbe0e did no work of their own and are absent
+at commit d85aa1c. The table was read and written through an index computed
+over all 136 home ids, which made each read and write a shift of the whole
+table. At d85aa1c it is a tracker table and a slot table, each read by the
+home id's own index bits and written by a compare in every entry. The
+staging entries took the REQ error flag through a computed position in the
+same way, and each entry compares its own row and lane. In the reduced build
+the five line copies fell below the RAM wrapper's flop limit and were kept in
+flops, which synthesis merges into one table of 32 lines (1,344 flops) with
+five read selects, and at d85aa1c they are macros in both builds.
 
 RAM mapping
 -----------
@@ -1148,13 +1270,11 @@ setup slack of 854.4 ps. Neither has a failing endpoint. The worst path runs
 from ``trk_mem_wr_valid`` to ``mem_trc_wr_hid``, every path from the R port has
 at least 1,434.0 ps of slack, and the B port drives only its register.
 
-The trace alone meets 3.0 ns (``make synth-unit UNIT=mhn_trace``, 106,939
-cells, worst slack 484.8 ps, no failing endpoint). Its worst paths start at
-unit ports, from the write home txn_id of the memory master to the write note
-and from the taps to the S2 position registers, so each carries 900 ps of
-input delay that a flop in the neighbouring unit does not have. On the
-trace RTL as it stood before the head pair read, the snapshot macro and the
-narrower staged record, the same target gave 168,826 cells and 455.3 ps.
+The trace alone meets 3.0 ns (``make synth-unit UNIT=mhn_trace`` at commit
+d85aa1c, 108,797 cells, 12,032 flops, worst slack 622.3 ps, no failing
+endpoint). Its worst paths run from the tap ports to the S2 position
+registers, so each carries 900 ps of input delay that a flop in the
+neighbouring unit does not have.
 
 The tracker table alone meets 3.0 ns (``make synth-unit UNIT=mhn_tracker_table``,
 218,568 cells, worst slack 886.5 ps, no failing endpoint). Its worst paths
@@ -1171,13 +1291,12 @@ Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The units below were synthesized alone by the same target
-(``make synth-unit UNIT=<module>``). The ``mhn_ingress`` and
-``mhn_data_buffer`` rows are of the current RTL, and the other rows are of
-the RTL of the whole-slice run above. The data buffer's worst path alone runs
-from the fill input ``mem_db_fill`` to the count of I/O lines, and the
-free-line count path that is the slice's worst has 461.1 ps of slack. On
-the RTL before the W1 merge and the unbind on home id reuse, the unit alone
-had 72,477 cells and a worst slack of 484.6 ps.
+(``make synth-unit UNIT=<module>``). The ``mhn_ingress`` row is of the RTL
+named below it, the ``mhn_data_buffer`` row of commit b5d622d (the data
+buffer RTL of commit d85aa1c), and the other rows are of the RTL of the
+whole-slice run above. The data buffer alone has 8,839 flops, and its worst
+path runs from the fill input ``mem_db_fill`` through the line search to the
+count of I/O lines.
 
 .. list-table::
    :header-rows: 1
@@ -1192,8 +1311,8 @@ had 72,477 cells and a worst slack of 484.6 ps.
      - 226.6
      - 0
    * - ``mhn_data_buffer``
-     - 71,710
-     - 425.3
+     - 73,236
+     - 470.2
      - 0
    * - ``mhn_io_slave``
      - 46,600
@@ -1236,6 +1355,84 @@ input through the victim choice to the ``sf_bi_evict`` output. In the slice
 the way masks come straight from register flops and the back-invalidation
 engine registers the eviction after a slot decode, so most of the 1.8 ns of
 port delay is returned to this path there.
+
+Paths from input to output
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A path from an input of a unit to one of its outputs carries both 900 ps
+port delays of the SDC when the unit is synthesized alone, so it has 1.2 ns
+of its own. ``syn/timing.tcl`` writes these paths to ``port_paths.txt``. The
+tables give the worst path to each output of the data buffer and the trace
+from ``make synth-unit``, with the delay inside the unit (arrival minus the
+900 ps input delay). Outputs with the same start and a similar delay share a
+row, which gives the worst of them. No such path fails.
+
+Data buffer, commit b5d622d:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 15 15
+
+   * - Start
+     - End
+     - Arrival (ps)
+     - In the unit (ps)
+   * - ``mem_db_fill`` (line valid)
+     - ``db_io_alloc_line``
+     - 1,606.0
+     - 706.0
+   * - ``trk_db_datout_valid``
+     - ``db_trk_datout_ready``
+     - 1,515.3
+     - 615.3
+   * - ``bi_db_alloc``
+     - ``db_io_alloc_ready``
+     - 1,480.9
+     - 580.9
+   * - ``trk_db_datout_valid``
+     - ``db_mem_rd_ready``, ``db_io_rd_ready``, ``db_alu_rd_ready``
+     - 1,470.6
+     - 570.6
+   * - ``mem_db_fill`` (line valid)
+     - ``db_trk_alloc_line``, ``db_trk_alloc_ready``
+     - 1,411.8
+     - 511.8
+   * - ``mem_db_fill`` (line valid)
+     - ``db_io_wr_ready``, ``db_mem_fill_ready``, ``db_alu_wr_ready``
+     - 1,404.6
+     - 504.6
+   * - ``mem_db_fill`` (line valid)
+     - ``db_bi_alloc_line``, ``db_bi_alloc_ready``
+     - 1,317.5
+     - 417.5
+   * - ``dat_out_ready``
+     - ``db_trc_query_dat_out``
+     - 1,031.2
+     - 131.2
+
+A fill without a line of its own takes a free line ahead of the
+reservations, so the fill's line valid bit reaches every reservation grant.
+The read port arbitrates a DAT out command of the tracker with the client
+reads of the same cycle, so the command's valid reaches every read grant.
+Both are grants in the cycle of the request, which the neighbouring units
+expect, so they stay.
+
+Trace, commit d85aa1c. Its only such path is the memory write note, which
+reads the partition and state table by the home id of the write that the
+memory master hands over.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 15 15
+
+   * - Start
+     - End
+     - Arrival (ps)
+     - In the unit (ps)
+   * - ``mem_trc_wr_hid``
+     - ``trc_mem_wr_note``
+     - 1,413.4
+     - 513.4
 
 Rule 5 search and acknowledgment table
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1467,6 +1664,165 @@ out. At about 30,000 cells routed an hour they need about 17 hours in all,
 and ``mhn_trace`` (132,510 cells) and the three units of 64,000 to 76,000
 cells need more memory than the 18 GB that a layout of 60,000 cells takes,
 out of the machine's 24 GiB.
+
+Layout by submodule
+~~~~~~~~~~~~~~~~~~~
+
+A unit of more than about 55,000 cells after synthesis of the reduced build
+is laid out as submodules of at most about 50,000 cells, each by its own
+``make pnr-<module>`` from the same configuration and SDC, and ``make
+pnr-table`` prints a row for each. ``make pnr-synth-<module>`` runs only the
+synthesis step of such a layout. A submodule alone gets the SDC's 900 ps on
+every port, so a path from one of its inputs to one of its outputs has only
+1.2 ns, and the boundaries are drawn where most signals leave a flop or
+enter one. The generic cells are from ``make generic-stat`` at commit
+d85aa1c, of the reduced build (``GENERIC_BUILD=small``) for the info, register
+and snapshot modules and of the full size for the others, which are the same
+RTL in both builds. The cells are from ``make pnr-synth-<module>`` where it
+was run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 12 54
+
+   * - Module
+     - Generic cells
+     - Cells
+     - Boundary
+   * - ``mhn_trace_info``
+     - 13,255
+     - 15,853
+     - Table writes and line copies are flopped or in macros. The ten table
+       reads are paths from the tap home ids to the partition and states.
+   * - ``mhn_trace_capture``
+     - 24,347
+     - 33,708
+     - Taps come from flops of the other units and leave as S2 registers. The
+       placed records leave through the rotate network into the staging flops.
+   * - ``mhn_trace_stage``
+     - 19,199
+     - 40,585
+     - Staging flops, written from the placement network. The head pair
+       leaves through one select and the timestamp rebuild.
+   * - ``mhn_trace_control``
+     - 2,131
+     - 2,035
+     - The drain decision runs through the module, from the head pair to
+       the pop count, the flush and the trigger. The record buffer macros are
+       inside.
+   * - ``mhn_trace_regs``
+     - 2,781
+     - 3,443
+     - Register window, configuration and counters, all flopped.
+   * - ``mhn_trace_snapshot``
+     - 630
+     - 1,100
+     - Snapshot registers and the entry store macro.
+   * - ``mhn_db_lines``
+     - 20,686
+     - 34,057
+     - Line state in flops. The DAT in match and the fill's line choice are
+       paths from the write path's registers back to it.
+   * - ``mhn_db_write``
+     - 15,633
+     - 20,847
+     - D1, W1 and W2 registers. The write grants are paths from the client
+       ports.
+   * - ``mhn_db_read``
+     - 9,600
+     - 11,351
+     - Read arbiter, RAM macros and the mask and error register.
+   * - ``mhn_db_dat_out``
+     - 6,417
+     - 12,961
+     - O2 register and the queues. The command pick runs from the tracker
+       port to its ready.
+
+``make pnr-synth-<module>`` also times the synthesized netlist with
+``syn/timing.tcl`` at the slow corner, before placement. The worst path from
+an input to an output of each of the larger submodules alone is given below
+with its delay inside the module. The DAT in match of ``mhn_db_lines`` leaves
+only 83.3 ps of the 1.2 ns before placement, which the layout may not keep.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 26 14 14
+
+   * - Module
+     - Start
+     - End
+     - In the module (ps)
+     - Slack (ps)
+   * - ``mhn_db_lines``
+     - ``match_hid``
+     - ``match_landed``
+     - 1,116.7
+     - 83.3
+   * - ``mhn_db_read``
+     - ``w2_line``
+     - ``ram_read_line``
+     - 719.8
+     - 480.2
+   * - ``mhn_trace_stage``
+     - ``head_pair_q``
+     - ``head_record``
+     - 692.1
+     - 507.9
+   * - ``mhn_db_write``
+     - ``line_mask``
+     - ``merge_read``
+     - 647.6
+     - 552.4
+   * - ``mhn_trace_capture``
+     - ``stage_on``
+     - ``lane_write``
+     - 459.9
+     - 740.1
+   * - ``mhn_trace_info``
+     - ``note_hid``
+     - ``note``
+     - 328.5
+     - 871.5
+
+The tracker table (64,470 cells) and the filter pipeline (64,131 cells) of
+``make synth-small`` are still laid out whole. From their module hierarchy
+the split below is proposed. Both need their top-level logic moved into the
+two parts first, so the split is not in ``PNR_UNITS`` yet. The generic cells
+are from ``make generic-stat GENERIC_BUILD=small`` at commit 97c63f9, where
+the whole units have 57,210 (tracker table) and 40,322 (filter pipeline). At
+the ratio of cells to generic cells of each whole unit, every part comes to
+about 25,000 to 40,000 cells.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Part
+     - Modules and generic cells
+   * - Tracker table
+     - Search
+     - ``mhn_trk_cam`` (22,405), ``mhn_trk_lookup_arb`` (2,327),
+       ``mhn_trk_snapshot`` (3,887)
+   * - Tracker table
+     - Entries and actions
+     - 32 ``mhn_trk_entry`` (463 each, 14,816), ``mhn_trk_actions``
+       (11,342), ``mhn_trk_retire`` (939), ``mhn_trk_atomic`` (1,601) and the
+       event decodes of the top level
+   * - Filter pipeline
+     - Read side
+     - ``mhn_sf_banks`` (88, the macros), ``mhn_sf_write_queue`` (12,885),
+       S0 source choice, the S1 row register, ``mhn_sf_row_decode`` (5,712)
+       and the S2 registers
+   * - Filter pipeline
+     - Update side
+     - ``mhn_sf_update`` (7,212), the S3 registers, ``mhn_sf_row_encode``
+       (2,198) and ``mhn_sf_ras`` (1,763)
+
+The tracker parts meet at the CAM's search results and the entries' chain
+and state flags. The filter parts meet at the S2 registers, which the read
+side loads, and at the S3 row, which the update side encodes and the read
+side captures into its S1 register and write queue.
 
 Verification
 ------------
@@ -1814,19 +2170,19 @@ file and the lines of its points.
    * - ``rtl/common/mhn_secded_enc.sv`` lines 14-25
      - Unreachable
      - ``row_masks`` is evaluated only during elaboration, for the ``ROW_MASKS`` constant.
-   * - ``rtl/trace/mhn_trace_capture.sv`` line 202
+   * - ``rtl/trace/mhn_trace_capture.sv`` line 221
      - Not yet tested
      - A marker in the stage that limits the records written with it. No test writes a filter register while records fill the stage.
-   * - ``rtl/trace/mhn_trace_control.sv`` line 150
+   * - ``rtl/trace/mhn_trace_control.sv`` line 154
      - Not yet tested
      - A trigger matched by the second record of a pair, whose line becomes the trigger line.
-   * - ``rtl/trace/mhn_trace_control.sv`` line 188
+   * - ``rtl/trace/mhn_trace_control.sv`` line 192
      - Not yet tested
      - Saturation of the 32-bit drop counter, which needs about 2^32 dropped records.
-   * - ``rtl/trace/mhn_trace_control.sv`` line 244
+   * - ``rtl/trace/mhn_trace_control.sv`` line 248
      - Not yet tested
      - Saturation of the 13-bit count of records written before the trigger.
-   * - ``rtl/trace/mhn_trace_regs.sv`` line 357
+   * - ``rtl/trace/mhn_trace_regs.sv`` line 374
      - Not yet tested
      - A write to a trace register offset that has no writable field.
    * - ``rtl/trace/mhn_trace_snapshot.sv`` line 103
