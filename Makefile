@@ -168,36 +168,59 @@ synth-unit:
 	grep -E 'cells$$' $(UNIT_WORK)/reports/$(UNIT_BASE)/synth_stat.txt | tail -1
 	test -s $(UNIT_WORK)/reports/$(UNIT_BASE)/endpoints.txt
 
-# generic gates and flops of one module of the full-size build, flat, before
-# technology mapping, with the macros as black boxes; quicker than synth-unit
-# for comparing two versions of a unit, for example
-# make generic-stat UNIT=mhn_data_buffer
-GENERIC_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeregfile_64x64 fakeregfile_128x64
-GENERIC_DIR = build/generic
+# generic gates and flops of one module of the full-size build (or the
+# reduced one with GENERIC_BUILD=small), flat, before technology mapping, with
+# the macros as black boxes; quicker than synth-unit for comparing two
+# versions of a unit, for example make generic-stat UNIT=mhn_data_buffer
+GENERIC_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeregfile_64x64 \
+	fakeregfile_128x64 fakeregfile_32x46
+GENERIC_BUILD ?= default
+GENERIC_DIR = build/generic/$(GENERIC_BUILD)
 
 .PHONY: generic-stat
 generic-stat:
 	@mkdir -p $(GENERIC_DIR)
 	env TMPDIR=/tmp yosys -q -l $(GENERIC_DIR)/$(UNIT).log -p " \
 		$(foreach m,$(GENERIC_MACROS),read_liberty -lib $(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib;) \
-		read_slang -DSYNTHESIS -f $(RTL_default) --top $(UNIT); hierarchy -top $(UNIT); \
+		read_slang -DSYNTHESIS -f $(RTL_$(GENERIC_BUILD)) --top $(UNIT); hierarchy -top $(UNIT); \
 		synth -top $(UNIT) -flatten; tee -q -o $(GENERIC_DIR)/$(UNIT).txt stat"
 	grep -E 'cells$$|DFF|fake' $(GENERIC_DIR)/$(UNIT).txt
 
 # The reduced build is far past 40,000 cells after synthesis (make
-# synth-small, figure in the README), so each unit is laid out on its own from
-# the same configuration and SDC.
+# synth-small, figure in the README), so it is laid out module by module from
+# the same configuration and SDC. A unit past about 55,000 cells is laid out
+# as its submodules (the trace and the data buffer below), the others whole.
+PNR_TRACE = mhn_trace_info mhn_trace_capture mhn_trace_stage mhn_trace_control mhn_trace_regs \
+	mhn_trace_snapshot
+PNR_DATA_BUFFER = mhn_db_lines mhn_db_write mhn_db_read mhn_db_dat_out
 PNR_UNITS = mhn_ingress mhn_tracker_table mhn_sf_pipeline mhn_snoop mhn_bi_engine \
-	mhn_data_buffer mhn_mem_master mhn_atomic_alu mhn_io_slave mhn_trace mhn_regs
+	$(PNR_DATA_BUFFER) mhn_mem_master mhn_atomic_alu mhn_io_slave $(PNR_TRACE) mhn_regs
 
 .PHONY: $(addprefix pnr-,$(PNR_UNITS)) pnr-table
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	$(MAKE) pnr-table
 
-# area, slack of both corners after routing, DRC and power of each laid-out unit
+# area, slack of both corners after routing, DRC and power of each laid-out module
 pnr-table:
 	python3 syn/pnr_table.py $(PNR_UNITS)
 
+PNR_FLOW = $(FLOW_MAKE) BUILD=small WORK_HOME=$(CURDIR)/build/pnr/$* DESIGN_NAME=$* DESIGN_NICKNAME=$* \
+	SYNTH_HIERARCHICAL=0
+
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
-	$(FLOW_MAKE) BUILD=small WORK_HOME=$(CURDIR)/build/pnr/$* DESIGN_NAME=$* DESIGN_NICKNAME=$* \
-		SYNTH_HIERARCHICAL=0 finish
+	$(PNR_FLOW) finish
+
+# only the synthesis step of a layout, which the layout then reuses, timed
+# like synth-unit, for the cells it will place and the paths through it
+PNR_BASE = $(CURDIR)/build/pnr/$*/%s/asap7/$*/base
+
+.PHONY: $(addprefix pnr-synth-,$(PNR_UNITS))
+$(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
+	$(PNR_FLOW) synth
+	rm -f $(subst %s,reports,$(PNR_BASE))/endpoints.txt
+	env LIB_FILES="$$($(PNR_FLOW) -s --no-print-directory print-LIB_FILES | sed 's/^LIB_FILES: //')" \
+		RESULTS_DIR=$(subst %s,results,$(PNR_BASE)) REPORTS_DIR=$(subst %s,reports,$(PNR_BASE)) \
+		DESIGN_NAME=$* sta -no_init -no_splash -exit syn/timing.tcl \
+		| grep -v 'Warning 1212' > $(subst %s,reports,$(PNR_BASE))/timing.txt
+	grep -E 'cells$$' $(subst %s,reports,$(PNR_BASE))/synth_stat.txt | tail -1
+	test -s $(subst %s,reports,$(PNR_BASE))/endpoints.txt

@@ -87,11 +87,24 @@ a change to the RTL lands. It adds what CI leaves out:
 | `make synth` | ASAP7 synthesis of the full size with the OpenROAD flow (`$FLOW_HOME`), then OpenSTA (`sta`) times data pins at the slow corner and `syn/units.sh` prints cells, macros and worst slack per unit, outside CI |
 | `make synth-small` | the same for the reduced build |
 | `make synth-unit UNIT=<module>` | one unit of the full size alone, flat, from the same configuration and SDC |
-| `make generic-stat UNIT=<module>` | Yosys generic gates and flops of one module of the full size, flat, macros as black boxes, for comparing two versions of a unit |
+| `make generic-stat UNIT=<module>` | Yosys generic gates and flops of one module of the full size (or of the reduced build with `GENERIC_BUILD=small`), flat, macros as black boxes, for comparing two versions of a unit |
 | `make gls` | the reduced build's netlist from `make synth-small` in Icarus with the ASAP7 cell models and `rtl/macros`, started from X: one top-level test of a memory fill, a forward, a WriteBack and an I/O read, with every control output checked for unknown bits in each cycle after reset release, outside CI (`dv/README.rst`) |
 | `make gls-elab` | the same test on the reduced build elaborated by Yosys without synthesis, a check of the test itself in minutes, outside CI |
-| `make pnr` | layout of the reduced build unit by unit (`make pnr-<module>`), because it is past 40,000 cells, outside CI |
-| `make pnr-table` | die and core area, utilization, setup and hold slack at the slow and fast corners, total negative slack, DRC and antenna counts and power of each laid-out unit (`syn/pnr_table.py`) |
+| `make pnr` | layout of the reduced build module by module (`make pnr-<module>`), because it is past 40,000 cells, outside CI |
+| `make pnr-synth-<module>` | only the synthesis step of that layout, for the cells it will place |
+| `make pnr-table` | die and core area, utilization, setup and hold slack at the slow and fast corners, total negative slack, DRC and antenna counts and power of each laid-out module (`syn/pnr_table.py`) |
+
+`make pnr` lays out every unit whole except the two below, which are past
+about 55,000 cells after synthesis of the reduced build and are laid out as
+their submodules, each from the same configuration and SDC. The split
+proposed for the tracker table and the filter pipeline is described in
+`doc/microarchitecture.rst` (Layout), and until their top-level logic sits
+in submodules they are laid out whole.
+
+| Unit | Modules laid out |
+|---|---|
+| `mhn_trace` | `mhn_trace_info`, `mhn_trace_capture`, `mhn_trace_stage`, `mhn_trace_control`, `mhn_trace_regs`, `mhn_trace_snapshot` |
+| `mhn_data_buffer` | `mhn_db_lines`, `mhn_db_write`, `mhn_db_read`, `mhn_db_dat_out` |
 
 ## Status
 
@@ -148,9 +161,12 @@ the reason. Beyond those tests:
   insertion delay) reached the flow's limit of inserted buffers after 6,618
   buffers at -62.6 ps. `mhn_ingress` was stopped in detailed routing for
   time, with -1.3 ps of setup slack after global routing. The other six
-  units have not been laid out, and
-  `mhn_trace` (132,510 cells) and the three units of 64,000 to 76,000 cells
-  need more memory than a layout of 60,000 cells (18 GB of 24 GiB).
+  units have not been laid out. The trace and the data buffer are laid out
+  as their submodules, none of which has been laid out yet. The tracker
+  table (64,470 cells) and the filter pipeline (64,131 cells) are still laid
+  out whole and need more memory than a layout of 60,000 cells (18 GB of 24
+  GiB), until their top-level logic moves into the parts proposed in
+  `doc/microarchitecture.rst` (Layout by submodule).
 - `make gls` has not been run on a netlist of `make synth-small`, so the
   synthesized netlist has not been simulated. Its test passes only on the
   elaborated design of `make gls-elab`, whose flops are behavioural and
