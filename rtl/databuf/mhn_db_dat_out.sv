@@ -32,8 +32,8 @@ module mhn_db_dat_out
     output dat_out_msg_t dat_out_msg,
 
     // release after send, trace
-    output db_release_t release_line,
-    output trace_tap_t  db_trc_tap_dat_out,
+    output db_release_t  release_line,
+    output trace_tap_t   db_trc_tap_dat_out,
     output trace_query_t db_trc_query_dat_out
 );
 
