@@ -34,8 +34,10 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 # default build only, make regress every seed of every test on both builds
 CI_EXCLUDE := small/test_perf_throughput.Throughput/*,small/test_perf_admission.Flood/*,small/test_second_review.SharesUnderWeights/*,small/test_trace_drops.TraceZeroDropHotLine/*
 
+# make test builds its models with line and cover-point coverage under
+# build/cov, and each test leaves its coverage file there for make coverage.
 test: deps
-	$(VENV_PYTHON) dv/run_tests.py --first-seed --exclude '$(CI_EXCLUDE)'
+	MHN_COVERAGE=1 $(VENV_PYTHON) dv/run_tests.py --first-seed --exclude '$(CI_EXCLUDE)'
 
 .PHONY: regress
 regress: deps
@@ -50,13 +52,11 @@ SOAK_SEEDS ?= 100001-100020,1000001-1000020
 soak: deps
 	$(VENV_PYTHON) dv/run_tests.py --tests '$(SOAK_TESTS)' --seeds '$(SOAK_SEEDS)'
 
-# Line, branch and cover-point coverage of every test of make test on both
-# builds, outside CI, with models under build/cov. The report is written even
-# when a test fails, and the target then fails.
+# per-unit report of the coverage files that make test left, for the same
+# test list; it runs no test and fails on a missing or stale file
 .PHONY: coverage
 coverage: deps
-	MHN_COVERAGE=1 $(VENV_PYTHON) dv/run_tests.py; status=$$?; \
-		$(VENV_PYTHON) dv/coverage_report.py && exit $$status
+	$(VENV_PYTHON) dv/coverage_report.py --first-seed --exclude '$(CI_EXCLUDE)'
 
 # deliberate RTL faults of the units in dv/mutants/due.txt, each in a copy
 .PHONY: mutants

@@ -1661,14 +1661,17 @@ and 45. The whole
 Coverage
 ~~~~~~~~
 
-``make coverage`` runs outside CI. It sets ``MHN_COVERAGE=1`` for
+Coverage is collected by ``make test`` and reported by ``make coverage``,
+which CI runs after it. ``make test`` sets ``MHN_COVERAGE=1`` for
 ``dv/run_tests.py``, which then builds every model with Verilator's
-``--coverage-line`` and ``--coverage-user`` under ``build/cov`` and runs the
-whole test list of ``make test`` on both builds at the same seeds. Each test
-leaves its ``coverage.dat`` in its run folder. ``dv/coverage_report.py``
-merges them with ``verilator_coverage`` into ``build/cov/merged.dat`` and
-writes ``build/cov/coverage.txt``, with the figures per unit, every cover
-point with its count, and every point not reached.
+``--coverage-line`` and ``--coverage-user`` under ``build/cov``, and each test
+leaves its ``coverage.dat`` in its run folder. ``make coverage`` runs no test.
+``dv/coverage_report.py`` takes the test list of ``make test``, merges the
+coverage files of those tests with ``verilator_coverage`` into
+``build/cov/merged.dat`` and writes ``build/cov/coverage.txt``, with the
+figures per unit, every cover point with its count, and every point not
+reached. ``make regress`` and ``make soak`` build their models without
+coverage under ``build/sim``.
 
 A unit is the folder ``rtl/<unit>/``, with ``rtl/common`` and ``rtl/top`` as
 units of their own. The bound checkers (``*_chk.sv``), the packages
@@ -1696,8 +1699,8 @@ cover points are written out one by one. ``rtl/top`` holds only instances and
 continuous assignments without ``?:`` and has no point, which the report
 expects.
 
-The report fails when a test of the list has no coverage file, a coverage
-file does not parse, ``verilator_coverage`` fails, a unit other than
+The report fails when a test of the list has no coverage file or one older
+than its model, a coverage file does not parse, ``verilator_coverage`` fails, a unit other than
 ``rtl/top`` has no point, a unit is below 90% of its lines or of its branches,
 a point not reached lies outside the blocks listed below, a point in a block
 listed as unreachable was reached, or a cover point at zero is not listed

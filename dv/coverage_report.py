@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
 import argparse
-import fnmatch
 import os
 import re
 import subprocess
@@ -77,18 +76,20 @@ def span(text, first):
     return result
 
 
-def test_files(builds, patterns):
+def test_files(cases):
+    """Coverage file of every case; a case without one, or with one older
+    than its model, is named instead."""
     files, missing = [], []
-    for case in run_tests.discover(builds):
-        names = (case.full_name, case.short_name, case.module)
-        if patterns and not any(fnmatch.fnmatch(n, p) for n in names for p in patterns):
-            continue
-        run_dir = COV_DIR / case.build / "run" / f"{case.short_name}.s{case.seed}"
-        data = run_dir / "coverage.dat"
-        if (run_dir / "results.xml").exists() and data.exists():
-            files.append(data)
+    for case in cases:
+        folder = run_tests.run_folder(case)
+        data = folder / "coverage.dat"
+        model = run_tests.model_folder(run_tests.model_key(case)) / "Vtop"
+        if not (folder / "results.xml").exists() or not data.exists():
+            missing.append(f"{case.full_name}: no coverage file")
+        elif model.exists() and data.stat().st_mtime < model.stat().st_mtime:
+            missing.append(f"{case.full_name}: coverage file older than its model")
         else:
-            missing.append(case.full_name)
+            files.append(data)
     return files, missing
 
 
@@ -117,15 +118,23 @@ def listed_blocks():
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Merge the coverage of make coverage and report it per unit.")
+    parser = argparse.ArgumentParser(description="Merge the coverage that make test left and report it per unit.")
     parser.add_argument("--builds", default=os.environ.get("BUILDS", "default,small"))
     parser.add_argument("--tests", default=os.environ.get("TESTS", ""), help="comma-separated glob patterns")
+    parser.add_argument("--exclude", default=os.environ.get("EXCLUDE", ""), help="comma-separated glob patterns left out")
+    parser.add_argument("--first-seed", action="store_true", default=os.environ.get("FIRST_SEED", "0") == "1",
+                        help="only the first fixed seed of each test")
+    parser.add_argument("--seeds", default=os.environ.get("SEEDS", ""))
     args = parser.parse_args()
     builds = [b for b in args.builds.split(",") if b]
 
-    files, missing = test_files(builds, [p for p in args.tests.split(",") if p])
+    cases = run_tests.select(builds, args.tests, args.exclude, args.seeds, args.first_seed)
+    if not cases:
+        print("error: no test selected")
+        return 1
+    files, missing = test_files(cases)
     for name in missing:
-        print(f"error: no coverage data of {name}")
+        print(f"error: {name}")
     if not files:
         print("error: no coverage data at all")
         return 1

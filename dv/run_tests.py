@@ -38,7 +38,7 @@ VERILATOR_ARGS = [
 ]
 PLUSARGS = ["+verilator+rand+reset+2"]
 
-# make coverage: line and cover-point coverage, models kept apart from build/sim
+# make test: line and cover-point coverage, models kept apart from build/sim
 if COVERAGE:
     SIM_DIR = ROOT / "build" / "cov"
     VERILATOR_ARGS += ["--coverage-line", "--coverage-user"]
@@ -162,6 +162,23 @@ def discover(builds, seeds=None, first_seed=False):
     return cases
 
 
+def matches(case, patterns):
+    return any(
+        fnmatch.fnmatch(case.full_name, p) or fnmatch.fnmatch(case.short_name, p) or p == case.module
+        for p in patterns
+    )
+
+
+def select(builds, tests="", exclude="", seeds="", first_seed=False):
+    """The cases of one run, as make test and make coverage both pick them."""
+    cases = discover(builds, seed_list(seeds), first_seed)
+    if tests:
+        cases = [c for c in cases if matches(c, tests.split(","))]
+    if exclude:
+        cases = [c for c in cases if not matches(c, exclude.split(","))]
+    return cases
+
+
 def model_key(case):
     return case.build, case.toplevel, case.extra_sources, case.parameters, case.internals
 
@@ -174,9 +191,17 @@ def model_name(key, waves):
     return name + (".waves" if waves else "")
 
 
+def model_folder(key, waves=False):
+    return SIM_DIR / key[0] / model_name(key, waves)
+
+
+def run_folder(case):
+    return SIM_DIR / case.build / "run" / f"{case.short_name}.s{case.seed}"
+
+
 def build_model(key, waves):
     build, toplevel, sources, parameters, internals = key
-    directory = SIM_DIR / build / model_name(key, waves)
+    directory = model_folder(key, waves)
     directory.mkdir(parents=True, exist_ok=True)
     waiver = [str(WAIVERS)] if WAIVERS.exists() else []
     if internals:
@@ -214,7 +239,7 @@ def build_model(key, waves):
 
 
 def run_case(case, waves):
-    run_dir = SIM_DIR / case.build / "run" / f"{case.short_name}.s{case.seed}"
+    run_dir = run_folder(case)
     run_dir.mkdir(parents=True, exist_ok=True)
     results = run_dir / "results.xml"
     log = run_dir / "sim.log"
@@ -236,7 +261,7 @@ def run_case(case, waves):
             test_module=case.module,
             hdl_toplevel=case.toplevel,
             hdl_toplevel_lang="verilog",
-            build_dir=SIM_DIR / case.build / model_name(model_key(case), waves),
+            build_dir=model_folder(model_key(case), waves),
             test_dir=run_dir,
             test_filter=f"^{re.escape(case.module)}\\.{re.escape(case.name)}(/.*)?$",
             seed=case.seed,
@@ -307,18 +332,7 @@ def main():
     args = parser.parse_args()
 
     builds = [b for b in args.builds.split(",") if b]
-    cases = discover(builds, seed_list(args.seeds), args.first_seed)
-
-    def matches(case, patterns):
-        return any(
-            fnmatch.fnmatch(case.full_name, p) or fnmatch.fnmatch(case.short_name, p) or p == case.module
-            for p in patterns
-        )
-
-    if args.tests:
-        cases = [c for c in cases if matches(c, args.tests.split(","))]
-    if args.exclude:
-        cases = [c for c in cases if not matches(c, args.exclude.split(","))]
+    cases = select(builds, args.tests, args.exclude, args.seeds, args.first_seed)
     if not cases:
         print("no test selected")
         print("0 passed, 1 failed")
@@ -365,7 +379,7 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             case, (verdict, note), elapsed = future.result()
             if verdict == "FAIL" and not note:
-                note = f"(log: {(SIM_DIR / case.build / 'run' / f'{case.short_name}.s{case.seed}' / 'sim.log').relative_to(ROOT)})"
+                note = f"(log: {(run_folder(case) / 'sim.log').relative_to(ROOT)})"
             record(case, verdict, note, elapsed)
 
     if known_failed:

@@ -49,9 +49,9 @@ APB4. The design is SystemVerilog, one clock of 333 MHz and one reset.
 
 ## Running
 
-The test command is `make lint test elab formal mutants`. CI (`.ci/run`)
-installs ccache and the Python packages into `build/venv`, calls these five
-targets one at a time, runs every step even after one fails, and ends with the
+The test command is `make lint test coverage elab formal mutants`. CI
+(`.ci/run`) installs ccache and the Python packages into `build/venv`, calls
+these six targets one at a time, runs every step even after one fails, and ends with the
 `N passed, N failed` line summed over the steps. Verilator 5.052, slang and
 Yosys with read_slang must be on PATH, and `make formal` also needs
 SymbiYosys (`sby`) with the yices and bitwuzla solvers. The generated C++ of every simulation
@@ -76,12 +76,12 @@ a change to the RTL lands. It adds what CI leaves out:
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint_waivers.vlt` with reasons |
-| `make test` | the first fixed seed of every unit and top-level test, from random initial state with assertions on, the four target tests on the default build only; ends with `N passed, N failed` |
+| `make test` | the first fixed seed of every unit and top-level test, from random initial state with assertions on and line and cover-point coverage collected under `build/cov`, the four target tests on the default build only; ends with `N passed, N failed` |
 | `make regress` | every fixed seed of every test on every build it names, outside CI, before a change to the RTL lands |
 | `make elab` | Yosys read_slang of both builds, failing on a latch, a loop, an undriven or a multiply driven net |
 | `make formal` | SymbiYosys proofs of the FIFO, the arbiters, SECDED, the credit arbiter, the wait order and the tracker pools (`formal/`), one line per proof, ending with `N passed, N failed` (kinds, depths and times in `doc/microarchitecture.rst`) |
 | `make mutants` | every row of the mutation table, each against the one test that kills it soonest; CI runs it after the four above |
-| `make coverage` | every test of `make test` on both builds with Verilator line, branch and cover-point coverage under `build/cov`, merged and reported per unit by `dv/coverage_report.py`, outside CI |
+| `make coverage` | the coverage files that `make test` left, merged and reported per unit by `dv/coverage_report.py`; fails below 90% of the lines or branches of a unit, on a cover point neither reached nor listed with its reason, and on a missing, stale or unparsable coverage file; CI runs it after `make test` |
 | `make model` | both rumur models, outside CI (installs rumur) |
 | `make soak` | `test_random` over many more seeds, outside CI (seed ranges in `dv/README.rst`) |
 | `make synth` | ASAP7 synthesis of the full size with the OpenROAD flow (`$FLOW_HOME`), then OpenSTA (`sta`) times data pins at the slow corner and `syn/units.sh` prints cells, macros and worst slack per unit, outside CI |
