@@ -6,6 +6,7 @@ from mhn_tb.bench import Bench
 from mhn_tb.benchtest import BenchTest, busy_config
 from mhn_tb.cluster import E, Op, RandomWorkload
 from mhn_tb.messages import DatInMsg, RspInMsg
+from mhn_tb.pacing import Pacing
 from mhn_tb.ports import TOP_PORTS
 
 SEEDS = [5501]
@@ -178,22 +179,8 @@ class PortWatch:
                 self.in_reset.append("apb")
 
 
-@pyuvm.test()
-class ResetEveryPort(BenchTest):
-    """Reset lands while clusters, memory, the I/O port and APB all have
-    transfers open. No port completes a transfer while rst_n is low, the
-    registers and the RAS log are back at their reset values, and traffic on
-    every port is served afterwards."""
-
-    def configure(self):
-        return busy_config(stall=0.15)
-
-    def prepare(self):
-        self.bench.io_enabled = True
-        self.working_set = self.lines(16, stride=3)
-        self.io_set = self.lines(8, base=0x48000, stride=2)
-        self.bench.init_lines(self.working_set + self.io_set)
-        self.watch = PortWatch(self.env.dut)
+class PortTraffic:
+    """Random I/O bursts over io_set and APB accesses, while running[0] holds."""
 
     async def io_traffic(self, running, axi_id):
         rng = self.bench.rng
@@ -212,6 +199,24 @@ class ResetEveryPort(BenchTest):
         while running[0]:
             await master.read(0x0000, 4)
             await master.write(0x000C, (0x7F).to_bytes(4, "little"))
+
+
+@pyuvm.test()
+class ResetEveryPort(PortTraffic, BenchTest):
+    """Reset lands while clusters, memory, the I/O port and APB all have
+    transfers open. No port completes a transfer while rst_n is low, the
+    registers and the RAS log are back at their reset values, and traffic on
+    every port is served afterwards."""
+
+    def configure(self):
+        return busy_config(stall=0.15)
+
+    def prepare(self):
+        self.bench.io_enabled = True
+        self.working_set = self.lines(16, stride=3)
+        self.io_set = self.lines(8, base=0x48000, stride=2)
+        self.bench.init_lines(self.working_set + self.io_set)
+        self.watch = PortWatch(self.env.dut)
 
     async def traffic(self, cycles):
         running = [True]
@@ -256,6 +261,7 @@ class ReleaseTest(FirstCycleTest):
         self.read_data = self.env.memory.read_line(self.read_line << 6).to_bytes(64, "little")[8:24]
         self.cycle = None
         self.seen = {}
+        self.offered = {}
         self.ready_log = []
 
     async def count_cycles(self):
@@ -266,8 +272,16 @@ class ReleaseTest(FirstCycleTest):
             if not high(dut.rst_n):
                 edges_high = 0
                 self.cycle = None
+                self.seen = {}
+                self.offered = {}
+                self.ready_log = []
                 continue
             edges_high += 1
+            # the values sampled at this edge are those of the cycle before it
+            sampled = edges_high - 3
+            for name, valid, _ in self.pairs + [("apb", dut.apb_psel, None)]:
+                if high(valid) and name not in self.offered:
+                    self.offered[name] = sampled
             if edges_high < 2:
                 continue
             self.cycle = edges_high - 2
@@ -276,6 +290,8 @@ class ReleaseTest(FirstCycleTest):
             for name, valid, ready in self.pairs:
                 if high(valid) and high(ready) and name not in self.seen:
                     self.seen[name] = self.cycle - 1
+            if high(dut.apb_psel) and high(dut.apb_penable) and high(dut.apb_pready) and "apb" not in self.seen:
+                self.seen["apb"] = self.cycle - 1
             if self.cycle is not None and self.cycle <= self.env.build_config.init_walk_cycles:
                 raised = [name for name in IO_READY if high(getattr(dut, name))]
                 assert not raised or self.cycle - 1 >= self.env.build_config.init_walk_cycles, \
@@ -301,40 +317,99 @@ class ReleaseTest(FirstCycleTest):
         return write, read
 
 
+FIRST_CYCLE_PORTS = ("req", "rsp_in0", "dat_in", "s_axi_aw", "s_axi_w", "s_axi_ar", "apb")
+
+
 @pyuvm.test()
-class AccessesAtResetRelease(ReleaseTest):
-    """Accesses on every port from cycle 0: APB completes during the init walk
-    and reads INIT_DONE 0, RSP in and DAT in are taken at once (here as
-    unexpected messages, which are logged), m_axi_bready is high, and the I/O
-    port accepts nothing until the walk has ended and then serves both bursts."""
+class AccessesAtResetRelease(PortTraffic, ReleaseTest):
+    """Reset lands while clusters, memory, the I/O port and APB have transfers
+    open, and every input port that can start a transfer offers one in cycle 0
+    after the release. APB completes during the init walk and reads
+    INIT_DONE 0, RSP in and DAT in take their messages in cycle 0 (here
+    unexpected ones, which are logged), and REQ and the I/O port hold theirs
+    through the walk, after which the request and both bursts are served as
+    the model expects."""
+
+    def configure(self):
+        return busy_config(stall=0.15)
+
+    def prepare(self):
+        super().prepare()
+        self.working_set = self.lines(16, base=0x44000, stride=3)
+        self.io_set = self.lines(8, base=0x48000, stride=2)
+        self.bench.init_lines(self.working_set + self.io_set)
+        self.watch = PortWatch(self.env.dut)
+
+    async def reset_in_traffic(self, cycles):
+        env = self.env
+        running = [True]
+        for cluster in self.bench.clusters:
+            cluster.workload = RandomWorkload(cluster.rng, self.working_set, depth=3, rate=0.5,
+                                              stop=lambda: not running[0])
+        tasks = [cocotb.start_soon(self.io_traffic(running, axi_id)) for axi_id in (1, 2, 3)]
+        tasks.append(cocotb.start_soon(self.apb_traffic(running)))
+        await ClockCycles(env.dut.clk, cycles)
+
+        # Stop every source of new work before rst_n falls, because a
+        # command queued during reset would be offered at edge 1, before cycle 0.
+        running[0] = False
+        for task in tasks:
+            task.cancel()
+        for cluster in self.bench.clusters:
+            cluster.workload = None
+        busy = env.io.busy() or env.apb.busy() or env.memory.busy() or self.bench.model.outstanding()
+        assert busy, "nothing was in flight when reset was asserted"
+        await env.clock_reset.reset(8, offset_ns=1.3)
 
     async def run_phase(self):
         self.raise_objection()
         env = self.env
         dut = env.dut
         await self.start_slice()
+        await env.wait_init()
         walk = env.build_config.init_walk_cycles
+        await self.reset_in_traffic(700)
+        assert not self.watch.in_reset, f"transfers while rst_n was low: {sorted(set(self.watch.in_reset))}"
 
+        # Edge 1 has passed, so what is queued now is driven from edge 2,
+        # the start of cycle 0.
+        await Timer(1, "ns")
+        for source in (env.req, env.rsp_in, env.dat_in):
+            source.pacing = Pacing()
+        self.read_data = env.memory.read_line(self.read_line << 6).to_bytes(64, "little")[8:24]
+        done = self.send_directly(4, Op("load", self.line))
         write, read = await self.io_accesses()
         status = cocotb.start_soon(env.apb.read_raw(0x0000))
         self.bench.model.inject("rsp_in", 3, 0x05)
         self.bench.model.inject("dat_in", 3, 0x06)
         env.rsp_in.put(RspInMsg(0, 3, 0x05))
-        await RisingEdge(dut.clk)
         env.dat_in.put(DatInMsg(3, 0x06, 0x1234))
+
         value, error = await status
         assert not error and value & (1 << 8) == 0, f"STATUS {value:#x} (PSLVERR {int(error)}) during the init walk"
         assert self.cycle < walk, f"APB read from cycle 0 completed in cycle {self.cycle}"
-
         await write
         response = await read
         assert response.resp == 0 and bytes(response.data) == self.read_data, "I/O read after reset"
-        assert self.ready_log[0] and all(self.ready_log), "RSP in, DAT in or memory B not ready from cycle 0 on"
+        for _ in range(2000):
+            if done.is_set():
+                break
+            await RisingEdge(dut.clk)
+        assert done.is_set(), "the request offered in cycle 0 was not served"
+        assert self.bench.cluster(4).state(self.line) == E
+
+        self.logger.info("first offers after release: %s", self.offered)
         self.logger.info("first transfers after release: %s", self.seen)
+        late = {name: self.offered.get(name) for name in FIRST_CYCLE_PORTS if self.offered.get(name) != 0}
+        assert not late, f"ports not offering in cycle 0: {late}"
+        assert self.ready_log[0] and all(self.ready_log), "RSP in, DAT in or memory B not ready from cycle 0 on"
         for name in ("rsp_in0", "dat_in"):
-            assert self.seen.get(name, walk) <= 2, f"{name} taken in cycle {self.seen.get(name)}, ready from 0"
-        for name in ("s_axi_aw", "s_axi_ar"):
+            assert self.seen.get(name) == 0, f"{name} taken in cycle {self.seen.get(name)}, ready from 0"
+        assert self.seen.get("apb", walk) < walk, f"APB completed in cycle {self.seen.get('apb')}"
+        assert self.seen.get("req") == walk, f"REQ taken in cycle {self.seen.get('req')}, walk {walk}"
+        for name in ("s_axi_aw", "s_axi_w", "s_axi_ar"):
             assert self.seen.get(name, -1) >= walk, f"{name} taken in cycle {self.seen.get(name)}, walk {walk}"
+
         proto = await env.apb.read(0x0430)
         info = await env.apb.read(0x0434)
         assert proto == (1 | 2 | 2 << 16) and info == (0 | 1 << 4 | 3 << 8 | 0 << 12 | 0x05 << 16), \
