@@ -109,7 +109,10 @@ class Bench:
                           reset_active_level=False, size=MEMORY_SIZE)
         self.read_latency = read_latency
         if read_latency:
+            # The read process started with the RAM, and rst_n may have no
+            # edge to restart it, so it is restarted here to take the delay.
             self.ram.read_if._process_read = self.delayed_reads
+            self.ram.read_if.assert_reset()
         if b_pause:
             self.ram.write_if.b_channel.set_pause_generator(self.pauses(b_pause))
         self.fail_write = {}
@@ -518,6 +521,80 @@ async def many_reads_in_flight(dut):
         returned.setdefault(axi_id, []).append(line)
     for axi_id, lines_in_order in issued.items():
         assert returned[axi_id] == lines_in_order, f"ID {axi_id}: fills out of AR order"
+
+
+@cocotb.test()
+async def every_id_full(dut):
+    """A read per tracker with slow memory fills every ID to its limit of
+    reads at once, and each fill still gets the data of its own line."""
+    bench = Bench(dut, cocotb.RANDOM_SEED + 7, ready_chance=1.0, read_latency=400)
+    await bench.reset()
+    per_id = len(bench.free_hids) // MEM_IDS
+    lines = [0x3400 + 5 * n for n in range(len(bench.free_hids))]
+    for line in lines:
+        data = bench.rng.getrandbits(LINE_BITS)
+        bench.ram.write(line * LINE_BYTES, data.to_bytes(LINE_BYTES, "little"))
+        bench.model.memory[line] = data
+
+    full_cycles = []
+
+    async def watch():
+        open_reads = [0] * MEM_IDS
+        while True:
+            await ReadOnly()
+            if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
+                open_reads[int(dut.m_axi_arid.value)] += 1
+            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value):
+                open_reads[int(dut.m_axi_rid.value)] -= 1
+            if all(count == per_id for count in open_reads):
+                full_cycles.append(bench.cycle)
+            await RisingEdge(dut.clk)
+
+    watcher = cocotb.start_soon(watch())
+    tasks = [cocotb.start_soon(bench.read(line)) for line in lines]
+    for task in tasks:
+        await task
+    watcher.cancel()
+    await bench.settle()
+    dut._log.info("every ID held %d reads for %d cycles", per_id, len(full_cycles))
+    assert full_cycles, f"the {MEM_IDS} IDs never held {per_id} reads each at once"
+
+
+@cocotb.test()
+async def read_with_write_same_cycle(dut):
+    """A read offered in the cycle in which a write of its line is taken, from
+    a tracker or a back-invalidation slot, waits for that write's B and
+    returns the written data."""
+    bench = Bench(dut, cocotb.RANDOM_SEED + 8, ready_chance=0.9, b_pause=0.7)
+    await bench.reset()
+    taken = []
+
+    async def watch():
+        while True:
+            await ReadOnly()
+            write = (int(dut.trk_mem_wr_valid.value) and int(dut.mem_trk_wr_ready.value)) or \
+                (int(dut.bi_mem_wr_valid.value) and int(dut.mem_bi_wr_ready.value))
+            read = int(dut.trk_mem_rd_valid.value) and int(dut.mem_trk_rd_ready.value)
+            if write and read:
+                taken.append(bench.cycle)
+            await RisingEdge(dut.clk)
+
+    watcher = cocotb.start_soon(watch())
+    for index, slot in enumerate((False, True)):
+        line = 0x6100 + index
+        await bench.write(line, bench.rng.getrandbits(LINE_BITS))
+        await bench.settle(20)
+        before = len(taken)
+        write = cocotb.start_soon(bench.write(line, bench.rng.getrandbits(LINE_BITS), slot=slot))
+        read = cocotb.start_soon(bench.read(line))
+        await write
+        await read
+        assert len(taken) == before + 1, f"write and read of line {line:#x} not taken in one cycle"
+        b_cycle = [cycle for cycle, b_line in bench.b_lines if b_line == line][-1]
+        ar_cycle = [cycle for cycle, ar_line in bench.ar_lines if ar_line == line][-1]
+        assert ar_cycle > b_cycle, f"read of line {line:#x} issued before the B of the write taken with it"
+    watcher.cancel()
+    await bench.settle()
 
 
 def test_memory():
