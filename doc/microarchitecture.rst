@@ -1711,25 +1711,18 @@ tested stay in the figures.
 Results
 ^^^^^^^
 
-The figures below were measured by ``make coverage`` on the RTL as it stood
-before the I/O admission change of ingress, the rule 5 search on the second
-CAM port, the two-bit acknowledgment kind and the data buffer's W1 merge,
-with the cover points and tests of this section, 549 tests on both builds. The test list was run
-as several ``dv/run_tests.py`` processes with ``MHN_COVERAGE=1`` over the same
-models in ``build/cov``, so that the unit tests and the last top-level modules
-ran alongside the rest, and every test of the list left its coverage file. The
-three known failures of ``test_cases``, the reduced build's
-``test_perf_throughput.Throughput``, ``test_perf_admission.Flood`` and
-``test_second_review.SharesUnderWeights``,
-``test_perf_throughput.ThroughputCappedPartition`` on both builds and seed 7301
-of ``test_registers.ConfigUnderTraffic`` failed as listed in
+The figures below were measured by ``make test`` with ``JOBS=3`` and then
+``make coverage``, on the RTL, cover points and tests of this tree, 539 tests
+on both builds. The three known failures of ``test_cases`` on both builds,
+``test_perf_throughput.ThroughputCappedPartition`` on both builds,
+``test_perf_admission.Flood`` on the default build and
+``test_perf_admission.FloodBurst`` on the reduced build failed as listed in
 ``dv/known_issues.txt``, and their coverage counts. No other test failed.
 
 Lines and branches are given after the exclusion of the blocks listed as
 unreachable. Without the exclusions, ``rtl/common`` has 53 of 116 lines
 (45.7%) and 33 of 57 branches (57.9%), all of its misses in functions that
-run only during elaboration, and ``rtl/backinv`` has 95 of 97 lines and 50 of
-51 branches. Of the 125 cover points, 120 were reached.
+run only during elaboration. All 125 cover points were reached.
 
 .. list-table::
    :header-rows: 1
@@ -1752,16 +1745,16 @@ run only during elaboration, and ``rtl/backinv`` has 95 of 97 lines and 50 of
      - 33 of 33 (100.0%)
      - 39
    * - ``databuf``
-     - 338 of 338 (100.0%)
-     - 91 of 91 (100.0%)
+     - 341 of 341 (100.0%)
+     - 92 of 92 (100.0%)
      - 0
    * - ``filter``
      - 342 of 342 (100.0%)
      - 128 of 128 (100.0%)
      - 0
    * - ``ingress``
-     - 428 of 428 (100.0%)
-     - 140 of 140 (100.0%)
+     - 439 of 439 (100.0%)
+     - 142 of 142 (100.0%)
      - 0
    * - ``io``
      - 360 of 360 (100.0%)
@@ -1776,21 +1769,45 @@ run only during elaboration, and ``rtl/backinv`` has 95 of 97 lines and 50 of
      - 80 of 80 (100.0%)
      - 0
    * - ``snoop``
-     - 180 of 180 (100.0%)
-     - 44 of 44 (100.0%)
+     - 177 of 177 (100.0%)
+     - 49 of 49 (100.0%)
      - 0
    * - ``trace``
-     - 559 of 567 (98.6%)
-     - 249 of 255 (97.6%)
-     - 0
+     - 562 of 566 (99.3%)
+     - 251 of 254 (98.8%)
+     - 1
    * - ``tracker``
-     - 811 of 819 (99.0%)
-     - 283 of 288 (98.3%)
+     - 817 of 825 (99.0%)
+     - 284 of 289 (98.3%)
      - 0
    * - ``top``
      - no point
      - no point
      - 0
+
+Cost
+^^^^
+
+Coverage counters make the models slower to build and to run. On the shared
+machine, the default build's top-level model took 637 s to build with
+coverage and 584 s without, at different times and loads, so the two compare
+only roughly. Six tests of the default build (``RandomMixed``,
+``RandomBusy`` and ``RandomHotLines`` of ``test_random``, and
+``UpgradeWins``, ``ReadExclusiveForwardMiss`` and
+``ExclusiveRowsUnderBackpressure`` of ``test_exclusive``, seed 12345), run at
+the same time with and without coverage, used 140.6 s and 113.1 s of CPU time,
+1.24 times as much with coverage. ``make coverage`` took 172 s.
+
+The ``make test`` run above took 8,058 s at ``JOBS=3`` with 11,290 s of CPU
+time, on the shared 8-core machine at a load average near 28, and is not a
+figure for CI. ``make test`` with coverage has not been run on two cores. From
+the two-core ``.ci/run`` in the README, whose ``make test`` took 1,731 s
+without coverage, it is estimated at about 2,150 s, and ``.ci/run`` at about
+3,600 s before the cost to ``make mutants`` below.
+
+``make mutants`` builds its models without coverage, so it does not find
+the objects of ``make test`` in ccache and compiles its first copy of each
+model in full. That cost has not been measured on two cores.
 
 Blocks not reached
 ^^^^^^^^^^^^^^^^^^
@@ -1820,22 +1837,16 @@ file and the lines of its points.
    * - ``rtl/trace/mhn_trace_capture.sv`` line 202
      - Not yet tested
      - A marker in the stage that limits the records written with it. No test writes a filter register while records fill the stage.
-   * - ``rtl/trace/mhn_trace_control.sv`` line 150
-     - Not yet tested
-     - A trigger matched by the second record of a pair, whose line becomes the trigger line.
    * - ``rtl/trace/mhn_trace_control.sv`` line 188
      - Not yet tested
      - Saturation of the 32-bit drop counter, which needs about 2^32 dropped records.
-   * - ``rtl/trace/mhn_trace_control.sv`` line 244
-     - Not yet tested
-     - Saturation of the 13-bit count of records written before the trigger.
    * - ``rtl/trace/mhn_trace_regs.sv`` line 357
-     - Not yet tested
-     - A write to a trace register offset that has no writable field.
+     - Unreachable
+     - Default arm of the register write case. A write is applied only to an offset marked writable, and every such offset has an arm of its own.
    * - ``rtl/trace/mhn_trace_snapshot.sv`` line 103
      - Not yet tested
      - A snapshot that completes after the capture was restarted while it was read, or in the cycle of a restart, and is dropped as stale.
-   * - ``rtl/tracker/mhn_trk_cam.sv`` line 432
+   * - ``rtl/tracker/mhn_trk_cam.sv`` line 451
      - Not yet tested
      - A WriteBack linked in i2 in the cycle of a chain search for its line, from a cluster that is not the recorded owner.
    * - ``rtl/tracker/mhn_trk_entry.sv`` line 206
@@ -1865,73 +1876,73 @@ test.
      - Count
      - Event
    * - ``c_atomic_swap_32`` (atomic)
-     - 291
+     - 267
      - Swap at 32 bits enters the ALU.
    * - ``c_atomic_swap_64`` (atomic)
-     - 345
+     - 271
      - Swap at 64 bits enters the ALU.
    * - ``c_atomic_add_32`` (atomic)
-     - 257
+     - 219
      - Add at 32 bits enters the ALU.
    * - ``c_atomic_add_64`` (atomic)
-     - 592
+     - 525
      - Add at 64 bits enters the ALU.
    * - ``c_atomic_and_32`` (atomic)
-     - 283
+     - 231
      - And at 32 bits enters the ALU.
    * - ``c_atomic_and_64`` (atomic)
-     - 364
+     - 288
      - And at 64 bits enters the ALU.
    * - ``c_atomic_or_32`` (atomic)
-     - 242
+     - 214
      - Or at 32 bits enters the ALU.
    * - ``c_atomic_or_64`` (atomic)
-     - 339
+     - 273
      - Or at 64 bits enters the ALU.
    * - ``c_atomic_xor_32`` (atomic)
-     - 268
+     - 243
      - Xor at 32 bits enters the ALU.
    * - ``c_atomic_xor_64`` (atomic)
-     - 323
+     - 270
      - Xor at 64 bits enters the ALU.
    * - ``c_atomic_smin_32`` (atomic)
-     - 297
+     - 268
      - Signed min at 32 bits enters the ALU.
    * - ``c_atomic_smin_64`` (atomic)
-     - 362
+     - 298
      - Signed min at 64 bits enters the ALU.
    * - ``c_atomic_smax_32`` (atomic)
-     - 254
+     - 222
      - Signed max at 32 bits enters the ALU.
    * - ``c_atomic_smax_64`` (atomic)
-     - 347
+     - 272
      - Signed max at 64 bits enters the ALU.
    * - ``c_atomic_umin_32`` (atomic)
-     - 253
+     - 226
      - Unsigned min at 32 bits enters the ALU.
    * - ``c_atomic_umin_64`` (atomic)
-     - 350
+     - 255
      - Unsigned min at 64 bits enters the ALU.
    * - ``c_atomic_umax_32`` (atomic)
-     - 278
+     - 243
      - Unsigned max at 32 bits enters the ALU.
    * - ``c_atomic_umax_64`` (atomic)
-     - 336
+     - 265
      - Unsigned max at 64 bits enters the ALU.
    * - ``c_atomic_cas_32`` (atomic)
-     - 300
+     - 274
      - Compare-and-swap at 32 bits enters the ALU.
    * - ``c_atomic_cas_64`` (atomic)
-     - 350
+     - 290
      - Compare-and-swap at 64 bits enters the ALU.
    * - ``c_bi_slots_all_busy`` (backinv)
-     - 1,038
+     - 1,024
      - All eight back-invalidation slots are busy.
    * - ``c_bi_evict_when_full`` (backinv)
      - 146
      - An eviction takes the last free slot.
    * - ``c_bi_memory_write`` (backinv)
-     - 835
+     - 399
      - A slot writes its line to memory.
    * - ``c_db_full`` (databuf)
      - 197
@@ -1940,85 +1951,85 @@ test.
      - 1
      - A line is requested while the data buffer is full.
    * - ``c_db_merge`` (databuf)
-     - 2,783
+     - 2,829
      - A write merges with bytes already in its line.
    * - ``c_corner_io_partial_write_m`` (databuf)
-     - 22
+     - 68
      - Forced WriteBack data merges under the bytes of a partial WriteUnique (I/O partial write to an M line).
    * - ``c_decide_read_shared_i`` (filter)
-     - 26,662
+     - 33,644
      - ReadShared on I.
    * - ``c_decide_read_shared_e_own`` (filter)
-     - 305
+     - 265
      - ReadShared on E{r}.
    * - ``c_decide_read_shared_s_alone`` (filter)
      - 20
      - ReadShared on S{P}, P minus r empty.
    * - ``c_decide_read_shared_s_others`` (filter)
-     - 57,385
+     - 47,250
      - ReadShared on S{P}, P minus r not empty.
    * - ``c_decide_read_shared_e_other`` (filter)
-     - 34,831
+     - 35,740
      - ReadShared on E{o}.
    * - ``c_decide_read_exclusive_i`` (filter)
-     - 10,175
+     - 13,515
      - ReadExclusive on I.
    * - ``c_decide_read_exclusive_e_own`` (filter)
      - 102
      - ReadExclusive on E{r}.
    * - ``c_decide_read_exclusive_s`` (filter)
-     - 15,477
+     - 13,134
      - ReadExclusive on S{P}.
    * - ``c_decide_read_exclusive_e_other`` (filter)
-     - 13,805
+     - 14,464
      - ReadExclusive on E{o}.
    * - ``c_decide_upgrade_s`` (filter)
-     - 4,026
+     - 11,560
      - Upgrade on S{P} with r in P.
    * - ``c_decide_upgrade_e_own`` (filter)
      - 82
      - Upgrade on E{r}.
    * - ``c_decide_upgrade_nack`` (filter)
-     - 3,382
+     - 3,375
      - Upgrade on an entry that does not record r.
    * - ``c_decide_write_back_e_own`` (filter)
-     - 1,739
+     - 10,951
      - Voluntary WriteBack on E{r}.
    * - ``c_decide_write_back_other`` (filter)
-     - 3,088
+     - 3,144
      - Voluntary WriteBack on any other entry.
    * - ``c_decide_clean_evict`` (filter)
-     - 12,875
+     - 19,968
      - CleanEvict.
    * - ``c_decide_atomic_i`` (filter)
-     - 1,633
+     - 1,419
      - Atomic on I.
    * - ``c_decide_atomic_s`` (filter)
-     - 1,312
+     - 895
      - Atomic on S{P}.
    * - ``c_decide_atomic_e`` (filter)
-     - 1,811
+     - 1,424
      - Atomic on E{o} or E{r}.
    * - ``c_decide_read_once_i_s`` (filter)
-     - 2,343
+     - 2,628
      - ReadOnce on I or S{P}.
    * - ``c_decide_read_once_e`` (filter)
-     - 546
+     - 653
      - ReadOnce on E{o}.
    * - ``c_decide_write_unique_i_s`` (filter)
-     - 2,080
+     - 2,332
      - WriteUnique on I or S{P}.
    * - ``c_decide_write_unique_e`` (filter)
-     - 568
+     - 704
      - WriteUnique on E{o}.
    * - ``c_lookup_behind_slot`` (filter)
-     - 374
+     - 361
      - A lookup finds its line in a back-invalidation slot.
    * - ``c_lookup_replay_no_slot`` (filter)
      - 1,666
      - A lookup that must evict finds no free slot and is replayed.
    * - ``c_filter_eviction`` (filter)
-     - 6,003
+     - 4,786
      - A filter eviction.
    * - ``c_secded_corrected_bank0`` (filter)
      - 69
@@ -2045,103 +2056,103 @@ test.
      - 17
      - SECDED finds an uncorrectable error in filter bank 3.
    * - ``c_refuse_waiting`` (ingress)
-     - 62,503
+     - 48,879
      - Refused because the requester is waiting or holds a credit (rule 1).
    * - ``c_refuse_ahead`` (ingress)
-     - 6,679
+     - 6,708
      - Refused because the requester is ahead (rule 2).
    * - ``c_refuse_no_tracker`` (ingress)
-     - 9,993
+     - 6,851
      - Refused because no tracker is available (rule 5).
    * - ``c_refuse_at_cap`` (ingress)
-     - 1,773
+     - 2,048
      - Refused while the requester is held by its cap.
    * - ``c_refuse_eligible_waiter`` (ingress)
-     - 5,456
+     - 1,826
      - Refused because another requester is eligible (rule 4).
    * - ``c_refuse_io`` (ingress)
-     - 977
+     - 487
      - An I/O request is refused.
    * - ``c_cap_held`` (ingress)
-     - 66,736
+     - 78,116
      - A requester is held by its cap.
    * - ``c_credit_grant_class0`` (ingress)
-     - 67,359
+     - 50,808
      - A credit is granted to a cluster of QoS class 0.
    * - ``c_credit_grant_class1`` (ingress)
-     - 8,827
+     - 6,889
      - A credit is granted to a cluster of QoS class 1.
    * - ``c_credit_grant_class2`` (ingress)
-     - 5,726
+     - 4,934
      - A credit is granted to a cluster of QoS class 2.
    * - ``c_credit_grant_class3`` (ingress)
-     - 3,466
+     - 2,935
      - A credit is granted to a cluster of QoS class 3.
    * - ``c_credit_grant_io`` (ingress)
-     - 976
+     - 487
      - A credit is granted to the I/O port.
    * - ``c_credited_take`` (ingress)
-     - 85,524
+     - 64,942
      - A credited request is accepted.
    * - ``c_credit_return`` (ingress)
-     - 257
+     - 644
      - A CreditReturn gives a credit back.
    * - ``c_wb_voluntary`` (ingress)
-     - 3,963
+     - 13,496
      - A voluntary WriteBack is accepted.
    * - ``c_wb_refused`` (ingress)
-     - 2,162
+     - 5,170
      - A WriteBack is refused.
    * - ``c_wb_forced`` (ingress)
-     - 3,644
+     - 2,765
      - A WriteBack is classified as forced.
    * - ``c_wb_forced_data`` (ingress)
-     - 2,690
+     - 1,914
      - A forced WriteBack whose data is used.
    * - ``c_wb_forced_credited`` (ingress)
-     - 281
+     - 218
      - A forced WriteBack sent with a credit.
    * - ``c_corner_wb_crossing_invalidate`` (ingress)
-     - 3,644
+     - 2,765
      - A WriteBack meets the outstanding Invalidate of its line at classification (voluntary WriteBack crossing an Invalidate).
    * - ``c_refusal`` (ingress)
-     - 86,405
+     - 66,313
      - Any refusal.
    * - ``c_shared_take`` (ingress)
-     - 54,639
+     - 91,024
      - A request accepted on a shared tracker.
    * - ``c_forced`` (ingress)
-     - 3,644
+     - 2,765
      - Any forced WriteBack.
    * - ``c_grant`` (ingress)
-     - 86,354
+     - 66,053
      - Any credit grant.
    * - ``c_io_turn`` (ingress)
-     - 1,789
+     - 2,033
      - The I/O port holds the ingress turn.
    * - ``c_mem_ids_all_in_use`` (memory)
-     - 48,617
+     - 84,197
      - Every one of the 32 memory IDs has a read or a write outstanding.
    * - ``c_mem_read_ids_all_in_use`` (memory)
-     - 40,772
+     - 74,662
      - Every memory ID has a read outstanding.
    * - ``c_mem_read_ids_full`` (memory)
-     - 0
+     - 277
      - Every memory ID has its limit of reads outstanding.
    * - ``c_mem_write_ids_all_in_use`` (memory)
-     - 241
+     - 6,521
      - Every memory ID has a write outstanding.
    * - ``c_mem_read_behind_write`` (memory)
-     - 6,016
+     - 4,410
      - A read is held behind a writeback of its line.
    * - ``c_mem_read_behind_write_same_cycle`` (memory)
-     - 0
+     - 2
      - A read is held behind a writeback accepted in the same cycle.
    * - ``c_mem_poison_hit`` (memory)
      - 55
      - A read issues to a poisoned line.
    * - ``c_trace_access`` (regs)
-     - 44,430
+     - 67,576
      - An APB access reaches the trace registers.
    * - ``c_apb_error`` (regs)
      - 536
@@ -2156,49 +2167,49 @@ test.
      - 17
      - The memory error log overflows.
    * - ``c_ras_overflow_protocol`` (regs)
-     - 28
+     - 30
      - The protocol error log overflows.
    * - ``c_ras_overflow_config`` (regs)
      - 5
      - The configuration error log overflows.
    * - ``c_irq`` (regs)
-     - 23
+     - 35
      - irq rises.
    * - ``c_fwd_hit_clean`` (snoop)
-     - 13,095
+     - 14,904
      - FwdAck clean.
    * - ``c_fwd_hit_dirty`` (snoop)
-     - 28,255
+     - 28,505
      - FwdAck dirty.
    * - ``c_fwd_miss`` (snoop)
-     - 1,888
+     - 1,289
      - FwdAck miss.
    * - ``c_fwd_home`` (snoop)
-     - 4
+     - 109
      - A FwdShared with the data to the home.
    * - ``c_snoop_two_acks`` (snoop)
-     - 17,187
+     - 17,228
      - Two acknowledgments in one RSP in beat.
    * - ``c_first_cycle_apb`` (top)
-     - 0
+     - 2
      - An APB access in the first cycle after reset.
    * - ``c_first_cycle_rsp_in`` (top)
-     - 0
+     - 2
      - A response on RSP in in the first cycle after reset.
    * - ``c_first_cycle_dat_in`` (top)
-     - 0
+     - 2
      - Data on DAT in in the first cycle after reset.
    * - ``c_first_ready_req`` (top)
-     - 6
+     - 8
      - A request in the first cycle REQ is ready after reset.
    * - ``c_first_ready_io`` (top)
      - 4
      - An I/O request in the first cycle the port is ready after reset.
    * - ``c_trace_filter_address`` (trace)
-     - 42,558
+     - 46,842
      - A record is dropped by the address filter alone.
    * - ``c_trace_filter_agent`` (trace)
-     - 2,450
+     - 7,013
      - A record is dropped by the agent filter alone.
    * - ``c_trace_filter_type`` (trace)
      - 1,260
@@ -2207,60 +2218,47 @@ test.
      - 564
      - A record is dropped by the partition filter alone.
    * - ``c_trace_trigger_match`` (trace)
-     - 4
+     - 5
      - The trace triggers on a record.
    * - ``c_trace_trigger_register`` (trace)
-     - 39
+     - 41
      - The trace triggers from the register.
    * - ``c_trace_freeze`` (trace)
-     - 10
+     - 11
      - The trace freezes.
    * - ``c_trace_overflow`` (trace)
-     - 1,038
+     - 4,442
      - Trace records are dropped.
    * - ``c_trace_snapshot`` (trace)
-     - 31,826
+     - 47,257
      - A snapshot is taken.
    * - ``c_corner_overflow_filter_write`` (trace)
-     - 40
+     - 26
      - Records are dropped in the cycle a trace filter write takes effect (trace overflow while the filter is reprogrammed).
    * - ``c_trace_snapshot_pending`` (trace)
-     - 18,592
+     - 34,023
      - A snapshot finds pending entries of its line.
    * - ``c_wb_stands_in`` (tracker)
-     - 301
+     - 439
      - A WriteBack in the chain stands in for a snoop.
    * - ``c_wb_stands_in_owner`` (tracker)
-     - 247
+     - 403
      - A WriteBack of the recorded owner stands in.
    * - ``c_corner_evict_pending`` (tracker)
-     - 167
+     - 175
      - A filter eviction picks a line with a transaction in the table (eviction of a line with a pending transaction).
    * - ``c_corner_atomic_on_m`` (tracker)
-     - 1,141
+     - 815
      - The owner's line arrives for an Atomic on E{o} (atomic on a line held in M).
 
-These cover points were not reached.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 14 56
-
-   * - Cover point
-     - Status
-     - Reason
-   * - ``c_mem_read_ids_full``
-     - Not yet tested
-     - Every ID with four reads outstanding needs all 128 trackers reading memory at once, spread evenly over the IDs, and two of them are kept for the I/O port.
-   * - ``c_mem_read_behind_write_same_cycle``
-     - Not yet tested
-     - A read accepted in the cycle in which a writeback of its line is accepted.
-   * - ``c_first_cycle_apb``
-     - Not yet tested
-     - An APB access presented in cycle 0 itself. The access of ``test_reset.AccessesAtResetRelease`` is started in cycle 0, and PSEL was not seen high in that cycle.
-   * - ``c_first_cycle_rsp_in``
-     - Not yet tested
-     - A response presented on RSP in in cycle 0 itself. The one of ``test_reset.AccessesAtResetRelease`` was not seen in that cycle.
-   * - ``c_first_cycle_dat_in``
-     - Not yet tested
-     - Data presented on DAT in in cycle 0 itself. The one of ``test_reset.AccessesAtResetRelease`` is put one cycle later.
+Every cover point was reached. ``c_mem_read_ids_full`` and
+``c_mem_read_behind_write_same_cycle`` are reached by the unit tests of the
+memory master (``every_id_full`` and ``read_with_write_same_cycle``) and not
+at the top level. In the slice, every ID at its limit needs all 128 trackers
+reading memory at once, spread evenly over the IDs. A read of a line cannot
+be accepted in the cycle of a write to that line there, because a line's next
+transaction looks it up only after the writer has retired, and the writer
+retires only after its write has been handed to the memory master. The
+``c_first_cycle_*`` points are reached by ``test_reset.AccessesAtResetRelease``,
+which offers a transfer on every input port in cycle 0 after a reset in
+mid-traffic.

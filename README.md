@@ -114,7 +114,7 @@ registers run at the top level. What is measured:
 | Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order and the tracker pools | 11 of 11 pass, the pool bounded to depth 6 and the others unbounded, in 2 min 50 s on the shared machine and 3 min 22 s on two cores | `make formal` |
 | Mutants of all twelve units, each against the test that kills it soonest | 51 of 52 killed, M18 waived as equivalent | `make mutants` |
 | CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, while the other six cores ran the regression and a layout (target 45 minutes) | 2,997 s in all: `make test` 1,731 s, `make mutants` 1,020 s (52 rows), `make elab` 142 s, `make formal` 53 s, `make lint` 44 s; an earlier run on a more loaded machine took 3,220 s | `.ci/run` |
-| Line and branch coverage per unit, both builds, every test (target 90%) | at least 98.6% of the lines and 97.6% of the branches of every unit (trace lowest), after 40 points excluded as unreachable with reasons; 120 of 125 cover points reached | `make coverage` |
+| Line and branch coverage per unit, both builds, every test of `make test` (target 90%) | at least 98.3% of the lines and branches of every unit (tracker lowest), after 41 points excluded as unreachable with reasons; all 125 cover points reached | `make test`, `make coverage` |
 | Full-size synthesis at 3.0 ns, slow corner, data pins | 760,664 cells, every endpoint met, worst slack 267.5 ps (data buffer), on the RTL before the I/O admission, rule 5, acknowledgment table and data buffer changes; of those units, `mhn_data_buffer` alone meets 3.0 ns and `mhn_ingress` alone fails by 556.1 ps on two input-to-output paths that carry both 900 ps port delays, whose slice path is estimated below (`doc/microarchitecture.rst`) | `make synth`, `make synth-unit` |
 | Reduced build after synthesis | 534,532 cells, every endpoint met (worst slack 356.4 ps), so `make pnr` runs unit by unit | `make synth-small` |
 | Layout of the reduced build, unit by unit, slow and fast corners | `mhn_regs`, `mhn_bi_engine` and `mhn_snoop` routed with no DRC, setup and hold met at both corners (worst setup 200.1 ps, worst hold 12.0 ps); `mhn_atomic_alu` stopped in clock tree synthesis on hold repair; `mhn_ingress` stopped in detailed routing for time; six units not laid out | `make pnr-<module>`, `make pnr-table` |
@@ -197,7 +197,9 @@ the reason. Beyond those tests:
 - The rumur models bound each check by a request budget and leave out the
   I/O port, more than one partition, exact virtual time, buffer capacity,
   memory errors, SECDED, trace, registers and reset.
-- `make coverage` runs outside CI. Its figures were measured before the
-  I/O admission, rule 5, acknowledgment table and data buffer changes, and
-  five of its cover points and eleven code points are not reached (listed
-  with their reasons in `doc/microarchitecture.rst`).
+- CI has not been run on two cores since `make test` collects coverage.
+  From a sample of tests, which used 1.24 times the CPU time with coverage,
+  `.ci/run` is estimated at about 3,600 s, plus a full compile of the models
+  of `make mutants`, which do not share ccache objects with the coverage
+  models of `make test` (`doc/microarchitecture.rst`, Coverage). Eight code
+  points are not reached and are listed with their reasons there.
