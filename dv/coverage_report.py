@@ -83,10 +83,12 @@ def test_files(cases):
     for case in cases:
         folder = run_tests.run_folder(case)
         data = folder / "coverage.dat"
-        model = run_tests.model_folder(run_tests.model_key(case)) / "Vtop"
+        model = run_tests.model_folder(run_tests.model_key(case)) / case.toplevel
         if not (folder / "results.xml").exists() or not data.exists():
             missing.append(f"{case.full_name}: no coverage file")
-        elif model.exists() and data.stat().st_mtime < model.stat().st_mtime:
+        elif not model.exists():
+            missing.append(f"{case.full_name}: no model at {model.relative_to(ROOT)}")
+        elif data.stat().st_mtime < model.stat().st_mtime:
             missing.append(f"{case.full_name}: coverage file older than its model")
         else:
             files.append(data)
