@@ -49,9 +49,9 @@ APB4. The design is SystemVerilog, one clock of 333 MHz and one reset.
 
 ## Running
 
-The test command is `make lint test elab formal mutants`. CI (`.ci/run`)
-installs ccache and the Python packages into `build/venv`, calls these five
-targets one at a time, runs every step even after one fails, and ends with the
+The test command is `make lint test coverage elab formal mutants`. CI
+(`.ci/run`) installs ccache and the Python packages into `build/venv`, calls
+these six targets one at a time, runs every step even after one fails, and ends with the
 `N passed, N failed` line summed over the steps. Verilator 5.052, slang and
 Yosys with read_slang must be on PATH, and `make formal` also needs
 SymbiYosys (`sby`) with the yices and bitwuzla solvers. The generated C++ of every simulation
@@ -76,12 +76,12 @@ a change to the RTL lands. It adds what CI leaves out:
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint_waivers.vlt` with reasons |
-| `make test` | the first fixed seed of every unit and top-level test, from random initial state with assertions on, the four target tests on the default build only; ends with `N passed, N failed` |
+| `make test` | the first fixed seed of every unit and top-level test, from random initial state with assertions on and line and cover-point coverage collected under `build/cov`, the four target tests on the default build only; ends with `N passed, N failed` |
 | `make regress` | every fixed seed of every test on every build it names, outside CI, before a change to the RTL lands |
 | `make elab` | Yosys read_slang of both builds, failing on a latch, a loop, an undriven or a multiply driven net |
 | `make formal` | SymbiYosys proofs of the FIFO, the arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains (`formal/`), one line per proof, ending with `N passed, N failed` (kinds, depths and times in `doc/microarchitecture.rst`) |
 | `make mutants` | every row of the mutation table, each against the one test that kills it soonest; CI runs it after the four above |
-| `make coverage` | every test of `make test` on both builds with Verilator line, branch and cover-point coverage under `build/cov`, merged and reported per unit by `dv/coverage_report.py`, outside CI |
+| `make coverage` | the coverage files that `make test` left, merged and reported per unit by `dv/coverage_report.py`; fails below 90% of the lines or branches of a unit, on a cover point neither reached nor listed with its reason, and on a missing, stale or unparsable coverage file; CI runs it after `make test` |
 | `make model` | both rumur models, outside CI (installs rumur) |
 | `make soak` | `test_random` over many more seeds, outside CI (seed ranges in `dv/README.rst`) |
 | `make synth` | ASAP7 synthesis of the full size with the OpenROAD flow (`$FLOW_HOME`), then OpenSTA (`sta`) times data pins at the slow corner and `syn/units.sh` prints cells, macros and worst slack per unit, outside CI |
@@ -129,7 +129,7 @@ registers run at the top level. What is measured:
 | Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains | 13 of 13 pass, the tracker chains bounded to depth 10 with their cover task reached, the others unbounded | `make formal` |
 | Mutants of all twelve units, each against the test that kills it soonest | 51 of 52 killed, M18 waived as equivalent | `make mutants` |
 | CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, while the other six cores ran the regression and a layout (target 45 minutes) | 2,997 s in all: `make test` 1,731 s, `make mutants` 1,020 s (52 rows), `make elab` 142 s, `make formal` 53 s, `make lint` 44 s; an earlier run on a more loaded machine took 3,220 s | `.ci/run` |
-| Line and branch coverage per unit, both builds, every test (target 90%) | at least 98.6% of the lines and 97.6% of the branches of every unit (trace lowest), after 40 points excluded as unreachable with reasons; 120 of 125 cover points reached | `make coverage` |
+| Line and branch coverage per unit, both builds, every test of `make test` (target 90%) | at least 98.3% of the lines and branches of every unit (tracker lowest), after 41 points excluded as unreachable with reasons; all 125 cover points reached | `make test`, `make coverage` |
 | Full-size synthesis at 3.0 ns, slow corner, data pins | 760,664 cells, every endpoint met, worst slack 267.5 ps (data buffer), on the RTL before the I/O admission, rule 5, acknowledgment table and data buffer changes; of those units, `mhn_data_buffer` and `mhn_ingress` alone meet 3.0 ns, `mhn_ingress` with 489.6 ps of slack and every input-to-output path within what the port delays leave (`doc/microarchitecture.rst`) | `make synth`, `make synth-unit` |
 | Reduced build after synthesis | 534,532 cells, every endpoint met (worst slack 356.4 ps), so `make pnr` runs unit by unit | `make synth-small` |
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
@@ -216,7 +216,9 @@ the reason. Beyond those tests:
 - The rumur models bound each check by a request budget and leave out the
   I/O port, more than one partition, exact virtual time, buffer capacity,
   memory errors, SECDED, trace, registers and reset.
-- `make coverage` runs outside CI. Its figures were measured before the
-  I/O admission, rule 5, acknowledgment table and data buffer changes, and
-  five of its cover points and eleven code points are not reached (listed
-  with their reasons in `doc/microarchitecture.rst`).
+- CI has not been run on two cores since `make test` collects coverage.
+  From a sample of tests, which used 1.24 times the CPU time with coverage,
+  `.ci/run` is estimated at about 3,600 s, plus a full compile of the models
+  of `make mutants`, which do not share ccache objects with the coverage
+  models of `make test` (`doc/microarchitecture.rst`, Coverage). Eight code
+  points are not reached and are listed with their reasons there.
