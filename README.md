@@ -110,7 +110,15 @@ in submodules they are laid out whole.
 
 Every unit is written in its final microarchitecture and connected in
 `mhn_slice`, and every cluster request, the I/O port, the trace and the
-registers run at the top level. What is measured:
+registers run at the top level. The ID register reads version 0.9, because
+release 1.0 still lacks:
+
+- a clean `make pnr-table` row for every unit or submodule of the reduced
+  build on the current RTL, at both corners;
+- a whole-slice `make synth` and `make synth-small` on the current RTL;
+- a `make gls` run on the netlist of `make synth-small`.
+
+What is measured:
 
 | Result | Figure | Measured by |
 |---|---|---|
@@ -128,7 +136,7 @@ registers run at the top level. What is measured:
 | Protocol models, the pipeline model with the filter's direct S3 write | no error in the three configurations, each within five minutes, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
 | Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains | 13 of 13 pass, the tracker chains bounded to depth 10 with their cover task reached, the others unbounded | `make formal` |
 | Mutants of all twelve units, each against the test that kills it soonest | 51 of 52 killed, M18 waived as equivalent | `make mutants` |
-| CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, while the other six cores ran the regression and a layout (target 45 minutes) | 2,997 s in all: `make test` 1,731 s, `make mutants` 1,020 s (52 rows), `make elab` 142 s, `make formal` 53 s, `make lint` 44 s; an earlier run on a more loaded machine took 3,220 s | `.ci/run` |
+| CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, while the other six cores ran the regression and a layout (target 30 minutes) | 2,997 s in all: `make test` 1,731 s, `make mutants` 1,020 s (52 rows), `make elab` 142 s, `make formal` 53 s, `make lint` 44 s; an earlier run on a more loaded machine took 3,220 s | `.ci/run` |
 | Line and branch coverage per unit, both builds, every test of `make test` (target 90%) | at least 98.3% of the lines and branches of every unit (tracker lowest), after 41 points excluded as unreachable with reasons; all 125 cover points reached | `make test`, `make coverage` |
 | Full-size synthesis at 3.0 ns, slow corner, data pins | 760,664 cells, every endpoint met, worst slack 267.5 ps (data buffer), on the RTL before the I/O admission, rule 5, acknowledgment table and data buffer changes; of those units, `mhn_data_buffer` and `mhn_ingress` alone meet 3.0 ns, `mhn_ingress` with 489.6 ps of slack and every input-to-output path within what the port delays leave (`doc/microarchitecture.rst`) | `make synth`, `make synth-unit` |
 | Reduced build after synthesis | 534,532 cells, every endpoint met (worst slack 356.4 ps), so `make pnr` runs unit by unit | `make synth-small` |
@@ -149,7 +157,7 @@ Tests listed in `dv/known_issues.txt` run in `make test` or `make regress`
 and are reported as `KNOWN FAIL` without failing it. Each line there gives
 the reason. Beyond those tests:
 
-- CI on two cores misses its 45-minute target: `.ci/run` took 2,997 s on
+- CI on two cores misses its 30-minute target: `.ci/run` took 2,997 s on
   two cores of this machine (`taskset -c 0,1`, JOBS=2) while the other six
   cores ran the regression and a layout, and 3,220 s in an earlier run on a
   more loaded machine. `make test` (1,731 s) and `make mutants` (1,020 s)
@@ -209,6 +217,20 @@ the reason. Beyond those tests:
 - The tracker chain proof of `make formal` is bounded to reset and nine
   cycles at four trackers, one slot and two lines. The abc pdr engine did
   not converge within 900 s, so it is not unbounded.
+- The tracker table's sizes are package constants, so the tracker chain
+  proof carries the reduced build's 40 entries and keeps 35 of them empty.
+- The reference model leaves the pool of a credit unknown, so a partition's
+  use beyond its cap through credits is caught only by the checker
+  assertions and the directed port checks of `test_partitions`, and grants
+  are not checked against tracker availability.
+- `test_io_race.IoRacesClusters` meets its goal of a ReadOnce on a clean E
+  line in only 16 of 20 soak seeds of the default build (`make soak`), so
+  its stimulus needs more such cases.
+- An atomic writes back only its word, which the data buffer merges with a
+  read of the line on its one read port. No throughput test has measured
+  traffic heavy in atomics.
+- A record of the trace does not carry the slice index. Software reads it
+  from STATUS.SLICE_ID or BUILD.SLICE_ID beside the trace readout.
 - The trace checker cannot tell that an I/O B record was deleted, because
   the record names only its burst's first line, nor that a CreditReturn was
   deleted, because nothing answers it. The mutation check of
