@@ -510,8 +510,8 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - ``ingress/test_ingress`` partition_and_cap_writes, the ingress
        checker's a_shared_within_cap, a_shared_above_cap_shrinks and
        a_partition_count_exact, and the ``pool`` proof of ``make formal``
-       (k-induction). Planned: ``test_partitions``
-       PartitionWriteBeforeGrant, PartitionWriteBeforeResend and
+       (k-induction), and ``test_partitions``
+       PartitionWriteBeforeCreditGrant, PartitionWriteAfterCreditGrant and
        CapWriteBelowUse.
    * - SP-17
      - BURST_ALLOWANCE is written from 65535 to 0 while cluster 0 leads
