@@ -1218,13 +1218,10 @@ timed. Paths from the reset synchronizer are left out because the reset net is
 not buffered before placement. ``syn/units.sh`` prints the tables below from
 the flow's reports, which stay in ``build/``.
 
-The figures below were measured on the RTL with the filter's direct S3
-write, the ingress shared bound and the per-lane RAS events, and before the
-admission of the I/O port ahead of virtual time, the rule 5 search on the
-second CAM port, the two-bit acknowledgment kind and the two data buffer
-changes (W1 merge, unbind on home id reuse), whose units were synthesized
-alone afterwards (below). Synthesis took 2 h 18 min on the shared machine
-and 3.2 GB of memory. Every endpoint meets 3.0 ns.
+The whole-slice figures below were not measured on the current RTL. They
+come from an earlier commit, with 50 ps minimum port delays, and every unit
+changed since was synthesized alone (below). Synthesis took 2 h 18 min on
+the shared machine and 3.2 GB of memory. Every endpoint meets 3.0 ns.
 
 .. list-table::
    :header-rows: 1
@@ -1331,22 +1328,10 @@ The data buffer's worst path counts free lines after the write path's
 buffer-line match, and the trace's runs from the staging head through the
 record select into the buffer macros.
 
-The previous run of the same target, on the RTL before the filter's direct
-S3 write, the ingress shared bound and the per-lane RAS events, gave 787,713
-cells and a worst slack of 160.0 ps on the same data buffer path.
-
-A run before that, on the RTL before the tracker and trace
-reductions, gave 883,205 cells (tracker table 276,549, trace 186,423) and a
-worst slack of 145.7 ps on the same data buffer path, also with no failing
-endpoint.
-
-The memory master was synthesized alone after its read contexts were reduced
-(``make synth-unit UNIT=mhn_mem_master``, flat, with the port delays of the
-SDC on every port of the unit). With the B port used unregistered it had 55,209
-cells and a worst setup slack of 830.8 ps, so the failure of the first
-whole-slice run is not seen in the unit alone. With the B port registered
-and the read contexts on two ``fakeregfile_128x64`` it has 54,093 cells and
-a worst setup slack of 874.9 ps. Neither has a failing endpoint. The worst
+The memory master alone (``make synth-unit UNIT=mhn_mem_master``, flat,
+with the port delays of the SDC on every port of the unit), with its B port
+registered and its read contexts on two ``fakeregfile_128x64``, has 54,093
+cells and a worst setup slack of 874.9 ps, with no failing endpoint. The worst
 path runs from ``trk_mem_wr_valid`` to ``mem_trc_wr_hid``, every path from
 the R port has at least 1,449.9 ps of slack, and the B port drives only its
 register.
@@ -1363,10 +1348,7 @@ from the ``bi_trk_slot_create`` input to the ``trk_snp_pull_taken`` output
 (see Input-to-output paths), and its worst path into a flop ends at the
 pulled-cluster flops of the CAM with 888.3 ps. It holds 24,471 flops and
 seven ``fakeregfile_128x64`` (operand store, request copies and snoop
-decisions). On the tracker RTL as it stood before the request copies, the
-snoop decision RAM and the prefix-OR arbiters, the same target gave 245,293
-cells, 27,169 flops and 735.5 ps, with the worst paths from ``snp_trk_status``
-to the pointer of the retirement arbiter.
+decisions).
 
 Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1659,61 +1641,16 @@ memory master hands over.
      - 1,413.4
      - 513.4
 
-Rule 5 search and acknowledgment table
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Search port and acknowledgment table
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The rule 5 search was moved onto the second CAM search port of
-``mhn_trk_cam`` (see Chains), and the acknowledgment table of the snoop unit
-was reduced to the kind and owner-valid flag (see Snoop unit). Each module
-below was synthesized alone by ``make synth-unit UNIT=<module>`` before and
-after its change. The snoop unit's first row already has the S1 hold of the
-shared search port. The tracker table as a whole was synthesized only before
-the change, so its saving is seen in ``mhn_trk_cam``, which holds the whole
-search.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 12 16 12 18 20
-
-   * - Module
-     - RTL
-     - Cells
-     - Flops
-     - Worst setup slack (ps)
-     - Failing endpoints
-   * - ``mhn_tracker_table``
-     - before
-     - 218,624
-     - 24,473
-     - 885.4
-     - 0
-   * - ``mhn_trk_cam``
-     - before
-     - 70,489
-     - 7,764
-     - 422.0
-     - 0
-   * - ``mhn_trk_cam``
-     - after
-     - 67,208
-     - 7,764
-     - 404.3
-     - 0
-   * - ``mhn_snoop``
-     - before
-     - 42,278
-     - 4,728
-     - 421.3
-     - 0
-   * - ``mhn_snoop``
-     - after
-     - 35,488
-     - 4,048
-     - 398.8
-     - 0
-
-The worst path of ``mhn_trk_cam`` alone ends at the ``head_next`` outputs,
-which carry 900 ps of output delay, both before and after. The worst path of
+The rule 5 search shares the second CAM search port of ``mhn_trk_cam`` (see
+Chains), and the acknowledgment table of the snoop unit keeps only the kind
+and owner-valid flag (see Snoop unit). Alone (``make synth-unit``),
+``mhn_trk_cam`` has 67,208 cells, 7,764 flops and a worst setup slack of
+404.3 ps, and ``mhn_snoop`` 35,488 cells, 4,048 flops and 398.8 ps, neither
+with a failing endpoint. The worst path of ``mhn_trk_cam`` alone ends at the
+``head_next`` outputs, which carry 900 ps of output delay. The worst path of
 ``mhn_snoop`` alone is the WriteBack classification from
 ``ing_snp_inv_query_i2`` through the table read to ``snp_ing_inv_data_i2``,
 an input to output path that carries both port delays of the SDC.
@@ -1722,13 +1659,12 @@ Reduced build
 ~~~~~~~~~~~~~
 
 ``make synth-small`` takes the reduced build (256 sets, 32 trackers) through
-the same synthesis and timing, on the RTL of the whole-slice run above. It
+the same synthesis and timing, on the commit of the whole-slice run above. It
 has 534,532 cells, because the trace, the data buffer, the atomics ALU and
 the I/O slave do not shrink with the sets and trackers. Every endpoint meets
 3.0 ns (worst slack 356.4 ps in ``u_trace``). The macros are 16
 ``fakeram7_64x256``, 8 ``fakeram7_2048x39``, 8 ``fakeregfile_64x64`` and 18
-``fakeregfile_32x46``. The previous run, on the RTL before the tracker and
-trace reductions, gave 604,573 cells.
+``fakeregfile_32x46``.
 
 .. list-table::
    :header-rows: 1
