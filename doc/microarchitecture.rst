@@ -1757,18 +1757,19 @@ ASAP7 flops.
      - -107
      - -(94.3 + 12.3), rounded up in size
 
-The units were laid out one at a time, smallest first, on the RTL of the
-whole-slice synthesis and with a minimum delay of 50 ps on every data port.
-These layouts were not rerun on the current RTL, which adds the two-bit
-acknowledgment kind to ``mhn_snoop`` and the ID register to ``mhn_regs``, or
-with the minimum delays above. Every net is routed with no DRC or antenna
-violation, and setup and hold are met at both corners.
+The modules below were laid out one at a time or, below 30,000 cells, two
+to four at once, by ``make pnr-<module>`` with the minimum port delays
+above, and ``make pnr-table`` printed each row. The logic of each module is
+unchanged between its commit and the current RTL, which differs there only
+in comments. Every net is routed with no DRC or antenna violation, setup and
+hold are met at both corners, and total negative slack is 0 in each.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 10 10 8 10 10 10 10 8 8
+   :widths: 18 9 9 9 7 9 9 9 9 6 8
 
-   * - Unit
+   * - Module
+     - Commit
      - Die (µm²)
      - Core (µm²)
      - Util. (%)
@@ -1779,56 +1780,85 @@ violation, and setup and hold are met at both corners.
      - DRC
      - Power (mW)
    * - ``mhn_regs``
-     - 2,082
-     - 1,894
-     - 46.7
-     - 819.6
-     - 13.3
-     - 1,113.3
-     - 15.9
+     - aeefce4
+     - 2,060
+     - 1,871
+     - 46.2
+     - 858.6
+     - 16.7
+     - 1,134.8
+     - 13.2
      - 0
-     - 0.90
+     - 0.94
    * - ``mhn_bi_engine``
+     - aeefce4
      - 1,677
      - 1,501
-     - 44.9
-     - 708.8
-     - 12.0
-     - 1,422.7
-     - 22.9
+     - 43.9
+     - 703.4
+     - 15.4
+     - 1,417.1
+     - 20.2
      - 0
-     - 2.72
-   * - ``mhn_snoop``
-     - 5,365
-     - 5,054
-     - 44.3
-     - 200.1
-     - 40.7
-     - 670.8
-     - 23.9
+     - 2.71
+   * - ``mhn_trace_snapshot``
+     - b850fe6
+     - 1,006
+     - 872
+     - 47.8
+     - 1,541.7
+     - 2.8
+     - 1,779.2
+     - 17.8
      - 0
-     - 4.74
+     - 4.36
+   * - ``mhn_trace_regs``
+     - b850fe6
+     - 1,243
+     - 1,094
+     - 49.4
+     - 653.8
+     - 8.4
+     - 937.2
+     - 24.8
+     - 0
+     - 0.69
+   * - ``mhn_atomic_alu``
+     - 21fed7a
+     - 5,379
+     - 5,062
+     - 42.4
+     - 1,040.4
+     - 36.1
+     - 1,532.8
+     - 43.3
+     - 0
+     - 9.48
 
-Total negative slack is 0 in each. The three layouts took 36, 47 and 57
-minutes on the shared machine.
+``mhn_trace_control`` (commit b850fe6) stopped in clock tree synthesis, the
+first attempt at it. Alone, the record buffer's eight ``fakeram7_2048x39``
+take their address and data straight from the unit's inputs, which carry the
+SDC's 900 ps. Setup repair left a worst slack of -387.1 ps, and hold repair
+inserted 1,828 buffers at the macro data pins, leaving -118.3 ps, before the
+flow's limit of inserted buffers stopped it. In the slice these pins are
+driven from the staging head registers of ``mhn_trace_stage``.
 
-``mhn_atomic_alu`` was run in its whole-line write-back form (32,633 cells
-after synthesis) and stopped in clock tree synthesis. Its operand and line
-inputs are registered straight from the ports, whose 50 ps minimum input
-delay is measured from the ideal clock, while the capturing flops see the
-clock after the tree's insertion delay. The hold repair inserted 6,618
-buffers for a worst hold slack of -62.6 ps and then reached the flow's limit
-on inserted buffers. ``mhn_ingress`` (39,552 cells) was run with the same
-50 ps minimum delay, before the last RTL change of the unit. It passed clock
-tree synthesis and global routing, with a worst setup slack of -1.3 ps at
-the slow corner after global routing and no hold violation, and was stopped
-in detailed routing for time. The other six units
-(``mhn_io_slave``, ``mhn_mem_master``, ``mhn_tracker_table``,
-``mhn_data_buffer``, ``mhn_sf_pipeline`` and ``mhn_trace``) have not been laid
-out. At about 30,000 cells routed an hour they need about 17 hours in all,
-and ``mhn_trace`` (132,510 cells) and the three units of 64,000 to 76,000
-cells need more memory than the 18 GB that a layout of 60,000 cells takes,
-out of the machine's 24 GiB.
+``mhn_snoop`` was laid out whole on an earlier commit with 50 ps minimum
+port delays (200.1 ps worst setup and 23.9 ps worst hold, no DRC) and was
+not rerun on the current RTL. ``mhn_ingress`` was laid out with 50 ps
+minimum delays before the last RTL change of the unit, passed global routing
+with -1.3 ps of setup slack and was stopped in detailed routing for time.
+The whole-line form of ``mhn_atomic_alu`` stopped in clock tree synthesis
+with 50 ps minimum delays (6,618 hold buffers at -62.6 ps, then the buffer
+limit). With the minimum delays above it passed clock tree synthesis after
+3,744 hold buffers and global routing, and was stopped in detailed routing
+because the word write-back replaced it. ``mhn_io_slave``,
+``mhn_mem_master``, ``mhn_tracker_table``, ``mhn_sf_pipeline``, the other
+submodules of the trace and every submodule of the data buffer have not been
+laid out. At about 30,000 cells routed an hour on an idle machine they need
+about 12 hours in all, and ``mhn_tracker_table`` (64,470 cells) and
+``mhn_sf_pipeline`` (64,131 cells) need more memory than the 18 GB that a
+layout of 60,000 cells takes, until they are split into submodules.
 
 Layout by submodule
 ~~~~~~~~~~~~~~~~~~~
@@ -2409,10 +2439,10 @@ file and the lines of its points.
    * - ``rtl/backinv/mhn_bi_engine.sv`` line 256
      - Unreachable
      - Default arm of the slot state case. The eight named states use every value of the 3-bit state.
-   * - ``rtl/common/mhn_ram_1r1w.sv`` lines 33-84
+   * - ``rtl/common/mhn_ram_1r1w.sv`` lines 24-81
      - Unreachable
      - The macro table functions are evaluated only during elaboration, to choose the macro and the tiling, and never run in simulation.
-   * - ``rtl/common/mhn_ram_sp.sv`` lines 27-78
+   * - ``rtl/common/mhn_ram_sp.sv`` lines 22-79
      - Unreachable
      - The macro table functions are evaluated only during elaboration, as in ``mhn_ram_1r1w``.
    * - ``rtl/common/mhn_secded_enc.sv`` lines 14-25
@@ -2421,10 +2451,10 @@ file and the lines of its points.
    * - ``rtl/trace/mhn_trace_capture.sv`` line 221
      - Not yet tested
      - A marker in the stage that limits the records written with it. No test writes a filter register while records fill the stage.
-   * - ``rtl/trace/mhn_trace_control.sv`` line 188
+   * - ``rtl/trace/mhn_trace_control.sv`` line 192
      - Not yet tested
      - Saturation of the 32-bit drop counter, which needs about 2^32 dropped records.
-   * - ``rtl/trace/mhn_trace_regs.sv`` line 357
+   * - ``rtl/trace/mhn_trace_regs.sv`` line 374
      - Unreachable
      - Default arm of the register write case. A write is applied only to an offset marked writable, and every such offset has an arm of its own.
    * - ``rtl/trace/mhn_trace_snapshot.sv`` line 103

@@ -116,7 +116,7 @@ release 1.0 still lacks:
 - a clean `make pnr-table` row for every unit or submodule of the reduced
   build on the current RTL, at both corners;
 - a whole-slice `make synth` and `make synth-small` on the current RTL;
-- a `make gls` run on the netlist of `make synth-small`.
+- a `make gls` run on the netlist of the current RTL.
 
 What is measured:
 
@@ -134,15 +134,15 @@ What is measured:
 | Shares under weights 8, 4, 2 and 1 (target within 10%) | within 10% on the default build (worst cluster 2.2% over its share) at 0.688 accepted requests per cycle, a weight-1 cluster at 1.87/60 against 1/60 on the reduced build | `make test` (default build), `make regress` (reduced build), `test_second_review.SharesUnderWeights` |
 | Dropped trace records, single-line filter on a hot line at full load, 20,000 cycles (target 0) | 0 on both builds | `make test` (default build), `make regress` (reduced build), `test_trace_drops.TraceZeroDropHotLine` |
 | Protocol models, the pipeline model with the filter's direct S3 write | no error in the three configurations, each within five minutes, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
-| Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains | 13 of 13 pass, the tracker chains bounded to depth 10 with their cover task reached, the others unbounded | `make formal` |
+| Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains | 13 of 13 pass, the tracker chains bounded to depth 10 with their cover task reached, the others unbounded; 11 min 19 s on the shared machine at a load average near 30 | `make formal` |
 | Mutants of all twelve units, each against the test that kills it soonest | 51 of 52 killed, M18 waived as equivalent | `make mutants` |
 | CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, while the other six cores ran the regression and a layout (target 30 minutes) | 2,997 s in all: `make test` 1,731 s, `make mutants` 1,020 s (52 rows), `make elab` 142 s, `make formal` 53 s, `make lint` 44 s; an earlier run on a more loaded machine took 3,220 s | `.ci/run` |
 | Line and branch coverage per unit, both builds, every test of `make test` (target 90%) | at least 98.3% of the lines and branches of every unit (tracker lowest), after 41 points excluded as unreachable with reasons; all 125 cover points reached | `make test`, `make coverage` |
 | Full-size synthesis at 3.0 ns, slow corner, data pins | 760,664 cells, every endpoint met, worst slack 267.5 ps (data buffer), on the RTL before the I/O admission, rule 5, acknowledgment table and data buffer changes; of those units, `mhn_data_buffer` and `mhn_ingress` alone meet 3.0 ns, `mhn_ingress` with 489.6 ps of slack and every input-to-output path within what the port delays leave (`doc/microarchitecture.rst`) | `make synth`, `make synth-unit` |
 | Reduced build after synthesis | 534,532 cells, every endpoint met (worst slack 356.4 ps), so `make pnr` runs unit by unit | `make synth-small` |
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
-| Netlist of `make synth-small` in Icarus 13 with the ASAP7 cell models, the same test | not run | `make gls` |
-| Layout of the reduced build, unit by unit, slow and fast corners | `mhn_regs`, `mhn_bi_engine` and `mhn_snoop` routed with no DRC, setup and hold met at both corners (worst setup 200.1 ps, worst hold 12.0 ps); `mhn_atomic_alu` stopped in clock tree synthesis on hold repair; `mhn_ingress` stopped in detailed routing for time; six units not laid out | `make pnr-<module>`, `make pnr-table` |
+| Netlist of `make synth-small` in Icarus 13 with the ASAP7 cell models, the same test | pass on the netlist of commit a22f90a, which predates the RTL changes of the admission registers, the partition of each tracker, the tracker retirement, the trace and data buffer split and the atomics word write-back; every control output known in all 293 cycles from reset release; 351 s to compile and 447 s to simulate on the shared machine, 5.4 GB | `make gls` |
+| Layout of the reduced build, module by module, slow and fast corners, with the SDC's minimum port delays | `mhn_regs`, `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_trace_regs` and `mhn_trace_snapshot` routed with no DRC or antenna violation, setup and hold met at both corners (worst setup 653.8 ps, worst hold 2.8 ps); `mhn_trace_control` stopped in clock tree synthesis at -387.1 ps setup and -118.3 ps hold on its record buffer macro pins; the other units and submodules not laid out on the current RTL (`doc/microarchitecture.rst`, Layout) | `make pnr-<module>`, `make pnr-table` |
 
 The figures of the performance tests are also written to `build/results/`.
 `make synth` and `make synth-small` ran on the RTL before the admission of
@@ -162,23 +162,22 @@ the reason. Beyond those tests:
   cores ran the regression and a layout, and 3,220 s in an earlier run on a
   more loaded machine. `make test` (1,731 s) and `make mutants` (1,020 s)
   take most of it.
-- Layout: only `mhn_regs`, `mhn_bi_engine` and `mhn_snoop` of the reduced
-  build have been laid out, from the RTL of the whole-slice synthesis.
-  `mhn_atomic_alu` stopped in clock tree synthesis, where hold repair of its
-  port-registered inputs (50 ps minimum input delay against the tree's
-  insertion delay) reached the flow's limit of inserted buffers after 6,618
-  buffers at -62.6 ps. `mhn_ingress` was stopped in detailed routing for
-  time, with -1.3 ps of setup slack after global routing. The other six
-  units have not been laid out. The trace and the data buffer are laid out
-  as their submodules, none of which has been laid out yet. The tracker
-  table (64,470 cells) and the filter pipeline (64,131 cells) are still laid
-  out whole and need more memory than a layout of 60,000 cells (18 GB of 24
-  GiB), until their top-level logic moves into the parts proposed in
-  `doc/microarchitecture.rst` (Layout by submodule).
-- `make gls` has not been run on a netlist of `make synth-small`, so the
-  synthesized netlist has not been simulated. Its test passes only on the
-  elaborated design of `make gls-elab`, whose flops are behavioural and
-  which therefore shows less X pessimism than the ASAP7 cell models.
+- Layout: of the reduced build on the current RTL, only `mhn_regs`,
+  `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_trace_regs` and
+  `mhn_trace_snapshot` are laid out, each clean at both corners.
+  `mhn_trace_control` stopped in clock tree synthesis (first attempt): its
+  record buffer macros take address and data straight from its inputs,
+  which carry 900 ps of input delay alone, leaving -387.1 ps of setup, and
+  hold repair reached the flow's buffer limit at -118.3 ps. `mhn_snoop` and
+  `mhn_ingress` were laid out only on earlier commits with 50 ps minimum
+  delays. `mhn_io_slave`, `mhn_mem_master`, the other submodules of the
+  trace and those of the data buffer have not been laid out. The tracker
+  table (64,470 cells) and the filter pipeline (64,131 cells) need more
+  memory than a layout of 60,000 cells (18 GB of 24 GiB) until their
+  top-level logic moves into the parts proposed in `doc/microarchitecture.rst`
+  (Layout by submodule).
+- `make gls` has run only on the netlist of commit a22f90a, because no
+  `make synth-small` of the current RTL exists.
 - The trace keeps five copies of its tracker line table, because all five
   queries can be asked in one cycle and each macro has one read port
   (`doc/microarchitecture.rst`, Line copies).
