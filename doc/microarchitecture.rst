@@ -1658,6 +1658,14 @@ an input to output path that carries both port delays of the SDC.
 Reduced build
 ~~~~~~~~~~~~~
 
+A later ``make synth-small`` of commit a22f90a, which predates the
+registered configuration inputs, the partition of each tracker, the
+retirement fix, the trace and data buffer split and the atomics word
+write-back, gave 533,403 cells with every endpoint met. Its worst path
+(62.6 ps) runs from the admission registers of ``mhn_regs`` through ingress
+to the lookup arbiter of the tracker table, which the flop stage at the
+ingress entry now cuts. The table below is of the earlier run.
+
 ``make synth-small`` takes the reduced build (256 sets, 32 trackers) through
 the same synthesis and timing, on the commit of the whole-slice run above. It
 has 534,532 cells, because the trace, the data buffer, the atomics ALU and

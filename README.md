@@ -139,7 +139,7 @@ What is measured:
 | CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, while the other six cores ran the regression and a layout (target 30 minutes) | 2,997 s in all: `make test` 1,731 s, `make mutants` 1,020 s (52 rows), `make elab` 142 s, `make formal` 53 s, `make lint` 44 s; an earlier run on a more loaded machine took 3,220 s | `.ci/run` |
 | Line and branch coverage per unit, both builds, every test of `make test` (target 90%) | at least 98.3% of the lines and branches of every unit (tracker lowest), after 41 points excluded as unreachable with reasons; all 125 cover points reached | `make test`, `make coverage` |
 | Full-size synthesis at 3.0 ns, slow corner, data pins | 760,664 cells, every endpoint met, worst slack 267.5 ps (data buffer), on the RTL before the I/O admission, rule 5, acknowledgment table and data buffer changes; of those units, `mhn_data_buffer` and `mhn_ingress` alone meet 3.0 ns, `mhn_ingress` with 489.6 ps of slack and every input-to-output path within what the port delays leave (`doc/microarchitecture.rst`) | `make synth`, `make synth-unit` |
-| Reduced build after synthesis | 534,532 cells, every endpoint met (worst slack 356.4 ps), so `make pnr` runs unit by unit | `make synth-small` |
+| Reduced build after synthesis, commit a22f90a (before the RTL changes named in the `make gls` row) | 533,403 cells, every endpoint met; worst slack 62.6 ps, from the admission registers of `mhn_regs` through ingress to the lookup arbiter of the tracker table, a path that the configuration flops at the ingress entry now cut | `make synth-small` |
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
 | Netlist of `make synth-small` in Icarus 13 with the ASAP7 cell models, the same test | pass on the netlist of commit a22f90a, which predates the RTL changes of the admission registers, the partition of each tracker, the tracker retirement, the trace and data buffer split and the atomics word write-back; every control output known in all 293 cycles from reset release; 351 s to compile and 447 s to simulate on the shared machine, 5.4 GB | `make gls` |
 | Layout of the reduced build, module by module, slow and fast corners, with the SDC's minimum port delays | `mhn_regs`, `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_trace_regs` and `mhn_trace_snapshot` routed with no DRC or antenna violation, setup and hold met at both corners (worst setup 653.8 ps, worst hold 2.8 ps); `mhn_trace_control` stopped in clock tree synthesis at -387.1 ps setup and -118.3 ps hold on its record buffer macro pins; the other units and submodules not laid out on the current RTL (`doc/microarchitecture.rst`, Layout) | `make pnr-<module>`, `make pnr-table` |
