@@ -2462,6 +2462,12 @@ file and the lines of its points.
    * - ``rtl/trace/mhn_trace_control.sv`` line 192
      - Not yet tested
      - Saturation of the 32-bit drop counter, which needs about 2^32 dropped records.
+   * - ``rtl/trace/mhn_trace_info.sv`` lines 86, 94
+     - Not yet tested
+     - An accept or a lookup result that names a back-invalidation slot. A slot's entry is written from the eviction tap, and no test has shown an accept or result record with a slot id, so these arms are probably unreachable in the slice, which is not proved.
+   * - ``rtl/trace/mhn_trace_info.sv`` lines 113, 116
+     - Not yet tested
+     - The arms of ``info_read`` that return a tracker's or a slot's entry. Records carry those entries in every trace test, so the zero count is taken to come from Verilator's coverage of the function's inlined calls. This is not resolved.
    * - ``rtl/trace/mhn_trace_regs.sv`` line 374
      - Unreachable
      - Default arm of the register write case. A write is applied only to an offset marked writable, and every such offset has an arm of its own.
