@@ -2333,18 +2333,14 @@ tested stay in the figures.
 Results
 ^^^^^^^
 
-The figures below were measured by ``make test`` with ``JOBS=3`` and then
-``make coverage``, on the RTL, cover points and tests of this tree, 539 tests
-on both builds. The three known failures of ``test_cases`` on both builds,
-``test_perf_throughput.ThroughputCappedPartition`` on both builds,
-``test_perf_admission.Flood`` on the default build and
-``test_perf_admission.FloodBurst`` on the reduced build failed as listed in
-``dv/known_issues.txt``, and their coverage counts. No other test failed.
-
+The figures below were measured by ``.ci/run`` (``make test`` and then
+``make coverage``) on commit 3472dff, whose RTL and tests are those of the
+current tree, 553 tests on both builds, of which 547 passed and 6 failed as
+listed in ``dv/known_issues.txt``. The list of blocks was then brought to the
+current line numbers and ``make coverage`` run again on the same files.
 Lines and branches are given after the exclusion of the blocks listed as
-unreachable. Without the exclusions, ``rtl/common`` has 53 of 116 lines
-(45.7%) and 33 of 57 branches (57.9%), all of its misses in functions that
-run only during elaboration. All 125 cover points were reached.
+unreachable, most of them in ``rtl/common`` functions that run only during
+elaboration. All 125 cover points were reached.
 
 .. list-table::
    :header-rows: 1
@@ -2355,28 +2351,28 @@ run only during elaboration. All 125 cover points were reached.
      - Branches reached
      - Points excluded
    * - ``atomic``
-     - 67 of 67 (100.0%)
-     - 45 of 45 (100.0%)
+     - 71 of 71 (100.0%)
+     - 47 of 47 (100.0%)
      - 0
    * - ``backinv``
      - 95 of 95 (100.0%)
      - 50 of 50 (100.0%)
      - 1
    * - ``common``
-     - 53 of 53 (100.0%)
-     - 33 of 33 (100.0%)
-     - 39
+     - 47 of 47 (100.0%)
+     - 29 of 29 (100.0%)
+     - 49
    * - ``databuf``
      - 341 of 341 (100.0%)
      - 92 of 92 (100.0%)
      - 0
    * - ``filter``
-     - 342 of 342 (100.0%)
-     - 128 of 128 (100.0%)
+     - 347 of 347 (100.0%)
+     - 131 of 131 (100.0%)
      - 0
    * - ``ingress``
-     - 439 of 439 (100.0%)
-     - 142 of 142 (100.0%)
+     - 445 of 445 (100.0%)
+     - 147 of 147 (100.0%)
      - 0
    * - ``io``
      - 360 of 360 (100.0%)
@@ -2387,19 +2383,19 @@ run only during elaboration. All 125 cover points were reached.
      - 112 of 112 (100.0%)
      - 0
    * - ``regs``
-     - 247 of 247 (100.0%)
-     - 80 of 80 (100.0%)
+     - 255 of 255 (100.0%)
+     - 82 of 82 (100.0%)
      - 0
    * - ``snoop``
      - 177 of 177 (100.0%)
      - 49 of 49 (100.0%)
      - 0
    * - ``trace``
-     - 562 of 566 (99.3%)
-     - 251 of 254 (98.8%)
+     - 569 of 586 (97.1%)
+     - 253 of 260 (97.3%)
      - 1
    * - ``tracker``
-     - 817 of 825 (99.0%)
+     - 819 of 827 (99.0%)
      - 284 of 289 (98.3%)
      - 0
    * - ``top``
