@@ -136,7 +136,8 @@ What is measured:
 | Protocol models, the pipeline model with the filter's direct S3 write | no error in the three configurations, each within five minutes, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
 | Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains | 13 of 13 pass, the tracker chains bounded to depth 10 with their cover task reached, the others unbounded; 11 min 19 s on the shared machine at a load average near 30 | `make formal` |
 | Mutants of all twelve units, each against the test that kills it soonest | 51 of 52 killed, M18 waived as equivalent | `make mutants` |
-| CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, while the other six cores ran the regression and a layout (target 30 minutes) | 2,997 s in all: `make test` 1,731 s, `make mutants` 1,020 s (52 rows), `make elab` 142 s, `make formal` 53 s, `make lint` 44 s; an earlier run on a more loaded machine took 3,220 s | `.ci/run` |
+| CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, while the other six cores ran the regression and a layout before `make test` collected coverage (target 30 minutes) | 2,997 s in all: `make test` 1,731 s, `make mutants` 1,020 s (52 rows), `make elab` 142 s, `make formal` 53 s, `make lint` 44 s; an earlier run on a more loaded machine took 3,220 s | `.ci/run` |
+| CI on eight cores, fresh clone, empty HOME, while layouts, synthesis runs and other simulations kept the load average between 20 and 45 | `make lint` 187 s, `make test` 4,476 s (553 tests with coverage, 547 passed, 6 failed as listed), `make coverage` 151 s (failed on line numbers of the block list, which was then corrected and passed on the same files), `make elab` 88 s, `make formal` 177 s, `make mutants` 904 s (52 of 52); 6,052 s in all | `.ci/run` |
 | Line and branch coverage per unit, both builds, every test of `make test` (target 90%) | at least 97.1% of the lines and 97.3% of the branches of every unit (trace lowest), after 51 points excluded as unreachable with reasons; all 125 cover points reached; 12 code points not reached, each listed with its reason; measured by `.ci/run` on commit 3472dff, whose RTL and tests are those of the final tree | `make test`, `make coverage` |
 | Full-size synthesis at 3.0 ns, slow corner, data pins | 760,664 cells, every endpoint met, worst slack 267.5 ps (data buffer), on the RTL before the I/O admission, rule 5, acknowledgment table and data buffer changes; of those units, `mhn_data_buffer` and `mhn_ingress` alone meet 3.0 ns, `mhn_ingress` with 489.6 ps of slack and every input-to-output path within what the port delays leave (`doc/microarchitecture.rst`) | `make synth`, `make synth-unit` |
 | Reduced build after synthesis, commit a22f90a (before the RTL changes named in the `make gls` row) | 533,403 cells, every endpoint met; worst slack 62.6 ps, from the admission registers of `mhn_regs` through ingress to the lookup arbiter of the tracker table, a path that the configuration flops at the ingress entry now cut | `make synth-small` |
@@ -157,10 +158,10 @@ Tests listed in `dv/known_issues.txt` run in `make test` or `make regress`
 and are reported as `KNOWN FAIL` without failing it. Each line there gives
 the reason. Beyond those tests:
 
-- CI on two cores misses its 30-minute target: `.ci/run` took 2,997 s on
-  two cores of this machine (`taskset -c 0,1`, JOBS=2) while the other six
-  cores ran the regression and a layout, and 3,220 s in an earlier run on a
-  more loaded machine. `make test` (1,731 s) and `make mutants` (1,020 s)
+- CI misses its 30-minute target. On two cores of this machine
+  (`taskset -c 0,1`, JOBS=2) `.ci/run` took 2,997 s before `make test`
+  collected coverage, and has not been timed on two cores since. With
+  coverage it is estimated at about 3,600 s. `make test` and `make mutants`
   take most of it.
 - Layout: of the reduced build on the current RTL, only `mhn_regs`,
   `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_trace_regs` and
@@ -237,9 +238,8 @@ the reason. Beyond those tests:
 - The rumur models bound each check by a request budget and leave out the
   I/O port, more than one partition, exact virtual time, buffer capacity,
   memory errors, SECDED, trace, registers and reset.
-- CI has not been run on two cores since `make test` collects coverage.
-  From a sample of tests, which used 1.24 times the CPU time with coverage,
-  `.ci/run` is estimated at about 3,600 s, plus a full compile of the models
+- `.ci/run`'s two-core estimate comes from a sample of tests, which used
+  1.24 times the CPU time with coverage, plus a full compile of the models
   of `make mutants`, which do not share ccache objects with the coverage
-  models of `make test` (`doc/microarchitecture.rst`, Coverage). Eight code
+  models of `make test` (`doc/microarchitecture.rst`, Coverage). Twelve code
   points are not reached and are listed with their reasons there.
