@@ -1,40 +1,19 @@
 """Atomics ALU against a Python reference of every operation and size."""
 
 import random
-import sys
-import xml.etree.ElementTree as ElementTree
-from pathlib import Path
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from mhn_tb.unit import byte_merge, hold_reset, pack, run_standalone, unpack
+
 TOPLEVEL = "mhn_atomic_alu"
-ROOT = Path(__file__).resolve().parents[3]
 
 LINES = 64
 LINE_BITS = 512
 # cycles a request or a free hid may be waited for before the test fails
 WATCHDOG_CYCLES = 1000
 OPS = ["swap", "add", "and", "or", "xor", "smin", "smax", "umin", "umax", "cas"]
-
-
-def pack(fields, values):
-    """Pack (name, width) fields, first field most significant."""
-    word = 0
-    for name, width in fields:
-        value = values.get(name, 0)
-        assert 0 <= value < (1 << width), (name, value)
-        word = (word << width) | value
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    for name, width in reversed(fields):
-        values[name] = word & ((1 << width) - 1)
-        word >>= width
-    return values
 
 
 REQ = [("hid", 8), ("line", 6), ("op", 4), ("size", 1), ("offset", 6), ("operand", 128)]
@@ -115,11 +94,7 @@ class DataBuffer:
                 self.pending.append((due, read["line"]))
             if write["valid"] and write_ready:
                 assert not write["error"]
-                bits = 0
-                for byte in range(64):
-                    if write["mask"] >> byte & 1:
-                        bits |= 0xFF << (8 * byte)
-                self.lines[write["line"]] = (self.lines[write["line"]] & ~bits) | (write["data"] & bits)
+                self.lines[write["line"]] = byte_merge(self.lines[write["line"]], write["data"], write["mask"])
                 self.write_masks[write["line"]] = write["mask"]
                 self.writes.append(write["line"])
             await RisingEdge(dut.clk)
@@ -141,21 +116,15 @@ class Bench:
         dut = self.dut
         if not start_clock:
             await RisingEdge(dut.clk)
-        dut.trk_alu_req_valid.value = 0
-        dut.trk_alu_req.value = 0
-        dut.rst_n.value = 0
-        if start_clock:
-            cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
-        for _ in range(4):
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            assert not unpack(DONE, int(dut.alu_trk_done.value))["valid"], "done in reset"
-            assert not unpack(READ_REQ, int(dut.alu_db_rd.value))["valid"], "line read in reset"
-            assert not unpack(WRITE, int(dut.alu_db_wr.value))["valid"], "line write in reset"
-            await RisingEdge(dut.clk)
-        dut.rst_n.value = 1
+        await hold_reset(dut, 8, ["trk_alu_req_valid", "trk_alu_req"], clock=start_clock, check=self.check_quiet)
         await RisingEdge(dut.clk)
         self.tasks = [cocotb.start_soon(self.buffer.run()), cocotb.start_soon(self.watch_done())]
+
+    def check_quiet(self):
+        dut = self.dut
+        assert not unpack(DONE, int(dut.alu_trk_done.value))["valid"], "done in reset"
+        assert not unpack(READ_REQ, int(dut.alu_db_rd.value))["valid"], "line read in reset"
+        assert not unpack(WRITE, int(dut.alu_db_wr.value))["valid"], "line write in reset"
 
     def stop(self):
         for task in self.tasks:
@@ -296,33 +265,4 @@ async def reset_in_traffic(dut):
 
 
 def test_atomic():
-    """Builds the ALU with Verilator and runs the cocotb tests above."""
-    from cocotb_tools.runner import get_runner
-
-    # the simulator imports this module from the runner's search path
-    if str(Path(__file__).parent) not in sys.path:
-        sys.path.insert(0, str(Path(__file__).parent))
-
-    build_dir = ROOT / "build" / "unit" / "atomic"
-    runner = get_runner("verilator")
-    runner.build(
-        hdl_toplevel=TOPLEVEL,
-        build_dir=build_dir,
-        build_args=["--assert", "--x-initial", "unique", "--x-assign", "unique",
-                    "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", "rtl/mhn_common.f",
-                    "-f", "rtl/atomic/rtl.f", "-f", "rtl/atomic/checkers.f"],
-        always=True,
-        cwd=ROOT,
-    )
-    results = runner.test(
-        hdl_toplevel=TOPLEVEL,
-        test_module="test_atomic",
-        hdl_toplevel_lang="verilog",
-        test_dir=build_dir,
-        build_dir=build_dir,
-        plusargs=["+verilator+rand+reset+2"],
-        results_xml=str(build_dir / "results.xml"),
-    )
-    failures = [case.get("name") for case in ElementTree.parse(results).getroot().iter("testcase")
-                if case.find("failure") is not None or case.find("error") is not None]
-    assert not failures, f"failed: {failures}"
+    run_standalone(__file__, TOPLEVEL, ["rtl/mhn_common.f", "rtl/atomic/rtl.f", "rtl/atomic/checkers.f"])

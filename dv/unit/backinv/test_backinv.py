@@ -1,11 +1,11 @@
 """Back-invalidation engine tests: each eviction runs its whole sequence once."""
 
 import random
-from pathlib import Path
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
+
+from mhn_tb.unit import Layout, hold_reset, run_standalone
 
 TOPLEVEL = "mhn_bi_engine"
 TIMEOUT = 600
@@ -14,27 +14,6 @@ LINE_W = 42
 SLOTS = 8
 SLOT_BASE = 0x80
 STATE_S, STATE_E = 1, 2
-
-
-class Layout:
-    """Packed struct, fields listed most significant first."""
-
-    def __init__(self, *fields):
-        self.fields = fields
-        self.width = sum(width for _, width in fields)
-
-    def pack(self, **values):
-        word = 0
-        for name, width in self.fields:
-            word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
-        return word
-
-    def unpack(self, word):
-        values = {}
-        for name, width in reversed(self.fields):
-            values[name] = word & ((1 << width) - 1)
-            word >>= width
-        return values
 
 
 EVICT = Layout(("valid", 1), ("slot", 3), ("line", LINE_W), ("state", 2), ("presence", 16), ("partition", 3))
@@ -219,19 +198,8 @@ class EngineBench:
 
 
 async def start_bench(dut):
-    Clock(dut.clk, 3, unit="ns").start()
-    dut.rst_n.value = 0
-    dut.sf_bi_evict.value = 0
-    dut.trk_bi_slot_start.value = 0
-    dut.mem_wr_handed.value = 0
-    dut.snp_bi_status.value = 0
-    dut.snp_bi_req_ready.value = 0
-    dut.db_bi_alloc_ready.value = 0
-    dut.db_bi_alloc_line.value = 0
-    dut.mem_bi_wr_ready.value = 0
-    for _ in range(3):
-        await RisingEdge(dut.clk)
-    dut.rst_n.value = 1
+    await hold_reset(dut, 3, ["sf_bi_evict", "trk_bi_slot_start", "mem_wr_handed", "snp_bi_status", "snp_bi_req_ready",
+                              "db_bi_alloc_ready", "db_bi_alloc_line", "mem_bi_wr_ready"])
     await RisingEdge(dut.clk)
     bench = EngineBench(dut)
     cocotb.start_soon(bench.run())
@@ -259,28 +227,4 @@ async def eviction_sequences(dut):
 
 
 def test_backinv():
-    """Builds the engine with Verilator and runs the cocotb test above."""
-    from cocotb_tools.check_results import get_results
-    from cocotb_tools.runner import get_runner
-
-    root = Path(__file__).resolve().parents[3]
-    build_dir = root / "build" / "unit" / "backinv"
-    runner = get_runner("verilator")
-    runner.build(
-        hdl_toplevel=TOPLEVEL,
-        build_dir=build_dir,
-        cwd=root,
-        build_args=["--assert", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint",
-                    "-Wno-style", "-f", "rtl/mhn_slice_sim.f"],
-    )
-    runner.test(
-        test_module="test_backinv",
-        hdl_toplevel=TOPLEVEL,
-        hdl_toplevel_lang="verilog",
-        build_dir=build_dir,
-        test_dir=build_dir,
-        plusargs=["+verilator+rand+reset+2"],
-        results_xml=str(build_dir / "results.xml"),
-    )
-    _, failures = get_results(build_dir / "results.xml")
-    assert failures == 0, f"{failures} engine tests failed"
+    run_standalone(__file__, TOPLEVEL, ["rtl/mhn_slice_sim.f"])

@@ -3,8 +3,9 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
+
+from mhn_tb.unit import byte_merge, hold_reset, pack, unpack
 
 TOPLEVEL = "mhn_data_buffer"
 
@@ -13,24 +14,6 @@ FILL_RESERVE = 4
 LINE_BYTES = 64
 FULL_MASK = (1 << LINE_BYTES) - 1
 DISCARD = 0xFF
-
-
-def pack(fields, values):
-    """Pack (name, width) fields, first field most significant."""
-    word = 0
-    for name, width in fields:
-        value = values.get(name, 0)
-        assert 0 <= value < (1 << width), (name, value)
-        word = (word << width) | value
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    for name, width in reversed(fields):
-        values[name] = word & ((1 << width) - 1)
-        word >>= width
-    return values
 
 
 ALLOC = [("valid", 1), ("hid", 8), ("bind_line", 1), ("line", 6)]
@@ -55,14 +38,6 @@ INPUTS = ["trk_db_alloc", "bi_db_alloc", "io_db_alloc", "trk_db_release", "bi_db
           "mem_db_release", "dat_in_valid", "dat_in_msg", "mem_db_fill_valid", "mem_db_fill",
           "trk_db_datout_valid", "trk_db_datout", "dat_out_ready", "mem_db_rd", "alu_db_rd", "io_db_rd",
           "alu_db_wr", "io_db_wr"]
-
-
-def byte_merge(old, new, mask):
-    for index in range(LINE_BYTES):
-        if mask >> index & 1:
-            field = 0xFF << (8 * index)
-            old = (old & ~field) | (new & field)
-    return old
 
 
 def masked(data, mask):
@@ -99,13 +74,7 @@ class Bench:
 
     async def reset(self):
         dut = self.dut
-        for name in INPUTS:
-            getattr(dut, name).value = 0
-        dut.rst_n.value = 0
-        cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
-        for _ in range(4):
-            await RisingEdge(dut.clk)
-        dut.rst_n.value = 1
+        await hold_reset(dut, 4, INPUTS)
         await RisingEdge(dut.clk)
 
     async def settle(self):
@@ -157,6 +126,14 @@ class Bench:
         self.lines[line] = Line()
         await self.edge()
         return line
+
+    async def reserve_every_line(self):
+        held = []
+        for hid in range(DB_LINES):
+            line = await self.reserve(hid)
+            if line is not None:
+                held.append(line)
+        return held
 
     async def release(self, line):
         self.dut.trk_db_release.value = pack(RELEASE, {"valid": 1, "line": line})
@@ -264,11 +241,7 @@ async def fill_takes_a_free_line(dut):
     """With every line but the fill reserve held, fills take exactly the free lines and leave held data alone."""
     bench = await start(dut, cocotb.RANDOM_SEED)
     rng = bench.rng
-    held = []
-    for hid in range(DB_LINES):
-        line = await bench.reserve(hid)
-        if line is not None:
-            held.append(line)
+    held = await bench.reserve_every_line()
     assert len(held) == DB_LINES - FILL_RESERVE, f"{len(held)} lines reserved"
     for line in held:
         await bench.write(line, rng.getrandbits(512), FULL_MASK)
@@ -432,11 +405,7 @@ async def reserve_refused_while_full(dut):
     """Once the fills have taken the fill reserve, every line is held and a reservation is refused."""
     bench = await start(dut, cocotb.RANDOM_SEED)
     rng = bench.rng
-    held = []
-    for hid in range(DB_LINES):
-        line = await bench.reserve(hid)
-        if line is not None:
-            held.append(line)
+    held = await bench.reserve_every_line()
     for hid in range(FILL_RESERVE):
         await bench.fill(0x70 + hid, rng.getrandbits(512))
     await bench.idle(4)

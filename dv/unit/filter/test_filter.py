@@ -3,11 +3,11 @@
 import os
 import random
 from collections import deque
-from pathlib import Path
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
+
+from mhn_tb.unit import Layout, hold_reset, run_standalone
 
 TOPLEVEL = "mhn_sf_pipeline"
 BUILDS = ("default", "small")
@@ -40,27 +40,6 @@ GRANT_NONE, GRANT_DATA_S, GRANT_DATA_E, GRANT_GRANT_M, GRANT_NACK = 0, 1, 2, 3, 
 GRANT_COMP, GRANT_WB_PULL, GRANT_ATOMIC_DATA, GRANT_IO_READ, GRANT_IO_WRITE = 5, 6, 7, 8, 9
 DONE, BEHIND_SLOT, REPLAY_NO_SLOT = 0, 1, 2
 RAS_CORRECTED, RAS_UNCORRECTED = 0, 1
-
-
-class Layout:
-    """Packed struct, fields listed most significant first."""
-
-    def __init__(self, *fields):
-        self.fields = fields
-        self.width = sum(width for _, width in fields)
-
-    def pack(self, **values):
-        word = 0
-        for name, width in self.fields:
-            word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
-        return word
-
-    def unpack(self, word):
-        values = {}
-        for name, width in reversed(self.fields):
-            values[name] = word & ((1 << width) - 1)
-            word >>= width
-        return values
 
 
 LOOKUP = Layout(("hid", 8), ("line", LINE_W), ("requester", 5), ("partition", 3), ("opcode", 4))
@@ -518,19 +497,10 @@ def flip_bits(dut, set_index, flips):
 
 
 async def start(dut, visible_delay=1):
-    Clock(dut.clk, 3, unit="ns").start()
-    dut.rst_n.value = 0
-    dut.trk_sf_lookup_valid.value = 0
-    dut.trk_sf_lookup.value = 0
-    dut.trc_sf_debug_req.value = 0
-    dut.bi_sf_slot_valid.value = 0
-    dut.bi_sf_slot_line.value = 0
     dut.bi_sf_free_valid.value = 1
-    dut.bi_sf_free_slot.value = 0
     dut.reg_sf_way_masks.value = (1 << (16 * PARTITIONS)) - 1
-    for _ in range(3):
-        await RisingEdge(dut.clk)
-    dut.rst_n.value = 1
+    await hold_reset(dut, 3, ["trk_sf_lookup_valid", "trk_sf_lookup", "trc_sf_debug_req", "bi_sf_slot_valid",
+                              "bi_sf_slot_line", "bi_sf_free_slot"])
     cycles = 0
     while True:
         await RisingEdge(dut.clk)
@@ -759,31 +729,5 @@ async def random_traffic(dut):
 
 
 def test_filter():
-    """Builds the pipeline with Verilator and runs the cocotb tests above on both builds."""
-    from cocotb_tools.runner import get_runner
-
-    root = Path(__file__).resolve().parents[3]
-    for build, file_list in (("default", "rtl/mhn_slice_sim.f"), ("small", "rtl/mhn_slice_small_sim.f")):
-        build_dir = root / "build" / "unit" / "filter" / build
-        runner = get_runner("verilator")
-        runner.build(
-            hdl_toplevel=TOPLEVEL,
-            build_dir=build_dir,
-            cwd=root,
-            build_args=["--assert", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint",
-                        "-Wno-style", "-f", file_list],
-        )
-        runner.test(
-            test_module="test_filter",
-            hdl_toplevel=TOPLEVEL,
-            hdl_toplevel_lang="verilog",
-            build_dir=build_dir,
-            test_dir=build_dir,
-            plusargs=["+verilator+rand+reset+2"],
-            extra_env={"MHN_BUILD": build},
-            results_xml=str(build_dir / "results.xml"),
-        )
-        from cocotb_tools.check_results import get_results
-
-        _, failures = get_results(build_dir / "results.xml")
-        assert failures == 0, f"{failures} filter tests failed on the {build} build"
+    run_standalone(__file__, TOPLEVEL, [], {"default": ["-f", "rtl/mhn_slice_sim.f"],
+                                            "small": ["-f", "rtl/mhn_slice_small_sim.f"]})

@@ -7,20 +7,17 @@ message on RSP out, the REQ trace tap and the protocol error records.
 """
 
 import copy
-import os
 import random
-import xml.etree.ElementTree as ElementTree
 from collections import deque
-from dataclasses import dataclass, field
-from pathlib import Path
+from dataclasses import dataclass
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from mhn_tb.unit import hold_reset, pack, run_standalone, start_clock, unpack
+
 TOPLEVEL = "mhn_ingress"
-ROOT = Path(__file__).resolve().parents[3]
 
 # default build
 REQUESTERS = 17
@@ -70,24 +67,8 @@ TAP = [("valid", 1), ("line_addr", 42), ("msg_type", 6), ("point", 2), ("src", 5
        ("hash", 32), ("targets", 16), ("hid", 8)]
 REQ_ERROR = [("valid", 1), ("error", 1)]
 RAS = [("valid", 1), ("kind", 3), ("line_addr", 42), ("info", 24)]
-
-
-def pack(fields, values):
-    """Pack (name, width) fields, first field most significant."""
-    word = 0
-    for name, width in fields:
-        value = values.get(name, 0)
-        assert 0 <= value < (1 << width), (name, value)
-        word = (word << width) | value
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    for name, width in reversed(fields):
-        values[name] = word & ((1 << width) - 1)
-        word >>= width
-    return values
+INPUTS = ["req_valid", "req_msg", "io_ing_req_valid", "io_ing_req", "sf_init_done", "trk_ing_cam_i2", "trk_ing_free",
+          "snp_ing_inv_pending_i2", "snp_ing_inv_data_i2", "trk_ing_rsp_valid", "trk_ing_rsp", "rsp_out_ready"]
 
 
 def read(signal, fields=None):
@@ -537,23 +518,8 @@ class Bench:
 
     async def reset(self):
         dut = self.dut
-        dut.rst_n.value = 0
-        dut.req_valid.value = 0
-        dut.req_msg.value = 0
-        dut.io_ing_req_valid.value = 0
-        dut.io_ing_req.value = 0
-        dut.sf_init_done.value = 0
         dut.reg_ing_cfg.value = self.cfg.word()
-        dut.trk_ing_cam_i2.value = 0
-        dut.trk_ing_free.value = 0
-        dut.snp_ing_inv_pending_i2.value = 0
-        dut.snp_ing_inv_data_i2.value = 0
-        dut.trk_ing_rsp_valid.value = 0
-        dut.trk_ing_rsp.value = 0
-        dut.rsp_out_ready.value = 0
-        for _ in range(3):
-            await RisingEdge(dut.clk)
-        dut.rst_n.value = 1
+        await hold_reset(dut, 3, INPUTS, clock=False)
         for _ in range(4):
             await RisingEdge(dut.clk)
             await ReadOnly()
@@ -923,7 +889,7 @@ class Bench:
         # random initial state must not meet a clock edge out of reset
         self.dut.clk.set(Immediate(0))
         self.dut.rst_n.set(Immediate(0))
-        cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
+        start_clock(self.dut, 10)
         await self.reset()
         drain = 400
         for self.cycle in range(self.cycles + drain):
@@ -1064,7 +1030,7 @@ async def io_turn(dut):
     bench = Bench(dut, 15, default_config(rng), cycles=0)
     dut.clk.set(Immediate(0))
     dut.rst_n.set(Immediate(0))
-    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    start_clock(dut, 10)
     await bench.reset()
     dut.req_valid.value = 1
     dut.req_msg.value = pack(REQ_MSG, {"opcode": CREDIT_RETURN, "credited": 1})
@@ -1184,30 +1150,4 @@ async def allowance_write_takes_effect(dut):
 
 
 def test_ingress():
-    """Builds mhn_ingress with Verilator and runs the cocotb tests above."""
-    from cocotb_tools.runner import get_runner
-
-    build_dir = ROOT / "build" / "unit" / "ingress"
-    runner = get_runner("verilator")
-    runner.build(
-        hdl_toplevel=TOPLEVEL,
-        build_dir=build_dir,
-        build_args=["--assert", "--x-initial", "unique", "--x-assign", "unique",
-                    "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", "rtl/mhn_common.f",
-                    "-f", "rtl/ingress/rtl.f", "-f", "rtl/ingress/checkers.f"],
-        always=True,
-        cwd=ROOT,
-    )
-    results = runner.test(
-        hdl_toplevel=TOPLEVEL,
-        test_module="test_ingress",
-        hdl_toplevel_lang="verilog",
-        test_dir=build_dir,
-        build_dir=build_dir,
-        plusargs=["+verilator+rand+reset+2"],
-        results_xml=str(build_dir / "results.xml"),
-        extra_env={"PYTHONPATH": os.pathsep.join([str(Path(__file__).parent), os.environ.get("PYTHONPATH", "")])},
-    )
-    failures = [case.get("name") for case in ElementTree.parse(results).getroot().iter("testcase")
-                if case.find("failure") is not None or case.find("error") is not None]
-    assert not failures, f"failed: {failures}"
+    run_standalone(__file__, TOPLEVEL, ["rtl/mhn_common.f", "rtl/ingress/rtl.f", "rtl/ingress/checkers.f"])

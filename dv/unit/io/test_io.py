@@ -2,17 +2,14 @@
 
 import os
 import random
-import sys
-import xml.etree.ElementTree as ElementTree
 from collections import deque
-from pathlib import Path
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from mhn_tb.unit import hold_reset, pack, run_standalone, unpack
+
 TOPLEVEL = "mhn_io_slave"
-ROOT = Path(__file__).resolve().parents[3]
 
 FIXED, INCR, WRAP = 0, 1, 2
 OKAY, SLVERR = 0, 2
@@ -21,23 +18,6 @@ IO_LINES = 16
 DB_LINES = 64
 FILL_RESERVE = 4
 LANES = 16
-
-
-def pack(fields, values):
-    word = 0
-    for name, width in fields:
-        value = values.get(name, 0)
-        assert 0 <= value < (1 << width), (name, value)
-        word = (word << width) | value
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    for name, width in reversed(fields):
-        values[name] = word & ((1 << width) - 1)
-        word >>= width
-    return values
 
 
 IO_REQ = [("opcode", 4), ("line_addr", 42), ("io_tag", 5), ("db_line", 6), ("credited", 1)]
@@ -52,6 +32,12 @@ RELEASE = [("valid", 1), ("line", 6)]
 TAP = [("valid", 1), ("line_addr", 42), ("msg_type", 6), ("point", 2), ("src", 5), ("dst", 5),
        ("txn_id", 8), ("partition", 3), ("error", 1), ("state_before", 2), ("state_after", 2),
        ("hash", 32), ("targets", 16), ("hid", 8)]
+INPUTS = ["s_axi_awvalid", "s_axi_wvalid", "s_axi_arvalid", "s_axi_bready", "s_axi_rready", "ing_io_req_ready",
+          "ing_io_admit", "ing_io_credit", "trk_io_done", "mem_io_b", "db_io_alloc_ready", "db_io_alloc_line",
+          "db_io_wr_ready", "db_io_rd_ready", "db_io_rd_data", "sf_init_done", "s_axi_awid", "s_axi_awaddr",
+          "s_axi_awlen", "s_axi_awsize", "s_axi_awburst", "s_axi_awlock", "s_axi_awcache", "s_axi_awprot",
+          "s_axi_arid", "s_axi_araddr", "s_axi_arlen", "s_axi_arsize", "s_axi_arburst", "s_axi_arlock",
+          "s_axi_arcache", "s_axi_arprot", "s_axi_wdata", "s_axi_wstrb", "s_axi_wlast"]
 
 
 def beat_addresses(addr, length, size, burst):
@@ -211,23 +197,7 @@ class Bench:
     # cycle loop
     async def reset(self, start_clock=True):
         dut = self.dut
-        for name in ["s_axi_awvalid", "s_axi_wvalid", "s_axi_arvalid", "s_axi_bready", "s_axi_rready",
-                     "ing_io_req_ready", "ing_io_admit", "ing_io_credit", "trk_io_done", "mem_io_b", "db_io_alloc_ready",
-                     "db_io_alloc_line", "db_io_wr_ready", "db_io_rd_ready", "db_io_rd_data", "sf_init_done",
-                     "s_axi_awid", "s_axi_awaddr", "s_axi_awlen", "s_axi_awsize", "s_axi_awburst",
-                     "s_axi_awlock", "s_axi_awcache", "s_axi_awprot", "s_axi_arid", "s_axi_araddr",
-                     "s_axi_arlen", "s_axi_arsize", "s_axi_arburst", "s_axi_arlock", "s_axi_arcache",
-                     "s_axi_arprot", "s_axi_wdata", "s_axi_wstrb", "s_axi_wlast"]:
-            getattr(dut, name).value = 0
-        dut.rst_n.value = 0
-        if start_clock:
-            cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
-        for _ in range(4):
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            self.check_quiet()
-            await RisingEdge(dut.clk)
-        dut.rst_n.value = 1
+        await hold_reset(dut, 8, INPUTS, clock=start_clock, check=self.check_quiet)
         for _ in range(3):
             await RisingEdge(dut.clk)
             await ReadOnly()
@@ -683,33 +653,4 @@ async def reset_in_traffic(dut):
 
 
 def test_io():
-    """Builds the I/O slave with Verilator and runs the cocotb tests above."""
-    from cocotb_tools.runner import get_runner
-
-    # the simulator imports this module from the runner's search path
-    if str(Path(__file__).parent) not in sys.path:
-        sys.path.insert(0, str(Path(__file__).parent))
-
-    build_dir = ROOT / "build" / "unit" / "io"
-    runner = get_runner("verilator")
-    runner.build(
-        hdl_toplevel=TOPLEVEL,
-        build_dir=build_dir,
-        build_args=["--assert", "--x-initial", "unique", "--x-assign", "unique",
-                    "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", "rtl/mhn_common.f",
-                    "-f", "rtl/io/rtl.f", "-f", "rtl/io/checkers.f"],
-        always=True,
-        cwd=ROOT,
-    )
-    results = runner.test(
-        hdl_toplevel=TOPLEVEL,
-        test_module="test_io",
-        hdl_toplevel_lang="verilog",
-        test_dir=build_dir,
-        build_dir=build_dir,
-        plusargs=["+verilator+rand+reset+2"],
-        results_xml=str(build_dir / "results.xml"),
-    )
-    failures = [case.get("name") for case in ElementTree.parse(results).getroot().iter("testcase")
-                if case.find("failure") is not None or case.find("error") is not None]
-    assert not failures, f"failed: {failures}"
+    run_standalone(__file__, TOPLEVEL, ["rtl/mhn_common.f", "rtl/io/rtl.f", "rtl/io/checkers.f"])

@@ -1,17 +1,14 @@
 """Memory master against cocotbext-axi's AxiRam, with a Python model of the line order and the poison table."""
 
-import os
 import random
-import xml.etree.ElementTree as ElementTree
-from pathlib import Path
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import Lock, ReadOnly, RisingEdge
 from cocotbext.axi import AxiBus, AxiRam, AxiResp
 
+from mhn_tb.unit import byte_merge, hold_reset, pack, run_standalone, unpack
+
 TOPLEVEL = "mhn_mem_master"
-ROOT = Path(__file__).resolve().parents[3]
 
 LINE_BYTES = 64
 LINE_BITS = 512
@@ -23,24 +20,6 @@ MEM_IDS = 32
 RAS_MEM_READ = 2
 RAS_MEM_WRITE = 3
 RAS_POISON_FULL = 4
-
-
-def pack(fields, values):
-    """Pack (name, width) fields, first field most significant."""
-    word = 0
-    for name, width in fields:
-        value = values.get(name, 0)
-        assert 0 <= value < (1 << width), (name, value)
-        word = (word << width) | value
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    for name, width in reversed(fields):
-        values[name] = word & ((1 << width) - 1)
-        word >>= width
-    return values
 
 
 DAT_OUT_CMD = [("opcode", 2), ("dst", 4), ("txn_id", 8), ("hid", 8), ("source", 2), ("line", 6),
@@ -62,14 +41,6 @@ TAP_W = sum(width for _, width in TAP)
 TYPE_MEM_AR = 0x2C
 
 
-def merge(old, new, mask):
-    for byte in range(LINE_BYTES):
-        if mask >> byte & 1:
-            field = 0xFF << (8 * byte)
-            old = (old & ~field) | (new & field)
-    return old
-
-
 class Expectation:
     """Memory contents and the poison table as the interface defines them, in accept order."""
 
@@ -89,7 +60,7 @@ class Expectation:
             else:
                 self.events.append((RAS_MEM_WRITE, line))
             return
-        self.memory[line] = merge(self.memory.get(line, 0), data, mask)
+        self.memory[line] = byte_merge(self.memory.get(line, 0), data, mask)
         if mask == FULL_MASK and line in self.poison:
             self.poison.remove(line)
 
@@ -189,15 +160,8 @@ class Bench:
 
     async def reset(self):
         dut = self.dut
-        for name in ("trk_mem_rd_valid", "trk_mem_wr_valid", "bi_mem_wr_valid", "trk_mem_rd",
-                     "trk_mem_wr", "bi_mem_wr", "db_mem_rd_ready", "db_mem_rd_data",
-                     "db_mem_fill_ready"):
-            getattr(dut, name).value = 0
-        dut.rst_n.value = 0
-        cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
-        for _ in range(4):
-            await RisingEdge(dut.clk)
-        dut.rst_n.value = 1
+        await hold_reset(dut, 4, ["trk_mem_rd_valid", "trk_mem_wr_valid", "bi_mem_wr_valid", "trk_mem_rd", "trk_mem_wr",
+                                  "bi_mem_wr", "db_mem_rd_ready", "db_mem_rd_data", "db_mem_fill_ready"])
         await RisingEdge(dut.clk)
         cocotb.start_soon(self.buffer())
         cocotb.start_soon(self.monitor())
@@ -598,30 +562,4 @@ async def read_with_write_same_cycle(dut):
 
 
 def test_memory():
-    """Builds the memory master with Verilator and runs the cocotb tests above."""
-    from cocotb_tools.runner import get_runner
-
-    build_dir = ROOT / "build" / "unit" / "memory"
-    runner = get_runner("verilator")
-    runner.build(
-        hdl_toplevel=TOPLEVEL,
-        build_dir=build_dir,
-        build_args=["--assert", "--x-initial", "unique", "--x-assign", "unique",
-                    "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", "rtl/mhn_common.f",
-                    "-f", "rtl/memory/rtl.f", "-f", "rtl/memory/checkers.f"],
-        always=True,
-        cwd=ROOT,
-    )
-    results = runner.test(
-        hdl_toplevel=TOPLEVEL,
-        test_module="test_memory",
-        hdl_toplevel_lang="verilog",
-        test_dir=build_dir,
-        build_dir=build_dir,
-        plusargs=["+verilator+rand+reset+2"],
-        results_xml=str(build_dir / "results.xml"),
-        extra_env={"PYTHONPATH": os.pathsep.join([str(Path(__file__).parent), os.environ.get("PYTHONPATH", "")])},
-    )
-    failures = [case.get("name") for case in ElementTree.parse(results).getroot().iter("testcase")
-                if case.find("failure") is not None or case.find("error") is not None]
-    assert not failures, f"failed: {failures}"
+    run_standalone(__file__, TOPLEVEL, ["rtl/mhn_common.f", "rtl/memory/rtl.f", "rtl/memory/checkers.f"])

@@ -5,19 +5,16 @@ sw/include/mhn_regs.h. The test plays the trace unit behind the trace window
 and drives the RAS event inputs.
 """
 
-import os
 import random
 import re
-import xml.etree.ElementTree as ElementTree
 from dataclasses import dataclass, field
-from pathlib import Path
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
+from mhn_tb.unit import ROOT, hold_reset, pack, run_standalone, unpack
+
 TOPLEVEL = "mhn_regs"
-ROOT = Path(__file__).resolve().parents[3]
 DOC = ROOT / "doc" / "interface.rst"
 HEADER = ROOT / "sw" / "include" / "mhn_regs.h"
 
@@ -37,27 +34,12 @@ RAS_SRC_INGRESS, RAS_SRC_FILTER, RAS_SRC_SNOOP, RAS_SRC_DATA, RAS_SRC_MEMORY, RA
     RAS_SRC_SNOOP_LANE1, RAS_SRC_TRACKER_LANE1 = range(8)
 TRACE_REQ = [("valid", 1), ("write", 1), ("addr", 12), ("wdata", 32), ("strobe", 4)]
 TRACE_RSP = [("ack", 1), ("rdata", 32), ("error", 1)]
+INPUTS = ["apb_psel", "apb_penable", "apb_pwrite", "apb_paddr", "apb_pwdata", "apb_pstrb", "apb_pprot",
+          "sf_init_done", "ras_events", "trc_reg_rsp", "trc_reg_irq"]
 
 IRQ_SF_CORRECTED, IRQ_SF_UNCORRECTED, IRQ_MEM_READ, IRQ_MEM_WRITE, IRQ_POISON_FULL, IRQ_PROTOCOL, IRQ_CONFIG = \
     range(7)
 IRQ_TRACE_TRIGGERED, IRQ_TRACE_FROZEN, IRQ_TRACE_OVERFLOW = 8, 9, 10
-
-
-def pack(fields, values):
-    word = 0
-    for name, width in fields:
-        value = values.get(name, 0)
-        assert 0 <= value < (1 << width), (name, value)
-        word = (word << width) | value
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    for name, width in reversed(fields):
-        values[name] = word & ((1 << width) - 1)
-        word >>= width
-    return values
 
 
 @dataclass
@@ -190,23 +172,8 @@ class Bench:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-        dut.rst_n.value = 0
-        dut.apb_psel.value = 0
-        dut.apb_penable.value = 0
-        dut.apb_pwrite.value = 0
-        dut.apb_paddr.value = 0
-        dut.apb_pwdata.value = 0
-        dut.apb_pstrb.value = 0
-        dut.apb_pprot.value = 0
         dut.strap_slice_id.value = STRAP
-        dut.sf_init_done.value = 0
-        dut.ras_events.value = 0
-        dut.trc_reg_rsp.value = 0
-        dut.trc_reg_irq.value = 0
-        for _ in range(3):
-            await RisingEdge(dut.clk)
-        dut.rst_n.value = 1
+        await hold_reset(dut, 3, INPUTS, period_ns=10)
         await RisingEdge(dut.clk)
         cocotb.start_soon(self.trace_unit())
 
@@ -590,30 +557,4 @@ async def trace_window(dut):
 
 
 def test_regs():
-    """Builds mhn_regs with Verilator and runs the cocotb tests above."""
-    from cocotb_tools.runner import get_runner
-
-    build_dir = ROOT / "build" / "unit" / "regs"
-    runner = get_runner("verilator")
-    runner.build(
-        hdl_toplevel=TOPLEVEL,
-        build_dir=build_dir,
-        build_args=["--assert", "--x-initial", "unique", "--x-assign", "unique",
-                    "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", "rtl/mhn_common.f",
-                    "-f", "rtl/regs/rtl.f", "-f", "rtl/regs/checkers.f"],
-        always=True,
-        cwd=ROOT,
-    )
-    results = runner.test(
-        hdl_toplevel=TOPLEVEL,
-        test_module="test_regs",
-        hdl_toplevel_lang="verilog",
-        test_dir=build_dir,
-        build_dir=build_dir,
-        plusargs=["+verilator+rand+reset+2"],
-        results_xml=str(build_dir / "results.xml"),
-        extra_env={"PYTHONPATH": os.pathsep.join([str(Path(__file__).parent), os.environ.get("PYTHONPATH", "")])},
-    )
-    failures = [case.get("name") for case in ElementTree.parse(results).getroot().iter("testcase")
-                if case.find("failure") is not None or case.find("error") is not None]
-    assert not failures, f"failed: {failures}"
+    run_standalone(__file__, TOPLEVEL, ["rtl/mhn_common.f", "rtl/regs/rtl.f", "rtl/regs/checkers.f"])

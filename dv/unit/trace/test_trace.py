@@ -1,16 +1,13 @@
 """Coherence trace against a Python model of capture, filters, markers, trigger and freeze."""
 
 import random
-import sys
-import xml.etree.ElementTree as ElementTree
-from pathlib import Path
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from mhn_tb.unit import hold_reset, pack, run_standalone, unpack
+
 TOPLEVEL = "mhn_trace"
-ROOT = Path(__file__).resolve().parents[3]
 
 TAPS = 16
 RECORDS = 4096
@@ -38,23 +35,6 @@ READ_INDEX, READ_DATA = 0x060, 0x070
 SNAP_STATUS, SNAP_ADDR_LO, SNAP_ADDR_HI, SNAP_DIR, SNAP_MATCH, SNAP_ENTRY = 0x100, 0x104, 0x108, 0x10C, 0x110, 0x140
 
 
-def pack(fields, values):
-    word = 0
-    for name, width in fields:
-        value = values.get(name, 0)
-        assert 0 <= value < (1 << width), (name, value)
-        word = (word << width) | value
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    for name, width in reversed(fields):
-        values[name] = word & ((1 << width) - 1)
-        word >>= width
-    return values
-
-
 TAP = [("valid", 1), ("line_addr", 42), ("msg_type", 6), ("point", 2), ("src", 5), ("dst", 5),
        ("txn_id", 8), ("partition", 3), ("error", 1), ("state_before", 2), ("state_after", 2), ("hash", 32),
        ("targets", 16), ("hid", 8)]
@@ -76,6 +56,8 @@ LOOKUP_RESULT = [("valid", 1), ("hid", 8), ("outcome", 2), ("slot", 3), ("decisi
                  ("state_after", 2), ("presence_before", 16), ("presence_after", 16)]
 EVICT = [("valid", 1), ("slot", 3), ("line_addr", 42), ("state", 2), ("presence", 16), ("partition", 3)]
 REQUESTERS = 17
+INPUTS = ["trc_taps", "reg_trc_req", "sf_trc_debug_rsp", "trk_trc_snap", "ing_trc_req_error", "trc_queries",
+          "sf_trc_result", "sf_trc_evict"]
 
 # taps whose records are completed from the transaction their home txn_id names
 KEYED_BY_TXN = (TAP_SNP, TAP_RSP_IN0, TAP_RSP_IN1, TAP_DAT_IN, TAP_MEM_AR, TAP_MEM_AW, TAP_MEM_R, TAP_MEM_B)
@@ -205,27 +187,15 @@ class Bench:
         dut = self.dut
         if not start_clock:
             await RisingEdge(dut.clk)
-        dut.trc_taps.value = 0
-        dut.reg_trc_req.value = 0
-        dut.sf_trc_debug_rsp.value = 0
-        dut.trk_trc_snap.value = 0
-        dut.ing_trc_req_error.value = 0
-        dut.trc_queries.value = 0
-        dut.sf_trc_result.value = 0
-        dut.sf_trc_evict.value = 0
         dut.reg_trc_partitions.value = sum(p << (3 * r) for r, p in enumerate(self.partitions))
-        dut.rst_n.value = 0
-        if start_clock:
-            cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
-        for _ in range(3):
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            assert not int(dut.trc_reg_irq.value), "interrupt event in reset"
-            assert not unpack(REG_RSP, int(dut.trc_reg_rsp.value))["ack"], "register answer in reset"
-            assert not unpack(LINE_REQ, int(dut.trc_sf_debug_req.value))["valid"], "debug read in reset"
-            await RisingEdge(dut.clk)
-        dut.rst_n.value = 1
+        await hold_reset(dut, 6, INPUTS, clock=start_clock, check=self.check_quiet)
         self.cycle = 0
+
+    def check_quiet(self):
+        dut = self.dut
+        assert not int(dut.trc_reg_irq.value), "interrupt event in reset"
+        assert not unpack(REG_RSP, int(dut.trc_reg_rsp.value))["ack"], "register answer in reset"
+        assert not unpack(LINE_REQ, int(dut.trc_sf_debug_req.value))["valid"], "debug read in reset"
 
     async def tick(self):
         dut = self.dut
@@ -978,32 +948,5 @@ async def reset_during_capture(dut):
 
 
 def test_trace():
-    """Builds the trace with Verilator and runs the cocotb tests above."""
-    from cocotb_tools.runner import get_runner
-
-    # the simulator imports this module from the runner's search path
-    if str(Path(__file__).parent) not in sys.path:
-        sys.path.insert(0, str(Path(__file__).parent))
-    build_dir = ROOT / "build" / "unit" / "trace"
-    runner = get_runner("verilator")
-    runner.build(
-        hdl_toplevel=TOPLEVEL,
-        build_dir=build_dir,
-        build_args=["--assert", "--x-initial", "unique", "--x-assign", "unique",
-                    "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", "rtl/mhn_common.f",
-                    "-f", "rtl/macros/sim.f", "-f", "rtl/trace/rtl.f", "-f", "rtl/trace/checkers.f"],
-        always=True,
-        cwd=ROOT,
-    )
-    results = runner.test(
-        hdl_toplevel=TOPLEVEL,
-        test_module="test_trace",
-        hdl_toplevel_lang="verilog",
-        test_dir=build_dir,
-        build_dir=build_dir,
-        plusargs=["+verilator+rand+reset+2"],
-        results_xml=str(build_dir / "results.xml"),
-    )
-    failures = [case.get("name") for case in ElementTree.parse(results).getroot().iter("testcase")
-                if case.find("failure") is not None or case.find("error") is not None]
-    assert not failures, f"failed: {failures}"
+    run_standalone(__file__, TOPLEVEL, ["rtl/mhn_common.f", "rtl/macros/sim.f", "rtl/trace/rtl.f",
+                                        "rtl/trace/checkers.f"])

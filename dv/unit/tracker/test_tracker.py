@@ -8,20 +8,17 @@ of every back-invalidation slot. Each tracker output is checked when it moves
 against the transaction it belongs to.
 """
 
-import os
 import random
-import xml.etree.ElementTree as ElementTree
 from collections import defaultdict, deque
-from pathlib import Path
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from mhn_tb.unit import hold_reset, pack, run_standalone, unpack, width
 
 TOPLEVEL = "mhn_tracker_table"
 BUILDS = ("default", "small")
 TIMEOUT = 1800
-ROOT = Path(__file__).resolve().parents[3]
 
 # encodings of the interface
 RS, RE, UP, WB, CE, AT, CR, RO, WU = 0, 1, 2, 3, 4, 5, 6, 8, 9
@@ -39,28 +36,6 @@ DISCARD = 0xFF
 SLOT_BASE = 0x80
 AGENT_HOME = 17
 DB_LINES = 64
-
-
-def pack(fields, values):
-    """Pack (name, width) fields, first field most significant."""
-    word = 0
-    for name, width in fields:
-        value = values.get(name, 0)
-        assert 0 <= value < (1 << width), (name, value)
-        word = (word << width) | value
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    for name, width in reversed(fields):
-        values[name] = word & ((1 << width) - 1)
-        word >>= width
-    return values
-
-
-def width(fields):
-    return sum(w for _, w in fields)
 
 
 CAM_SEARCH = [("valid", 1), ("line", 42), ("requester", 5), ("opcode", 4)]
@@ -386,11 +361,7 @@ class Bench:
     async def reset(self):
         dut = self.dut
         self.drive_idle()
-        dut.rst_n.value = 0
-        cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
-        for _ in range(4):
-            await RisingEdge(dut.clk)
-        dut.rst_n.value = 1
+        await hold_reset(dut, 4)
         for _ in range(2):
             await RisingEdge(dut.clk)
 
@@ -1961,32 +1932,6 @@ async def random_traffic(dut):
 
 
 def test_tracker():
-    """Builds the tracker table with Verilator and runs the cocotb tests above on both builds."""
-    from cocotb_tools.runner import get_runner
-
-    for build, defines in (("default", []), ("small", ["+define+MHN_SMALL"])):
-        build_dir = ROOT / "build" / "unit" / "tracker" / build
-        runner = get_runner("verilator")
-        runner.build(
-            hdl_toplevel=TOPLEVEL,
-            build_dir=build_dir,
-            build_args=defines + ["--assert", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal",
-                                  "-Wno-lint", "-Wno-style", "-f", "rtl/mhn_common.f", "-f", "rtl/macros/sim.f",
-                                  "-f", "rtl/tracker/rtl.f", "-f", "rtl/tracker/checkers.f"],
-            always=True,
-            cwd=ROOT,
-        )
-        results = runner.test(
-            hdl_toplevel=TOPLEVEL,
-            test_module="test_tracker",
-            hdl_toplevel_lang="verilog",
-            test_dir=build_dir,
-            build_dir=build_dir,
-            plusargs=["+verilator+rand+reset+2"],
-            results_xml=str(build_dir / "results.xml"),
-            extra_env={"MHN_BUILD": build,
-                       "PYTHONPATH": os.pathsep.join([str(Path(__file__).parent), os.environ.get("PYTHONPATH", "")])},
-        )
-        failures = [case.get("name") for case in ElementTree.parse(results).getroot().iter("testcase")
-                    if case.find("failure") is not None or case.find("error") is not None]
-        assert not failures, f"failed on the {build} build: {failures}"
+    run_standalone(__file__, TOPLEVEL, ["rtl/mhn_common.f", "rtl/macros/sim.f", "rtl/tracker/rtl.f",
+                                        "rtl/tracker/checkers.f"],
+                   {"default": [], "small": ["+define+MHN_SMALL"]})
