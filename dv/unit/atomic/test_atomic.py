@@ -1,5 +1,3 @@
-"""Atomics ALU against a Python reference of every operation and size."""
-
 import random
 
 import cocotb
@@ -14,7 +12,6 @@ LINE_BITS = 512
 # cycles a request or a free hid may be waited for before the test fails
 WATCHDOG_CYCLES = 1000
 OPS = ["swap", "add", "and", "or", "xor", "smin", "smax", "umin", "umax", "cas"]
-
 
 REQ = [("hid", 8), ("line", 6), ("op", 4), ("size", 1), ("offset", 6), ("operand", 128)]
 DONE = [("valid", 1), ("hid", 8), ("old_value", 64), ("error", 1)]
@@ -185,7 +182,7 @@ class Bench:
             self.done_count += 1
 
     async def offer(self, request):
-        """Holds one request until it moves; returns the cycles it waited."""
+        """Holds one request until it moves and returns the cycles it waited."""
         dut = self.dut
         dut.trk_alu_req.value = request
         dut.trk_alu_req_valid.value = 1

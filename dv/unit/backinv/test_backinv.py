@@ -1,5 +1,3 @@
-"""Back-invalidation engine tests: each eviction runs its whole sequence once."""
-
 import random
 
 import cocotb

@@ -1,5 +1,3 @@
-"""Data buffer against a Python model of its lines: reservations, fills, client writes and reads."""
-
 import random
 
 import cocotb
@@ -14,7 +12,6 @@ FILL_RESERVE = 4
 LINE_BYTES = 64
 FULL_MASK = (1 << LINE_BYTES) - 1
 DISCARD = 0xFF
-
 
 ALLOC = [("valid", 1), ("hid", 8), ("bind_line", 1), ("line", 6)]
 RELEASE = [("valid", 1), ("line", 6)]
@@ -334,7 +331,7 @@ async def reads_follow_writes(dut):
 
 @cocotb.test()
 async def dat_in_and_dat_out(dut):
-    """DAT in lands under the bytes already written, once per reservation; other data is logged and dropped.
+    """DAT in lands under the bytes already written, once per reservation, and other data is logged and dropped.
     DAT out sends lines and immediates in command order and releases the lines it is told to."""
     bench = await start(dut, cocotb.RANDOM_SEED + 4)
     rng = bench.rng

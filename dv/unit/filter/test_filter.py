@@ -1,5 +1,3 @@
-"""Snoop-filter pipeline tests against a Python model of the filter."""
-
 import os
 import random
 from collections import deque
@@ -222,8 +220,8 @@ class FilterModel:
         return way, (None if way in dropped else entry), events
 
     def lookup(self, request, mask, slot_lines, previous_evict, free_slot):
-        """slot_lines: slot to line as seen in S2; previous_evict: (slot, line) or None;
-        free_slot: the free slot offered in S2, or None."""
+        """slot_lines maps each slot to its line as seen in S2, previous_evict is (slot, line) or None,
+        and free_slot is the free slot offered in S2 or None."""
         line, requester, opcode = request["line"], request["requester"], request["opcode"]
         set_index, tag = line % SETS, line >> SET_W
         events, _ = self.resolve_errors(set_index)

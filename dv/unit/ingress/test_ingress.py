@@ -1,11 +1,3 @@
-"""Ingress admission, Retry and credits against a Python model of the admission rules.
-
-The model follows the interface document (Admission and credits, Errors, Trace
-records). The testbench plays the clusters, the I/O slave, the tracker table
-and the snoop unit around mhn_ingress, and checks every decision in I2, every
-message on RSP out, the REQ trace tap and the protocol error records.
-"""
-
 import copy
 import random
 from collections import deque

@@ -1,5 +1,3 @@
-"""I/O slave against an AXI4 reference of burst addressing and a model of the home side."""
-
 import os
 import random
 from collections import deque
@@ -18,7 +16,6 @@ IO_LINES = 16
 DB_LINES = 64
 FILL_RESERVE = 4
 LANES = 16
-
 
 IO_REQ = [("opcode", 4), ("line_addr", 42), ("io_tag", 5), ("db_line", 6), ("credited", 1)]
 ADMIT = [("valid", 1), ("accepted", 1), ("io_tag", 5)]

@@ -1,5 +1,3 @@
-"""Memory master against cocotbext-axi's AxiRam, with a Python model of the line order and the poison table."""
-
 import random
 
 import cocotb
@@ -20,7 +18,6 @@ MEM_IDS = 32
 RAS_MEM_READ = 2
 RAS_MEM_WRITE = 3
 RAS_POISON_FULL = 4
-
 
 DAT_OUT_CMD = [("opcode", 2), ("dst", 4), ("txn_id", 8), ("hid", 8), ("source", 2), ("line", 6),
                ("immediate", 64), ("error", 1), ("release_line", 1)]
@@ -80,8 +77,8 @@ class Bench:
                           reset_active_level=False, size=MEMORY_SIZE)
         self.read_latency = read_latency
         if read_latency:
-            # The read process started with the RAM, and rst_n may have no
-            # edge to restart it, so it is restarted here to take the delay.
+            # the read process started with the RAM, and rst_n may have no
+            # edge to restart it, so it is restarted here to take the delay
             self.ram.read_if._process_read = self.delayed_reads
             self.ram.read_if.assert_reset()
         if b_pause:
@@ -261,7 +258,7 @@ class Bench:
         valid.value = 0
 
     async def write(self, line, data, mask=FULL_MASK, fails=False, release=True, slot=False, partial=None):
-        """One write to a memory line; returns once it has been handed. A partial write takes its strobes
+        """One write to a memory line, which returns once it has been handed. A partial write takes its strobes
         from the buffer line's mask, which may cover the whole line."""
         db_line = self.free_db_lines.pop(0)
         hid = self.free_hids.pop(0)

@@ -1,10 +1,3 @@
-"""Register block against the register map of the interface document and the C header.
-
-The register table is parsed from doc/interface.rst and the offsets from
-sw/include/mhn_regs.h. The test plays the trace unit behind the trace window
-and drives the RAS event inputs.
-"""
-
 import random
 import re
 from dataclasses import dataclass, field
@@ -196,7 +189,7 @@ class Bench:
             dut.trc_reg_rsp.value = pack(TRACE_RSP, {"ack": 1, "rdata": rdata, "error": error})
 
     async def access(self, offset, write=False, data=0, strobe=0xF):
-        """One APB access; returns read data, PSLVERR and wait states."""
+        """One APB access, returning read data, PSLVERR and wait states."""
         dut = self.dut
         await RisingEdge(dut.clk)
         dut.apb_psel.value = 1
@@ -450,7 +443,7 @@ async def ras_log(dut):
     header = parse_header()
     line = 0x2_3456_789A_BC >> 2
 
-    # REQ before RSP in before DAT in; the first keeps the details, all are counted
+    # REQ before RSP in before DAT in, the first keeps the details and all are counted
     await bench.ras([(RAS_SRC_DATA, RAS_PROTOCOL, 0, 1 | (2 << 4) | (7 << 8)),
                      (RAS_SRC_SNOOP, RAS_PROTOCOL, 0, 0 | (1 << 4) | (3 << 8) | (4 << 12)),
                      (RAS_SRC_INGRESS, RAS_PROTOCOL, line, 2 | (5 << 8) | (1 << 12) | (0xA7 << 16))])

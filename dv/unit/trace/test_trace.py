@@ -1,5 +1,3 @@
-"""Coherence trace against a Python model of capture, filters, markers, trigger and freeze."""
-
 import random
 
 import cocotb
@@ -264,7 +262,7 @@ class Bench:
             await self.tick()
 
     async def access(self, offset, write=False, data=0, strobe=0xF):
-        """One register access; returns (rdata, error, the cycle it takes effect)."""
+        """One register access, returning (rdata, error, the cycle it takes effect)."""
         self.request = pack(REG_REQ, {"valid": 1, "write": int(write), "addr": offset, "wdata": data,
                                       "strobe": strobe if write else 0})
         for _ in range(6):
@@ -634,7 +632,7 @@ async def records_completed_by_home_id(dut):
                                   state_before=0, state_after=0, msg_type=0x30)
     await bench.clocks(2)
 
-    # before the lookup result: states 0
+    # states 0 before the lookup result
     bench.queries[QUERY_RSP_OUT] = hid
     await bench.clocks(1)
     bench.taps[TAP_RSP_OUT] = dict(bench.random_tap(TAP_RSP_OUT, [other]), hid=hid, msg_type=0x22,

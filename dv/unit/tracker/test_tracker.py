@@ -1,13 +1,3 @@
-"""Tracker table against behavioural neighbours and a reference of the directory table.
-
-The filter, snoop unit, data buffer, memory and ALU are small Python models
-driven at the falling edge of the clock. A reference directory decides every
-lookup from the decision table of the specification, and a reference of the
-waiter chains predicts the hazard CAM results, the lookup order and the place
-of every back-invalidation slot. Each tracker output is checked when it moves
-against the transaction it belongs to.
-"""
-
 import random
 from collections import defaultdict, deque
 
@@ -36,7 +26,6 @@ DISCARD = 0xFF
 SLOT_BASE = 0x80
 AGENT_HOME = 17
 DB_LINES = 64
-
 
 CAM_SEARCH = [("valid", 1), ("line", 42), ("requester", 5), ("opcode", 4)]
 ALLOC = [("valid", 1), ("opcode", 4), ("requester", 5), ("partition", 3), ("txn_id", 8), ("addr", 48),
@@ -327,7 +316,7 @@ class Bench:
         self.io_tag_next = 0
         self.memory_latency = (3, 12)
 
-    # ------------------------------------------------------------------ helpers
+    # helpers
 
     def check(self, condition, message):
         if not condition:
@@ -356,7 +345,7 @@ class Bench:
     def entry(self, line):
         return self.directory.get(line, (DIR_I, 0))
 
-    # ------------------------------------------------------------------ reset
+    # reset
 
     async def reset(self):
         dut = self.dut
@@ -384,7 +373,7 @@ class Bench:
             word = (word << 6) | self.status[index].word()
         return word
 
-    # ------------------------------------------------------------------ stimulus
+    # stimulus
 
     def submit(self, opcode, requester, line, txn_id=None, partition=None, amo_op=0, amo_size=1, offset=0,
                operand=None, at=None):
@@ -404,7 +393,7 @@ class Bench:
         return req
 
     def outstanding(self, requester, line):
-        """A cluster has at most one request per line at the home; the i/o port is exempt."""
+        """A cluster has at most one request per line at the home, and the I/O port is exempt."""
         if requester == IO_REQUESTER:
             return False
         return any(not t.freed and t.req["requester"] == requester and t.line == line
@@ -423,9 +412,10 @@ class Bench:
     def finish_slot(self, slot, after):
         self.slots[slot]["done_after"] = after
 
-    # ------------------------------------------------------------------ main loop
+    # main loop
 
     async def step(self):
+        # the neighbour models drive and sample at the falling edge
         await FallingEdge(self.dut.clk)
         self.cycle += 1
         for action in self.events.pop(self.cycle, []):
@@ -517,7 +507,7 @@ class Bench:
         for action in end_of_cycle:
             action()
 
-    # ------------------------------------------------------------------ back-invalidation slots
+    # back-invalidation slots
 
     def slot_side(self, inputs, outputs, end_of_cycle):
         create = 0
@@ -612,7 +602,7 @@ class Bench:
         if hid in self.ready_fifo:
             self.ready_fifo.remove(hid)
 
-    # ------------------------------------------------------------------ ingress
+    # ingress
 
     def expected_cam(self, req):
         line = req["addr"] >> 6
@@ -765,7 +755,7 @@ class Bench:
             return txn.cluster_data and (txn.fwd_dirty or txn.owner_pulled)
         return g == G_IO_WRITE
 
-    # ------------------------------------------------------------------ filter
+    # filter
 
     def filter_side(self, inputs, outputs, ready):
         result = 0
@@ -836,7 +826,7 @@ class Bench:
         if g == G_WB_PULL and d["need_db_line"] and d["wb_data_to_mem"]:
             txn.write_needed = True
 
-    # ------------------------------------------------------------------ snoop unit and clusters
+    # snoop unit and clusters
 
     def settled(self, txn):
         if not txn.decision or not txn.decision["snoop_valid"]:
@@ -974,7 +964,7 @@ class Bench:
         status.pending &= ~(1 << cluster)
         d = txn.decision
         if answer == "writeback":
-            # forced writeback: its data is used when the writer is the recorded owner
+            # forced writeback, whose data is used when the writer is the recorded owner
             if txn.owner == cluster:
                 status.data_pending = True
                 self.at(self.rng.randint(2, 6), lambda: self.data_lands(txn))
@@ -1020,7 +1010,7 @@ class Bench:
         self.compacks.append((self.cycle + delay, hid))
         self.compacks = deque(sorted(self.compacks))
 
-    # ------------------------------------------------------------------ data buffer
+    # data buffer
 
     def buffer_side(self, inputs, outputs, ready):
         line_request = outputs["line"]
@@ -1121,7 +1111,7 @@ class Bench:
         txn.data_cmd_sent = True
         self.queue_sent(hid, self.rng.randint(1, 4))
 
-    # ------------------------------------------------------------------ memory
+    # memory
 
     def memory_side(self, inputs, outputs, ready):
         if outputs["read_valid"] and ready["read"]:
@@ -1207,7 +1197,7 @@ class Bench:
             self.line_owner[line] = txn.hid
         self.fill_queue.append((self.cycle, txn.hid, line, error))
 
-    # ------------------------------------------------------------------ alu
+    # alu
 
     def alu_side(self, inputs, outputs, ready):
         if outputs["alu_valid"] and ready["alu"]:
@@ -1238,7 +1228,7 @@ class Bench:
     def alu_finish(self, txn, old, error):
         self.alu_queue.append((self.cycle, txn, old, error))
 
-    # ------------------------------------------------------------------ rsp out and i/o
+    # rsp out and i/o
 
     def rsp_side(self, inputs, outputs, ready):
         inputs["ing_trk_rsp_left"] = 0
@@ -1331,7 +1321,7 @@ class Bench:
                 self.ras_log.append(ras)
                 self.check(getattr(self, "expect_ras", False), f"unexpected ras event {ras}")
 
-    # ------------------------------------------------------------------ running
+    # running
 
     async def run(self, cycles):
         for _ in range(cycles):
@@ -1375,7 +1365,7 @@ def set_entry(bench, line, state, holders):
     bench.directory[line] = (state, presence)
 
 
-# ---------------------------------------------------------------------- tests
+# tests
 
 
 @cocotb.test()
