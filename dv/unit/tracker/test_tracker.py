@@ -1,27 +1,14 @@
-"""Tracker table against behavioural neighbours and a reference of the directory table.
-
-The filter, snoop unit, data buffer, memory and ALU are small Python models
-driven at the falling edge of the clock. A reference directory decides every
-lookup from the decision table of the specification, and a reference of the
-waiter chains predicts the hazard CAM results, the lookup order and the place
-of every back-invalidation slot. Each tracker output is checked when it moves
-against the transaction it belongs to.
-"""
-
-import os
 import random
-import xml.etree.ElementTree as ElementTree
 from collections import defaultdict, deque
-from pathlib import Path
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from mhn_tb.unit import hold_reset, pack, run_standalone, unpack, width
 
 TOPLEVEL = "mhn_tracker_table"
 BUILDS = ("default", "small")
 TIMEOUT = 1800
-ROOT = Path(__file__).resolve().parents[3]
 
 # encodings of the interface
 RS, RE, UP, WB, CE, AT, CR, RO, WU = 0, 1, 2, 3, 4, 5, 6, 8, 9
@@ -39,29 +26,6 @@ DISCARD = 0xFF
 SLOT_BASE = 0x80
 AGENT_HOME = 17
 DB_LINES = 64
-
-
-def pack(fields, values):
-    """Pack (name, width) fields, first field most significant."""
-    word = 0
-    for name, width in fields:
-        value = values.get(name, 0)
-        assert 0 <= value < (1 << width), (name, value)
-        word = (word << width) | value
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    for name, width in reversed(fields):
-        values[name] = word & ((1 << width) - 1)
-        word >>= width
-    return values
-
-
-def width(fields):
-    return sum(w for _, w in fields)
-
 
 CAM_SEARCH = [("valid", 1), ("line", 42), ("requester", 5), ("opcode", 4)]
 ALLOC = [("valid", 1), ("opcode", 4), ("requester", 5), ("partition", 3), ("txn_id", 8), ("addr", 48),
@@ -352,7 +316,7 @@ class Bench:
         self.io_tag_next = 0
         self.memory_latency = (3, 12)
 
-    # ------------------------------------------------------------------ helpers
+    # helpers
 
     def check(self, condition, message):
         if not condition:
@@ -381,16 +345,12 @@ class Bench:
     def entry(self, line):
         return self.directory.get(line, (DIR_I, 0))
 
-    # ------------------------------------------------------------------ reset
+    # reset
 
     async def reset(self):
         dut = self.dut
         self.drive_idle()
-        dut.rst_n.value = 0
-        cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
-        for _ in range(4):
-            await RisingEdge(dut.clk)
-        dut.rst_n.value = 1
+        await hold_reset(dut, 4)
         for _ in range(2):
             await RisingEdge(dut.clk)
 
@@ -413,7 +373,7 @@ class Bench:
             word = (word << 6) | self.status[index].word()
         return word
 
-    # ------------------------------------------------------------------ stimulus
+    # stimulus
 
     def submit(self, opcode, requester, line, txn_id=None, partition=None, amo_op=0, amo_size=1, offset=0,
                operand=None, at=None):
@@ -433,7 +393,7 @@ class Bench:
         return req
 
     def outstanding(self, requester, line):
-        """A cluster has at most one request per line at the home; the i/o port is exempt."""
+        """A cluster has at most one request per line at the home, and the I/O port is exempt."""
         if requester == IO_REQUESTER:
             return False
         return any(not t.freed and t.req["requester"] == requester and t.line == line
@@ -452,9 +412,10 @@ class Bench:
     def finish_slot(self, slot, after):
         self.slots[slot]["done_after"] = after
 
-    # ------------------------------------------------------------------ main loop
+    # main loop
 
     async def step(self):
+        # the neighbour models drive and sample at the falling edge
         await FallingEdge(self.dut.clk)
         self.cycle += 1
         for action in self.events.pop(self.cycle, []):
@@ -546,7 +507,7 @@ class Bench:
         for action in end_of_cycle:
             action()
 
-    # ------------------------------------------------------------------ back-invalidation slots
+    # back-invalidation slots
 
     def slot_side(self, inputs, outputs, end_of_cycle):
         create = 0
@@ -641,7 +602,7 @@ class Bench:
         if hid in self.ready_fifo:
             self.ready_fifo.remove(hid)
 
-    # ------------------------------------------------------------------ ingress
+    # ingress
 
     def expected_cam(self, req):
         line = req["addr"] >> 6
@@ -794,7 +755,7 @@ class Bench:
             return txn.cluster_data and (txn.fwd_dirty or txn.owner_pulled)
         return g == G_IO_WRITE
 
-    # ------------------------------------------------------------------ filter
+    # filter
 
     def filter_side(self, inputs, outputs, ready):
         result = 0
@@ -865,7 +826,7 @@ class Bench:
         if g == G_WB_PULL and d["need_db_line"] and d["wb_data_to_mem"]:
             txn.write_needed = True
 
-    # ------------------------------------------------------------------ snoop unit and clusters
+    # snoop unit and clusters
 
     def settled(self, txn):
         if not txn.decision or not txn.decision["snoop_valid"]:
@@ -1003,7 +964,7 @@ class Bench:
         status.pending &= ~(1 << cluster)
         d = txn.decision
         if answer == "writeback":
-            # forced writeback: its data is used when the writer is the recorded owner
+            # forced writeback, whose data is used when the writer is the recorded owner
             if txn.owner == cluster:
                 status.data_pending = True
                 self.at(self.rng.randint(2, 6), lambda: self.data_lands(txn))
@@ -1049,7 +1010,7 @@ class Bench:
         self.compacks.append((self.cycle + delay, hid))
         self.compacks = deque(sorted(self.compacks))
 
-    # ------------------------------------------------------------------ data buffer
+    # data buffer
 
     def buffer_side(self, inputs, outputs, ready):
         line_request = outputs["line"]
@@ -1150,7 +1111,7 @@ class Bench:
         txn.data_cmd_sent = True
         self.queue_sent(hid, self.rng.randint(1, 4))
 
-    # ------------------------------------------------------------------ memory
+    # memory
 
     def memory_side(self, inputs, outputs, ready):
         if outputs["read_valid"] and ready["read"]:
@@ -1236,7 +1197,7 @@ class Bench:
             self.line_owner[line] = txn.hid
         self.fill_queue.append((self.cycle, txn.hid, line, error))
 
-    # ------------------------------------------------------------------ alu
+    # alu
 
     def alu_side(self, inputs, outputs, ready):
         if outputs["alu_valid"] and ready["alu"]:
@@ -1267,7 +1228,7 @@ class Bench:
     def alu_finish(self, txn, old, error):
         self.alu_queue.append((self.cycle, txn, old, error))
 
-    # ------------------------------------------------------------------ rsp out and i/o
+    # rsp out and i/o
 
     def rsp_side(self, inputs, outputs, ready):
         inputs["ing_trk_rsp_left"] = 0
@@ -1360,7 +1321,7 @@ class Bench:
                 self.ras_log.append(ras)
                 self.check(getattr(self, "expect_ras", False), f"unexpected ras event {ras}")
 
-    # ------------------------------------------------------------------ running
+    # running
 
     async def run(self, cycles):
         for _ in range(cycles):
@@ -1404,7 +1365,7 @@ def set_entry(bench, line, state, holders):
     bench.directory[line] = (state, presence)
 
 
-# ---------------------------------------------------------------------- tests
+# tests
 
 
 @cocotb.test()
@@ -1961,32 +1922,6 @@ async def random_traffic(dut):
 
 
 def test_tracker():
-    """Builds the tracker table with Verilator and runs the cocotb tests above on both builds."""
-    from cocotb_tools.runner import get_runner
-
-    for build, defines in (("default", []), ("small", ["+define+MHN_SMALL"])):
-        build_dir = ROOT / "build" / "unit" / "tracker" / build
-        runner = get_runner("verilator")
-        runner.build(
-            hdl_toplevel=TOPLEVEL,
-            build_dir=build_dir,
-            build_args=defines + ["--assert", "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal",
-                                  "-Wno-lint", "-Wno-style", "-f", "rtl/mhn_common.f", "-f", "rtl/macros/sim.f",
-                                  "-f", "rtl/tracker/rtl.f", "-f", "rtl/tracker/checkers.f"],
-            always=True,
-            cwd=ROOT,
-        )
-        results = runner.test(
-            hdl_toplevel=TOPLEVEL,
-            test_module="test_tracker",
-            hdl_toplevel_lang="verilog",
-            test_dir=build_dir,
-            build_dir=build_dir,
-            plusargs=["+verilator+rand+reset+2"],
-            results_xml=str(build_dir / "results.xml"),
-            extra_env={"MHN_BUILD": build,
-                       "PYTHONPATH": os.pathsep.join([str(Path(__file__).parent), os.environ.get("PYTHONPATH", "")])},
-        )
-        failures = [case.get("name") for case in ElementTree.parse(results).getroot().iter("testcase")
-                    if case.find("failure") is not None or case.find("error") is not None]
-        assert not failures, f"failed on the {build} build: {failures}"
+    run_standalone(__file__, TOPLEVEL, ["rtl/mhn_common.f", "rtl/macros/sim.f", "rtl/tracker/rtl.f",
+                                        "rtl/tracker/checkers.f"],
+                   {"default": [], "small": ["+define+MHN_SMALL"]})
