@@ -4,6 +4,7 @@ from pathlib import Path
 
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.handle import Immediate
 
 ROOT = Path(__file__).resolve().parents[2]
 DV = ROOT / "dv"
@@ -75,9 +76,12 @@ async def hold_reset(dut, cycles, inputs=(), clock=True, period_ns=PERIOD_NS, ch
     check() runs in the read-only phase of every edge but the last, so that
     rst_n can be released right after the last edge.
     """
+    # a random initial clk of 1 would count as an edge at time 0
+    dut.rst_n.set(Immediate(0))
+    if clock:
+        dut.clk.set(Immediate(0))
     for name in inputs:
         getattr(dut, name).value = 0
-    dut.rst_n.value = 0
     if clock:
         start_clock(dut, period_ns)
     for edge in range(cycles):
