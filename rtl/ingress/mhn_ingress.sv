@@ -96,6 +96,7 @@ module mhn_ingress
   logic request_i2;
   logic query_i2;
   logic forced_i2;
+  logic uncredited_i2;
   logic admissible_i2;
   logic take_reserved_i2;
   logic shared_open_i2;
@@ -270,22 +271,22 @@ module mhn_ingress
   assign ing_snp_inv_query_i2.hid = trk_ing_cam_i2.head_hid;
   assign ing_snp_inv_query_i2.cluster = i2_msg_q.requester[CLUSTER_W-1:0];
 
-  assign ing_snp_forced_wb_i2.valid = forced_i2;
-  assign ing_snp_forced_wb_i2.hid = trk_ing_cam_i2.head_hid;
-  assign ing_snp_forced_wb_i2.cluster = i2_msg_q.requester[CLUSTER_W-1:0];
+  always_comb begin
+    ing_snp_forced_wb_i2 = ing_snp_inv_query_i2;
+    ing_snp_forced_wb_i2.valid = forced_i2;
+  end
 
   // admission of an uncredited request
+  assign uncredited_i2 = request_i2 && !i2_msg_q.credited && !forced_i2;
   assign admissible_i2 = !pool_holdoff_i2 && !vt_ahead[i2_msg_q.requester]
       && trk_ing_cam_i2.free_valid;
-  assign take_reserved_i2 = request_i2 && !i2_msg_q.credited && !forced_i2
-      && admissible_i2 && pool_reserved_free_i2;
+  assign take_reserved_i2 = uncredited_i2 && admissible_i2 && pool_reserved_free_i2;
   // a cluster leaves the last shared tracker to the grant of the cycle. the
   // i/o port would be granted ahead of any cluster, so it takes it.
-  assign shared_open_i2 = request_i2 && !i2_msg_q.credited && !forced_i2
-      && admissible_i2 && !pool_reserved_free_i2 && pool_shared_free_i2;
+  assign shared_open_i2 = uncredited_i2 && admissible_i2 && !pool_reserved_free_i2
+      && pool_shared_free_i2;
   assign take_shared_i2 = shared_open_i2 && (i2_msg_q.from_io || pool_shared_spare_i2);
-  assign refuse_i2 = request_i2 && !i2_msg_q.credited && !forced_i2
-      && !take_reserved_i2 && !take_shared_i2;
+  assign refuse_i2 = uncredited_i2 && !take_reserved_i2 && !take_shared_i2;
   assign credited_take_i2 = request_i2 && i2_msg_q.credited && !forced_i2;
   assign allocate_i2 = take_reserved_i2 || take_shared_i2 || credited_take_i2;
 
@@ -469,6 +470,7 @@ module mhn_ingress
   // the record's error flag follows from i2, and the trace puts it into the
   // record, which is already staged by then
   logic req_error_i2;
+  logic ras_valid_i2;
 
   assign req_error_i2 = unknown_i2 || credit_error_i2 || duplicate_i2;
 
@@ -502,12 +504,14 @@ module mhn_ingress
     proto_kind_i2
   };
 
+  assign ras_valid_i2 = i2_valid_q && !i2_msg_q.from_io && req_error_i2;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ras_q <= '0;
     end else begin
-      ras_q.valid <= i2_valid_q && !i2_msg_q.from_io && req_error_i2;
-      if (i2_valid_q && !i2_msg_q.from_io && req_error_i2) begin
+      ras_q.valid <= ras_valid_i2;
+      if (ras_valid_i2) begin
         ras_q.kind <= RAS_PROTOCOL;
         ras_q.line_addr <= i2_msg_q.addr[ADDR_W-1:LINE_OFFSET_W];
         ras_q.info <= RAS_INFO_W'(proto_info_i2);

@@ -187,48 +187,61 @@ module mhn_ingress_pool
         logic admit_here;
         logic grant_here;
         logic free_here;
+        logic refuse_here;
+        logic retry_left_here;
         logic spend_shared;
         logic spend_reserved;
         logic return_shared;
         logic return_reserved;
+        logic hold_reserved;
+        logic hold_shared;
+        logic release_reserved;
+        logic release_shared;
+        logic grant_reserved_here;
+        logic grant_shared_here;
+        logic refuse_io_here;
         admit_here = admit_i2.valid && admit_i2.requester == REQUESTER_W'(r);
         grant_here = pool_grant.valid && pool_grant.requester == REQUESTER_W'(r);
         free_here = trk_ing_free.valid && trk_ing_free.requester == REQUESTER_W'(r);
+        refuse_here = admit_here && admit_i2.refuse;
+        retry_left_here = rsp_retry_left.valid && rsp_retry_left.requester == REQUESTER_W'(r);
         spend_shared = admit_here && admit_i2.spend_credit && credit_from_shared[r];
         spend_reserved = admit_here && admit_i2.spend_credit && !credit_from_shared[r];
         return_shared = admit_here && admit_i2.return_credit && credit_from_shared[r];
         return_reserved = admit_here && admit_i2.return_credit && !credit_from_shared[r];
+        hold_reserved = (admit_here && admit_i2.take_reserved) || spend_reserved;
+        hold_shared = (admit_here && admit_i2.take_shared) || spend_shared;
+        release_reserved = free_here && !free_shared;
+        release_shared = free_here && free_shared;
+        grant_reserved_here = grant_here && !grant_shared;
+        grant_shared_here = grant_here && grant_shared;
+        refuse_io_here = refuse_here && r == IO_INDEX;
 
-        if ((admit_here && admit_i2.take_reserved) || spend_reserved || (free_here && !free_shared)) begin
-          held_reserved_q[r] <= held_reserved_q[r]
-              + HELD_RESERVED_W'((admit_here && admit_i2.take_reserved) || spend_reserved)
-              - HELD_RESERVED_W'(free_here && !free_shared);
+        if (hold_reserved || release_reserved) begin
+          held_reserved_q[r] <= held_reserved_q[r] + HELD_RESERVED_W'(hold_reserved)
+              - HELD_RESERVED_W'(release_reserved);
         end
-        if ((admit_here && admit_i2.take_shared) || spend_shared || (free_here && free_shared)) begin
-          held_shared_q[r] <= held_shared_q[r]
-              + HELD_SHARED_W'((admit_here && admit_i2.take_shared) || spend_shared)
-              - HELD_SHARED_W'(free_here && free_shared);
+        if (hold_shared || release_shared) begin
+          held_shared_q[r] <= held_shared_q[r] + HELD_SHARED_W'(hold_shared)
+              - HELD_SHARED_W'(release_shared);
         end
-        if ((grant_here && !grant_shared) || spend_reserved || return_reserved) begin
-          credit_reserved_q[r] <= credit_reserved_q[r] + HELD_RESERVED_W'(grant_here && !grant_shared)
+        if (grant_reserved_here || spend_reserved || return_reserved) begin
+          credit_reserved_q[r] <= credit_reserved_q[r] + HELD_RESERVED_W'(grant_reserved_here)
               - HELD_RESERVED_W'(spend_reserved || return_reserved);
         end
-        if ((grant_here && grant_shared) || spend_shared || return_shared) begin
-          credit_shared_q[r] <= credit_shared_q[r] + HELD_SHARED_W'(grant_here && grant_shared)
+        if (grant_shared_here || spend_shared || return_shared) begin
+          credit_shared_q[r] <= credit_shared_q[r] + HELD_SHARED_W'(grant_shared_here)
               - HELD_SHARED_W'(spend_shared || return_shared);
         end
-        if (grant_here && grant_shared) begin
+        if (grant_shared_here) begin
           credit_partition_q[r] <= grant_partition;
         end
-        if ((admit_here && admit_i2.refuse) || grant_here) begin
-          wait_total_q[r] <= wait_total_q[r] + WAIT_W'(admit_here && admit_i2.refuse)
-              - WAIT_W'(grant_here);
+        if (refuse_here || grant_here) begin
+          wait_total_q[r] <= wait_total_q[r] + WAIT_W'(refuse_here) - WAIT_W'(grant_here);
         end
-        if ((rsp_retry_left.valid && rsp_retry_left.requester == REQUESTER_W'(r))
-            || (admit_here && admit_i2.refuse && r == IO_INDEX) || grant_here) begin
-          wait_ready_q[r] <= wait_ready_q[r]
-              + WAIT_W'(rsp_retry_left.valid && rsp_retry_left.requester == REQUESTER_W'(r))
-              + WAIT_W'(admit_here && admit_i2.refuse && r == IO_INDEX) - WAIT_W'(grant_here);
+        if (retry_left_here || refuse_io_here || grant_here) begin
+          wait_ready_q[r] <= wait_ready_q[r] + WAIT_W'(retry_left_here) + WAIT_W'(refuse_io_here)
+              - WAIT_W'(grant_here);
         end
       end
     end
