@@ -1390,8 +1390,8 @@ alone has 8,839 flops, and its worst path runs from the fill input
      - 1,028.5
      - 0
    * - ``mhn_ingress``
-     - 43,099
-     - 489.6
+     - 42,727
+     - 302.2
      - 0
    * - ``mhn_snoop``
      - 35,488
@@ -1410,16 +1410,15 @@ alone has 8,839 flops, and its worst path runs from the fill input
      - 1,331.0
      - 0
 
-The ``mhn_ingress`` row is of the RTL of commit 890900e, in which
-``reg_ing_cfg`` passes one flop stage at entry. Its worst path runs from that
-stage through the credit arbiter's choice, the spare check of the pool and
-the I2 decision to the output ``ing_io_admit`` (1,610.4 ps), and its worst
-path into a flop ends at the registered minimum of virtual time (923.6 ps of
-slack). The paths from an input to an output that remain are listed below
-from ``port_paths.txt`` of the same run, one row per output with its worst
-input, with the time inside the unit (the arrival less the 900 ps input
-delay). Every one meets the 1,200 ps that the two port delays of the SDC
-leave.
+The ``mhn_ingress`` row is of the RTL of commit 6b9b622, in which
+``reg_ing_cfg`` passes one flop stage at entry. Its worst path runs from the
+partition field of that stage to the outputs ``ing_io_admit`` and
+``ing_trk_alloc_i2`` (1,797.8 ps), and its worst path into a flop ends at the
+waiting counts of the pool (893.4 ps of slack). The paths from an input to an
+output that remain are listed below from ``port_paths.txt`` of the same run,
+one row per output with its worst input, with the time inside the unit (the
+arrival less the 900 ps input delay). Every one meets the 1,200 ps that the
+two port delays of the SDC leave.
 
 .. list-table::
    :header-rows: 1
@@ -1431,36 +1430,36 @@ leave.
      - Slack (ps)
    * - ``ing_io_admit``
      - ``trk_ing_cam_i2``
-     - 547.0
-     - 653.0
+     - 716.2
+     - 483.8
    * - ``ing_trk_alloc_i2``
      - ``trk_ing_cam_i2``
-     - 543.6
-     - 656.4
+     - 716.2
+     - 483.8
    * - ``ing_io_req_ready``
      - ``sf_init_done``
-     - 282.7
-     - 917.3
-   * - ``ing_trc_query_rsp_out``
-     - ``rsp_out_ready``
-     - 225.0
-     - 975.0
+     - 312.4
+     - 887.6
    * - ``req_ready``
      - ``sf_init_done``
-     - 189.5
-     - 1,010.5
-   * - ``ing_snp_forced_wb_i2``
-     - ``trk_ing_cam_i2``
-     - 147.5
-     - 1,052.5
+     - 169.8
+     - 1,030.2
+   * - ``ing_trc_query_rsp_out``
+     - ``rsp_out_ready``
+     - 163.7
+     - 1,036.3
    * - ``ing_trk_rsp_left``
      - ``rsp_out_ready``
-     - 125.0
-     - 1,075.0
+     - 155.0
+     - 1,045.0
+   * - ``ing_snp_forced_wb_i2``
+     - ``trk_ing_cam_i2``
+     - 129.5
+     - 1,070.5
    * - ``ing_snp_inv_query_i2``
      - ``trk_ing_cam_i2``
-     - 94.7
-     - 1,105.3
+     - 86.4
+     - 1,113.6
 
 Input-to-output paths
 ~~~~~~~~~~~~~~~~~~~~~

@@ -139,7 +139,7 @@ What is measured:
 | CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, while the other six cores ran the regression and a layout before `make test` collected coverage (target 30 minutes) | 2,997 s in all: `make test` 1,731 s, `make mutants` 1,020 s (52 rows), `make elab` 142 s, `make formal` 53 s, `make lint` 44 s; an earlier run on a more loaded machine took 3,220 s | `.ci/run` |
 | CI on eight cores, fresh clone, empty HOME, while layouts, synthesis runs and other simulations kept the load average between 20 and 45 | `make lint` 187 s, `make test` 4,476 s (553 tests with coverage, 547 passed, 6 failed as listed), `make coverage` 151 s (failed on line numbers of the block list, which was then corrected and passed on the same files), `make elab` 88 s, `make formal` 177 s, `make mutants` 904 s (52 of 52); 6,052 s in all | `.ci/run` |
 | Line and branch coverage per unit, both builds, every test of `make test` (target 90%) | at least 97.1% of the lines and 97.3% of the branches of every unit (trace lowest), after 51 points excluded as unreachable with reasons; all 125 cover points reached; 12 code points not reached, each listed with its reason; measured by `.ci/run` on commit 3472dff, whose RTL and tests are those of the final tree | `make test`, `make coverage` |
-| Full-size synthesis at 3.0 ns, slow corner, data pins | 760,664 cells, every endpoint met, worst slack 267.5 ps (data buffer), on the RTL before the I/O admission, rule 5, acknowledgment table and data buffer changes; of those units, `mhn_data_buffer` and `mhn_ingress` alone meet 3.0 ns, `mhn_ingress` with 489.6 ps of slack and every input-to-output path within what the port delays leave (`doc/microarchitecture.rst`) | `make synth`, `make synth-unit` |
+| Full-size synthesis at 3.0 ns, slow corner, data pins | 760,664 cells, every endpoint met, worst slack 267.5 ps (data buffer), on the RTL before the I/O admission, rule 5, acknowledgment table and data buffer changes; of those units, `mhn_data_buffer` and `mhn_ingress` alone meet 3.0 ns, `mhn_ingress` with 302.2 ps of slack and every input-to-output path within what the port delays leave (`doc/microarchitecture.rst`) | `make synth`, `make synth-unit` |
 | Reduced build after synthesis, commit a22f90a (before the RTL changes named in the `make gls` row) | 533,403 cells, every endpoint met; worst slack 62.6 ps, from the admission registers of `mhn_regs` through ingress to the lookup arbiter of the tracker table, a path that the configuration flops at the ingress entry now cut | `make synth-small` |
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
 | Netlist of `make synth-small` in Icarus 13 with the ASAP7 cell models, the same test | pass on the netlist of commit a22f90a, which predates the RTL changes of the admission registers, the partition of each tracker, the tracker retirement, the trace and data buffer split and the atomics word write-back; every control output known in all 293 cycles from reset release; 351 s to compile and 447 s to simulate on the shared machine, 5.4 GB | `make gls` |
