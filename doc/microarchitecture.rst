@@ -1764,6 +1764,34 @@ ASAP7 flops.
      - -107
      - -(94.3 + 12.3), rounded up in size
 
+The floorplan is sized for 40% utilization, except where the die edge
+would not hold every port. The pins are placed on M4 and M5 at two tracks
+apart, about 10.2 pins per micron of perimeter, so a module whose port count
+needs more perimeter than 40% gives is pin-limited. Its utilization is
+lowered (``PNR_UTILIZATION_<module>`` in the ``Makefile``) until the edge
+holds its ports with about 10% to spare. The port counts are the bits of
+the module's ports in the reduced build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Module
+     - Ports (bits)
+     - Utilization (%)
+   * - ``mhn_db_write``
+     - 8,520
+     - 5
+   * - ``mhn_db_read``
+     - 6,988
+     - 9
+   * - ``mhn_trace_capture``
+     - 6,889
+     - 14
+   * - ``mhn_db_lines``
+     - 4,434
+     - 30
+
 The modules below were laid out one at a time or, below 30,000 cells, two
 to four at once, by ``make pnr-<module>`` with the minimum port delays
 above, and ``make pnr-table`` printed each row. The logic of each module is
@@ -1841,6 +1869,17 @@ hold are met at both corners, and total negative slack is 0 in each.
      - 43.3
      - 0
      - 9.48
+   * - ``mhn_db_dat_out``
+     - a55b7e4
+     - 4,761
+     - 4,466
+     - 43.7
+     - 721.8
+     - 26.6
+     - 981.0
+     - 41.6
+     - 0
+     - 8.67
 
 ``mhn_trace_control`` (commit b850fe6) stopped in clock tree synthesis, the
 first attempt at it. Alone, the record buffer's eight ``fakeram7_2048x39``
