@@ -3,6 +3,7 @@ import random
 from pathlib import Path
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from .bench import Bench
 from .env import MhnTest, TbConfig
@@ -72,6 +73,13 @@ class BenchTest(MhnTest):
         """Lines that all map to one filter set."""
         set_bits = self.env.build_config.sf_sets.bit_length() - 1
         return [((first_tag + k) << set_bits) | set_index for k in range(count)]
+
+    async def until(self, condition, limit=3000, what="condition"):
+        for _ in range(limit):
+            if condition():
+                return
+            await RisingEdge(self.env.dut.clk)
+        raise AssertionError(f"{what} not reached in {limit} cycles")
 
     async def finish(self, limit=20000):
         await self.bench.quiesce(limit)

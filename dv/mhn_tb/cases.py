@@ -260,8 +260,7 @@ class CaseRunner:
         self.waited = first_entry
         trace = any(item.get("port") == "TRACE" for item in self._order_items())
         if trace:
-            self.reader = TraceReader(self.env.apb)
-            self.env.watchdog.add_progress(lambda: self.reader.accesses)
+            self.reader = TraceReader(self.env.apb, self.env.watchdog)
             traced = next(item["line"] for item in self._order_items() if item.get("port") == "TRACE")
             await self.reader.set_filter(TraceFilter.line(self.line(traced)))
             await self.reader.start()

@@ -1,4 +1,4 @@
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles
 
 from .benchtest import BenchTest
 from .cases import MessageLog
@@ -64,13 +64,6 @@ class FlowTest(BenchTest):
         assert d.targets == targets, f"{d.describe()}, expected targets {targets:#06x}"
         if grant is not None:
             assert grant in (d.grant, d.grant_on_miss), f"{d.describe()}, expected grant {grant.name}"
-
-    async def until(self, condition, limit=3000, what="condition"):
-        for _ in range(limit):
-            if condition():
-                return
-            await RisingEdge(self.env.dut.clk)
-        raise AssertionError(f"{what} not reached in {limit} cycles")
 
     async def share(self, line, clusters):
         for cluster in clusters:

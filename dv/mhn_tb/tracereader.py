@@ -10,13 +10,16 @@ BUILD = 0x0004
 
 
 class TraceReader:
-    """Trace control and readout through the APB window. `accesses` counts
-    APB accesses, for the watchdog's progress."""
+    """Trace control and readout through the APB window. With a watchdog,
+    every APB access counts as progress, because a long readout moves no
+    other port."""
 
-    def __init__(self, apb):
+    def __init__(self, apb, watchdog=None):
         self.apb = apb
         self.accesses = 0
         self.options = None
+        if watchdog is not None:
+            watchdog.add_progress(lambda: self.accesses)
 
     async def read(self, offset):
         self.accesses += 1

@@ -148,6 +148,29 @@ class CycleTest(MhnTest):
         for source, supplier in self.suppliers:
             source.supplier = supplier
 
+    def timed(self, channel):
+        """Messages of one channel with the interface cycle of their handshake."""
+        moved = []
+        self.env.monitors[channel].listeners.append(lambda cycle, msg: moved.append((self.count.at(cycle), msg)))
+        return moved
+
+    def collect(self, channel):
+        seen = []
+        self.env.monitors[channel].listeners.append(lambda cycle, msg: seen.append(msg))
+        return seen
+
+    def acknowledge_grants(self):
+        env = self.env
+        env.monitors["dat_out"].listeners.append(
+            lambda cycle, msg: env.rsp_in.put(RspInMsg(RspInOp.COMP_ACK, msg.dst, msg.home_txn_id)))
+
+
+class TraceBenchTest(BenchTest):
+
+    def prepare(self):
+        self.count = CycleCount(self.env)
+        self.reader = TraceReader(self.env.apb, self.env.watchdog)
+
 
 def unknown_request(src, index, opcodes=9):
     return ReqMsg(UNKNOWN_OPCODE + index % opcodes, src, index & 0xFF, 0x12_3456_7000 + (index << 6))
@@ -546,16 +569,11 @@ class IoWriteBeatWithoutStrobes(BenchTest):
 
 
 @pyuvm.test()
-class TraceTimestamps(BenchTest):
+class TraceTimestamps(TraceBenchTest):
     """Every in, out and memory record carries TRACE_TIME of its handshake,
     which counts cycles from cycle 0 after the release of reset, and the
     tracker accept record of an accepted REQ message is stamped exactly
     three cycles after the message moved."""
-
-    def prepare(self):
-        self.count = CycleCount(self.env)
-        self.reader = TraceReader(self.env.apb)
-        self.env.watchdog.add_progress(lambda: self.reader.accesses)
 
     async def body(self):
         env = self.env
@@ -612,8 +630,7 @@ class TraceMarkerCycles(CycleTest):
     async def body(self):
         env = self.env
         count = self.count
-        reader = TraceReader(env.apb)
-        env.watchdog.add_progress(lambda: reader.accesses)
+        reader = TraceReader(env.apb, env.watchdog)
         moved = []
         env.monitors["req"].listeners.append(lambda cycle, msg: moved.append(count.at(cycle)))
         self.stream(env.req, lambda i: unknown_request(3, i, opcodes=1), 1 << 30)
@@ -663,8 +680,7 @@ class TraceDropOrder(CycleTest):
     async def body(self):
         env = self.env
         count = self.count
-        reader = TraceReader(env.apb)
-        env.watchdog.add_progress(lambda: reader.accesses)
+        reader = TraceReader(env.apb, env.watchdog)
         offered = collections.defaultdict(list)
         for name in ("req", "rsp_in", "dat_in"):
             env.monitors[name].listeners.append(
@@ -896,15 +912,10 @@ class RetryQueueDepth(CycleTest):
 
 
 @pyuvm.test()
-class SnapshotCycles(BenchTest):
+class SnapshotCycles(TraceBenchTest):
     """A register trigger while a ReadExclusive waits for an InvAck and
     every other cluster waits behind it on the line: SNAP_VALID reads 1 in
     every access that starts 80 cycles or more after the trigger."""
-
-    def prepare(self):
-        self.count = CycleCount(self.env)
-        self.reader = TraceReader(self.env.apb)
-        self.env.watchdog.add_progress(lambda: self.reader.accesses)
 
     async def body(self):
         env = self.env
@@ -968,12 +979,10 @@ class SnapshotLongChain(CycleTest):
         build = env.build_config
         shared = build.trackers - 17 * build.reserved_per_requester
         retries = []
-        env.monitors["dat_out"].listeners.append(
-            lambda cycle, msg: env.rsp_in.put(RspInMsg(RspInOp.COMP_ACK, msg.dst, msg.home_txn_id)))
+        self.acknowledge_grants()
         env.monitors["rsp_out"].listeners.append(
             lambda cycle, msg: retries.append(msg) if msg.opcode == RspOutOp.RETRY else None)
-        forwards = []
-        env.monitors["snp"].listeners.append(lambda cycle, msg: forwards.append(msg))
+        forwards = self.collect("snp")
 
         env.req.put(ReqMsg(ReqOp.READ_SHARED, 1, 1, self.LINE << 6))
         await env.cycles(100)
@@ -1082,8 +1091,7 @@ class TracePartitionCycles(CycleTest):
     async def body(self):
         env = self.env
         count = self.count
-        reader = TraceReader(env.apb)
-        env.watchdog.add_progress(lambda: reader.accesses)
+        reader = TraceReader(env.apb, env.watchdog)
         types = 1 << ReqOp.CLEAN_EVICT | 1 << T_ACCEPT | 1 << T_DAT_IN
         await reader.set_filter(TraceFilter(types=types))
         await reader.start()
@@ -1269,14 +1277,11 @@ class AdmissionBackToBack(CycleTest):
     async def body(self):
         env = self.env
         apb = env.apb
-        count = self.count
         reserved = env.build_config.reserved_per_requester
-        answers, moved, snoops = [], [], []
-        env.monitors["dat_out"].listeners.append(
-            lambda cycle, msg: env.rsp_in.put(RspInMsg(RspInOp.COMP_ACK, msg.dst, msg.home_txn_id)))
-        env.monitors["rsp_out"].listeners.append(lambda cycle, msg: answers.append((count.at(cycle), msg)))
-        env.monitors["req"].listeners.append(lambda cycle, msg: moved.append((count.at(cycle), msg)))
-        env.monitors["snp"].listeners.append(lambda cycle, msg: snoops.append(msg))
+        self.acknowledge_grants()
+        answers = self.timed("rsp_out")
+        moved = self.timed("req")
+        snoops = self.collect("snp")
 
         env.req.put(ReqMsg(ReqOp.READ_SHARED, 1, 1, self.LINE << 6))
         await env.cycles(100)
@@ -1334,8 +1339,7 @@ class TraceBufferWraps(CycleTest):
 
     async def body(self):
         env = self.env
-        reader = TraceReader(env.apb)
-        env.watchdog.add_progress(lambda: reader.accesses)
+        reader = TraceReader(env.apb, env.watchdog)
         await reader.set_filter(TraceFilter(types=1 << UNKNOWN_OPCODE))
         self.stream(env.req, lambda i: unknown_request(3, i, opcodes=1), 1 << 30)
 
@@ -1508,12 +1512,9 @@ class CappedRequesterTest(CycleTest):
     CAPPED = 1
 
     def watch(self):
-        env = self.env
-        count = self.count
-        self.moved, self.answers, self.granted = [], [], []
-        env.monitors["req"].listeners.append(lambda cycle, msg: self.moved.append((count.at(cycle), msg)))
-        env.monitors["rsp_out"].listeners.append(lambda cycle, msg: self.answers.append((count.at(cycle), msg)))
-        env.monitors["dat_out"].listeners.append(lambda cycle, msg: self.granted.append(msg))
+        self.moved = self.timed("req")
+        self.answers = self.timed("rsp_out")
+        self.granted = self.collect("dat_out")
 
     async def cap(self):
         await self.env.apb.write(REQUESTER_CFG + 4 * self.CAPPED, 1)
@@ -1635,10 +1636,10 @@ class ForcedWbPullCycles(CycleTest):
     async def body(self):
         env = self.env
         count = self.count
-        moved, pulls, snoops, grants = [], [], [], []
-        env.monitors["req"].listeners.append(lambda cycle, msg: moved.append((count.at(cycle), msg)))
-        env.monitors["snp"].listeners.append(lambda cycle, msg: snoops.append(msg))
-        env.monitors["dat_out"].listeners.append(lambda cycle, msg: grants.append(msg))
+        pulls = []
+        moved = self.timed("req")
+        snoops = self.collect("snp")
+        grants = self.collect("dat_out")
 
         def on_rsp_out(cycle, msg):
             if msg.opcode == RspOutOp.WB_PULL:
@@ -1764,10 +1765,9 @@ class RetryBoundUnderLoad(CycleTest):
         apb = env.apb
         count = self.count
         reserved = env.build_config.reserved_per_requester
-        moved, answers, grants = [], [], []
-        env.monitors["req"].listeners.append(lambda cycle, msg: moved.append((count.at(cycle), msg)))
-        env.monitors["rsp_out"].listeners.append(lambda cycle, msg: answers.append((count.at(cycle), msg)))
-        env.monitors["dat_out"].listeners.append(lambda cycle, msg: grants.append(msg))
+        moved = self.timed("req")
+        answers = self.timed("rsp_out")
+        grants = self.collect("dat_out")
         env.monitors["rsp_out"].listeners.append(
             lambda cycle, msg: env.req.put(ReqMsg(ReqOp.CREDIT_RETURN, msg.dst, 0, 0, credited=1))
             if msg.opcode == RspOutOp.CREDIT_GRANT else None)
@@ -1870,8 +1870,7 @@ class IrqErrorCycles(CycleTest):
         moved = {name: [] for name in ("req", "rsp_in", "dat_in")}
         for name, cycles in moved.items():
             env.monitors[name].listeners.append(lambda cycle, msg, cycles=cycles: cycles.append(count.at(cycle)))
-        env.monitors["dat_out"].listeners.append(
-            lambda cycle, msg: env.rsp_in.put(RspInMsg(RspInOp.COMP_ACK, msg.dst, msg.home_txn_id)))
+        self.acknowledge_grants()
         await apb.write(IRQ_ENABLE, self.ERRORS)
         results = []
 
@@ -2026,9 +2025,7 @@ class RetirementCycles(CappedRequesterTest):
 
     def watch(self):
         super().watch()
-        self.rsp_in_moved = []
-        self.env.monitors["rsp_in"].listeners.append(
-            lambda cycle, msg: self.rsp_in_moved.append((self.count.at(cycle), msg)))
+        self.rsp_in_moved = self.timed("rsp_in")
 
 
 RUNNING_AFTER_STOP = 34
@@ -2036,7 +2033,7 @@ RUNNING_EARLIEST = 2
 
 
 @pyuvm.test()
-class TraceStopRunning(BenchTest):
+class TraceStopRunning(TraceBenchTest):
     """Capture with every record passing the filters under random traffic
     from all 16 clusters keeps the staging FIFO full. ENABLE is then written
     0, and TRACE_STATUS is read back to back: every read whose access starts
@@ -2045,11 +2042,6 @@ class TraceStopRunning(BenchTest):
     stop is repeated on several restarts of the capture."""
 
     STOPS = 6
-
-    def prepare(self):
-        self.count = CycleCount(self.env)
-        self.reader = TraceReader(self.env.apb)
-        self.env.watchdog.add_progress(lambda: self.reader.accesses)
 
     async def body(self):
         env = self.env
@@ -2107,10 +2099,8 @@ class IoRefusalOrder(CycleTest):
         env = self.env
         apb = env.apb
         reserved = env.build_config.reserved_per_requester
-        snoops = []
-        env.monitors["snp"].listeners.append(lambda cycle, msg: snoops.append(msg))
-        env.monitors["dat_out"].listeners.append(
-            lambda cycle, msg: env.rsp_in.put(RspInMsg(RspInOp.COMP_ACK, msg.dst, msg.home_txn_id)))
+        snoops = self.collect("snp")
+        self.acknowledge_grants()
         await apb.write(REQUESTER_CFG + 4 * 16, self.IO_PARTITION)
         await apb.write(SHARED_CAP + 4 * self.IO_PARTITION, 0)
         env.req.put(ReqMsg(ReqOp.READ_SHARED, 1, 1, self.LINE << 6))

@@ -1,6 +1,6 @@
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles
 
 from mhn_tb.benchtest import BenchTest, busy_config
 from mhn_tb.cluster import I, S, Op, RandomWorkload, SetGate
@@ -41,13 +41,6 @@ class PartitionTest(BenchTest):
     async def assign(self, clusters, partition):
         for cluster in clusters:
             await self.bench.write_register(REQUESTER_CFG + 4 * cluster, partition)
-
-    async def until(self, condition, limit=3000, what="condition"):
-        for _ in range(limit):
-            if condition():
-                return
-            await RisingEdge(self.env.dut.clk)
-        raise AssertionError(f"{what} not reached in {limit} cycles")
 
 
 @pyuvm.test()
@@ -397,25 +390,25 @@ class SharedCapTest(PartitionTest):
         self.holders.setdefault(holder, []).append(line)
         return line
 
-    async def park(self, cluster, holder):
-        """A ReadShared of a holder's line, accepted and left open on its held forward."""
+    async def answered_read(self, cluster, holder):
+        """A ReadShared of a holder's line, once it is forwarded or refused."""
         line = await self.holder_line(holder)
         self.env.interconnect.hold("snp", holder)
         mark = self.cycle
         done = self.bench.start(cluster, Op("load", line))
         await self.until(lambda: self.forwards(cluster, line, mark) or self.retries(cluster, mark),
                          what=f"cluster {cluster}'s ReadShared of {line:#x} answered")
+        return line, mark, done
+
+    async def park(self, cluster, holder):
+        """A ReadShared of a holder's line, accepted and left open on its held forward."""
+        line, mark, done = await self.answered_read(cluster, holder)
         assert not self.retries(cluster, mark), f"cluster {cluster}'s ReadShared of {line:#x} was refused"
         return done
 
     async def refused(self, cluster, holder):
         """A ReadShared that must be refused; returns its line and completion."""
-        line = await self.holder_line(holder)
-        self.env.interconnect.hold("snp", holder)
-        mark = self.cycle
-        done = self.bench.start(cluster, Op("load", line))
-        await self.until(lambda: self.forwards(cluster, line, mark) or self.retries(cluster, mark),
-                         what=f"cluster {cluster}'s ReadShared of {line:#x} answered")
+        line, mark, done = await self.answered_read(cluster, holder)
         if not self.retries(cluster, mark):
             # the reference model judges the acceptance first, once the requests before it are decided
             await ClockCycles(self.env.dut.clk, self.settle)
@@ -440,6 +433,28 @@ class SharedCapTest(PartitionTest):
     def compack_cycle(self, cluster):
         return max(cycle for cycle, msg in self.responses if msg.src == cluster and msg.opcode == 4)
 
+    async def refuse_cluster_one(self):
+        """Clusters 1 and 2 in partition 1 and cluster 3 in partition 2, each
+        partition capped at one shared tracker. Every reserved tracker and
+        partition 1's shared one are parked, and cluster 1 is refused."""
+        bench = self.bench
+        await self.start_background()
+        await self.assign([1, 2], 1)
+        await self.assign([3], 2)
+        await bench.write_register(SHARED_CAP + 4, 1)
+        await bench.write_register(SHARED_CAP + 8, 1)
+
+        reserved = [await self.park(cluster, 4) for cluster in (1, 2, 3) for _ in range(self.reserved)]
+        partition_one = [await self.park(2, 5)]
+        line, credited = await self.refused(1, 6)
+        return reserved, partition_one, line, credited
+
+    async def grant_after_credited(self, cluster, mark, credited):
+        await self.release(6, [credited])
+        grant = self.grants(cluster, mark)
+        assert grant and grant[0] > self.compack_cycle(1), \
+            f"cluster {cluster}'s CreditGrant {grant} came before cluster 1's credited request completed"
+
     async def wind_up(self):
         for holder in self.holders:
             self.env.interconnect.release("snp", holder)
@@ -456,15 +471,7 @@ class PartitionWriteBeforeCreditGrant(SharedCapTest):
 
     async def body(self):
         bench = self.bench
-        await self.start_background()
-        await self.assign([1, 2], 1)
-        await self.assign([3], 2)
-        await bench.write_register(SHARED_CAP + 4, 1)
-        await bench.write_register(SHARED_CAP + 8, 1)
-
-        reserved = [await self.park(cluster, 4) for cluster in (1, 2, 3) for _ in range(self.reserved)]
-        partition_one = [await self.park(2, 5)]
-        line, credited = await self.refused(1, 6)
+        reserved, partition_one, line, credited = await self.refuse_cluster_one()
         await ClockCycles(self.env.dut.clk, self.settle)
         assert not self.grants(1), "cluster 1 was granted a credit while partition 1 was at its cap"
 
@@ -480,10 +487,7 @@ class PartitionWriteBeforeCreditGrant(SharedCapTest):
         await self.accepted_at_once(2)
         assert not self.grants(3, mark), "cluster 3 was granted while cluster 1's credit held partition 2's cap"
 
-        await self.release(6, [credited])
-        grant = self.grants(3, mark)
-        assert grant and grant[0] > self.compack_cycle(1), \
-            f"cluster 3's CreditGrant {grant} came before cluster 1's credited request completed"
+        await self.grant_after_credited(3, mark, credited)
         await self.release(7, [waiting])
         await self.release(4, reserved)
         await self.wind_up()
@@ -499,15 +503,7 @@ class PartitionWriteAfterCreditGrant(SharedCapTest):
 
     async def body(self):
         bench = self.bench
-        await self.start_background()
-        await self.assign([1, 2], 1)
-        await self.assign([3], 2)
-        await bench.write_register(SHARED_CAP + 4, 1)
-        await bench.write_register(SHARED_CAP + 8, 1)
-
-        reserved = [await self.park(cluster, 4) for cluster in (1, 2, 3) for _ in range(self.reserved)]
-        partition_one = [await self.park(2, 5)]
-        line, credited = await self.refused(1, 6)
+        reserved, partition_one, line, credited = await self.refuse_cluster_one()
 
         self.env.interconnect.hold("req", 1)
         mark = self.cycle
@@ -527,10 +523,7 @@ class PartitionWriteAfterCreditGrant(SharedCapTest):
         await ClockCycles(self.env.dut.clk, self.settle)
         assert not self.grants(2, mark), "cluster 2 was granted while cluster 1's credited tracker held partition 1"
 
-        await self.release(6, [credited])
-        grant = self.grants(2, mark)
-        assert grant and grant[0] > self.compack_cycle(1), \
-            f"cluster 2's CreditGrant {grant} came before cluster 1's credited request completed"
+        await self.grant_after_credited(2, mark, credited)
         await self.release(7, [waiting])
         await self.release(4, reserved)
         await self.wind_up()

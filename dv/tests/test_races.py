@@ -1,5 +1,5 @@
 import pyuvm
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles
 
 from mhn_tb.benchtest import BenchTest
 from mhn_tb.cluster import I, M, Op, S
@@ -17,13 +17,6 @@ class RaceTest(BenchTest):
 
     def state(self, cluster, line=None):
         return self.bench.cluster(cluster).state(self.line if line is None else line)
-
-    async def until(self, condition, limit=3000, what="condition"):
-        for _ in range(limit):
-            if condition():
-                return
-            await RisingEdge(self.env.dut.clk)
-        raise AssertionError(f"{what} not reached in {limit} cycles")
 
     def seen(self, kind, predicate=lambda payload: True):
         return any(k == kind and predicate(p) for k, _, p in self.events)

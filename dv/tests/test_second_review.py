@@ -2,7 +2,7 @@ import collections
 
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles
 from cocotbext.axi import AxiResp
 
 from mhn_tb import perf
@@ -22,13 +22,6 @@ class ReviewTest(BenchTest):
         self.bench.io_enabled = True
         self.events = []
         self.bench.listeners.append(lambda kind, cycle, payload: self.events.append((kind, cycle, payload)))
-
-    async def until(self, condition, limit=4000, what="condition"):
-        for _ in range(limit):
-            if condition():
-                return
-            await RisingEdge(self.env.dut.clk)
-        raise AssertionError(f"{what} not reached in {limit} cycles")
 
 
 @pyuvm.test()
@@ -137,8 +130,7 @@ class BackInvalidationInAcceptOrder(ReviewTest):
         victim, newcomer = self.same_set(2, set_index=9)
         bench.init_lines([victim, newcomer])
         await bench.write_register(0x0200, 0x0001)
-        reader = TraceReader(env.apb)
-        env.watchdog.add_progress(lambda: reader.accesses)
+        reader = TraceReader(env.apb, env.watchdog)
         await reader.set_filter(TraceFilter.line(victim))
         await reader.start()
         await bench.store(1, victim, 0x55)

@@ -23,8 +23,7 @@ class TraceTest(BenchTest):
     trace_filter = TraceFilter()
 
     async def start_capture(self, trace_filter=None, pre=2048, post=2048):
-        self.reader = TraceReader(self.env.apb)
-        self.env.watchdog.add_progress(lambda: self.reader.accesses)
+        self.reader = TraceReader(self.env.apb, self.env.watchdog)
         self.trace_filter = trace_filter or self.trace_filter
         await self.reader.set_filter(self.trace_filter)
         await self.reader.start(pre, post)

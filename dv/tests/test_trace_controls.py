@@ -25,8 +25,7 @@ class ControlTest(BenchTest):
         return busy_config(stall=0.05)
 
     def prepare(self):
-        self.reader = TraceReader(self.env.apb)
-        self.env.watchdog.add_progress(lambda: self.reader.accesses)
+        self.reader = TraceReader(self.env.apb, self.env.watchdog)
 
     async def capture(self, trace_filter, traffic, pre=2048, post=2048, during=None):
         """One capture from an idle slice: filter, start, traffic, drain,

@@ -52,8 +52,7 @@ class HotLineTest(BenchTest):
             self.workloads.append(workload)
 
     async def start_capture(self, trace_filter):
-        self.reader = TraceReader(self.env.apb)
-        self.env.watchdog.add_progress(lambda: self.reader.accesses)
+        self.reader = TraceReader(self.env.apb, self.env.watchdog)
         await self.reader.set_filter(trace_filter)
         await self.reader.start()
         await RisingEdge(self.env.dut.clk)
