@@ -418,20 +418,12 @@ class ClusterModel:
             self._start_ops(request.line)
             return
         if msg.opcode == RspOutOp.COMP:
-            if request.opcode != ReqOp.CLEAN_EVICT:
-                self.fail(f"Comp for {ReqOp(request.opcode).name}")
-            record.request = None
-            self._free(request)
+            self._close(record, request, "Comp", ReqOp.CLEAN_EVICT)
             self._complete(request.op)
             self._start_ops(request.line)
             return
         if msg.opcode == RspOutOp.NACK:
-            if request.opcode != ReqOp.UPGRADE:
-                self.fail(f"Nack for {ReqOp(request.opcode).name}")
-            if record.state != I:
-                self.fail(f"Nack for an Upgrade while the line is {record.state}")
-            record.request = None
-            self._free(request)
+            self._close(record, request, "Nack", ReqOp.UPGRADE, I)
             op = request.op
             if op.kind in ("upgrade", "raw"):
                 self._complete(op)
@@ -441,13 +433,8 @@ class ClusterModel:
             self._start_ops(request.line)
             return
         if msg.opcode == RspOutOp.GRANT_M:
-            if request.opcode != ReqOp.UPGRADE:
-                self.fail(f"GrantM for {ReqOp(request.opcode).name}")
-            if record.state != S:
-                self.fail(f"GrantM while the line is {record.state}")
+            self._close(record, request, "GrantM", ReqOp.UPGRADE, S)
             self.port.send_rsp(RspInMsg(int(RspInOp.COMP_ACK), self.index, msg.home_txn_id))
-            record.request = None
-            self._free(request)
             self._set_state(request.line, record, M)
             op = request.op
             if op.kind == "store":
@@ -457,6 +444,14 @@ class ClusterModel:
             self._start_ops(request.line)
             return
         self.fail(f"RSP out opcode {msg.opcode} is not defined")
+
+    def _close(self, record, request, answer, opcode, state=None):
+        if request.opcode != opcode:
+            self.fail(f"{answer} for {ReqOp(request.opcode).name}")
+        if state is not None and record.state != state:
+            self.fail(f"{answer} for {ReqOp(request.opcode).name} while the line is {record.state}")
+        record.request = None
+        self._free(request)
 
     def _spend_credit(self):
         if self.refused:
@@ -537,7 +532,17 @@ class ClusterModel:
         self._start_ops(request.line)
 
 
-class RandomWorkload:
+class Workload:
+    def may_issue(self, cluster, credit):
+        """Draws the request rate only when no credit is to be spent."""
+        if self.stop is not None and self.stop():
+            return False
+        if not credit and self.rng.random() >= self.rate:
+            return False
+        return len(cluster.requests) < self.depth and cluster.can_request()
+
+
+class RandomWorkload(Workload):
     """Random loads, stores, atomics and evictions over a set of lines, with
     at most `depth` requests in flight."""
 
@@ -552,11 +557,7 @@ class RandomWorkload:
         self.issued = 0
 
     def tick(self, cluster, credit=False):
-        if self.stop is not None and self.stop():
-            return
-        if not credit and self.rng.random() >= self.rate:
-            return
-        if len(cluster.requests) >= self.depth or not cluster.can_request():
+        if not self.may_issue(cluster, credit):
             return
         line = self.rng.choice(self.lines)
         record = cluster.line(line)
@@ -586,7 +587,7 @@ class RandomWorkload:
         return Op("evict", line)
 
 
-class MixWorkload:
+class MixWorkload(Workload):
     """The performance mix: ReadShared, ReadExclusive, Upgrade, WriteBack and
     CleanEvict by weight, each where the line's state allows it."""
 
@@ -600,11 +601,7 @@ class MixWorkload:
         self.rate = rate
 
     def tick(self, cluster, credit=False):
-        if self.stop is not None and self.stop():
-            return
-        if not credit and self.rng.random() >= self.rate:
-            return
-        if len(cluster.requests) >= self.depth or not cluster.can_request():
+        if not self.may_issue(cluster, credit):
             return
         kind = self.rng.choices(list(self.mix), weights=list(self.mix.values()))[0]
         wanted = {"readshared": (I,), "readexclusive": (I,), "upgrade": (S,), "writeback": (M,),

@@ -46,6 +46,54 @@ class ControlTest(BenchTest):
         status, records = await self.reader.read_all()
         return status, records, log, (start, end)
 
+    async def arm_on_shared(self, line):
+        """Clusters 1 to 3 share the line, and a capture of that line waits
+        for a register trigger. Returns the directory entry at the start."""
+        bench = self.bench
+        bench.init_lines([line])
+        for c in (1, 2, 3):
+            await bench.load(c, line)
+        await bench.quiesce()
+        initial = bench.model.entry(line).copy()
+        await self.reader.set_filter(TraceFilter.line(line))
+        await self.reader.set_trigger(line, match=False)
+        await self.reader.start()
+        await RisingEdge(self.env.dut.clk)
+        return initial
+
+    async def store_with_waiters(self, line, value, waiters):
+        """Cluster 1 keeps its copy, so cluster 4's store waits for its
+        InvAck, and the waiters' ReadShareds queue behind the store."""
+        released = [False]
+        self.env.interconnect.hold("snp", 1, lambda: released[0])
+        store = self.bench.start(4, Op("store", line, 0, value=value))
+        await ClockCycles(self.env.dut.clk, 40)
+        loads = [self.bench.start(c, Op("load", line, 8)) for c in waiters]
+        return released, store, loads
+
+    async def release(self, released, store, loads, tasks=()):
+        released[0] = True
+        await store.wait()
+        for done in loads:
+            await done.wait()
+        for task in tasks:
+            await task
+        await self.bench.quiesce()
+
+    async def valid_snapshot(self):
+        for _ in range(50):
+            if (await self.reader.status())["snap_valid"]:
+                break
+        return await self.reader.snapshot()
+
+    @staticmethod
+    def check_directory(snapshot, line, entry, way):
+        assert snapshot["valid"] and snapshot["line"] == line, "snapshot not valid or of another line"
+        assert snapshot["dir_hit"] and snapshot["state"] == int(entry.state) and \
+            snapshot["presence"] == entry.presence, f"SNAP_DIR state {snapshot['state']} presence " \
+            f"{snapshot['presence']:#x}, the model has {entry}"
+        assert snapshot["way"] == way, f"SNAP_DIR way {snapshot['way']}, the model has way {way}"
+
     def random_traffic(self, groups, cycles=150, rate=0.15):
         """groups: (clusters, lines) pairs, each cluster working on its lines."""
 
@@ -200,21 +248,9 @@ class TraceSnapshot(ControlTest):
     async def body(self):
         bench = self.bench
         line = 0x40D00
-        bench.init_lines([line])
-        for c in (1, 2, 3):
-            await bench.load(c, line)
-        await bench.quiesce()
-        await self.reader.set_filter(TraceFilter.line(line))
-        await self.reader.set_trigger(line, match=False)
-        await self.reader.start()
-        await RisingEdge(self.env.dut.clk)
-
-        released = [False]
-        self.env.interconnect.hold("snp", 1, lambda: released[0])
-        store = bench.start(4, Op("store", line, 0, value=0x5A5A))
-        await ClockCycles(self.env.dut.clk, 40)
+        await self.arm_on_shared(line)
         waiters = list(range(5, 14))
-        loads = [bench.start(c, Op("load", line, 8)) for c in waiters]
+        released, store, loads = await self.store_with_waiters(line, 0x5A5A, waiters)
         # every waiter's REQ has moved and none was refused
         for _ in range(400):
             sent = [c for c in waiters if any(r.line == line for r in bench.clusters[c].requests.values())
@@ -232,16 +268,9 @@ class TraceSnapshot(ControlTest):
         self.logger.info("model: active %s, %d waiting", record.active.describe() if record.active else None,
                          len(record.chain))
         await self.reader.trigger()
-        for _ in range(50):
-            if (await self.reader.status())["snap_valid"]:
-                break
-        snapshot = await self.reader.snapshot()
+        snapshot = await self.valid_snapshot()
 
-        released[0] = True
-        await store.wait()
-        for done in loads:
-            await done.wait()
-        await bench.quiesce()
+        await self.release(released, store, loads)
         await self.reader.stop()
         _, records = await self.reader.read_all()
         home_ids = {}
@@ -251,11 +280,7 @@ class TraceSnapshot(ControlTest):
                 home_ids[record.src] = (record.txn_id, request.type, request.txn_id)
 
         self.logger.info("snapshot %s", snapshot)
-        assert snapshot["valid"] and snapshot["line"] == line, "snapshot not valid or of another line"
-        assert snapshot["dir_hit"] and snapshot["state"] == int(entry.state) and \
-            snapshot["presence"] == entry.presence, f"SNAP_DIR state {snapshot['state']} presence " \
-            f"{snapshot['presence']:#x}, the model has {entry}"
-        assert snapshot["way"] == way, f"SNAP_DIR way {snapshot['way']}, the model has way {way}"
+        self.check_directory(snapshot, line, entry, way)
         holders = [4] + waiters
         assert snapshot["matches"] == len(holders), f"MATCHES {snapshot['matches']}, expected {len(holders)}"
         expected_match = sum(1 << home_ids[c][0] for c in holders)
@@ -282,33 +307,19 @@ class Sp10SnapshotManyWaiters(ControlTest):
     and each must be one that the model has not yet placed."""
 
     IO_WRITES = 16
+    STEADY = 100
 
     def prepare(self):
         super().prepare()
         self.bench.io_enabled = True
-    STEADY = 100
 
     async def body(self):
         bench = self.bench
         env = self.env
         line = 0x40E00
-        bench.init_lines([line])
-        for c in (1, 2, 3):
-            await bench.load(c, line)
-        await bench.quiesce()
-        initial = {line: bench.model.entry(line).copy()}
-        await self.reader.set_filter(TraceFilter.line(line))
-        await self.reader.set_trigger(line, match=False)
-        await self.reader.start()
-        await RisingEdge(env.dut.clk)
-
-        # cluster 1 keeps its copy, so the store waits for its InvAck
-        released = [False]
-        env.interconnect.hold("snp", 1, lambda: released[0])
-        store = bench.start(4, Op("store", line, 0, value=0xC3C3))
-        await ClockCycles(env.dut.clk, 40)
+        initial = {line: await self.arm_on_shared(line)}
         waiters = [c for c in range(16) if c not in (1, 4)]
-        loads = [bench.start(c, Op("load", line, 8)) for c in waiters]
+        released, store, loads = await self.store_with_waiters(line, 0xC3C3, waiters)
         accesses = []
         for k in range(self.IO_WRITES):
             access = env.io.write((line << 6) + 4 * k, (0x5100 + k).to_bytes(4, "little"), awid=k)
@@ -331,18 +342,9 @@ class Sp10SnapshotManyWaiters(ControlTest):
         assert self.model_state(record) == (holders, io_pending), "the model's holders changed at the trigger"
         entry = bench.model.entry(line).copy()
         way = bench.model.filter.way_of(line)
-        for _ in range(50):
-            if (await self.reader.status())["snap_valid"]:
-                break
-        snapshot = await self.reader.snapshot()
+        snapshot = await self.valid_snapshot()
 
-        released[0] = True
-        await store.wait()
-        for done in loads:
-            await done.wait()
-        for task in accesses:
-            await task
-        await bench.quiesce()
+        await self.release(released, store, loads, accesses)
         await self.reader.stop()
         status, records = await self.reader.read_all()
         check = TraceCheck(records, status, initial=initial).run()
@@ -369,11 +371,7 @@ class Sp10SnapshotManyWaiters(ControlTest):
         self.logger.info("snapshot of %d holders (%d in the model's chain, %d I/O of %d unplaced), %d matches, "
                          "%d entries", len(expected), len(holders), len(io_accepted), len(io_pending),
                          snapshot["matches"], snapshot["entries"])
-        assert snapshot["valid"] and snapshot["line"] == line, "snapshot not valid or of another line"
-        assert snapshot["dir_hit"] and snapshot["state"] == int(entry.state) and \
-            snapshot["presence"] == entry.presence, f"SNAP_DIR state {snapshot['state']} presence " \
-            f"{snapshot['presence']:#x}, the model has {entry}"
-        assert snapshot["way"] == way, f"SNAP_DIR way {snapshot['way']}, the model has way {way}"
+        self.check_directory(snapshot, line, entry, way)
         assert len(expected) > 16, f"only {len(expected)} holders, so the case did not run"
         assert snapshot["matches"] == len(expected), f"MATCHES {snapshot['matches']}, expected {len(expected)}"
         expected_match = sum(1 << home_id for home_id, *_ in expected)

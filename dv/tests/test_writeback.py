@@ -25,6 +25,22 @@ class WritebackTest(FlowTest):
     def wbpulls(self, cluster):
         return self.messages("RSP_OUT", cluster=cluster, message="WbPull")
 
+    async def refused_writeback(self, victim, value):
+        """A line modified by the victim, whose WriteBack is refused because
+        exhaust() holds every tracker the victim can take."""
+        line = self.fresh()
+        await self.modify(victim, line, value)
+        reads = await self.exhaust(victim)
+        writeback = self.start(victim, "evict", line)
+        await self.until(lambda: self.bench.cluster(victim).retries > 0, what="Retry for the WriteBack")
+        return line, reads, writeback
+
+    async def hold_credited(self, victim):
+        """Frees the victim's trackers and holds its credited re-send in the interconnect."""
+        self.env.interconnect.hold("req", victim)
+        self.env.interconnect.release("snp", 8)
+        await self.until(lambda: self.bench.cluster(victim).grants > 0, what="CreditGrant")
+
 
 @pyuvm.test()
 class WritebackVoluntary(WritebackTest):
@@ -129,11 +145,7 @@ class WritebackRefusedResent(WritebackTest):
     async def body(self):
         bench = self.bench
         victim = 9
-        line = self.fresh()
-        await self.modify(victim, line, 0x9090)
-        reads = await self.exhaust(victim)
-        writeback = self.start(victim, "evict", line)
-        await self.until(lambda: bench.cluster(victim).retries > 0, what="Retry for the WriteBack")
+        line, reads, writeback = await self.refused_writeback(victim, 0x9090)
         assert bench.cluster(victim).line(line).writeback.refused
         self.env.interconnect.release("snp", 8)
         await writeback.wait()
@@ -164,16 +176,10 @@ class WritebackForcedCredited(WritebackTest):
         env = self.env
         victim, other = 9, 10
         cluster = bench.cluster(victim)
-        line = self.fresh()
-        await self.modify(victim, line, 0x9191)
-        reads = await self.exhaust(victim)
-        writeback = self.start(victim, "evict", line)
-        await self.until(lambda: cluster.retries > 0, what="Retry for the WriteBack")
+        line, reads, writeback = await self.refused_writeback(victim, 0x9191)
 
         # the credited re-send is kept back until the Invalidate has left
-        env.interconnect.hold("req", victim)
-        env.interconnect.release("snp", 8)
-        await self.until(lambda: cluster.grants > 0, what="CreditGrant")
+        await self.hold_credited(victim)
         atomic = self.start(other, "atomic", line, offset=8, size=1, amo_op=3, operand=0x0F00)
         await self.until(lambda: self.messages("SNP", cluster=victim, message="Invalidate", line=line),
                          what="the Atomic's Invalidate")
@@ -580,15 +586,8 @@ class WritebackCreditedStale(WritebackTest):
         bench = self.bench
         env = self.env
         victim = 9
-        cluster = bench.cluster(victim)
-        line = self.fresh()
-        await self.modify(victim, line, 0x9393)
-        reads = await self.exhaust(victim)
-        writeback = self.start(victim, "evict", line)
-        await self.until(lambda: cluster.retries > 0, what="Retry for the WriteBack")
-        env.interconnect.hold("req", victim)
-        env.interconnect.release("snp", 8)
-        await self.until(lambda: cluster.grants > 0, what="CreditGrant")
+        line, reads, writeback = await self.refused_writeback(victim, 0x9393)
+        await self.hold_credited(victim)
         await bench.load(10, line)
         forward = self.last_lookup(line, Kind.READ_SHARED, 10)
         await self.until(lambda: forward.retired, what="the ReadShared retired")

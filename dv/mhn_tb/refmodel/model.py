@@ -1637,19 +1637,24 @@ class SliceModel:
             self.fail(f"{grant.name} for {txn.describe()} before its memory data arrived")
         return grant, txn.memory_data, txn.memory_error
 
-    def _on_rsp_in(self, record, cycle, msg):
+    def _named_txn(self, record, channel, cycle, msg):
+        """The transaction that a RSP in or DAT in message names by home
+        txn_id, or None while the line's events cannot place it yet."""
         txn = record.hids.get(msg.txn_id)
-        if txn is None or txn.line != record.line:
-            if msg.txn_id >= SLOT_BASE:
-                txn = self._slot_event(record, msg.txn_id, cycle)
-                if txn is None:
-                    return False
-            else:
-                current = self._current(record, ("rsp_in", cycle, msg))
-                if current is None or current.hid not in (None, msg.txn_id):
-                    return False
-                self._bind(current, msg.txn_id, cycle)
-                txn = current
+        if txn is not None and txn.line == record.line:
+            return txn
+        if msg.txn_id >= SLOT_BASE:
+            return self._slot_event(record, msg.txn_id, cycle)
+        current = self._current(record, (channel, cycle, msg))
+        if current is None or current.hid not in (None, msg.txn_id):
+            return None
+        self._bind(current, msg.txn_id, cycle)
+        return current
+
+    def _on_rsp_in(self, record, cycle, msg):
+        txn = self._named_txn(record, "rsp_in", cycle, msg)
+        if txn is None:
+            return False
         c = msg.src
         txn.touch(cycle)
         txn.last_input = cycle
@@ -1688,18 +1693,9 @@ class SliceModel:
         return True
 
     def _on_dat_in(self, record, cycle, msg):
-        txn = record.hids.get(msg.txn_id)
-        if txn is None or txn.line != record.line:
-            if msg.txn_id >= SLOT_BASE:
-                txn = self._slot_event(record, msg.txn_id, cycle)
-                if txn is None:
-                    return False
-            else:
-                current = self._current(record, ("dat_in", cycle, msg))
-                if current is None or current.hid not in (None, msg.txn_id):
-                    return False
-                self._bind(current, msg.txn_id, cycle)
-                txn = current
+        txn = self._named_txn(record, "dat_in", cycle, msg)
+        if txn is None:
+            return False
         c = msg.src
         if c in txn.arrived:
             self.fail(f"second data from {c} for {txn.describe()}")
