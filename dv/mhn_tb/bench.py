@@ -10,7 +10,6 @@ from .cluster import ClusterModel, Op
 from .golden import Golden
 from .messages import CLUSTERS
 from .refmodel.model import SliceModel
-from .refmodel.protocol import payload_hash
 from .refmodel.trace import port_events
 
 OUTPUT_ORDER = 0

@@ -2,8 +2,6 @@ import cocotb
 from cocotbext.axi import AxiBus, AxiMaster, AxiResp
 from pyuvm import uvm_component
 
-from .pacing import Pacing
-
 
 class IoMaster(uvm_component):
     """cocotbext-axi AxiMaster on s_axi, the I/O-coherent port.

@@ -1,4 +1,3 @@
-import cocotb
 import pyuvm
 from cocotb.triggers import RisingEdge
 
