@@ -121,12 +121,7 @@ def listed_blocks():
 
 def main():
     parser = argparse.ArgumentParser(description="Merge the coverage that make test left and report it per unit.")
-    parser.add_argument("--builds", default=os.environ.get("BUILDS", "default,small"))
-    parser.add_argument("--tests", default=os.environ.get("TESTS", ""), help="comma-separated glob patterns")
-    parser.add_argument("--exclude", default=os.environ.get("EXCLUDE", ""), help="comma-separated glob patterns left out")
-    parser.add_argument("--first-seed", action="store_true", default=os.environ.get("FIRST_SEED", "0") == "1",
-                        help="only the first fixed seed of each test")
-    parser.add_argument("--seeds", default=os.environ.get("SEEDS", ""))
+    run_tests.selection_arguments(parser)
     args = parser.parse_args()
     builds = [b for b in args.builds.split(",") if b]
 

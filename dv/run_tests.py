@@ -43,13 +43,13 @@ if COVERAGE:
     SIM_DIR = ROOT / "build" / "cov"
     VERILATOR_ARGS += ["--coverage-line", "--coverage-user"]
 
-# The slice's generated C++ takes minutes at the default -Os; these levels
-# build it several times faster and the tests are short.
+# the slice's generated C++ takes minutes at the default -Os, and these
+# levels build it several times faster for tests that are short
 COMPILE_LEVELS = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 DEFAULT_TIMEOUT = 900
 
-# Every top-level model shows the filter macros' arrays, which test_secded
-# and test_ras_filter write, so one model per build serves all top-level tests.
+# every top-level model shows the filter macros' arrays, which test_secded
+# and test_ras_filter write, so one model per build serves all top-level tests
 TOP_SOURCES = ["secded_macros.vlt"]
 
 
@@ -179,6 +179,17 @@ def select(builds, tests="", exclude="", seeds="", first_seed=False):
     return cases
 
 
+def selection_arguments(parser):
+    """The options that pick the cases, shared with the coverage report."""
+    parser.add_argument("--builds", default=os.environ.get("BUILDS", "default,small"))
+    parser.add_argument("--tests", default=os.environ.get("TESTS", ""), help="comma-separated glob patterns")
+    parser.add_argument("--exclude", default=os.environ.get("EXCLUDE", ""), help="comma-separated glob patterns left out")
+    parser.add_argument("--first-seed", action="store_true", default=os.environ.get("FIRST_SEED", "0") == "1",
+                        help="only the first fixed seed of each test")
+    parser.add_argument("--seeds", default=os.environ.get("SEEDS", ""),
+                        help="seeds to run instead of each test's own, for example 1000-1039,77")
+
+
 def model_key(case):
     return case.build, case.toplevel, case.extra_sources, case.parameters, case.internals
 
@@ -214,8 +225,8 @@ def build_model(key, waves):
             public.write_text(text)
         waiver.append(str(public))
     os.environ["MAKEFLAGS"] = COMPILE_LEVELS
-    # The C++ of every model goes through ccache where it is installed, so
-    # files that a rebuild or another model leaves unchanged are not compiled again.
+    # the C++ of every model goes through ccache where it is installed, so
+    # files that a rebuild or another model leaves unchanged are not compiled again
     if shutil.which("ccache"):
         os.environ.setdefault("OBJCACHE", "ccache")
         os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
@@ -246,7 +257,7 @@ def run_case(case, waves):
     results.unlink(missing_ok=True)
     (run_dir / "coverage.dat").unlink(missing_ok=True)
 
-    # The limit is inherited by the simulator, so a hung model is killed.
+    # the simulator inherits the limit, so a hung model is killed
     used = int(resource.getrusage(resource.RUSAGE_SELF).ru_utime + resource.getrusage(resource.RUSAGE_SELF).ru_stime)
     # coverage counters slow the model down, so a coverage run allows twice the time
     limit = case.timeout * (2 if COVERAGE else 1)
@@ -320,15 +331,9 @@ def known_issue(case, issues):
 
 def main():
     parser = argparse.ArgumentParser(description="Build the simulation models and run the cocotb tests.")
-    parser.add_argument("--builds", default=os.environ.get("BUILDS", "default,small"))
-    parser.add_argument("--tests", default=os.environ.get("TESTS", ""), help="comma-separated glob patterns")
-    parser.add_argument("--exclude", default=os.environ.get("EXCLUDE", ""), help="comma-separated glob patterns left out")
-    parser.add_argument("--first-seed", action="store_true", default=os.environ.get("FIRST_SEED", "0") == "1",
-                        help="only the first fixed seed of each test")
+    selection_arguments(parser)
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "0")) or len(os.sched_getaffinity(0)))
     parser.add_argument("--waves", action="store_true", default=os.environ.get("WAVES", "0") == "1")
-    parser.add_argument("--seeds", default=os.environ.get("SEEDS", ""),
-                        help="seeds to run instead of each test's own, for example 1000-1039,77")
     args = parser.parse_args()
 
     builds = [b for b in args.builds.split(",") if b]

@@ -91,14 +91,14 @@ class NetlistFlows(FlowTest):
         original = self.memory(line)
         written = original & ~(WORD << 8 * OFFSET) | STORED << 8 * OFFSET
 
-        # readshared from memory
+        # ReadShared from memory
         await bench.load(FIRST, line)
         await bench.quiesce()
         self.expect(self.last_lookup(line, Kind.READ_SHARED, FIRST), "I", f"E{{{FIRST}}}", grant=Grant.DATA_E)
         assert self.data(FIRST, line) == original, \
             f"cluster {FIRST} filled {self.data(FIRST, line):#x}, memory holds {original:#x}"
 
-        # readexclusive forwarded to the owner
+        # ReadExclusive forwarded to the owner
         await bench.store(SECOND, line, STORED, offset=OFFSET, readexclusive=True)
         await bench.quiesce()
         txn = self.last_lookup(line, Kind.READ_EXCLUSIVE, SECOND)
@@ -109,13 +109,13 @@ class NetlistFlows(FlowTest):
         assert self.data(SECOND, line) == written
         assert self.memory(line) == original, "memory changed before the WriteBack"
 
-        # writeback
+        # WriteBack of the modified line
         await bench.evict(SECOND, line)
         await bench.quiesce()
         self.expect(self.last_lookup(line, Kind.WRITE_BACK, SECOND), f"E{{{SECOND}}}", "I", grant=Grant.WB_PULL_OWN)
         assert self.memory(line) == written, f"memory holds {self.memory(line):#x} after the WriteBack"
 
-        # i/o read of the line
+        # I/O read of the line
         response = await env.io.read(line << 6, 64)
         assert response.resp == 0, f"I/O read RRESP {response.resp}"
         value = int.from_bytes(bytes(response.data), "little")

@@ -28,7 +28,7 @@ class ClockReset:
 
         # Verilator gives every input a random value at time 0, and a random
         # clk of 1 is taken as a rising edge. Writing clk and rst_n before
-        # the first evaluation keeps that edge and any out-of-reset cycle away.
+        # the first evaluation keeps that edge and any out-of-reset cycle away
         self.clk.set(Immediate(0))
         self.rst_n.set(Immediate(0))
 

@@ -16,6 +16,13 @@ BURST_INCR = 1
 CACHE_NORMAL_NON_BUFFERABLE = 0b0010
 
 
+def merge_bytes(line, offset, data):
+    """The 64-byte line value with the bytes of data written from byte offset on."""
+    raw = bytearray(line.to_bytes(64, "little"))
+    raw[offset:offset + len(data)] = data
+    return int.from_bytes(raw, "little")
+
+
 @dataclass
 class MemoryConfig:
     """Read and write latency ranges in cycles (AR to R, last of AW and W to B)

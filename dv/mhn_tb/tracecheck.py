@@ -618,8 +618,8 @@ def targets_of(record):
 def mutations(records, rng, count):
     """Copies of a readout, each with one record deleted or moved. Yields
     (description, copy)."""
-    # A CreditReturn has no answer, and an I/O B names only its burst's first
-    # line, so the checker cannot tell that either one was deleted.
+    # a CreditReturn has no answer, and an I/O B names only its burst's first
+    # line, so the checker cannot tell that either one was deleted
     candidates = [i for i, r in enumerate(records) if r.type not in (T_PAD, T_MARKER, REQ_CREDIT_RETURN)]
     deletable = [i for i in candidates if records[i].type != T_IO_BRESP]
     for number in range(count):

@@ -1903,7 +1903,7 @@ class IrqErrorCycles(CycleTest):
 
             # IRQ_STATUS is set one cycle ahead of irq. The interface does not
             # say in which cycle of its access a read samples the register, so
-            # any cycle from setup to completion is allowed.
+            # any cycle from setup to completion is allowed
             status = wanted - 1
             early = [done - handshake for setup, done, value in polls if value and done < handshake + status]
             late = [setup - handshake for setup, done, value in polls

@@ -8,7 +8,7 @@ from cocotbext.axi import AxiBurstType, AxiLockType, AxiResp
 from mhn_tb.benchtest import BenchTest
 from mhn_tb.cluster import E, I, M, Op, S
 from mhn_tb.env import TbConfig
-from mhn_tb.memory import MemoryConfig
+from mhn_tb.memory import MemoryConfig, merge_bytes
 from mhn_tb.pacing import Pacing
 from mhn_tb.refmodel import Kind
 from mhn_tb.refmodel.transaction import FORCED, INV_ACK
@@ -17,13 +17,6 @@ SEEDS = [8123]
 BUS_BYTES = 16
 IO_LINE_LIMIT = 16
 R_STAGED_LINES = 3
-
-
-def merge(base, offset, data):
-    """base with the bytes of data written from byte offset on."""
-    raw = bytearray(base.to_bytes(64, "little"))
-    raw[offset:offset + len(data)] = data
-    return int.from_bytes(raw, "little")
 
 
 class IoPortTest(BenchTest):
@@ -71,7 +64,7 @@ class IoWriteUniqueMerge(IoPortTest):
         assert resp == AxiResp.OKAY, f"{name}: BRESP {resp}"
         await bench.quiesce()
         got = self.env.memory.read_line(line << 6)
-        want = merge(base, offset, data)
+        want = merge_bytes(base, offset, data)
         assert got == want, f"{name}: memory {got:#x}, expected {want:#x} (line before {original:#x})"
         txn = [t for t in self.active if t.kind == Kind.WRITE_UNIQUE and t.line == line][-1]
         for cluster in bench.clusters:
@@ -158,7 +151,6 @@ class IoBurstsManyIds(IoPortTest):
 
     async def body(self):
         bench = self.bench
-        env = self.env
         lines = self.lines(24, base=0x61000)
         bench.init_lines(lines)
         windows = [lines[k:k + 4] for k in range(0, 24, 4)]
@@ -427,7 +419,7 @@ class IoWritesDifferentIds(IoPortTest):
                 assert await write == AxiResp.OKAY
             await bench.quiesce()
             got = env.memory.read_line(line << 6)
-            one_then_two = merge(merge(base, first_offset, first), second_offset, second)
-            two_then_one = merge(merge(base, second_offset, second), first_offset, first)
+            one_then_two = merge_bytes(merge_bytes(base, first_offset, first), second_offset, second)
+            two_then_one = merge_bytes(merge_bytes(base, second_offset, second), first_offset, first)
             assert got in (one_then_two, two_then_one), f"line {line:#x}: {got:#x} is neither order of the writes"
         await self.finish()

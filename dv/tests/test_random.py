@@ -10,9 +10,9 @@ from mhn_tb.cluster import RandomWorkload, SetGate
 SEEDS = [2203, 3917, 5641, 7723]
 EXTRA_SEEDS = {"RandomHotLines": [1000007]}
 
-# A seed of this value or above also draws the traffic settings, so that a
+# a seed of this value or above also draws the traffic settings, so that a
 # soak over such seeds varies pacing, latency and mix, and any one of them
-# can be listed above and run again as it failed.
+# can be listed above and run again as it failed
 VARIED_SEED = 1000000
 
 READ_SHARED_MIX = {"load": 60, "evict": 15, "silent": 25}

@@ -350,8 +350,8 @@ class AccessesAtResetRelease(PortTraffic, ReleaseTest):
         tasks.append(cocotb.start_soon(self.apb_traffic(running)))
         await ClockCycles(env.dut.clk, cycles)
 
-        # Stop every source of new work before rst_n falls, because a
-        # command queued during reset would be offered at edge 1, before cycle 0.
+        # stop every source of new work before rst_n falls, because a
+        # command queued during reset would be offered at edge 1, before cycle 0
         running[0] = False
         for task in tasks:
             task.cancel()
@@ -371,8 +371,8 @@ class AccessesAtResetRelease(PortTraffic, ReleaseTest):
         await self.reset_in_traffic(700)
         assert not self.watch.in_reset, f"transfers while rst_n was low: {sorted(set(self.watch.in_reset))}"
 
-        # Edge 1 has passed, so what is queued now is driven from edge 2,
-        # the start of cycle 0.
+        # edge 1 has passed, so what is queued now is driven from edge 2,
+        # the start of cycle 0
         await Timer(1, "ns")
         for source in (env.req, env.rsp_in, env.dat_in):
             source.pacing = Pacing()

@@ -11,7 +11,7 @@ from mhn_tb.cluster import ReadSharedWorkload, S
 from mhn_tb.env import TbConfig
 from mhn_tb.flows import REQUESTER_CFG, FlowTest
 from mhn_tb.interconnect import InterconnectConfig
-from mhn_tb.memory import MemoryConfig
+from mhn_tb.memory import MemoryConfig, merge_bytes
 from mhn_tb.refmodel import Kind
 from mhn_tb.refmodel.trace import AGENT_IO, T_ACCEPT, T_IO_READ, T_IO_REFUSAL, T_IO_WRITE, TraceFilter
 from mhn_tb.regs import Irq
@@ -29,12 +29,6 @@ LOG_CLEAR = 0x7
 CONFIG_WEIGHT = 1
 SHARED_CAP = 0x0220
 ACCEPT_DELAY = 3
-
-
-def merge(base, offset, data):
-    raw = bytearray(base.to_bytes(64, "little"))
-    raw[offset:offset + len(data)] = data
-    return int.from_bytes(raw, "little")
 
 
 async def clear_logs(env):
@@ -100,7 +94,7 @@ class Dr12IoSameLineWrites(IoTest):
             await bench.quiesce()
 
             assert done == ["first", "second"], f"line {line:#x}: B order {done}"
-            want = merge(merge(base, first_offset, first), second_offset, second)
+            want = merge_bytes(merge_bytes(base, first_offset, first), second_offset, second)
             got = env.memory.read_line(line << 6)
             assert bench.model.memory[line] == want, f"line {line:#x}: model holds {bench.model.memory[line]:#x}"
             assert got == want, f"line {line:#x}: memory {got:#x}, expected {want:#x}"
@@ -117,7 +111,8 @@ class Dr12IoSameLineWrites(IoTest):
             assert (await task).resp == AxiResp.OKAY
         await bench.quiesce()
         got = env.memory.read_line(line << 6)
-        orders = (merge(merge(base, 8, first), 16, second), merge(merge(base, 16, second), 8, first))
+        orders = (merge_bytes(merge_bytes(base, 8, first), 16, second),
+                  merge_bytes(merge_bytes(base, 16, second), 8, first))
         assert got in orders and got == bench.model.memory[line], f"line {line:#x}: memory {got:#x}"
 
         logged = await logs_clear(env)
@@ -399,7 +394,7 @@ class Dr10PartialWriteReadError(IoTest):
             reads = [read for read in self.memory_reads[reads_before:] if read[1] == line]
             assert not reads, f"line {line:#x}: the partial write read memory at cycles {[c for c, _ in reads]}"
             assert response.resp == AxiResp.OKAY, f"line {line:#x}: BRESP {response.resp}"
-            want = merge(base, offset, data)
+            want = merge_bytes(base, offset, data)
             got = env.memory.read_line(line << 6)
             assert got == want, f"line {line:#x}: memory {got:#x}, expected {want:#x}"
 

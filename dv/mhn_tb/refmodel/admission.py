@@ -10,18 +10,18 @@ ALLOWANCE_RESET = 65535
 STEP = [4096] + [4096 // w for w in range(1, 16)]
 ACTIVE_WINDOW = 32
 
-# Ingress takes a few cycles from the REQ handshake to its decision, and a
+# ingress takes a few cycles from the REQ handshake to its decision, and a
 # retirement reaches the counters some cycles after its last port event. The
 # specification fixes neither, so a tracker counts as certainly held from
 # SLACK cycles before its decision, and as possibly held until RETIRE_SLACK
 # cycles after its last port event, which allows for retirements that queue
-# behind each other under load.
+# behind each other under load
 SLACK = 6
 RETIRE_SLACK = 64
 
-# A REQ message is decided this many cycles after its handshake. Admission
+# a REQ message is decided this many cycles after its handshake. Admission
 # sees a register write up to REGISTER_LAG cycles after the testbench has
-# applied it, and a cycle either side is allowed for the testbench's stamp.
+# applied it, and a cycle either side is allowed for the testbench's stamp
 DECISION_DELAY = 3
 REGISTER_LAG = 2
 

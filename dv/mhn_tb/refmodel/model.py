@@ -17,23 +17,23 @@ REQ_OPCODES = 7
 AMO_OPS = 10
 OKAY = 0
 
-# A WriteBack that moves on REQ at most this many cycles before a snoop is
+# a WriteBack that moves on REQ at most this many cycles before a snoop is
 # first presented is too late for that snoop's search of the chain
-# (interface, WriteBacks waiting in the chain).
+# (interface, WriteBacks waiting in the chain)
 CROSSING = 4
 
-# A request is accepted, and a WriteBack classified, this many cycles after it
-# moves on REQ (interface, WriteBack classification).
+# a request is accepted, and a WriteBack classified, this many cycles after it
+# moves on REQ (interface, WriteBack classification)
 ACCEPT_DELAY = 3
 
-# Lookups of one set that the model may still apply in another order
+# lookups of one set that the model may still apply in another order
 LOOKUP_WINDOW = 12
 
-# Cycles after which a line whose next transaction still has more than one
+# cycles after which a line whose next transaction still has more than one
 # fitting candidate takes the first
 AMBIGUITY_LIMIT = 400
 
-# Nested choices that a trial of one choice may make in turn
+# nested choices that a trial of one choice may make in turn
 TRIAL_DEPTH = 3
 
 TRIAL_LOG = logging.getLogger("refmodel.trial")
@@ -1906,11 +1906,11 @@ class SliceModel:
         self._retire(record, txn, cycle)
 
     def _retire(self, record, txn, cycle):
-        # A later lookup of the line comes after a grant that its CompAck
+        # a later lookup of the line comes after a grant that its CompAck
         # answered, after an AtomicData, and after every message that the
         # transaction received, because it retires only once it has sent its
         # grant and has them. Other grants may still wait for RSP out after
-        # retirement, and I/O requests are placed in the line's order late.
+        # retirement, and I/O requests are placed in the line's order late
         if not txn.is_io:
             floor = getattr(txn, "last_input", 0)
             if (txn.compack_wanted or txn.kind == Kind.ATOMIC) and txn.grant_cycle is not None:
