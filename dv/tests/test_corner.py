@@ -15,6 +15,16 @@ SEEDS = [6607]
 WAY_MASK = 0x0200
 
 
+class CornerTest(FlowTest):
+    async def one_way_pair(self, set_index):
+        """Two fresh lines of one set, with partition 0 kept to way 0, so the
+        second allocation evicts the first."""
+        await self.bench.write_register(WAY_MASK, 0x0001)
+        lines = self.same_set(2, set_index=set_index)
+        self.bench.init_lines(lines)
+        return lines
+
+
 class CrossingWriteback(FlowTest):
     """o's voluntary WriteBack crosses an Atomic's Invalidate: it is held in
     the interconnect until the Invalidate has left SNP, so it reaches the
@@ -74,7 +84,7 @@ class CrossingWritebackWbPullFirst(CrossingWriteback):
 
 
 @pyuvm.test()
-class EvictionStandsInWriteback(FlowTest):
+class EvictionStandsInWriteback(CornerTest):
     """A line is evicted while its ReadExclusive keeps it (CompAck held) and
     the new owner's WriteBack of it waits in the chain. The slot follows the
     ReadExclusive, sends no Invalidate to the owner, and takes the
@@ -83,9 +93,7 @@ class EvictionStandsInWriteback(FlowTest):
     async def body(self):
         bench = self.bench
         env = self.env
-        await bench.write_register(WAY_MASK, 0x0001)
-        victim, newcomer = self.same_set(2, set_index=9)
-        bench.init_lines([victim, newcomer])
+        victim, newcomer = await self.one_way_pair(9)
         owner, other = 6, 7
 
         env.interconnect.hold("rsp_in", owner)
@@ -216,7 +224,7 @@ class ChainInAcceptOrder(FlowTest):
 
 
 @pyuvm.test()
-class EvictionVictimStates(FlowTest):
+class EvictionVictimStates(CornerTest):
     """Partition 0 has one way. A shared victim gets one Invalidate to every
     recorded sharer, one of which dropped the line silently, and a clean
     exclusive victim gets one to its owner. Both answer InvAck and nothing
@@ -224,9 +232,7 @@ class EvictionVictimStates(FlowTest):
 
     async def body(self):
         bench = self.bench
-        await bench.write_register(WAY_MASK, 0x0001)
-        first, second = self.same_set(2, set_index=11)
-        bench.init_lines([first, second])
+        first, second = await self.one_way_pair(11)
         await self.share(first, [1, 2, 3])
         await bench.evict(3, first, silent=True)
         await self.share(second, [4])
@@ -254,7 +260,7 @@ class CrossingWritebackUnderBackpressure(CrossingWritebackWbPullFirst):
 
 
 @pyuvm.test()
-class CrossingWritebackEviction(FlowTest):
+class CrossingWritebackEviction(CornerTest):
     """o's voluntary WriteBack is held in the interconnect until the
     back-invalidation of its line has sent the Invalidate to o. It is forced
     for the slot, its WbPull names the slot's home txn_id, and the slot
@@ -263,9 +269,7 @@ class CrossingWritebackEviction(FlowTest):
     async def body(self):
         bench = self.bench
         env = self.env
-        await bench.write_register(WAY_MASK, 0x0001)
-        victim, newcomer = self.same_set(2, set_index=13)
-        bench.init_lines([victim, newcomer])
+        victim, newcomer = await self.one_way_pair(13)
         owner = 6
         await self.modify(owner, victim, 0x0606_6060, offset=16)
         env.interconnect.hold("req", owner)
@@ -289,7 +293,7 @@ class CrossingWritebackEviction(FlowTest):
 
 
 @pyuvm.test()
-class UpgradeLosesToEviction(FlowTest):
+class UpgradeLosesToEviction(CornerTest):
     """r's Upgrade is held in the interconnect while a back-invalidation of
     its line invalidates every sharer. r answers InvAck at once, and its
     Upgrade then finds the line absent, is Nacked and retried as
@@ -298,9 +302,7 @@ class UpgradeLosesToEviction(FlowTest):
     async def body(self):
         bench = self.bench
         env = self.env
-        await bench.write_register(WAY_MASK, 0x0001)
-        victim, newcomer = self.same_set(2, set_index=15)
-        bench.init_lines([victim, newcomer])
+        victim, newcomer = await self.one_way_pair(15)
         await self.share(victim, [1, 2])
         env.interconnect.hold("req", 1)
         upgrade = self.start(1, "store", victim, offset=0, value=0x0101)
