@@ -71,13 +71,15 @@ class IoReadOnceForwardClean(IoTest):
     async def body(self):
         await self.bench.load(2, self.line)
         await self.bench.quiesce()
-        writes_before = len(self.env.memory.writes)
+        written = []
+        self.bench.listeners.append(lambda kind, cycle, payload: written.append(payload) if kind == "write" else None)
         await self.io_read(self.line << 6, 64)
         await self.bench.quiesce()
         txn = self.read_onces()[-1]
         assert str(txn.decision.before) == "E{2}" and txn.decision.snoop == Snoop.FWD_SHARED
         assert txn.answers == {2: "FwdAck clean"}, txn.answers
         await self.bench.quiesce()
+        assert not written, "a clean forward to the I/O port wrote memory"
         assert str(self.bench.model.entry(self.line)) == "S{2}"
         assert self.bench.cluster(2).state(self.line) == S
         await self.finish()

@@ -214,7 +214,7 @@ class SharesUnderWeights(ReviewTest):
         in_use = [0] * (window + 2)
         holds = []
         chain_waits = []
-        for line, serial in model.serial.items():
+        for serial in model.serial.values():
             previous = None
             for txn in serial:
                 if txn.is_slot or txn.is_io or not txn.retired:
