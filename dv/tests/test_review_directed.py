@@ -31,6 +31,14 @@ SHARED_CAP = 0x0220
 ACCEPT_DELAY = 3
 
 
+def short_transit_config(memory_latency, watchdog):
+    config = TbConfig(memory=MemoryConfig(read_latency=memory_latency, write_latency=memory_latency),
+                      watchdog_cycles=watchdog)
+    config.interconnect = InterconnectConfig()
+    config.interconnect.set_latency(0, 3)
+    return config
+
+
 async def clear_logs(env):
     for offset in LOG_PARTS:
         await env.apb.write(offset, LOG_CLEAR)
@@ -129,10 +137,7 @@ class Dr14ZeroWeight(FlowTest):
     cluster of class 0 beside it."""
 
     def configure(self):
-        config = TbConfig(memory=MemoryConfig(read_latency=(30, 50), write_latency=(30, 50)), watchdog_cycles=4000)
-        config.interconnect = InterconnectConfig()
-        config.interconnect.set_latency(0, 3)
-        return config
+        return short_transit_config((30, 50), 4000)
 
     async def body(self):
         bench = self.bench
@@ -214,11 +219,7 @@ class Sp7IoUnderFullLoad(IoTest):
         return 0.7
 
     def configure(self):
-        config = TbConfig(memory=MemoryConfig(read_latency=(50, 50), write_latency=(50, 50)),
-                          watchdog_cycles=self.LIMIT)
-        config.interconnect = InterconnectConfig()
-        config.interconnect.set_latency(0, 3)
-        return config
+        return short_transit_config((50, 50), self.LIMIT)
 
     async def body(self):
         bench = self.bench

@@ -251,6 +251,7 @@ class TraceSnapshot(ControlTest):
         await self.arm_on_shared(line)
         waiters = list(range(5, 14))
         released, store, loads = await self.store_with_waiters(line, 0x5A5A, waiters)
+
         # every waiter's REQ has moved and none was refused
         for _ in range(400):
             sent = [c for c in waiters if any(r.line == line for r in bench.clusters[c].requests.values())
