@@ -17,23 +17,23 @@ REQ_OPCODES = 7
 AMO_OPS = 10
 OKAY = 0
 
-# A WriteBack that moves on REQ at most this many cycles before a snoop is
+# a WriteBack that moves on REQ at most this many cycles before a snoop is
 # first presented is too late for that snoop's search of the chain
-# (interface, WriteBacks waiting in the chain).
+# (interface, WriteBacks waiting in the chain)
 CROSSING = 4
 
-# A request is accepted, and a WriteBack classified, this many cycles after it
-# moves on REQ (interface, WriteBack classification).
+# a request is accepted, and a WriteBack classified, this many cycles after it
+# moves on REQ (interface, WriteBack classification)
 ACCEPT_DELAY = 3
 
-# Lookups of one set that the model may still apply in another order
+# lookups of one set that the model may still apply in another order
 LOOKUP_WINDOW = 12
 
-# Cycles after which a line whose next transaction still has more than one
+# cycles after which a line whose next transaction still has more than one
 # fitting candidate takes the first
 AMBIGUITY_LIMIT = 400
 
-# Nested choices that a trial of one choice may make in turn
+# nested choices that a trial of one choice may make in turn
 TRIAL_DEPTH = 3
 
 TRIAL_LOG = logging.getLogger("refmodel.trial")
@@ -1637,19 +1637,24 @@ class SliceModel:
             self.fail(f"{grant.name} for {txn.describe()} before its memory data arrived")
         return grant, txn.memory_data, txn.memory_error
 
-    def _on_rsp_in(self, record, cycle, msg):
+    def _named_txn(self, record, channel, cycle, msg):
+        """The transaction that a RSP in or DAT in message names by home
+        txn_id, or None while the line's events cannot place it yet."""
         txn = record.hids.get(msg.txn_id)
-        if txn is None or txn.line != record.line:
-            if msg.txn_id >= SLOT_BASE:
-                txn = self._slot_event(record, msg.txn_id, cycle)
-                if txn is None:
-                    return False
-            else:
-                current = self._current(record, ("rsp_in", cycle, msg))
-                if current is None or current.hid not in (None, msg.txn_id):
-                    return False
-                self._bind(current, msg.txn_id, cycle)
-                txn = current
+        if txn is not None and txn.line == record.line:
+            return txn
+        if msg.txn_id >= SLOT_BASE:
+            return self._slot_event(record, msg.txn_id, cycle)
+        current = self._current(record, (channel, cycle, msg))
+        if current is None or current.hid not in (None, msg.txn_id):
+            return None
+        self._bind(current, msg.txn_id, cycle)
+        return current
+
+    def _on_rsp_in(self, record, cycle, msg):
+        txn = self._named_txn(record, "rsp_in", cycle, msg)
+        if txn is None:
+            return False
         c = msg.src
         txn.touch(cycle)
         txn.last_input = cycle
@@ -1688,18 +1693,9 @@ class SliceModel:
         return True
 
     def _on_dat_in(self, record, cycle, msg):
-        txn = record.hids.get(msg.txn_id)
-        if txn is None or txn.line != record.line:
-            if msg.txn_id >= SLOT_BASE:
-                txn = self._slot_event(record, msg.txn_id, cycle)
-                if txn is None:
-                    return False
-            else:
-                current = self._current(record, ("dat_in", cycle, msg))
-                if current is None or current.hid not in (None, msg.txn_id):
-                    return False
-                self._bind(current, msg.txn_id, cycle)
-                txn = current
+        txn = self._named_txn(record, "dat_in", cycle, msg)
+        if txn is None:
+            return False
         c = msg.src
         if c in txn.arrived:
             self.fail(f"second data from {c} for {txn.describe()}")
@@ -1910,11 +1906,11 @@ class SliceModel:
         self._retire(record, txn, cycle)
 
     def _retire(self, record, txn, cycle):
-        # A later lookup of the line comes after a grant that its CompAck
+        # a later lookup of the line comes after a grant that its CompAck
         # answered, after an AtomicData, and after every message that the
         # transaction received, because it retires only once it has sent its
         # grant and has them. Other grants may still wait for RSP out after
-        # retirement, and I/O requests are placed in the line's order late.
+        # retirement, and I/O requests are placed in the line's order late
         if not txn.is_io:
             floor = getattr(txn, "last_input", 0)
             if (txn.compack_wanted or txn.kind == Kind.ATOMIC) and txn.grant_cycle is not None:
