@@ -79,499 +79,117 @@ module mhn_tracker_table
     output ras_event_t [RSP_IN_LANES-1:0] trk_reg_ras
 );
 
-  localparam logic [TRACE_TYPE_W-1:0] TRACE_TRACKER_ACCEPT = 6'h30;
-  localparam logic [TRACE_TYPE_W-1:0] TRACE_SLOT_ACCEPT = 6'h31;
-  localparam logic [1:0] PROTO_CHANNEL_RSP_IN = 2'd1;
-
-  function automatic logic [TRACKERS-1:0] hid_decode(input hid_event_t event_in);
-    logic [TRACKERS-1:0] hits;
-    hits = '0;
-    if (event_in.valid && (event_in.hid < TXN_W'(TRACKERS))) begin
-      hits[event_in.hid[TRACKER_W-1:0]] = 1'b1;
-    end
-    return hits;
-  endfunction
-
-  function automatic logic [TRACKERS-1:0] index_decode(input logic valid,
-                                                       input logic [TRACKER_W-1:0] index);
-    logic [TRACKERS-1:0] hits;
-    hits = '0;
-    hits[index] = valid;
-    return hits;
-  endfunction
-
   entry_view_t [TRACKERS-1:0] view;
-
-  // cam and chains
-  logic alloc_linked;
-  logic [TRACKERS-1:0][REQUESTER_W-1:0] tracker_requester;
-  logic [TRACKERS-1:0][PARTITION_W-1:0] tracker_partition;
-  logic [TRACKERS-1:0][CLUSTER_W-1:0] tracker_cluster;
-  logic [TRACKERS-1:0][TXN_W-1:0] tracker_txn_id;
-  logic [TRACKERS-1:0] tracker_unanswered;
-  logic [TRACKERS-1:0] looked_up;
-  logic [TRACKERS-1:0] pull_eligible;
   logic remove_valid;
   logic [ENTRY_W-1:0] remove_entry;
+  logic [TRACKER_W-1:0] alloc_index;
+  logic alloc_linked;
+  logic alloc_pulled;
+  logic [TRACKERS-1:0] head;
+  logic [TRACKERS-1:0] head_next;
   logic release_valid;
   logic [ENTRY_W-1:0] release_entry;
   logic demote_valid;
   logic [ENTRY_W-1:0] demote_entry;
-  logic insert_valid;
-  logic [LINE_ADDR_W-1:0] insert_line;
-  logic [PARTITION_W-1:0] insert_partition;
-  logic [BI_SLOT_W-1:0] insert_slot;
-  logic [TXN_W-1:0] insert_follows;
   logic [TRACKERS-1:0] pull_mark;
-  logic alloc_pulled;
   hid_event_t owner_pulled;
-  logic snap_done;
-  logic [ENTRIES-1:0] snap_match;
-  logic [ENTRIES-1:0] entry_valid;
-  logic [ENTRIES-1:0] head;
-  logic [TRACKERS-1:0] head_next;
-  logic [ENTRIES-1:0] next_valid;
-  logic [ENTRIES-1:0][ENTRY_W-1:0] next;
-  logic [ENTRIES-1:0][LINE_ADDR_W-1:0] lines;
+  logic [TRACKERS-1:0] issue;
+  logic [TRACKERS-1:0] wake_grant;
 
-  always_comb begin
-    for (int unsigned t = 0; t < TRACKERS; t++) begin
-      tracker_requester[t] = view[t].requester;
-      tracker_partition[t] = view[t].partition;
-      tracker_cluster[t] = view[t].requester[CLUSTER_W-1:0];
-      tracker_txn_id[t] = view[t].txn_id;
-      tracker_unanswered[t] = view[t].unanswered;
-      looked_up[t] = (view[t].lk_state == LK_ACTIVE);
-      pull_eligible[t] = view[t].pull_eligible;
-    end
-  end
-
-  mhn_trk_cam u_cam (
+  mhn_trk_search u_search (
       .clk(clk),
       .rst_n(rst_n),
-      .search_valid(ing_trk_search_i1.valid),
-      .search_line(ing_trk_search_i1.line_addr),
-      .search_requester(ing_trk_search_i1.requester),
-      .result_i2(trk_ing_cam_i2),
-      .alloc_valid(ing_trk_alloc_i2.valid),
-      .alloc_line(ing_trk_alloc_i2.addr[ADDR_W-1:LINE_OFFSET_W]),
-      .alloc_opcode(ing_trk_alloc_i2.opcode),
-      .alloc_requester(ing_trk_alloc_i2.requester),
-      .alloc_linked_i2(alloc_linked),
-      .tracker_requester(tracker_requester),
-      .tracker_unanswered(tracker_unanswered),
+      .ing_trk_search_i1(ing_trk_search_i1),
+      .trk_ing_cam_i2(trk_ing_cam_i2),
+      .ing_trk_alloc_i2(ing_trk_alloc_i2),
+      .trk_sf_lookup_valid(trk_sf_lookup_valid),
+      .trk_sf_lookup(trk_sf_lookup),
+      .sf_trk_lookup_ready(sf_trk_lookup_ready),
+      .bi_trk_slot_create(bi_trk_slot_create),
+      .trk_bi_slot_start(trk_bi_slot_start),
+      .snp_trk_pull(snp_trk_pull),
+      .trk_snp_pull_taken(trk_snp_pull_taken),
+      .trk_snp_pulled(trk_snp_pulled),
+      .trk_trc_tap_accept(trk_trc_tap_accept),
+      .trk_trc_tap_bi_accept(trk_trc_tap_bi_accept),
+      .trc_trk_snap_req(trc_trk_snap_req),
+      .trk_trc_snap(trk_trc_snap),
+      .view(view),
       .remove_valid(remove_valid),
       .remove_entry(remove_entry),
-      .release_valid(release_valid),
-      .release_entry(release_entry),
-      .slot_create(bi_trk_slot_create),
-      .looked_up(looked_up),
-      .demote_valid(demote_valid),
-      .demote_entry(demote_entry),
-      .slot_start(trk_bi_slot_start),
-      .insert_valid(insert_valid),
-      .insert_line(insert_line),
-      .insert_partition(insert_partition),
-      .insert_slot(insert_slot),
-      .insert_follows(insert_follows),
-      .pull(snp_trk_pull),
-      .pull_eligible(pull_eligible),
-      .pull_taken(trk_snp_pull_taken),
-      .pull_mark(pull_mark),
+      .alloc_index(alloc_index),
+      .alloc_linked(alloc_linked),
       .alloc_pulled(alloc_pulled),
-      .pulled_clusters(trk_snp_pulled),
-      .owner_pulled(owner_pulled),
-      .snap_req(trc_trk_snap_req),
-      .snap_done(snap_done),
-      .snap_match(snap_match),
-      .entry_valid(entry_valid),
       .head(head),
       .head_next(head_next),
-      .next_valid(next_valid),
-      .next(next),
-      .lines(lines)
-  );
-
-  // allocation into the free tracker named in i2
-  logic [TRACKER_W-1:0] alloc_index;
-  logic [ TRACKERS-1:0] alloc_hit;
-
-  assign alloc_index = trk_ing_cam_i2.free_index;
-  assign alloc_hit   = index_decode(ing_trk_alloc_i2.valid, alloc_index);
-
-  // chain events per tracker
-  logic [TRACKERS-1:0] release_hit;
-  logic [TRACKERS-1:0] demote_hit;
-  logic [TRACKERS-1:0] remove_hit;
-  logic release_tracker;
-  logic [TRACKER_W-1:0] release_index;
-
-  assign release_tracker = release_valid && (release_entry < ENTRY_W'(TRACKERS));
-  assign release_index = release_entry[TRACKER_W-1:0];
-  assign release_hit = index_decode(release_tracker, release_index);
-  assign demote_hit = index_decode(
-      demote_valid && (demote_entry < ENTRY_W'(TRACKERS)), demote_entry[TRACKER_W-1:0]
-  );
-  assign remove_hit = index_decode(
-      remove_valid && (remove_entry < ENTRY_W'(TRACKERS)), remove_entry[TRACKER_W-1:0]
-  );
-
-  // lookup arbiter
-  logic [TRACKERS-1:0] wake_request;
-  logic [TRACKERS-1:0] wake_grant;
-  logic [TRACKERS-1:0] lookup_ready;
-  logic [TRACKERS-1:0] issue;
-  logic release_push;
-
-  always_comb begin
-    for (int unsigned t = 0; t < TRACKERS; t++) begin
-      wake_request[t] = view[t].valid && (view[t].lk_state == LK_WAKE);
-      lookup_ready[t] = view[t].valid && (view[t].lk_state == LK_READY);
-    end
-  end
-
-  assign release_push = release_tracker && (view[release_index].lk_state == LK_WAIT) &&
-      !view[release_index].pulled;
-
-  mhn_trk_lookup_arb u_lookup (
-      .clk(clk),
-      .rst_n(rst_n),
-      .alloc_push(ing_trk_alloc_i2.valid && !alloc_linked),
-      .alloc_index(alloc_index),
-      .release_push(release_push),
-      .release_index(release_index),
-      .wake_request(wake_request),
-      .wake_grant(wake_grant),
-      .ready(lookup_ready),
-      .alloc_valid(ing_trk_alloc_i2.valid),
-      .alloc_line(ing_trk_alloc_i2.addr[ADDR_W-1:LINE_OFFSET_W]),
-      .alloc_requester(ing_trk_alloc_i2.requester),
-      .alloc_partition(ing_trk_alloc_i2.partition),
-      .alloc_opcode(ing_trk_alloc_i2.opcode),
+      .release_valid(release_valid),
+      .release_entry(release_entry),
+      .demote_valid(demote_valid),
+      .demote_entry(demote_entry),
+      .pull_mark(pull_mark),
+      .owner_pulled(owner_pulled),
       .issue(issue),
-      .lookup_valid(trk_sf_lookup_valid),
-      .lookup(trk_sf_lookup),
-      .lookup_ready(sf_trk_lookup_ready)
+      .wake_grant(wake_grant)
   );
 
-  // retirement and slot removal
-  logic [TRACKERS-1:0] retire_request;
-  logic [TRACKERS-1:0] retire_pick;
-
-  always_comb begin
-    for (int unsigned t = 0; t < TRACKERS; t++) begin
-      retire_request[t] = view[t].req_retire;
-    end
-  end
-
-  mhn_trk_retire u_retire (
+  mhn_trk_progress u_progress (
       .clk(clk),
       .rst_n(rst_n),
-      .retire_request(retire_request),
-      .retire_pick(retire_pick),
-      .requester(tracker_requester),
-      .partition(tracker_partition),
-      .slot_done(bi_trk_slot_done),
-      .slot_create_valid(bi_trk_slot_create.valid),
-      .remove_valid(remove_valid),
-      .remove_entry(remove_entry),
-      .free(trk_ing_free)
-  );
-
-  // action arbiters
-  logic result_done;
-  logic alu_allowed;
-  logic [TRACKERS-1:0] line_pick;
-  logic [TRACKERS-1:0] snoop_pick;
-  logic [TRACKERS-1:0] read_pick;
-  logic [TRACKERS-1:0] data_pick;
-  logic [TRACKERS-1:0] rsp_pick;
-  logic [TRACKERS-1:0] write_pick;
-  logic [TRACKERS-1:0] alu_pick;
-  logic [TRACKERS-1:0] io_pick;
-  logic [TRACKERS-1:0] release_pick;
-  logic [TRACKERS-1:0] line_sent;
-  logic [TRACKERS-1:0] snoop_sent;
-  logic [TRACKERS-1:0] read_sent;
-  logic [TRACKERS-1:0] data_arb_sent;
-  logic [TRACKERS-1:0] data_sent;
-  logic [TRACKERS-1:0] rsp_sent;
-  logic [TRACKERS-1:0] write_sent;
-  logic [TRACKERS-1:0] io_sent;
-  logic [TRACKERS-1:0] release_sent;
-  logic data_out_valid;
-  dat_out_cmd_t data_out;
-  logic data_out_ready;
-  logic alu_load_valid;
-  logic [TRACKER_W-1:0] alu_load_index;
-  logic alu_out_valid;
-  alu_req_t alu_out;
-  logic alu_out_ready;
-
-  assign result_done = sf_trk_result.valid && (sf_trk_result.outcome == LOOKUP_DONE) &&
-      (sf_trk_result.hid < TXN_W'(TRACKERS));
-
-  mhn_trk_actions u_actions (
-      .clk(clk),
-      .rst_n(rst_n),
-      .view(view),
-      .alloc_valid(ing_trk_alloc_i2.valid),
-      .alloc_index(alloc_index),
-      .alloc_line(ing_trk_alloc_i2.addr[ADDR_W-1:LINE_OFFSET_W]),
-      .alloc_cluster(ing_trk_alloc_i2.requester[CLUSTER_W-1:0]),
-      .alloc_txn_id(ing_trk_alloc_i2.txn_id),
-      .alloc_io_write(ing_trk_alloc_i2.opcode == REQ_WRITE_UNIQUE),
-      .alloc_io_tag(ing_trk_alloc_i2.io_tag),
-      .decision_write(result_done),
-      .decision_index(sf_trk_result.hid[TRACKER_W-1:0]),
-      .decision_targets(sf_trk_result.decision.snoop_targets),
-      .decision_exclusive(sf_trk_result.decision.state_before == DIR_E),
-      .decision_presence(sf_trk_result.decision.presence_before),
-      .alu_allowed(alu_allowed),
-      .line_pick(line_pick),
-      .snoop_pick(snoop_pick),
-      .read_pick(read_pick),
-      .data_pick(data_pick),
-      .rsp_pick(rsp_pick),
-      .write_pick(write_pick),
-      .alu_pick(alu_pick),
-      .io_pick(io_pick),
-      .release_pick(release_pick),
-      .line_sent(line_sent),
-      .snoop_sent(snoop_sent),
-      .read_sent(read_sent),
-      .data_sent(data_arb_sent),
-      .rsp_sent(rsp_sent),
-      .write_sent(write_sent),
-      .io_sent(io_sent),
-      .release_sent(release_sent),
-      .trk_db_alloc(trk_db_alloc),
-      .db_trk_alloc_ready(db_trk_alloc_ready),
-      .trk_db_release(trk_db_release),
-      .data_out_valid(data_out_valid),
-      .data_out(data_out),
-      .data_out_ready(data_out_ready),
+      .ing_trk_alloc_i2(ing_trk_alloc_i2),
+      .trk_ing_free(trk_ing_free),
+      .sf_trk_result(sf_trk_result),
+      .bi_trk_slot_create(bi_trk_slot_create),
+      .bi_trk_slot_done(bi_trk_slot_done),
       .trk_snp_req_valid(trk_snp_req_valid),
       .trk_snp_req(trk_snp_req),
       .snp_trk_req_ready(snp_trk_req_ready),
+      .snp_trk_pull(snp_trk_pull),
+      .snp_trk_status(snp_trk_status),
+      .snp_trk_compack(snp_trk_compack),
+      .snp_trk_compack_src(snp_trk_compack_src),
       .trk_snp_expect_data(trk_snp_expect_data),
+      .trk_db_alloc(trk_db_alloc),
+      .db_trk_alloc_ready(db_trk_alloc_ready),
+      .db_trk_alloc_line(db_trk_alloc_line),
+      .trk_db_release(trk_db_release),
+      .trk_db_datout_valid(trk_db_datout_valid),
+      .trk_db_datout(trk_db_datout),
+      .db_trk_datout_ready(db_trk_datout_ready),
+      .db_trk_sent(db_trk_sent),
+      .db_trk_fill(db_trk_fill),
       .trk_mem_rd_valid(trk_mem_rd_valid),
       .trk_mem_rd(trk_mem_rd),
       .mem_trk_rd_ready(mem_trk_rd_ready),
       .trk_mem_wr_valid(trk_mem_wr_valid),
       .trk_mem_wr(trk_mem_wr),
       .mem_trk_wr_ready(mem_trk_wr_ready),
-      .alu_load_valid(alu_load_valid),
-      .alu_load_index(alu_load_index),
-      .alu_out_valid(alu_out_valid),
-      .alu_out(alu_out),
-      .alu_out_ready(alu_out_ready),
-      .trk_ing_rsp_valid(trk_ing_rsp_valid),
-      .trk_ing_rsp(trk_ing_rsp),
-      .ing_trk_rsp_ready(ing_trk_rsp_ready),
-      .ing_trk_rsp_left(ing_trk_rsp_left),
-      .trk_io_done(trk_io_done)
-  );
-
-  // atomics and the dat out merge
-  logic atomic_sent;
-  logic [TRACKER_W-1:0] atomic_sent_index;
-  mhn_trk_atomic u_atomic (
-      .clk(clk),
-      .rst_n(rst_n),
-      .operand_write(ing_trk_alloc_i2.valid && (ing_trk_alloc_i2.opcode == REQ_ATOMIC)),
-      .operand_index(alloc_index),
-      .operand(ing_trk_alloc_i2.operand),
-      .alu_allowed(alu_allowed),
-      .alu_pick(alu_pick != '0),
-      .alu_load_valid(alu_load_valid),
-      .alu_load_index(alu_load_index),
-      .alu_out_valid(alu_out_valid),
-      .alu_out(alu_out),
-      .alu_out_ready(alu_out_ready),
+      .mem_wr_handed(mem_wr_handed),
       .trk_alu_req_valid(trk_alu_req_valid),
       .trk_alu_req(trk_alu_req),
       .alu_trk_req_ready(alu_trk_req_ready),
       .alu_trk_done(alu_trk_done),
-      .destination(tracker_cluster),
-      .txn_id(tracker_txn_id),
-      .data_out_valid(data_out_valid),
-      .data_out(data_out),
-      .data_out_ready(data_out_ready),
-      .atomic_sent(atomic_sent),
-      .atomic_sent_index(atomic_sent_index),
-      .trk_db_datout_valid(trk_db_datout_valid),
-      .trk_db_datout(trk_db_datout),
-      .db_trk_datout_ready(db_trk_datout_ready)
-  );
-
-  assign data_sent = data_arb_sent | index_decode(atomic_sent, atomic_sent_index);
-
-  // event decode
-  logic [TRACKERS-1:0] result_hit;
-  logic [TRACKERS-1:0] fill_hit;
-  logic [TRACKERS-1:0] dat_sent_hit;
-  logic [TRACKERS-1:0] handed_hit;
-  logic [TRACKERS-1:0] alu_done_hit;
-  logic [TRACKERS-1:0] compack_hit;
-  logic [TRACKERS-1:0] owner_pulled_hit;
-  hid_event_t result_event;
-  hid_event_t fill_event;
-  hid_event_t alu_event;
-
-  assign result_event = '{valid: sf_trk_result.valid, hid: sf_trk_result.hid};
-  assign fill_event = '{valid: db_trk_fill.valid, hid: db_trk_fill.hid};
-  assign alu_event = '{valid: alu_trk_done.valid, hid: alu_trk_done.hid};
-  assign result_hit = hid_decode(result_event);
-  assign fill_hit = hid_decode(fill_event);
-  assign dat_sent_hit = hid_decode(db_trk_sent);
-  assign handed_hit = hid_decode(mem_wr_handed);
-  assign alu_done_hit = hid_decode(alu_event);
-  assign compack_hit = hid_decode(snp_trk_compack[0]) | hid_decode(snp_trk_compack[1]);
-  assign owner_pulled_hit = hid_decode(owner_pulled);
-
-  // trackers
-  for (genvar t = 0; t < TRACKERS; t++) begin : g_entry
-    mhn_trk_entry #(
-        .HID(TXN_W'(t))
-    ) u_entry (
-        .clk(clk),
-        .rst_n(rst_n),
-        .alloc(alloc_hit[t]),
-        .alloc_req(ing_trk_alloc_i2),
-        .alloc_linked(alloc_linked),
-        .alloc_pulled(alloc_pulled),
-        .pull_hid(snp_trk_pull.owner_hid),
-        .pull_data_valid(snp_trk_pull.data_valid),
-        .pull_data_cluster(snp_trk_pull.data_cluster),
-        .head(head[t]),
-        .head_next(head_next[t]),
-        .release_event(release_hit[t]),
-        .demote(demote_hit[t]),
-        .pull_mark(pull_mark[t]),
-        .owner_pulled(owner_pulled_hit[t]),
-        .issue(issue[t]),
-        .wake_grant(wake_grant[t]),
-        .result_hit(result_hit[t]),
-        .result_outcome(sf_trk_result.outcome),
-        .result_decision(sf_trk_result.decision),
-        .slot_done_any(bi_trk_slot_done.valid),
-        .status(snp_trk_status[t]),
-        .compack_hit(compack_hit[t]),
-        .pick_line(line_pick[t]),
-        .sent_line(line_sent[t]),
-        .reserved_line(db_trk_alloc_line),
-        .pick_snoop(snoop_pick[t]),
-        .sent_snoop(snoop_sent[t]),
-        .pick_read(read_pick[t]),
-        .sent_read(read_sent[t]),
-        .sent_read_direct(trk_mem_rd.direct),
-        .pick_data(data_pick[t]),
-        .sent_data(data_sent[t]),
-        .pick_rsp(rsp_pick[t]),
-        .sent_rsp(rsp_sent[t]),
-        .pick_write(write_pick[t]),
-        .sent_write(write_sent[t]),
-        .pick_alu(alu_pick[t]),
-        .pick_io(io_pick[t]),
-        .sent_io(io_sent[t]),
-        .pick_release(release_pick[t]),
-        .sent_release(release_sent[t]),
-        .pick_retire(retire_pick[t]),
-        .remove(remove_hit[t]),
-        .fill_hit(fill_hit[t]),
-        .fill_line(db_trk_fill.line),
-        .fill_error(db_trk_fill.error),
-        .dat_sent_hit(dat_sent_hit[t]),
-        .handed_hit(handed_hit[t]),
-        .alu_done_hit(alu_done_hit[t]),
-        .alu_error(alu_trk_done.error),
-        .view(view[t])
-    );
-  end
-
-  // snapshot of the entries that hold a line, for the trace
-  mhn_trk_snapshot u_snapshot (
-      .clk(clk),
-      .rst_n(rst_n),
-      .search_done(snap_done),
-      .search_match(snap_match),
+      .trk_io_done(trk_io_done),
+      .trk_ing_rsp_valid(trk_ing_rsp_valid),
+      .trk_ing_rsp(trk_ing_rsp),
+      .ing_trk_rsp_ready(ing_trk_rsp_ready),
+      .ing_trk_rsp_left(ing_trk_rsp_left),
+      .trk_reg_ras(trk_reg_ras),
+      .alloc_index(alloc_index),
+      .alloc_linked(alloc_linked),
+      .alloc_pulled(alloc_pulled),
       .head(head),
+      .head_next(head_next),
+      .release_valid(release_valid),
+      .release_entry(release_entry),
+      .demote_valid(demote_valid),
+      .demote_entry(demote_entry),
+      .pull_mark(pull_mark),
+      .owner_pulled(owner_pulled),
+      .issue(issue),
+      .wake_grant(wake_grant),
       .view(view),
-      .snap(trk_trc_snap)
+      .remove_valid(remove_valid),
+      .remove_entry(remove_entry)
   );
-
-  // accept taps
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trk_trc_tap_accept <= '0;
-      trk_trc_tap_bi_accept <= '0;
-    end else begin
-      trk_trc_tap_accept <= '0;
-      if (ing_trk_alloc_i2.valid) begin
-        trk_trc_tap_accept.valid <= 1'b1;
-        trk_trc_tap_accept.line_addr <= ing_trk_alloc_i2.addr[ADDR_W-1:LINE_OFFSET_W];
-        trk_trc_tap_accept.msg_type <= TRACE_TRACKER_ACCEPT;
-        trk_trc_tap_accept.point <= POINT_ACCEPT;
-        trk_trc_tap_accept.src <= AGENT_W'(ing_trk_alloc_i2.requester);
-        trk_trc_tap_accept.dst <= AGENT_HOME;
-        trk_trc_tap_accept.txn_id <= TXN_W'(alloc_index);
-        trk_trc_tap_accept.partition <= ing_trk_alloc_i2.partition;
-        trk_trc_tap_accept.hid <= TXN_W'(alloc_index);
-      end
-      trk_trc_tap_bi_accept <= '0;
-      if (insert_valid) begin
-        trk_trc_tap_bi_accept.valid <= 1'b1;
-        trk_trc_tap_bi_accept.line_addr <= insert_line;
-        trk_trc_tap_bi_accept.msg_type <= TRACE_SLOT_ACCEPT;
-        trk_trc_tap_bi_accept.point <= POINT_ACCEPT;
-        trk_trc_tap_bi_accept.src <= AGENT_HOME;
-        trk_trc_tap_bi_accept.dst <= AGENT_HOME;
-        trk_trc_tap_bi_accept.txn_id <= insert_follows;
-        trk_trc_tap_bi_accept.partition <= insert_partition;
-        trk_trc_tap_bi_accept.state_after <= DIR_I;
-        trk_trc_tap_bi_accept.hid <= slot_hid(insert_slot);
-      end
-    end
-  end
-
-  // a CompAck for a tracker that waits for none is a protocol error. each
-  // lane has its own event, so both are counted in the cycle they arrive.
-  localparam int unsigned PROTO_INFO_BITS = 24;
-
-  logic [RSP_IN_LANES-1:0] compack_unexpected;
-  logic [RSP_IN_LANES-1:0][PROTO_INFO_BITS-1:0] ras_info;
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < RSP_IN_LANES; lane++) begin
-      compack_unexpected[lane] = snp_trk_compack[lane].valid &&
-          ((snp_trk_compack[lane].hid >= TXN_W'(TRACKERS)) ||
-           !view[snp_trk_compack[lane].hid[TRACKER_W-1:0]].compack_expected);
-      ras_info[lane] = {
-        snp_trk_compack[lane].hid,
-        4'(RSPI_COMP_ACK),
-        snp_trk_compack_src[lane],
-        2'd0,
-        PROTO_CHANNEL_RSP_IN,
-        1'b0,
-        PROTO_UNEXPECTED_RSP
-      };
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trk_reg_ras <= '0;
-    end else begin
-      for (int unsigned lane = 0; lane < RSP_IN_LANES; lane++) begin
-        trk_reg_ras[lane] <= '0;
-        if (compack_unexpected[lane]) begin
-          trk_reg_ras[lane].valid <= 1'b1;
-          trk_reg_ras[lane].kind  <= RAS_PROTOCOL;
-          trk_reg_ras[lane].info  <= $bits(trk_reg_ras[lane].info)'(ras_info[lane]);
-        end
-      end
-    end
-  end
 
 endmodule

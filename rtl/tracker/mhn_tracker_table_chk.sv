@@ -605,9 +605,9 @@ module mhn_tracker_table_chk
   end
 
   c_wb_stands_in :
-  cover property (@(posedge clk) disable iff (!rst_n) mhn_tracker_table.u_cam.pull_found != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) mhn_tracker_table.u_search.u_cam.pull_found != '0);
   c_wb_stands_in_owner :
-  cover property (@(posedge clk) disable iff (!rst_n) mhn_tracker_table.u_cam.owner_found);
+  cover property (@(posedge clk) disable iff (!rst_n) mhn_tracker_table.u_search.u_cam.owner_found);
 
   // a filter eviction picks a line with a transaction in the table
   c_corner_evict_pending :
@@ -657,29 +657,29 @@ bind mhn_tracker_table mhn_tracker_table_chk u_tracker_table_chk (
     .ing_trk_rsp_ready(ing_trk_rsp_ready),
     .ing_trk_rsp_left(ing_trk_rsp_left),
     .view(view),
-    .entry_valid(entry_valid),
-    .head(head),
-    .next_valid(next_valid),
-    .next(next),
-    .lines(lines),
+    .entry_valid(u_search.entry_valid),
+    .head(u_search.entry_head),
+    .next_valid(u_search.next_valid),
+    .next(u_search.next),
+    .lines(u_search.lines),
     .remove_valid(remove_valid),
     .remove_entry(remove_entry),
-    .retire_q(u_retire.retire_q),
-    .retire_index_q(u_retire.retire_index_q),
-    .slot_done_q(u_retire.done_q.valid),
-    .insert_q(u_cam.insert_q),
-    .insert_slot_q(u_cam.insert_slot_q),
-    .order_count(u_lookup.count_q),
+    .retire_q(u_progress.u_retire.retire_q),
+    .retire_index_q(u_progress.u_retire.retire_index_q),
+    .slot_done_q(u_progress.u_retire.done_q.valid),
+    .insert_q(u_search.u_cam.insert_q),
+    .insert_slot_q(u_search.u_cam.insert_slot_q),
+    .order_count(u_search.u_lookup.count_q),
     .issue(issue),
-    .atomic_result_push(u_atomic.result_push),
-    .atomic_result_ready(u_atomic.result_ready),
-    .atomic_result_count(u_atomic.result_count),
-    .atomic_sent(atomic_sent),
-    .atomic_sent_index(atomic_sent_index),
-    .io_out_index(u_actions.io_out_index),
-    .rsp_out_index(u_actions.rsp_out_index),
-    .rsp_in_flight_ready(u_actions.u_rsp_in_flight.in_ready),
-    .rsp_in_flight_valid(u_actions.rsp_left_valid)
+    .atomic_result_push(u_progress.u_atomic.result_push),
+    .atomic_result_ready(u_progress.u_atomic.result_ready),
+    .atomic_result_count(u_progress.u_atomic.result_count),
+    .atomic_sent(u_progress.atomic_sent),
+    .atomic_sent_index(u_progress.atomic_sent_index),
+    .io_out_index(u_progress.u_actions.io_out_index),
+    .rsp_out_index(u_progress.u_actions.rsp_out_index),
+    .rsp_in_flight_ready(u_progress.u_actions.u_rsp_in_flight.in_ready),
+    .rsp_in_flight_valid(u_progress.u_actions.rsp_left_valid)
 );
 
 `endif

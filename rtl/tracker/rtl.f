@@ -7,4 +7,6 @@ rtl/tracker/mhn_trk_retire.sv
 rtl/tracker/mhn_trk_snapshot.sv
 rtl/tracker/mhn_trk_actions.sv
 rtl/tracker/mhn_trk_atomic.sv
+rtl/tracker/mhn_trk_search.sv
+rtl/tracker/mhn_trk_progress.sv
 rtl/tracker/mhn_tracker_table.sv

@@ -489,7 +489,7 @@ class Bench:
             "snap": int(dut.trk_trc_snap.value),
         }
         if outputs["free"]["valid"]:
-            outputs["free_hid"] = int(dut.u_retire.retire_index_q.value)
+            outputs["free_hid"] = int(dut.u_progress.u_retire.retire_index_q.value)
         ready = {name: int(self.rng.random() < chance) for name, chance in self.ready.items()}
         # ingress holds at most two queued messages and one on RSP out
         ready["rsp"] = int(ready["rsp"] and len(self.rsp_port) < 3)
