@@ -2473,10 +2473,10 @@ file and the lines of its points.
    * - ``rtl/tracker/mhn_trk_cam.sv`` line 451
      - Not yet tested
      - A WriteBack linked in i2 in the cycle of a chain search for its line, from a cluster that is not the recorded owner.
-   * - ``rtl/tracker/mhn_trk_entry.sv`` line 206
+   * - ``rtl/tracker/mhn_trk_entry.sv`` line 213
      - Not yet tested
      - A back-invalidation slot inserted ahead of a chain head that is waking, which demotes the head.
-   * - ``rtl/tracker/mhn_trk_entry.sv`` lines 223, 225, 227
+   * - ``rtl/tracker/mhn_trk_entry.sv`` lines 230, 232, 234
      - Not yet tested
      - Lookup results behind a slot or without a free slot, for a tracker that is next in its chain or was pulled as a WriteBack.
 

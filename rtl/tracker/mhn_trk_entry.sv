@@ -108,34 +108,38 @@ module mhn_trk_entry
   grant_e grant_q;
   logic owner_valid_q;
 
-  // progress
-  logic line_valid_q;
-  logic [DB_LINE_W-1:0] line_q;
-  logic line_owned_q;
-  logic line_pick_q;
-  logic snoop_pick_q;
-  logic snoop_sent_q;
-  logic read_pick_q;
-  logic read_sent_q;
-  logic read_direct_q;
-  logic fill_q;
-  logic data_error_q;
-  logic data_pick_q;
-  logic granted_q;
-  logic rsp_pick_q;
-  logic rsp_sent_q;
-  logic write_pick_q;
-  logic handed_q;
-  logic alu_pick_q;
-  logic alu_done_q;
-  logic alu_error_q;
-  logic io_pick_q;
-  logic io_sent_q;
-  logic release_pick_q;
-  logic compack_q;
-  logic own_armed_q;
-  logic owner_pulled_q;
-  logic retire_pick_q;
+  // progress, cleared by each allocation
+  typedef struct packed {
+    logic line_valid;
+    logic [DB_LINE_W-1:0] line;
+    logic line_owned;
+    logic line_pick;
+    logic snoop_pick;
+    logic snoop_sent;
+    logic read_pick;
+    logic read_sent;
+    logic read_direct;
+    logic fill;
+    logic data_error;
+    logic data_pick;
+    logic granted;
+    logic rsp_pick;
+    logic rsp_sent;
+    logic write_pick;
+    logic handed;
+    logic alu_pick;
+    logic alu_done;
+    logic alu_error;
+    logic io_pick;
+    logic io_sent;
+    logic release_pick;
+    logic compack;
+    logic own_armed;
+    logic owner_pulled;
+    logic retire_pick;
+  } progress_t;
+
+  progress_t progress_q;
 
   // decoded request and decision
   logic is_io;
@@ -163,35 +167,38 @@ module mhn_trk_entry
   // a forward to an e owner also reserves a line, because a writeback
   // waiting in the chain may be pulled into it in place of the answer
   assign need_line = !is_io && (need_line_q || (snoop_valid_q && owner_valid_q));
-  assign line_ready = !(need_line || io_bind_q) || line_valid_q;
+  assign line_ready = !(need_line || io_bind_q) || progress_q.line_valid;
 
   // the status of this home id is read only after its own snoop went out
   assign forward = snoop_valid_q && (snoop_op_q != SNP_INVALIDATE);
   assign settled = !snoop_valid_q ||
-      (snoop_sent_q && status.snooped && status.acks_done && !status.data_pending);
-  assign owner_delivered = forward && !fwd_home_q && settled && !status.fwd_miss && !owner_pulled_q;
+      (progress_q.snoop_sent && status.snooped && status.acks_done && !status.data_pending);
+  assign owner_delivered = forward && !fwd_home_q && settled && !status.fwd_miss &&
+      !progress_q.owner_pulled;
   assign cluster_data = snoop_valid_q && settled && status.data_from_cluster;
 
   assign read_late = mem_read_on_miss_q && settled && (forward ? status.fwd_miss : !cluster_data);
   assign read_needed = mem_read_q || read_late;
-  assign data_in_line = (read_sent_q && !read_direct_q && fill_q) || cluster_data;
+  assign data_in_line = (progress_q.read_sent && !progress_q.read_direct && progress_q.fill) ||
+      cluster_data;
 
   assign own_pull = (grant_q == GRANT_WB_PULL) && need_line_q;
-  assign own_arrived = own_armed_q && !status.data_pending;
-  assign io_write_needed = cluster_data && (status.fwd_dirty || owner_pulled_q);
+  assign own_arrived = progress_q.own_armed && !status.data_pending;
+  assign io_write_needed = cluster_data && (status.fwd_dirty || progress_q.owner_pulled);
 
   always_comb begin
     unique case (grant_q)
       GRANT_DATA_S: write_needed = cluster_data;
       GRANT_WB_PULL: write_needed = own_pull && wb_to_mem_q;
-      GRANT_ATOMIC_DATA: write_needed = alu_done_q && !alu_error_q;
+      GRANT_ATOMIC_DATA: write_needed = progress_q.alu_done && !progress_q.alu_error;
       GRANT_IO_READ: write_needed = io_write_needed;
       GRANT_IO_WRITE: write_needed = 1'b1;
       default: write_needed = 1'b0;
     endcase
   end
 
-  assign compack_expected = active && !compack_q && (grant_data || (grant_q == GRANT_GRANT_M));
+  assign compack_expected = active && !progress_q.compack &&
+      (grant_data || (grant_q == GRANT_GRANT_M));
 
   // lookup state
   always_comb begin
@@ -331,155 +338,104 @@ module mhn_trk_entry
     end
   end
 
-  // progress flags, cleared by each allocation
+  // progress flags
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      line_valid_q <= 1'b0;
-      line_q <= '0;
-      line_owned_q <= 1'b0;
-      line_pick_q <= 1'b0;
-      snoop_pick_q <= 1'b0;
-      snoop_sent_q <= 1'b0;
-      read_pick_q <= 1'b0;
-      read_sent_q <= 1'b0;
-      read_direct_q <= 1'b0;
-      fill_q <= 1'b0;
-      data_error_q <= 1'b0;
-      data_pick_q <= 1'b0;
-      granted_q <= 1'b0;
-      rsp_pick_q <= 1'b0;
-      rsp_sent_q <= 1'b0;
-      write_pick_q <= 1'b0;
-      handed_q <= 1'b0;
-      alu_pick_q <= 1'b0;
-      alu_done_q <= 1'b0;
-      alu_error_q <= 1'b0;
-      io_pick_q <= 1'b0;
-      io_sent_q <= 1'b0;
-      release_pick_q <= 1'b0;
-      compack_q <= 1'b0;
-      own_armed_q <= 1'b0;
-      owner_pulled_q <= 1'b0;
-      retire_pick_q <= 1'b0;
+      progress_q <= '0;
     end else if (alloc) begin
-      line_valid_q <= 1'b0;
-      line_q <= '0;
-      line_owned_q <= 1'b0;
-      line_pick_q <= 1'b0;
-      snoop_pick_q <= 1'b0;
-      snoop_sent_q <= 1'b0;
-      read_pick_q <= 1'b0;
-      read_sent_q <= 1'b0;
-      read_direct_q <= 1'b0;
-      fill_q <= 1'b0;
-      data_error_q <= 1'b0;
-      data_pick_q <= 1'b0;
-      granted_q <= 1'b0;
-      rsp_pick_q <= 1'b0;
-      rsp_sent_q <= 1'b0;
-      write_pick_q <= 1'b0;
-      handed_q <= 1'b0;
-      alu_pick_q <= 1'b0;
-      alu_done_q <= 1'b0;
-      alu_error_q <= 1'b0;
-      io_pick_q <= 1'b0;
-      io_sent_q <= 1'b0;
-      release_pick_q <= 1'b0;
-      compack_q <= 1'b0;
-      own_armed_q <= 1'b0;
-      owner_pulled_q <= 1'b0;
-      retire_pick_q <= 1'b0;
+      progress_q <= '0;
     end else begin
       // data buffer line
       if (pick_line) begin
-        line_pick_q <= 1'b1;
+        progress_q.line_pick <= 1'b1;
       end
       if (sent_line) begin
-        line_valid_q <= 1'b1;
-        line_q <= io_bind_q ? io_line_q : reserved_line;
-        line_owned_q <= !io_bind_q;
-      end else if (fill_hit && read_sent_q && !read_direct_q && !line_valid_q) begin
-        line_valid_q <= 1'b1;
-        line_q <= fill_line;
-        line_owned_q <= 1'b1;
+        progress_q.line_valid <= 1'b1;
+        progress_q.line <= io_bind_q ? io_line_q : reserved_line;
+        progress_q.line_owned <= !io_bind_q;
+      end else if (fill_hit && progress_q.read_sent && !progress_q.read_direct &&
+                   !progress_q.line_valid) begin
+        progress_q.line_valid <= 1'b1;
+        progress_q.line <= fill_line;
+        progress_q.line_owned <= 1'b1;
       end else if ((sent_read && sent_read_direct) || sent_release ||
                    (sent_data && grant_data && view.data_release) ||
                    (sent_write && view.write_release)) begin
-        line_owned_q <= 1'b0;
+        progress_q.line_owned <= 1'b0;
       end
 
       // snoop
       if (pick_snoop) begin
-        snoop_pick_q <= 1'b1;
+        progress_q.snoop_pick <= 1'b1;
       end
       if (sent_snoop) begin
-        snoop_sent_q <= 1'b1;
+        progress_q.snoop_sent <= 1'b1;
       end
       if (owner_pulled) begin
-        owner_pulled_q <= 1'b1;
+        progress_q.owner_pulled <= 1'b1;
       end
 
       // memory read and fill
       if (pick_read) begin
-        read_pick_q <= 1'b1;
+        progress_q.read_pick <= 1'b1;
       end
       if (sent_read) begin
-        read_sent_q   <= 1'b1;
-        read_direct_q <= sent_read_direct;
+        progress_q.read_sent   <= 1'b1;
+        progress_q.read_direct <= sent_read_direct;
       end
-      if (fill_hit && read_sent_q && !read_direct_q) begin
-        fill_q <= 1'b1;
-        data_error_q <= fill_error;
+      if (fill_hit && progress_q.read_sent && !progress_q.read_direct) begin
+        progress_q.fill <= 1'b1;
+        progress_q.data_error <= fill_error;
       end
 
       // grants and responses
       if (pick_data) begin
-        data_pick_q <= 1'b1;
+        progress_q.data_pick <= 1'b1;
       end
       if (dat_sent_hit) begin
-        granted_q <= 1'b1;
+        progress_q.granted <= 1'b1;
       end
       if (pick_rsp) begin
-        rsp_pick_q <= 1'b1;
+        progress_q.rsp_pick <= 1'b1;
       end
       if (sent_rsp) begin
-        rsp_sent_q  <= 1'b1;
-        own_armed_q <= own_pull;
-        granted_q   <= 1'b1;
+        progress_q.rsp_sent  <= 1'b1;
+        progress_q.own_armed <= own_pull;
+        progress_q.granted   <= 1'b1;
       end
       if (compack_hit) begin
-        compack_q <= 1'b1;
+        progress_q.compack <= 1'b1;
       end
 
       // memory write
       if (pick_write) begin
-        write_pick_q <= 1'b1;
+        progress_q.write_pick <= 1'b1;
       end
       if (handed_hit) begin
-        handed_q <= 1'b1;
+        progress_q.handed <= 1'b1;
       end
 
       // alu
       if (pick_alu) begin
-        alu_pick_q <= 1'b1;
+        progress_q.alu_pick <= 1'b1;
       end
       if (alu_done_hit) begin
-        alu_done_q  <= 1'b1;
-        alu_error_q <= alu_error;
+        progress_q.alu_done  <= 1'b1;
+        progress_q.alu_error <= alu_error;
       end
 
       // i/o completion, release and retirement
       if (pick_io) begin
-        io_pick_q <= 1'b1;
+        progress_q.io_pick <= 1'b1;
       end
       if (sent_io) begin
-        io_sent_q <= 1'b1;
+        progress_q.io_sent <= 1'b1;
       end
       if (pick_release) begin
-        release_pick_q <= 1'b1;
+        progress_q.release_pick <= 1'b1;
       end
       if (pick_retire) begin
-        retire_pick_q <= 1'b1;
+        progress_q.retire_pick <= 1'b1;
       end
     end
   end
@@ -490,20 +446,20 @@ module mhn_trk_entry
   always_comb begin
     unique case (grant_q)
       GRANT_DATA_S, GRANT_DATA_E: begin
-        retire_ready = settled && (granted_q || owner_delivered) && compack_q &&
-            (!write_needed || handed_q) && !line_owned_q;
+        retire_ready = settled && (progress_q.granted || owner_delivered) && progress_q.compack &&
+            (!write_needed || progress_q.handed) && !progress_q.line_owned;
       end
-      GRANT_GRANT_M: retire_ready = settled && rsp_sent_q && compack_q;
-      GRANT_NACK, GRANT_COMP: retire_ready = rsp_sent_q;
+      GRANT_GRANT_M: retire_ready = settled && progress_q.rsp_sent && progress_q.compack;
+      GRANT_NACK, GRANT_COMP: retire_ready = progress_q.rsp_sent;
       GRANT_WB_PULL: begin
-        retire_ready = rsp_sent_q &&
-            (!own_pull || (own_arrived && (!write_needed || handed_q) && !line_owned_q));
+        retire_ready = progress_q.rsp_sent && (!own_pull ||
+            (own_arrived && (!write_needed || progress_q.handed) && !progress_q.line_owned));
       end
       GRANT_ATOMIC_DATA: begin
-        retire_ready = settled && granted_q && alu_done_q && (alu_error_q || handed_q) &&
-            !line_owned_q;
+        retire_ready = settled && progress_q.granted && progress_q.alu_done &&
+            (progress_q.alu_error || progress_q.handed) && !progress_q.line_owned;
       end
-      GRANT_IO_READ, GRANT_IO_WRITE: retire_ready = io_sent_q;
+      GRANT_IO_READ, GRANT_IO_WRITE: retire_ready = progress_q.io_sent;
       default: retire_ready = 1'b0;
     endcase
   end
@@ -515,45 +471,46 @@ module mhn_trk_entry
     view.pulled = pulled_q;
     view.pull_eligible = valid_q && (opcode_q == REQ_WRITE_BACK) && !pulled_q && !is_io &&
         (lk_q != LK_ACTIVE);
-    view.granted = granted_q || owner_delivered;
+    view.granted = progress_q.granted || owner_delivered;
     view.compack_pending = compack_expected;
     view.compack_expected = compack_expected;
     // a cluster may send a new request for the line once it has its answer,
     // which can be on its way as soon as the grant, the response or the
     // forward to it has left, so only requests unanswered until then count
-    view.unanswered = valid_q && (opcode_q != REQ_WRITE_BACK) && !granted_q && !rsp_sent_q &&
-        !(snoop_sent_q && forward && !fwd_home_q);
+    view.unanswered = valid_q && (opcode_q != REQ_WRITE_BACK) && !progress_q.granted &&
+        !progress_q.rsp_sent && !(progress_q.snoop_sent && forward && !fwd_home_q);
 
-    view.req_line = valid_q && !line_pick_q &&
-        (io_bind_q || (active && need_line && !line_valid_q));
-    view.req_snoop = active && snoop_valid_q && line_ready && !snoop_pick_q;
-    view.req_read = active && read_needed && line_ready && !read_pick_q;
-    view.req_data = active && grant_data && settled && !owner_delivered && !read_direct_q &&
-        data_in_line && !data_pick_q;
-    view.req_rsp = valid_q && !rsp_pick_q &&
+    view.req_line = valid_q && !progress_q.line_pick &&
+        (io_bind_q || (active && need_line && !progress_q.line_valid));
+    view.req_snoop = active && snoop_valid_q && line_ready && !progress_q.snoop_pick;
+    view.req_read = active && read_needed && line_ready && !progress_q.read_pick;
+    view.req_data = active && grant_data && settled && !owner_delivered &&
+        !progress_q.read_direct && data_in_line && !progress_q.data_pick;
+    view.req_rsp = valid_q && !progress_q.rsp_pick &&
         (pulled_q || (active && (((grant_q == GRANT_GRANT_M) && settled) ||
                                  (grant_q == GRANT_NACK) || (grant_q == GRANT_COMP) ||
                                  ((grant_q == GRANT_WB_PULL) && line_ready))));
     // a ReadShared writes the pulled data after its DataS has left
     unique case (grant_q)
-      GRANT_DATA_S: view.req_write = settled && (owner_delivered || granted_q);
+      GRANT_DATA_S: view.req_write = settled && (owner_delivered || progress_q.granted);
       GRANT_WB_PULL: view.req_write = own_arrived;
       GRANT_IO_READ: view.req_write = settled;
-      GRANT_IO_WRITE: view.req_write = settled && line_valid_q;
+      GRANT_IO_WRITE: view.req_write = settled && progress_q.line_valid;
       default: view.req_write = 1'b1;
     endcase
-    view.req_write = view.req_write && write_needed && active && !write_pick_q;
+    view.req_write = view.req_write && write_needed && active && !progress_q.write_pick;
     view.req_alu = active && (grant_q == GRANT_ATOMIC_DATA) && settled && data_in_line &&
-        !alu_pick_q;
-    view.req_io = active && !io_pick_q &&
+        !progress_q.alu_pick;
+    view.req_io = active && !progress_q.io_pick &&
         (((grant_q == GRANT_IO_READ) && settled && data_in_line &&
-          (!write_needed || handed_q)) || ((grant_q == GRANT_IO_WRITE) && handed_q));
-    view.req_release = active && line_owned_q && !release_pick_q &&
+          (!write_needed || progress_q.handed)) ||
+         ((grant_q == GRANT_IO_WRITE) && progress_q.handed));
+    view.req_release = active && progress_q.line_owned && !progress_q.release_pick &&
         ((grant_data && owner_delivered && !cluster_data) ||
          (own_pull && own_arrived && !wb_to_mem_q) ||
-         ((grant_q == GRANT_ATOMIC_DATA) && alu_done_q && alu_error_q));
-    view.req_retire = valid_q && !retire_pick_q &&
-        (pulled_q ? (head && (lk_q == LK_WAIT) && rsp_sent_q) : (active && retire_ready));
+         ((grant_q == GRANT_ATOMIC_DATA) && progress_q.alu_done && progress_q.alu_error));
+    view.req_retire = valid_q && !progress_q.retire_pick &&
+        (pulled_q ? (head && (lk_q == LK_WAIT) && progress_q.rsp_sent) : (active && retire_ready));
 
     view.opcode = opcode_q;
     view.requester = requester_q;
@@ -568,11 +525,11 @@ module mhn_trk_entry
     view.snoop_op = snoop_op_q;
     view.fwd_home = fwd_home_q;
     view.owner_valid = owner_valid_q;
-    view.line_valid = line_valid_q;
-    view.line = line_q;
+    view.line_valid = progress_q.line_valid;
+    view.line = progress_q.line;
     view.read_direct = grant_data && settled;
     view.data_op = (grant_q == GRANT_DATA_S) ? DATO_DATA_S : DATO_DATA_E;
-    view.data_error = data_error_q;
+    view.data_error = progress_q.data_error;
     view.data_release = !write_needed;
     if (pulled_q) begin
       view.rsp_op  = RSPO_WB_PULL;
@@ -588,7 +545,7 @@ module mhn_trk_entry
     end
     view.write_partial = (grant_q == GRANT_IO_WRITE) && !cluster_data;
     view.write_release = (grant_q != GRANT_IO_READ);
-    view.io_error = data_error_q;
+    view.io_error = progress_q.data_error;
   end
 
 endmodule
