@@ -288,7 +288,8 @@ The tracker table holds one entry per accepted request and one chain entry per
 back-invalidation slot, 136 in all at full size. Each tracker keeps its
 request, the decision of its lookup and a set of progress flags, and every
 tracker advances on its own events, so none waits for a transaction that is
-not on its line.
+not on its line. ``mhn_tracker_table`` only connects its two parts, the search
+and the progress of the trackers, which are laid out apart.
 
 .. list-table::
    :header-rows: 1
@@ -296,6 +297,12 @@ not on its line.
 
    * - Module
      - Contents
+   * - ``mhn_trk_search``
+     - The CAM, the lookup arbiter, the snapshot and the two accept taps of
+       the trace.
+   * - ``mhn_trk_progress``
+     - The trackers, the action arbiters, retirement, atomics, the decode of
+       every event to its tracker and the CompAck check for the RAS log.
    * - ``mhn_trk_cam``
      - Line addresses and chain links of every entry, the two CAM searches,
        the I2 result and link, slot insertion and removal from the head.

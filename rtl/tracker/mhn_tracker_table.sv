@@ -79,7 +79,7 @@ module mhn_tracker_table
     output ras_event_t [RSP_IN_LANES-1:0] trk_reg_ras
 );
 
-  entry_view_t [TRACKERS-1:0] view;
+  chain_view_t [TRACKERS-1:0] chain_view;
   logic remove_valid;
   logic [ENTRY_W-1:0] remove_entry;
   logic [TRACKER_W-1:0] alloc_index;
@@ -114,7 +114,7 @@ module mhn_tracker_table
       .trk_trc_tap_bi_accept(trk_trc_tap_bi_accept),
       .trc_trk_snap_req(trc_trk_snap_req),
       .trk_trc_snap(trk_trc_snap),
-      .view(view),
+      .view(chain_view),
       .remove_valid(remove_valid),
       .remove_entry(remove_entry),
       .alloc_index(alloc_index),
@@ -187,7 +187,7 @@ module mhn_tracker_table
       .owner_pulled(owner_pulled),
       .issue(issue),
       .wake_grant(wake_grant),
-      .view(view),
+      .chain_view(chain_view),
       .remove_valid(remove_valid),
       .remove_entry(remove_entry)
   );

@@ -656,7 +656,7 @@ bind mhn_tracker_table mhn_tracker_table_chk u_tracker_table_chk (
     .trk_ing_rsp(trk_ing_rsp),
     .ing_trk_rsp_ready(ing_trk_rsp_ready),
     .ing_trk_rsp_left(ing_trk_rsp_left),
-    .view(view),
+    .view(u_progress.view),
     .entry_valid(u_search.entry_valid),
     .head(u_search.entry_head),
     .next_valid(u_search.next_valid),

@@ -68,6 +68,21 @@ package mhn_trk_pkg;
     logic                     io_error;
   } entry_view_t;
 
+  // the fields of a tracker that the chains, the lookup order and the
+  // snapshot read, which is all that crosses to the search part
+  typedef struct packed {
+    logic                   valid;
+    lookup_state_e          lk_state;
+    logic                   pulled;
+    logic                   pull_eligible;
+    logic                   granted;
+    logic                   compack_pending;
+    logic                   unanswered;
+    req_op_e                opcode;
+    logic [REQUESTER_W-1:0] requester;
+    logic [TXN_W-1:0]       txn_id;
+  } chain_view_t;
+
   // one-hot to index
   function automatic logic [TRACKER_W-1:0] tracker_index(input logic [TRACKERS-1:0] onehot);
     logic [TRACKER_W-1:0] index;

@@ -87,7 +87,7 @@ module mhn_trk_progress
     input logic [TRACKERS-1:0] wake_grant,
 
     // tracker state
-    output entry_view_t [TRACKERS-1:0] view,
+    output chain_view_t [TRACKERS-1:0] chain_view,
     output logic remove_valid,
     output logic [ENTRY_W-1:0] remove_entry
 );
@@ -121,6 +121,7 @@ module mhn_trk_progress
     return hits;
   endfunction
 
+  entry_view_t [TRACKERS-1:0] view;
   logic [TRACKERS-1:0][REQUESTER_W-1:0] tracker_requester;
   logic [TRACKERS-1:0][PARTITION_W-1:0] tracker_partition;
   logic [TRACKERS-1:0][CLUSTER_W-1:0] tracker_cluster;
@@ -132,6 +133,18 @@ module mhn_trk_progress
       tracker_partition[t] = view[t].partition;
       tracker_cluster[t] = view[t].requester[CLUSTER_W-1:0];
       tracker_txn_id[t] = view[t].txn_id;
+      chain_view[t] = '{
+          valid: view[t].valid,
+          lk_state: view[t].lk_state,
+          pulled: view[t].pulled,
+          pull_eligible: view[t].pull_eligible,
+          granted: view[t].granted,
+          compack_pending: view[t].compack_pending,
+          unanswered: view[t].unanswered,
+          opcode: view[t].opcode,
+          requester: view[t].requester,
+          txn_id: view[t].txn_id
+      };
     end
   end
 

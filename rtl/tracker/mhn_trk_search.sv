@@ -34,9 +34,7 @@ module mhn_trk_search
     output snap_stream_t trk_trc_snap,
 
     // tracker state
-    /* verilator lint_off UNUSEDSIGNAL */
-    input entry_view_t [TRACKERS-1:0] view,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input chain_view_t [TRACKERS-1:0] view,
     input logic remove_valid,
     input logic [ENTRY_W-1:0] remove_entry,
 

@@ -11,7 +11,7 @@ module mhn_trk_snapshot
 
     // chain and tracker state
     input logic [ENTRIES-1:0] head,
-    input entry_view_t [TRACKERS-1:0] view,
+    input chain_view_t [TRACKERS-1:0] view,
 
     output snap_stream_t snap
 );
