@@ -1868,12 +1868,12 @@ with 50 ps minimum delays (6,618 hold buffers at -62.6 ps, then the buffer
 limit). With the minimum delays above it passed clock tree synthesis after
 3,744 hold buffers and global routing, and was stopped in detailed routing
 because the word write-back replaced it. ``mhn_io_slave``,
-``mhn_mem_master``, ``mhn_tracker_table``, ``mhn_sf_pipeline``, the other
-submodules of the trace and every submodule of the data buffer have not been
-laid out. At about 30,000 cells routed an hour on an idle machine they need
-about 12 hours in all, and ``mhn_tracker_table`` (64,470 cells) and
-``mhn_sf_pipeline`` (64,131 cells) need more memory than the 18 GB that a
-layout of 60,000 cells takes, until they are split into submodules.
+``mhn_mem_master``, the two parts of the tracker table, ``mhn_sf_pipeline``,
+the other submodules of the trace and every submodule of the data buffer have
+not been laid out. At about 30,000 cells routed an hour on an idle machine
+they need about 12 hours in all, and ``mhn_sf_pipeline`` (64,131 cells) needs
+more memory than the 18 GB that a layout of 60,000 cells takes, until it is
+split into submodules.
 
 Layout by submodule
 ~~~~~~~~~~~~~~~~~~~
@@ -1885,11 +1885,13 @@ pnr-table`` prints a row for each. ``make pnr-synth-<module>`` runs only the
 synthesis step of such a layout. A submodule alone gets the SDC's 900 ps on
 every port, so a path from one of its inputs to one of its outputs has only
 1.2 ns, and the boundaries are drawn where most signals leave a flop or
-enter one. The generic cells are from ``make generic-stat`` at commit
-d85aa1c, of the reduced build (``GENERIC_BUILD=small``) for the info, register
-and snapshot modules and of the full size for the others, which are the same
-RTL in both builds. The cells are from ``make pnr-synth-<module>`` where it
-was run.
+enter one. The generic cells are from ``make generic-stat``. For the tracker
+parts they are of the reduced build (``GENERIC_BUILD=small``) at commit
+1a580d6. For the others they are at commit d85aa1c, of the reduced build for
+the info, register and snapshot modules and of the full size for the rest,
+which are the same RTL in both builds. The cells are from ``make
+pnr-synth-<module>`` where it was run, at commit 1a580d6 for the tracker
+parts.
 
 .. list-table::
    :header-rows: 1
@@ -1899,6 +1901,17 @@ was run.
      - Generic cells
      - Cells
      - Boundary
+   * - ``mhn_trk_search``
+     - 28,727
+     - 24,522
+     - Chain flags, lines and the lookup order are flopped. The rule 5 marks
+       run from the second CAM port's line choice through its match to the
+       trackers.
+   * - ``mhn_trk_progress``
+     - 28,327
+     - 35,174
+     - Tracker fields and the action output registers are flopped. The chain
+       view's granted flag is a short path from the acknowledgment status.
    * - ``mhn_trace_info``
      - 13,255
      - 15,853
@@ -1948,6 +1961,13 @@ was run.
      - O2 register and the queues. The command pick runs from the tracker
        port to its ready.
 
+The two tracker parts meet at the chain events of the CAM and at the chain
+view, the fields of each tracker that the search and the snapshot read. The
+allocation link, the next head flags, the successor of a removed entry, the
+rule 5 marks and the lookup issue are combinational in the search part and
+end at tracker flops in the progress part. Each chain view field is a flop or
+a short decode of flops and the acknowledgment status.
+
 ``make pnr-synth-<module>`` also times the synthesized netlist with
 ``syn/timing.tcl`` at the slow corner, before placement. The worst path from
 an input to an output of each of the larger submodules alone is given below
@@ -1963,6 +1983,16 @@ only 83.3 ps of the 1.2 ns before placement, which the layout may not keep.
      - End
      - In the module (ps)
      - Slack (ps)
+   * - ``mhn_trk_search``
+     - ``trc_trk_snap_req``
+     - ``pull_mark``
+     - 803.2
+     - 396.8
+   * - ``mhn_trk_progress``
+     - ``snp_trk_status``
+     - ``chain_view``
+     - 221.8
+     - 978.2
    * - ``mhn_db_lines``
      - ``match_hid``
      - ``match_landed``
@@ -1994,13 +2024,12 @@ only 83.3 ps of the 1.2 ns before placement, which the layout may not keep.
      - 328.5
      - 871.5
 
-The tracker table (64,470 cells) and the filter pipeline (64,131 cells) of
-``make synth-small`` are still laid out whole. From their module hierarchy
-the split below is proposed. Both need their top-level logic moved into the
-two parts first, so the split is not in ``PNR_UNITS`` yet. The generic cells
-are from ``make generic-stat GENERIC_BUILD=small`` at commit 97c63f9, where
-the whole units have 57,210 (tracker table) and 40,322 (filter pipeline). At
-the ratio of cells to generic cells of each whole unit, every part comes to
+The filter pipeline (64,131 cells of ``make synth-small``) is still laid out
+whole. From its module hierarchy the split below is proposed. It needs its
+top-level logic moved into the two parts first, so the split is not in
+``PNR_UNITS`` yet. The generic cells are from ``make generic-stat
+GENERIC_BUILD=small`` at commit 97c63f9, where the whole unit has 40,322. At
+the ratio of cells to generic cells of the whole unit, each part comes to
 about 25,000 to 40,000 cells.
 
 .. list-table::
@@ -2010,15 +2039,6 @@ about 25,000 to 40,000 cells.
    * - Unit
      - Part
      - Modules and generic cells
-   * - Tracker table
-     - Search
-     - ``mhn_trk_cam`` (22,405), ``mhn_trk_lookup_arb`` (2,327),
-       ``mhn_trk_snapshot`` (3,887)
-   * - Tracker table
-     - Entries and actions
-     - 32 ``mhn_trk_entry`` (463 each, 14,816), ``mhn_trk_actions``
-       (11,342), ``mhn_trk_retire`` (939), ``mhn_trk_atomic`` (1,601) and the
-       event decodes of the top level
    * - Filter pipeline
      - Read side
      - ``mhn_sf_banks`` (88, the macros), ``mhn_sf_write_queue`` (12,885),
@@ -2029,8 +2049,7 @@ about 25,000 to 40,000 cells.
      - ``mhn_sf_update`` (7,212), the S3 registers, ``mhn_sf_row_encode``
        (2,198) and ``mhn_sf_ras`` (1,763)
 
-The tracker parts meet at the CAM's search results and the entries' chain
-and state flags. The filter parts meet at the S2 registers, which the read
+The filter parts meet at the S2 registers, which the read
 side loads, and at the S3 row, which the update side encodes and the read
 side captures into its S1 register and write queue.
 
