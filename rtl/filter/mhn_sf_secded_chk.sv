@@ -78,6 +78,6 @@ module mhn_sf_secded_chk
 
 endmodule
 
-bind mhn_sf_pipeline mhn_sf_secded_chk u_sf_secded_chk (.*);
+bind mhn_sf_read mhn_sf_secded_chk u_sf_secded_chk (.*);
 
 `endif
