@@ -30,19 +30,20 @@ module mhn_sf_pipeline
     output ras_event_t sf_reg_ras
 );
 
-  // parts meet at flops: the S2 registers go to the update side and the S3
-  // registers come back
+  // the read side hands its S1 row to the S2 registers of the update side,
+  // and the later stages come back from flops
+  sf_op_t s1_op_q;
+  logic s1_from_s3_q;
+  logic s1_from_s3_at_s2_q;
+  sf_plain_row_t s1_row_decoded;
+  sf_row_errors_t s1_errors_decoded;
   sf_op_t s2_op_q;
-  logic s2_from_s3_q;
-  sf_plain_row_t s2_row_q;
-  sf_row_errors_t s2_errors_q;
   sf_op_t s3_op_q;
   logic s3_row_write_q;
   sf_plain_row_t s3_row_q;
-  sf_row_errors_t s3_errors_q;
   logic [SF_RAS_COUNT_W-1:0] ras_count;
 
-  // S0 to S2
+  // S0 and S1
   mhn_sf_read u_read (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -51,39 +52,41 @@ module mhn_sf_pipeline
       .sf_trk_lookup_ready(sf_trk_lookup_ready),
       .sf_init_done       (sf_init_done),
       .trc_sf_debug_req   (trc_sf_debug_req),
+      .s1_op_q            (s1_op_q),
+      .s1_from_s3_q       (s1_from_s3_q),
+      .s1_from_s3_at_s2_q (s1_from_s3_at_s2_q),
+      .s1_row_decoded     (s1_row_decoded),
+      .s1_errors_decoded  (s1_errors_decoded),
       .s2_op_q            (s2_op_q),
-      .s2_from_s3_q       (s2_from_s3_q),
-      .s2_row_q           (s2_row_q),
-      .s2_errors_q        (s2_errors_q),
       .s3_op_q            (s3_op_q),
       .s3_row_write_q     (s3_row_write_q),
       .s3_row_q           (s3_row_q),
-      .s3_errors_q        (s3_errors_q),
       .ras_count          (ras_count)
   );
 
   // S2 and S3
   mhn_sf_write u_write (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .s2_op_q         (s2_op_q),
-      .s2_from_s3_q    (s2_from_s3_q),
-      .s2_row_q        (s2_row_q),
-      .s2_errors_q     (s2_errors_q),
-      .s3_op_q         (s3_op_q),
-      .s3_row_write_q  (s3_row_write_q),
-      .s3_row_q        (s3_row_q),
-      .s3_errors_q     (s3_errors_q),
-      .ras_count       (ras_count),
-      .sf_trk_result   (sf_trk_result),
-      .sf_trc_debug_rsp(sf_trc_debug_rsp),
-      .reg_sf_way_masks(reg_sf_way_masks),
-      .sf_bi_evict     (sf_bi_evict),
-      .bi_sf_slot_valid(bi_sf_slot_valid),
-      .bi_sf_slot_line (bi_sf_slot_line),
-      .bi_sf_free_valid(bi_sf_free_valid),
-      .bi_sf_free_slot (bi_sf_free_slot),
-      .sf_reg_ras      (sf_reg_ras)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s1_op_q           (s1_op_q),
+      .s1_from_s3_q      (s1_from_s3_q),
+      .s1_from_s3_at_s2_q(s1_from_s3_at_s2_q),
+      .s1_row_decoded    (s1_row_decoded),
+      .s1_errors_decoded (s1_errors_decoded),
+      .s2_op_q           (s2_op_q),
+      .s3_op_q           (s3_op_q),
+      .s3_row_write_q    (s3_row_write_q),
+      .s3_row_q          (s3_row_q),
+      .ras_count         (ras_count),
+      .sf_trk_result     (sf_trk_result),
+      .sf_trc_debug_rsp  (sf_trc_debug_rsp),
+      .reg_sf_way_masks  (reg_sf_way_masks),
+      .sf_bi_evict       (sf_bi_evict),
+      .bi_sf_slot_valid  (bi_sf_slot_valid),
+      .bi_sf_slot_line   (bi_sf_slot_line),
+      .bi_sf_free_valid  (bi_sf_free_valid),
+      .bi_sf_free_slot   (bi_sf_free_slot),
+      .sf_reg_ras        (sf_reg_ras)
   );
 
 endmodule

@@ -41,7 +41,8 @@ module mhn_sf_pipeline_chk
     input logic [SF_WAYS-1:0] s2_way_hit,
     input sf_op_t s2_op_q,
     input sf_op_t s3_op_q,
-    input lookup_outcome_e s3_outcome_q
+    input lookup_outcome_e s3_outcome_q,
+    input sf_row_errors_t s3_errors_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -264,28 +265,28 @@ module mhn_sf_pipeline_chk
   // secded, per bank
   c_secded_corrected_bank0 :
   cover property (@(posedge clk) disable iff (!rst_n)
-    s3_error_q && (cover_error_bank == SF_BANK_W'(0)) && (mhn_sf_pipeline.s3_errors_q.corrected != '0));
+    s3_error_q && (cover_error_bank == SF_BANK_W'(0)) && (s3_errors_q.corrected != '0));
   c_secded_uncorrectable_bank0 :
   cover property (@(posedge clk) disable iff (!rst_n)
-    s3_error_q && (cover_error_bank == SF_BANK_W'(0)) && (mhn_sf_pipeline.s3_errors_q.uncorrected != '0));
+    s3_error_q && (cover_error_bank == SF_BANK_W'(0)) && (s3_errors_q.uncorrected != '0));
   c_secded_corrected_bank1 :
   cover property (@(posedge clk) disable iff (!rst_n)
-    s3_error_q && (cover_error_bank == SF_BANK_W'(1)) && (mhn_sf_pipeline.s3_errors_q.corrected != '0));
+    s3_error_q && (cover_error_bank == SF_BANK_W'(1)) && (s3_errors_q.corrected != '0));
   c_secded_uncorrectable_bank1 :
   cover property (@(posedge clk) disable iff (!rst_n)
-    s3_error_q && (cover_error_bank == SF_BANK_W'(1)) && (mhn_sf_pipeline.s3_errors_q.uncorrected != '0));
+    s3_error_q && (cover_error_bank == SF_BANK_W'(1)) && (s3_errors_q.uncorrected != '0));
   c_secded_corrected_bank2 :
   cover property (@(posedge clk) disable iff (!rst_n)
-    s3_error_q && (cover_error_bank == SF_BANK_W'(2)) && (mhn_sf_pipeline.s3_errors_q.corrected != '0));
+    s3_error_q && (cover_error_bank == SF_BANK_W'(2)) && (s3_errors_q.corrected != '0));
   c_secded_uncorrectable_bank2 :
   cover property (@(posedge clk) disable iff (!rst_n)
-    s3_error_q && (cover_error_bank == SF_BANK_W'(2)) && (mhn_sf_pipeline.s3_errors_q.uncorrected != '0));
+    s3_error_q && (cover_error_bank == SF_BANK_W'(2)) && (s3_errors_q.uncorrected != '0));
   c_secded_corrected_bank3 :
   cover property (@(posedge clk) disable iff (!rst_n)
-    s3_error_q && (cover_error_bank == SF_BANK_W'(3)) && (mhn_sf_pipeline.s3_errors_q.corrected != '0));
+    s3_error_q && (cover_error_bank == SF_BANK_W'(3)) && (s3_errors_q.corrected != '0));
   c_secded_uncorrectable_bank3 :
   cover property (@(posedge clk) disable iff (!rst_n)
-    s3_error_q && (cover_error_bank == SF_BANK_W'(3)) && (mhn_sf_pipeline.s3_errors_q.uncorrected != '0));
+    s3_error_q && (cover_error_bank == SF_BANK_W'(3)) && (s3_errors_q.uncorrected != '0));
 
 endmodule
 
@@ -321,7 +322,8 @@ bind mhn_sf_pipeline mhn_sf_pipeline_chk u_sf_pipeline_chk (
     .s2_way_hit(u_write.u_update.way_hit),
     .s2_op_q(s2_op_q),
     .s3_op_q(s3_op_q),
-    .s3_outcome_q(u_write.s3_outcome_q)
+    .s3_outcome_q(u_write.s3_outcome_q),
+    .s3_errors_q(u_write.s3_errors_q)
 );
 
 `endif

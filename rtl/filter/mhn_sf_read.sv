@@ -14,20 +14,21 @@ module mhn_sf_read
     // debug read
     input line_req_t trc_sf_debug_req,
 
-    // S2 registers to the update side
-    output sf_op_t s2_op_q,
-    output logic s2_from_s3_q,
-    output sf_plain_row_t s2_row_q,
-    output sf_row_errors_t s2_errors_q,
+    // S1 row to the update side
+    output sf_op_t s1_op_q,
+    output logic s1_from_s3_q,
+    output logic s1_from_s3_at_s2_q,
+    output sf_plain_row_t s1_row_decoded,
+    output sf_row_errors_t s1_errors_decoded,
 
-    // S3 registers and error log room from the update side
-    // S0 reads only the valid bit and the set of the S3 op
+    // later stages from the update side, of whose ops S0 reads only the valid
+    // bit and the set
     /* verilator lint_off UNUSEDSIGNAL */
+    input sf_op_t s2_op_q,
     input sf_op_t s3_op_q,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic s3_row_write_q,
     input sf_plain_row_t s3_row_q,
-    input sf_row_errors_t s3_errors_q,
     input logic [SF_RAS_COUNT_W-1:0] ras_count
 );
 
@@ -63,8 +64,6 @@ module mhn_sf_read
       debug_pending_q <= 1'b0;
     end
   end
-
-  sf_op_t s1_op_q;
 
   // S0 arbitration
   // only the op in S3 can add a write queue entry in this cycle, and only when
@@ -123,8 +122,6 @@ module mhn_sf_read
   assign s0_capture = !s0_match_s1 && !s0_match_s2 && (s0_match_s3 || s0_wq_hit);
   assign s0_read = s0_op.valid && !s0_match_s1 && !s0_match_s2 && !s0_match_s3 && !s0_wq_hit;
 
-  logic s1_from_s3_q;
-  logic s1_from_s3_at_s2_q;
   logic s1_from_ram_q;
   sf_row_t s1_row_q;
 
@@ -148,9 +145,8 @@ module mhn_sf_read
     end
   end
 
-  // S3 row encode
-  // the update side hands over its plain S3 row register, so every signal
-  // between the two sides leaves a flop. the codes are made here.
+  // the S3 row is encoded on this side, which alone needs the codes, so the
+  // update side hands over its plain row register
   mhn_sf_row_encode u_row_encode (
       .plain(s3_row_q),
       .row  (s3_row_encoded)
@@ -200,8 +196,6 @@ module mhn_sf_read
 
   // S1 decode and correction
   sf_row_t s1_row_encoded;
-  sf_plain_row_t s1_row_decoded;
-  sf_row_errors_t s1_errors_decoded;
 
   assign s1_row_encoded = s1_from_ram_q ? bank_rows[set_bank(
       line_set(s1_op_q.req.line_addr)
@@ -212,31 +206,5 @@ module mhn_sf_read
       .plain (s1_row_decoded),
       .errors(s1_errors_decoded)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_op_q <= '0;
-      s2_from_s3_q <= 1'b0;
-    end else begin
-      s2_op_q <= s1_op_q;
-      s2_from_s3_q <= s1_from_s3_at_s2_q;
-    end
-  end
-
-  // a row taken from an op that wrote it back is clean. a row taken from an op
-  // that wrote nothing (a debug read) still has its errors in the bank, so
-  // they are taken along and logged again.
-  always_ff @(posedge clk) begin
-    if (s1_op_q.valid) begin
-      s2_row_q <= s1_from_s3_q ? s3_row_q : s1_row_decoded;
-      if (s1_from_s3_q) begin
-        s2_errors_q <= s3_row_write_q ? '0 : s3_errors_q;
-      end else if (s1_from_s3_at_s2_q) begin
-        s2_errors_q <= '0;
-      end else begin
-        s2_errors_q <= s1_errors_decoded;
-      end
-    end
-  end
 
 endmodule
