@@ -557,6 +557,14 @@ enters at S0 like a lookup and is dropped after S1. An uncorrectable way is
 dropped by clearing its state, and its tag and presence are written back as
 they were read.
 
+``mhn_sf_pipeline`` contains only the wiring of two parts. ``mhn_sf_read``
+holds the init walk, S0, the banks, the write queue and the S1 row register
+and decode. ``mhn_sf_write`` holds the way masks, the S2 and S3 registers,
+the decision of ``mhn_sf_update`` and the error log. The decoded S1 row goes
+straight into the S2 registers, and the S2 and S3 ops, the S3 row and the
+error log count come back from flops. The S3 row is encoded on the read side,
+where the codes are used.
+
 Data buffer
 -----------
 
@@ -1861,12 +1869,12 @@ with 50 ps minimum delays (6,618 hold buffers at -62.6 ps, then the buffer
 limit). With the minimum delays above it passed clock tree synthesis after
 3,744 hold buffers and global routing, and was stopped in detailed routing
 because the word write-back replaced it. ``mhn_io_slave``,
-``mhn_mem_master``, ``mhn_tracker_table``, ``mhn_sf_pipeline``, the other
-submodules of the trace and every submodule of the data buffer have not been
-laid out. At about 30,000 cells routed an hour on an idle machine they need
-about 12 hours in all, and ``mhn_tracker_table`` (64,470 cells) and
-``mhn_sf_pipeline`` (64,131 cells) need more memory than the 18 GB that a
-layout of 60,000 cells takes, until they are split into submodules.
+``mhn_mem_master``, ``mhn_tracker_table``, the two parts of the filter
+pipeline, the other submodules of the trace and every submodule of the data
+buffer have not been laid out. At about 30,000 cells routed an hour on an
+idle machine they need about 12 hours in all, and ``mhn_tracker_table``
+(64,470 cells) needs more memory than the 18 GB that a layout of 60,000
+cells takes, until it is split into submodules.
 
 Layout by submodule
 ~~~~~~~~~~~~~~~~~~~
@@ -1881,8 +1889,9 @@ every port, so a path from one of its inputs to one of its outputs has only
 enter one. The generic cells are from ``make generic-stat`` at commit
 d85aa1c, of the reduced build (``GENERIC_BUILD=small``) for the info, register
 and snapshot modules and of the full size for the others, which are the same
-RTL in both builds. The cells are from ``make pnr-synth-<module>`` where it
-was run.
+RTL in both builds. The filter parts differ between the builds, and their
+generic cells and cells are of the reduced build at commit 57cc9ac. The cells
+are from ``make pnr-synth-<module>`` where it was run.
 
 .. list-table::
    :header-rows: 1
@@ -1892,6 +1901,17 @@ was run.
      - Generic cells
      - Cells
      - Boundary
+   * - ``mhn_sf_read``
+     - 26,981
+     - 43,100
+     - S1 row and error registers, write queue entries and the RAM macros.
+       The decoded S1 row leaves from the macros or the S1 register through
+       the SECDED decode. The S3 row enters from flops and is encoded here.
+   * - ``mhn_sf_write``
+     - 13,870
+     - 20,769
+     - S2 and S3 registers, way masks and the error log. The eviction is a
+       path from the slot inputs and the S2 registers to ``sf_bi_evict``.
    * - ``mhn_trace_info``
      - 13,255
      - 15,853
@@ -1976,6 +1996,11 @@ only 83.3 ps of the 1.2 ns before placement, which the layout may not keep.
      - ``merge_read``
      - 647.6
      - 552.4
+   * - ``mhn_sf_write``
+     - ``bi_sf_slot_line``
+     - ``sf_bi_evict``
+     - 633.1
+     - 566.9
    * - ``mhn_trace_capture``
      - ``stage_on``
      - ``lane_write``
@@ -1986,15 +2011,22 @@ only 83.3 ps of the 1.2 ns before placement, which the layout may not keep.
      - ``note``
      - 328.5
      - 871.5
+   * - ``mhn_sf_read``
+     - ``ras_count``
+     - ``sf_trk_lookup_ready``
+     - 150.3
+     - 1,049.7
 
-The tracker table (64,470 cells) and the filter pipeline (64,131 cells) of
-``make synth-small`` are still laid out whole. From their module hierarchy
-the split below is proposed. Both need their top-level logic moved into the
-two parts first, so the split is not in ``PNR_UNITS`` yet. The generic cells
-are from ``make generic-stat GENERIC_BUILD=small`` at commit 97c63f9, where
-the whole units have 57,210 (tracker table) and 40,322 (filter pipeline). At
-the ratio of cells to generic cells of each whole unit, every part comes to
-about 25,000 to 40,000 cells.
+The tracker table (64,470 cells) of ``make synth-small`` is still laid out
+whole. From its module hierarchy the split below is proposed. It needs its
+top-level logic moved into the two parts first, so that split is not in
+``PNR_UNITS`` yet. The filter pipeline (64,131 cells whole) is laid out as the
+two parts of its rows, which are in ``PNR_UNITS`` as ``PNR_FILTER``. The
+generic cells of the modules are from ``make generic-stat GENERIC_BUILD=small``
+at commit 97c63f9, where the whole tracker table has 57,210. At the ratio of
+cells to generic cells of the whole unit, each tracker part comes to about
+25,000 to 40,000 cells. The cells of the filter parts are from ``make
+pnr-synth-<module>`` at commit 57cc9ac.
 
 .. list-table::
    :header-rows: 1
@@ -2013,19 +2045,22 @@ about 25,000 to 40,000 cells.
        (11,342), ``mhn_trk_retire`` (939), ``mhn_trk_atomic`` (1,601) and the
        event decodes of the top level
    * - Filter pipeline
-     - Read side
+     - ``mhn_sf_read`` (43,100 cells)
      - ``mhn_sf_banks`` (88, the macros), ``mhn_sf_write_queue`` (12,885),
-       S0 source choice, the S1 row register, ``mhn_sf_row_decode`` (5,712)
-       and the S2 registers
+       the init walk, S0 arbitration and source choice, the S1 row register,
+       ``mhn_sf_row_encode`` (2,198) and ``mhn_sf_row_decode`` (5,712)
    * - Filter pipeline
-     - Update side
-     - ``mhn_sf_update`` (7,212), the S3 registers, ``mhn_sf_row_encode``
-       (2,198) and ``mhn_sf_ras`` (1,763)
+     - ``mhn_sf_write`` (20,769 cells)
+     - The way masks, the S2 registers, ``mhn_sf_update`` (7,212), the S3
+       registers and ``mhn_sf_ras`` (1,763)
 
 The tracker parts meet at the CAM's search results and the entries' chain
-and state flags. The filter parts meet at the S2 registers, which the read
-side loads, and at the S3 row, which the update side encodes and the read
-side captures into its S1 register and write queue.
+and state flags. The filter parts meet at the decoded S1 row, which leaves
+the read side and enters the S2 registers, and at the S2 and S3 registers,
+which the read side takes from flops for its source choice, its S1 capture
+and its write queue. The S2 registers sit on the update side because the
+select of the S2 row mux drives every bit of the row. Entering as an input,
+it would take most of the 1.2 ns of the path to ``sf_bi_evict``.
 
 Verification
 ------------

@@ -94,15 +94,16 @@ a change to the RTL lands. It adds what CI leaves out:
 | `make pnr-synth-<module>` | only the synthesis step of that layout, for the cells it will place |
 | `make pnr-table` | die and core area, utilization, setup and hold slack at the slow and fast corners, total negative slack, DRC and antenna counts and power of each laid-out module (`syn/pnr_table.py`) |
 
-`make pnr` lays out every unit whole except the two below, which are past
+`make pnr` lays out every unit whole except the three below, which are past
 about 55,000 cells after synthesis of the reduced build and are laid out as
 their submodules, each from the same configuration and SDC. The split
-proposed for the tracker table and the filter pipeline is described in
-`doc/microarchitecture.rst` (Layout), and until their top-level logic sits
-in submodules they are laid out whole.
+proposed for the tracker table is described in `doc/microarchitecture.rst`
+(Layout), and until its top-level logic sits in submodules it is laid out
+whole.
 
 | Unit | Modules laid out |
 |---|---|
+| `mhn_sf_pipeline` | `mhn_sf_read`, `mhn_sf_write` |
 | `mhn_trace` | `mhn_trace_info`, `mhn_trace_capture`, `mhn_trace_stage`, `mhn_trace_control`, `mhn_trace_regs`, `mhn_trace_snapshot` |
 | `mhn_data_buffer` | `mhn_db_lines`, `mhn_db_write`, `mhn_db_read`, `mhn_db_dat_out` |
 
@@ -172,11 +173,11 @@ the reason. Beyond those tests:
   hold repair reached the flow's buffer limit at -118.3 ps. `mhn_snoop` and
   `mhn_ingress` were laid out only on earlier commits with 50 ps minimum
   delays. `mhn_io_slave`, `mhn_mem_master`, the other submodules of the
-  trace and those of the data buffer have not been laid out. The tracker
-  table (64,470 cells) and the filter pipeline (64,131 cells) need more
-  memory than a layout of 60,000 cells (18 GB of 24 GiB) until their
-  top-level logic moves into the parts proposed in `doc/microarchitecture.rst`
-  (Layout by submodule).
+  trace, those of the data buffer and the two parts of the filter pipeline
+  (43,100 and 20,769 cells after synthesis) have not been laid out. The
+  tracker table (64,470 cells) needs more memory than a layout of 60,000
+  cells (18 GB of 24 GiB) until its top-level logic moves into the parts
+  proposed in `doc/microarchitecture.rst` (Layout by submodule).
 - `make gls` has run only on the netlist of commit a22f90a, because no
   `make synth-small` of the current RTL exists.
 - The trace keeps five copies of its tracker line table, because all five
