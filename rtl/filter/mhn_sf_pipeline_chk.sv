@@ -41,7 +41,8 @@ module mhn_sf_pipeline_chk
     input logic [SF_WAYS-1:0] s2_way_hit,
     input sf_op_t s2_op_q,
     input sf_op_t s3_op_q,
-    input lookup_outcome_e s3_outcome_q
+    input lookup_outcome_e s3_outcome_q,
+    input sf_row_errors_t s3_errors_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -264,28 +265,28 @@ module mhn_sf_pipeline_chk
   // secded, per bank
   c_secded_corrected_bank0 :
   cover property (@(posedge clk) disable iff (!rst_n)
-    s3_error_q && (cover_error_bank == SF_BANK_W'(0)) && (mhn_sf_pipeline.s3_errors_q.corrected != '0));
+    s3_error_q && (cover_error_bank == SF_BANK_W'(0)) && (s3_errors_q.corrected != '0));
   c_secded_uncorrectable_bank0 :
   cover property (@(posedge clk) disable iff (!rst_n)
-    s3_error_q && (cover_error_bank == SF_BANK_W'(0)) && (mhn_sf_pipeline.s3_errors_q.uncorrected != '0));
+    s3_error_q && (cover_error_bank == SF_BANK_W'(0)) && (s3_errors_q.uncorrected != '0));
   c_secded_corrected_bank1 :
   cover property (@(posedge clk) disable iff (!rst_n)
-    s3_error_q && (cover_error_bank == SF_BANK_W'(1)) && (mhn_sf_pipeline.s3_errors_q.corrected != '0));
+    s3_error_q && (cover_error_bank == SF_BANK_W'(1)) && (s3_errors_q.corrected != '0));
   c_secded_uncorrectable_bank1 :
   cover property (@(posedge clk) disable iff (!rst_n)
-    s3_error_q && (cover_error_bank == SF_BANK_W'(1)) && (mhn_sf_pipeline.s3_errors_q.uncorrected != '0));
+    s3_error_q && (cover_error_bank == SF_BANK_W'(1)) && (s3_errors_q.uncorrected != '0));
   c_secded_corrected_bank2 :
   cover property (@(posedge clk) disable iff (!rst_n)
-    s3_error_q && (cover_error_bank == SF_BANK_W'(2)) && (mhn_sf_pipeline.s3_errors_q.corrected != '0));
+    s3_error_q && (cover_error_bank == SF_BANK_W'(2)) && (s3_errors_q.corrected != '0));
   c_secded_uncorrectable_bank2 :
   cover property (@(posedge clk) disable iff (!rst_n)
-    s3_error_q && (cover_error_bank == SF_BANK_W'(2)) && (mhn_sf_pipeline.s3_errors_q.uncorrected != '0));
+    s3_error_q && (cover_error_bank == SF_BANK_W'(2)) && (s3_errors_q.uncorrected != '0));
   c_secded_corrected_bank3 :
   cover property (@(posedge clk) disable iff (!rst_n)
-    s3_error_q && (cover_error_bank == SF_BANK_W'(3)) && (mhn_sf_pipeline.s3_errors_q.corrected != '0));
+    s3_error_q && (cover_error_bank == SF_BANK_W'(3)) && (s3_errors_q.corrected != '0));
   c_secded_uncorrectable_bank3 :
   cover property (@(posedge clk) disable iff (!rst_n)
-    s3_error_q && (cover_error_bank == SF_BANK_W'(3)) && (mhn_sf_pipeline.s3_errors_q.uncorrected != '0));
+    s3_error_q && (cover_error_bank == SF_BANK_W'(3)) && (s3_errors_q.uncorrected != '0));
 
 endmodule
 
@@ -305,23 +306,24 @@ bind mhn_sf_pipeline mhn_sf_pipeline_chk u_sf_pipeline_chk (
     .trc_sf_debug_req(trc_sf_debug_req),
     .sf_trc_debug_rsp(sf_trc_debug_rsp),
     .sf_reg_ras(sf_reg_ras),
-    .s0_lookup_issue(s0_lookup_issue),
-    .s0_debug_issue(s0_debug_issue),
-    .bank_read_s0(bank_read_s0),
-    .write_valid(write_valid),
-    .write_bank(write_bank),
-    .write_row(write_row),
-    .wq_push(u_write_queue.push),
-    .wq_count(wq_count),
-    .wq_valid(u_write_queue.valid_q),
-    .wq_set(u_write_queue.set_q),
-    .wq_push_pick(u_write_queue.push_pick),
-    .s3_error_q(s3_error_q),
-    .ras_push_ready(ras_push_ready),
-    .s2_way_hit(u_update.way_hit),
+    .s0_lookup_issue(u_read.s0_lookup_issue),
+    .s0_debug_issue(u_read.s0_debug_issue),
+    .bank_read_s0(u_read.bank_read_s0),
+    .write_valid(u_read.write_valid),
+    .write_bank(u_read.write_bank),
+    .write_row(u_read.write_row),
+    .wq_push(u_read.u_write_queue.push),
+    .wq_count(u_read.wq_count),
+    .wq_valid(u_read.u_write_queue.valid_q),
+    .wq_set(u_read.u_write_queue.set_q),
+    .wq_push_pick(u_read.u_write_queue.push_pick),
+    .s3_error_q(u_write.s3_error_q),
+    .ras_push_ready(u_write.ras_push_ready),
+    .s2_way_hit(u_write.u_update.way_hit),
     .s2_op_q(s2_op_q),
     .s3_op_q(s3_op_q),
-    .s3_outcome_q(s3_outcome_q)
+    .s3_outcome_q(u_write.s3_outcome_q),
+    .s3_errors_q(u_write.s3_errors_q)
 );
 
 `endif
