@@ -1672,21 +1672,11 @@ an input to output path that carries both port delays of the SDC.
 Reduced build
 ~~~~~~~~~~~~~
 
-A later ``make synth-small`` of commit a22f90a, which predates the
-registered configuration inputs, the partition of each tracker, the
-retirement fix, the trace and data buffer split and the atomics word
-write-back, gave 533,403 cells with every endpoint met. Its worst path
-(62.6 ps) runs from the admission registers of ``mhn_regs`` through ingress
-to the lookup arbiter of the tracker table, which the flop stage at the
-ingress entry now cuts. The table below is of the earlier run.
-
 ``make synth-small`` takes the reduced build (256 sets, 32 trackers) through
-the same synthesis and timing, on the commit of the whole-slice run above. It
-has 534,532 cells, because the trace, the data buffer, the atomics ALU and
-the I/O slave do not shrink with the sets and trackers. Every endpoint meets
-3.0 ns (worst slack 356.4 ps in ``u_trace``). The macros are 16
-``fakeram7_64x256``, 8 ``fakeram7_2048x39``, 8 ``fakeregfile_64x64`` and 18
-``fakeregfile_32x46``.
+the same synthesis and timing. On commit a55b7e4 it gave 480,067 cells. The
+trace, the data buffer, the atomics ALU and the I/O slave do not shrink with
+the sets and trackers. The macros are 16 ``fakeram7_64x256``, 8
+``fakeram7_2048x39``, 8 ``fakeregfile_64x64`` and 23 ``fakeregfile_32x46``.
 
 .. list-table::
    :header-rows: 1
@@ -1696,38 +1686,45 @@ the I/O slave do not shrink with the sets and trackers. Every endpoint meets
      - Cells
      - Worst setup slack (ps)
    * - ``u_trace``
-     - 132,510
-     - 356.4
+     - 96,569
+     - 654.3
    * - ``u_data_buffer``
-     - 75,355
-     - 406.9
+     - 77,003
+     - 163.7
    * - ``u_tracker_table``
-     - 64,470
-     - 713.3
+     - 64,799
+     - -5.7
    * - ``u_sf_pipeline``
-     - 64,131
-     - 1,248.6
+     - 60,858
+     - 1,281.8
    * - ``u_mem_master``
-     - 50,918
-     - 1,331.2
+     - 50,943
+     - 1,181.9
    * - ``u_io_slave``
-     - 47,075
-     - 1,106.4
+     - 47,450
+     - 509.6
    * - ``u_ingress``
-     - 40,361
-     - 601.9
+     - 39,634
+     - 441.9
    * - ``u_atomic_alu``
-     - 32,796
-     - 1,129.4
+     - 16,666
+     - 1,002.1
    * - ``u_snoop``
-     - 14,347
-     - 1,704.6
+     - 13,702
+     - 1,664.9
    * - ``u_regs``
-     - 6,493
-     - 1,209.3
+     - 6,472
+     - 1,162.8
    * - ``u_bi_engine``
-     - 4,566
-     - 1,582.9
+     - 4,735
+     - 1,358.2
+
+One endpoint failed, by 5.7 ps, and the next five paths met by 3.0 to
+46.2 ps. All six start at the partition free flags of the ingress pool, run
+through the credit arbiter and back through the pool to the allocation of
+I2 (1,815 ps at the ingress boundary), then through the chain link of the
+CAM into the count, tail and order registers of the lookup arbiter.
+No later run of ``make synth-small`` has timed this path.
 
 The reduced build is far past the 40,000 cells that the layout flow takes
 whole, so ``make pnr`` lays out each of the eleven units on its own
