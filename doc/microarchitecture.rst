@@ -2455,7 +2455,7 @@ file and the lines of its points.
    * - ``rtl/trace/mhn_trace_capture.sv`` line 221
      - Not yet tested
      - A marker in the stage that limits the records written with it. No test writes a filter register while records fill the stage.
-   * - ``rtl/trace/mhn_trace_control.sv`` line 192
+   * - ``rtl/trace/mhn_trace_control.sv`` line 190
      - Not yet tested
      - Saturation of the 32-bit drop counter, which needs about 2^32 dropped records.
    * - ``rtl/trace/mhn_trace_info.sv`` lines 86, 94
@@ -2464,7 +2464,7 @@ file and the lines of its points.
    * - ``rtl/trace/mhn_trace_info.sv`` lines 113, 116
      - Not yet tested
      - The arms of ``info_read`` that return a tracker's or a slot's entry. Records carry those entries in every trace test, so the zero count is taken to come from Verilator's coverage of the function's inlined calls. This is not resolved.
-   * - ``rtl/trace/mhn_trace_regs.sv`` line 374
+   * - ``rtl/trace/mhn_trace_regs.sv`` line 381
      - Unreachable
      - Default arm of the register write case. A write is applied only to an offset marked writable, and every such offset has an arm of its own.
    * - ``rtl/trace/mhn_trace_snapshot.sv`` line 103

@@ -95,7 +95,6 @@ module mhn_trace_control
   // the drain, in pairs, with a pad where capture ends on an odd record
   logic [POSITION_W-1:0] remaining;
   logic [POSITION_W-1:0] match_position;
-  logic [POSITION_W-1:0] match_end;
   logic [POSITION_W-1:0] match_left;
   logic register_now;
   logic trigger_now;
@@ -108,8 +107,7 @@ module mhn_trace_control
 
   assign remaining = post_end_q - written_q;
   assign match_position = written_q + POSITION_W'(next_match);
-  assign match_end = match_position + POSITION_W'(config_q.post_count);
-  assign match_left = match_end - written_q;
+  assign match_left = POSITION_W'(config_q.post_count) + POSITION_W'(next_match);
   assign register_now = register_trigger && armed && !head_match && !next_match;
   assign trigger_now = head_match || next_match || register_now;
   assign stop_last = (state_q == TRACE_STOP) && head_ready && stage_count == STAGE_COUNT_W'(1) &&
@@ -276,16 +274,43 @@ module mhn_trace_control
 
   assign trigger_event = trigger_now;
 
-  // record buffer, written while capture runs and read while it does not
+  // record buffer pins, all from flops, so a row lands the cycle after its
+  // drain and a read, taken only once capture has stopped, never meets it
+  logic buffer_enable_q;
+  logic buffer_write_q;
+  logic [TRACE_ROW_W_ADDR-1:0] buffer_row_q;
+  logic [ROW_W-1:0] buffer_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_enable_q <= 1'b0;
+      buffer_write_q  <= 1'b0;
+    end else begin
+      buffer_enable_q <= buffer_write || buffer_read;
+      buffer_write_q  <= buffer_write;
+    end
+  end
+
+  // row and data follow the drain in every cycle of capture, to keep the
+  // write decision off their enables
+  always_ff @(posedge clk) begin
+    if (stage_on || buffer_read) begin
+      buffer_row_q <= stage_on ? buffer_row : buffer_read_row;
+    end
+    if (stage_on) begin
+      buffer_data_q <= buffer_data;
+    end
+  end
+
   mhn_ram_sp #(
       .WIDTH(ROW_W),
       .DEPTH(TRACE_ROWS)
   ) u_buffer (
       .clk(clk),
-      .enable(buffer_write || buffer_read),
-      .write(buffer_write),
-      .addr(buffer_write ? buffer_row : buffer_read_row),
-      .wdata(buffer_data),
+      .enable(buffer_enable_q),
+      .write(buffer_write_q),
+      .addr(buffer_row_q),
+      .wdata(buffer_data_q),
       .rdata(buffer_read_data)
   );
 

@@ -70,11 +70,12 @@ module mhn_trace_regs
 
   assign stamp = stamp_q;
 
-  // One access at a time: the request is taken, answered two cycles later,
-  // and a gap cycle follows so that a request still held in the cycle after
-  // its acknowledge is not taken twice.
-  typedef enum logic [1:0] {
+  // one access at a time, answered two cycles after it is taken or three for
+  // a buffer read, and followed by a gap so that a request still held in the
+  // cycle after its acknowledge is not taken twice
+  typedef enum logic [2:0] {
     WINDOW_IDLE,
+    WINDOW_BUFFER,
     WINDOW_ACCESS,
     WINDOW_ACK,
     WINDOW_GAP
@@ -97,7 +98,12 @@ module mhn_trace_regs
       state_q <= WINDOW_IDLE;
     end else begin
       unique case (state_q)
-        WINDOW_IDLE: state_q <= take ? WINDOW_ACCESS : WINDOW_IDLE;
+        WINDOW_IDLE: begin
+          if (take) begin
+            state_q <= buffer_read ? WINDOW_BUFFER : WINDOW_ACCESS;
+          end
+        end
+        WINDOW_BUFFER: state_q <= WINDOW_ACCESS;
         WINDOW_ACCESS: state_q <= WINDOW_ACK;
         WINDOW_ACK: state_q <= WINDOW_GAP;
         default: state_q <= WINDOW_IDLE;
@@ -149,7 +155,8 @@ module mhn_trace_regs
     endcase
   end
 
-  // buffer read, issued with the request so the data is there a cycle later
+  // buffer read, issued with the request and registered at the macro, so the
+  // data is there in the access cycle
   logic [RECORD_INDEX_W-1:0] read_index_q;
   logic [RECORD_W-1:0] read_record;
   logic read_half_q;
