@@ -950,8 +950,18 @@ every build option, and a row of two records to 312 bits on eight macros.
 A register access is taken in the cycle it is seen, answered two cycles
 later, and followed by one cycle in which the window takes no request. A write
 takes effect in the cycle after its acknowledge, which is the cycle after the
-access phase. A buffer or snapshot entry read is issued in the cycle the
-access is taken, so the data is there for the answer.
+access phase. A snapshot entry read is issued in the cycle the access is
+taken, so the data is there for the answer. A buffer read is issued in the
+same cycle but reaches the macros from a register of ``mhn_trace_control``,
+so it is answered three cycles after it is taken.
+
+Every pin of the record buffer macros is driven by a flop of
+``mhn_trace_control``. A drained row is written one cycle after its drain,
+and the row register and data register follow the drain in every cycle of
+capture. A buffer read is taken only while RUNNING is 0, from the cycle after
+the last drain on, and reaches the macros a cycle later, after the delayed
+write. RECORD_COUNT, WRITE_INDEX and the status bits change in the cycle of
+the drain, as the interface specifies.
 
 The snapshot issues the filter debug read and the tracker search together in
 the cycle after the trigger. The tracker passes the matching entries two per
@@ -1843,13 +1853,14 @@ hold are met at both corners, and total negative slack is 0 in each.
      - 0
      - 9.48
 
-``mhn_trace_control`` (commit b850fe6) stopped in clock tree synthesis, the
-first attempt at it. Alone, the record buffer's eight ``fakeram7_2048x39``
-take their address and data straight from the unit's inputs, which carry the
-SDC's 900 ps. Setup repair left a worst slack of -387.1 ps, and hold repair
-inserted 1,828 buffers at the macro data pins, leaving -118.3 ps, before the
-flow's limit of inserted buffers stopped it. In the slice these pins are
-driven from the staging head registers of ``mhn_trace_stage``.
+``mhn_trace_control`` has not been laid out with its current RTL, in which
+every pin of the record buffer's eight ``fakeram7_2048x39`` is driven by a
+flop of the module (see Layout by submodule). The layout of commit b850fe6,
+whose macro address and data pins were driven from the module's inputs with
+the SDC's 900 ps, stopped in clock tree synthesis. Setup repair left a worst
+slack of -387.1 ps, and hold repair inserted 1,828 buffers at the macro data
+pins, leaving -118.3 ps, before the flow's limit of inserted buffers stopped
+it.
 
 ``mhn_snoop`` was laid out whole on an earlier commit with 50 ps minimum
 port delays (200.1 ps worst setup and 23.9 ps worst hold, no DRC) and was
@@ -1882,7 +1893,8 @@ enter one. The generic cells are from ``make generic-stat`` at commit
 d85aa1c, of the reduced build (``GENERIC_BUILD=small``) for the info, register
 and snapshot modules and of the full size for the others, which are the same
 RTL in both builds. The cells are from ``make pnr-synth-<module>`` where it
-was run.
+was run, at commit 1809f8f for ``mhn_trace_control`` and
+``mhn_trace_regs``.
 
 .. list-table::
    :header-rows: 1
@@ -1909,13 +1921,13 @@ was run.
        leaves through one select and the timestamp rebuild.
    * - ``mhn_trace_control``
      - 2,131
-     - 2,035
+     - 2,867
      - The drain decision runs through the module, from the head pair to
        the pop count, the flush and the trigger. The record buffer macros are
-       inside.
+       inside, and every macro pin is driven by a flop of the module.
    * - ``mhn_trace_regs``
      - 2,781
-     - 3,443
+     - 3,465
      - Register window, configuration and counters, all flopped.
    * - ``mhn_trace_snapshot``
      - 630
@@ -1943,8 +1955,9 @@ was run.
 
 ``make pnr-synth-<module>`` also times the synthesized netlist with
 ``syn/timing.tcl`` at the slow corner, before placement. The worst path from
-an input to an output of each of the larger submodules alone is given below
-with its delay inside the module. The DAT in match of ``mhn_db_lines`` leaves
+an input to an output of each submodule below, alone, is given with its
+delay inside the module, from commit 1809f8f for ``mhn_trace_control`` and
+``mhn_trace_regs``. The DAT in match of ``mhn_db_lines`` leaves
 only 83.3 ps of the 1.2 ns before placement, which the layout may not keep.
 
 .. list-table::
@@ -1986,6 +1999,16 @@ only 83.3 ps of the 1.2 ns before placement, which the layout may not keep.
      - ``note``
      - 328.5
      - 871.5
+   * - ``mhn_trace_control``
+     - ``config_q``
+     - ``flush``
+     - 780.5
+     - 419.5
+   * - ``mhn_trace_regs``
+     - ``running``
+     - ``stop``
+     - 385.0
+     - 815.0
 
 The tracker table (64,470 cells) and the filter pipeline (64,131 cells) of
 ``make synth-small`` are still laid out whole. From their module hierarchy
