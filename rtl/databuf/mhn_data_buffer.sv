@@ -76,7 +76,6 @@ module mhn_data_buffer
   logic fill_alloc_ok;
   logic [DB_LINE_W-1:0] fill_alloc_line;
   logic fill_alloc_take;
-  logic [TXN_W-1:0] match_hid;
   logic match_found;
   logic [DB_LINE_W-1:0] match_line;
   logic match_landed;
@@ -150,7 +149,8 @@ module mhn_data_buffer
       .fill_alloc_line(fill_alloc_line),
       .fill_alloc_take(fill_alloc_take),
       .release_req    (release_req),
-      .match_hid      (match_hid),
+      .dat_in_valid   (dat_in_valid),
+      .dat_in_hid     (dat_in_msg.hid),
       .match_found    (match_found),
       .match_line     (match_line),
       .match_landed   (match_landed),
@@ -169,7 +169,6 @@ module mhn_data_buffer
       .dat_in_valid     (dat_in_valid),
       .dat_in_msg       (dat_in_msg),
       .db_snp_dat_in    (db_snp_dat_in),
-      .match_hid        (match_hid),
       .match_found      (match_found),
       .match_line       (match_line),
       .match_landed     (match_landed),

@@ -20,7 +20,8 @@ module mhn_db_lines
     input db_release_t [RELEASE_PORTS-1:0] release_req,
 
     // dat in lookup by home id
-    input logic [TXN_W-1:0] match_hid,
+    input logic dat_in_valid,
+    input logic [TXN_W-1:0] dat_in_hid,
     output logic match_found,
     output logic [DB_LINE_W-1:0] match_line,
     output logic match_landed,
@@ -226,12 +227,22 @@ module mhn_db_lines
   end
 
   // dat in lookup
+  // the home id is kept in a copy of the D1 register of mhn_db_write, so the
+  // search starts from a flop of this module
+  logic [TXN_W-1:0] match_hid_q;
+
+  always_ff @(posedge clk) begin
+    if (dat_in_valid) begin
+      match_hid_q <= dat_in_hid;
+    end
+  end
+
   always_comb begin
     match_found  = 1'b0;
     match_line   = '0;
     match_landed = 1'b0;
     for (int line = DB_LINES - 1; line >= 0; line--) begin
-      match[line] = !free_q[line] && bound_q[line] && (hid_q[line] == match_hid);
+      match[line] = !free_q[line] && bound_q[line] && (hid_q[line] == match_hid_q);
       if (match[line]) begin
         match_found  = 1'b1;
         match_line   = DB_LINE_W'(line);

@@ -11,7 +11,6 @@ module mhn_db_write
     output hid_event_t db_snp_dat_in,
 
     // dat in lookup
-    output logic [TXN_W-1:0] match_hid,
     input logic match_found,
     input logic [DB_LINE_W-1:0] match_line,
     input logic match_landed,
@@ -129,7 +128,6 @@ module mhn_db_write
     end
   end
 
-  assign match_hid = d1_msg_q.hid;
   assign d1_discard = (d1_msg_q.hid == HID_DISCARD);
   assign d1_write = d1_valid_q && !d1_discard && match_found && !match_landed;
   assign d1_error = d1_valid_q && !d1_discard && !d1_write;
