@@ -580,7 +580,9 @@ is still held. Every reservation or bind therefore unbinds any other line that
 carries the same home id, and a home id is bound to at most one line.
 
 DAT in is taken in every cycle. In D1 the message's home id is compared with
-the bound id of every held line. A match that has not landed yet is written, a
+the bound id of every held line. ``mhn_db_lines`` loads its own copy of the D1
+home id from the DAT in port, so the comparison starts from a flop of that
+module. A match that has not landed yet is written, a
 message with 0xFF is dropped, and any other message is unexpected data and is
 logged.
 
@@ -1894,7 +1896,8 @@ d85aa1c, of the reduced build (``GENERIC_BUILD=small``) for the info, register
 and snapshot modules and of the full size for the others, which are the same
 RTL in both builds. The cells are from ``make pnr-synth-<module>`` where it
 was run, at commit 1809f8f for ``mhn_trace_control`` and
-``mhn_trace_regs``.
+``mhn_trace_regs`` and at commit 23c323b for ``mhn_db_lines`` and
+``mhn_db_write``.
 
 .. list-table::
    :header-rows: 1
@@ -1935,12 +1938,13 @@ was run, at commit 1809f8f for ``mhn_trace_control`` and
      - Snapshot registers and the entry store macro.
    * - ``mhn_db_lines``
      - 20,686
-     - 34,057
-     - Line state in flops. The DAT in match and the fill's line choice are
-       paths from the write path's registers back to it.
+     - 34,253
+     - Line state in flops. The DAT in match starts from the module's copy of
+       the D1 home id. The fill's line choice is a path from the write path's
+       registers back to it.
    * - ``mhn_db_write``
      - 15,633
-     - 20,847
+     - 20,742
      - D1, W1 and W2 registers. The write grants are paths from the client
        ports.
    * - ``mhn_db_read``
@@ -1956,9 +1960,12 @@ was run, at commit 1809f8f for ``mhn_trace_control`` and
 ``make pnr-synth-<module>`` also times the synthesized netlist with
 ``syn/timing.tcl`` at the slow corner, before placement. The worst path from
 an input to an output of each submodule below, alone, is given with its
-delay inside the module, from commit 1809f8f for ``mhn_trace_control`` and
-``mhn_trace_regs``. The DAT in match of ``mhn_db_lines`` leaves
-only 83.3 ps of the 1.2 ns before placement, which the layout may not keep.
+delay inside the module. The rows of ``mhn_trace_control``,
+``mhn_trace_regs``, ``mhn_db_lines`` and ``mhn_db_write`` are from the
+commits named above for their cells. The DAT in match
+of ``mhn_db_lines`` is a path from its copy of the D1 home id to
+``match_landed`` with 908.7 ps of slack before placement, and the worst
+register endpoint of that module is ``free_count_q`` with 405.0 ps.
 
 .. list-table::
    :header-rows: 1
@@ -1969,11 +1976,11 @@ only 83.3 ps of the 1.2 ns before placement, which the layout may not keep.
      - End
      - In the module (ps)
      - Slack (ps)
-   * - ``mhn_db_lines``
-     - ``match_hid``
-     - ``match_landed``
-     - 1,116.7
-     - 83.3
+   * - ``mhn_trace_control``
+     - ``config_q``
+     - ``flush``
+     - 780.5
+     - 419.5
    * - ``mhn_db_read``
      - ``w2_line``
      - ``ram_read_line``
@@ -1984,31 +1991,31 @@ only 83.3 ps of the 1.2 ns before placement, which the layout may not keep.
      - ``head_record``
      - 692.1
      - 507.9
+   * - ``mhn_db_lines``
+     - ``alloc_req``
+     - ``alloc_line``
+     - 650.4
+     - 549.6
    * - ``mhn_db_write``
      - ``line_mask``
      - ``merge_read``
-     - 647.6
-     - 552.4
+     - 548.7
+     - 651.3
    * - ``mhn_trace_capture``
      - ``stage_on``
      - ``lane_write``
      - 459.9
      - 740.1
-   * - ``mhn_trace_info``
-     - ``note_hid``
-     - ``note``
-     - 328.5
-     - 871.5
-   * - ``mhn_trace_control``
-     - ``config_q``
-     - ``flush``
-     - 780.5
-     - 419.5
    * - ``mhn_trace_regs``
      - ``running``
      - ``stop``
      - 385.0
      - 815.0
+   * - ``mhn_trace_info``
+     - ``note_hid``
+     - ``note``
+     - 328.5
+     - 871.5
 
 The tracker table (64,470 cells) and the filter pipeline (64,131 cells) of
 ``make synth-small`` are still laid out whole. From their module hierarchy
@@ -2481,16 +2488,16 @@ file and the lines of its points.
    * - ``rtl/trace/mhn_trace_control.sv`` line 190
      - Not yet tested
      - Saturation of the 32-bit drop counter, which needs about 2^32 dropped records.
-   * - ``rtl/trace/mhn_trace_info.sv`` lines 86, 94
+   * - ``rtl/trace/mhn_trace_info.sv`` lines 85, 93
      - Not yet tested
      - An accept or a lookup result that names a back-invalidation slot. A slot's entry is written from the eviction tap, and no test has shown an accept or result record with a slot id, so these arms are probably unreachable in the slice, which is not proved.
-   * - ``rtl/trace/mhn_trace_info.sv`` lines 113, 116
+   * - ``rtl/trace/mhn_trace_info.sv`` lines 112, 115
      - Not yet tested
      - The arms of ``info_read`` that return a tracker's or a slot's entry. Records carry those entries in every trace test, so the zero count is taken to come from Verilator's coverage of the function's inlined calls. This is not resolved.
-   * - ``rtl/trace/mhn_trace_regs.sv`` line 381
+   * - ``rtl/trace/mhn_trace_regs.sv`` line 380
      - Unreachable
      - Default arm of the register write case. A write is applied only to an offset marked writable, and every such offset has an arm of its own.
-   * - ``rtl/trace/mhn_trace_snapshot.sv`` line 103
+   * - ``rtl/trace/mhn_trace_snapshot.sv`` line 102
      - Not yet tested
      - A snapshot that completes after the capture was restarted while it was read, or in the cycle of a restart, and is dropped as stale.
    * - ``rtl/tracker/mhn_trk_cam.sv`` line 451

@@ -57,7 +57,7 @@ module mhn_databuf_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // The checks wait for a first reset, because state before it is random.
+  // the checks wait for a first reset, because state before it is random
   /* verilator lint_off SYNCASYNCNET */
   logic reset_seen;
 

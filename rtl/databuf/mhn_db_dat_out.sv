@@ -112,8 +112,8 @@ module mhn_db_dat_out
   assign db_trk_datout_ready = fire_o1 && source_grant[0];
   assign direct_pop = fire_o1 && source_grant[1];
 
-  // The port is idle for a bypass only when nothing older can still reach
-  // it, so a bypassed fill never overtakes a queued command.
+  // idle for a bypass only when nothing older can still reach the port, so a
+  // bypassed fill never overtakes a queued command
   assign dat_out_idle = (out_count == '0) && !o2_valid_q && !trk_db_datout_valid && !direct_valid;
 
   // o2: data from the ram or the immediate

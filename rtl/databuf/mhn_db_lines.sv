@@ -74,9 +74,8 @@ module mhn_db_lines
     end
   end
 
-  // allocation order: fill, slot, tracker, i/o
-  // Reservations leave FILL_RESERVE lines free, so a fill can always take a
-  // line and the data that completes a reservation holder is never stuck.
+  // allocation order fill, slot, tracker, i/o, with FILL_RESERVE lines kept
+  // from reservations so that a fill never waits on one
   always_comb begin
     candidate_used = '0;
     taken = '0;
@@ -174,9 +173,8 @@ module mhn_db_lines
         free_q[line] <= free_next[line];
         io_q[line]   <= io_next[line];
 
-        // A ReadOnce line is held after its tracker retires, until the i/o
-        // port reads it. It stops taking dat in once its home id is bound to
-        // a new line, else it would catch that line's data.
+        // a ReadOnce line outlives its tracker until the i/o port reads it,
+        // and leaves the dat in match once its home id is bound again
         if (released || fill_hit) begin
           bound_q[line] <= 1'b0;
         end else if (bind_hit != '0) begin
@@ -226,9 +224,8 @@ module mhn_db_lines
     end
   end
 
-  // dat in lookup
-  // the home id is kept in a copy of the D1 register of mhn_db_write, so the
-  // search starts from a flop of this module
+  // dat in lookup, from a copy of the D1 home id of mhn_db_write so that the
+  // search starts at a flop of this module
   logic [TXN_W-1:0] match_hid_q;
 
   always_ff @(posedge clk) begin

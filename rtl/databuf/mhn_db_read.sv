@@ -54,9 +54,8 @@ module mhn_db_read
   logic [MASK_W-1:0] read_mask_q;
   logic read_error_q;
 
-  // the merge read first, then the clients in turn
-  // A client read of a line that w1 or w2 is about to write waits, so it
-  // never sees the ram's old word.
+  // the merge read first, then the clients in turn, and a client read of a
+  // line that w1 or w2 is about to write waits for it
   always_comb begin
     client_valid[READ_DAT_OUT] = dat_out_read_request;
     client_line[READ_DAT_OUT] = dat_out_read_line;

@@ -134,13 +134,12 @@ module mhn_db_write
   assign land_valid = d1_write;
   assign land_line = match_line;
 
-  // fills
-  // A direct fill with no line of its own goes straight to dat out when the
-  // port has nothing else to send, and otherwise takes a line like any fill.
+  // fills, where a direct fill without a line goes straight to dat out when
+  // the port is idle
   assign fill_bypass = mem_db_fill_valid && mem_db_fill.direct && !mem_db_fill.line_valid &&
       dat_out_idle && !(w1_valid_q && w1_op_q.direct) && !(w2_valid_q && w2_op_q.direct);
-  // The allocation is asked for even when the fill may bypass, which keeps the
-  // reservation ports free of a path from the dat out port.
+  // asked for even when the fill may bypass, to keep the dat out port off the
+  // reservation ports
   assign fill_alloc_want = mem_db_fill_valid && !mem_db_fill.line_valid;
 
   assign direct_claimed = (DIRECT_COUNT_W + 1)'(direct_count) +
@@ -267,8 +266,8 @@ module mhn_db_write
     w1_keep_bytes  = w1_mask_valid & ~w1_write_bytes;
   end
 
-  // The ram returns the old word when w2 writes the line that w1 reads in
-  // the same cycle, so w1 takes the bytes that w2 writes from w2's own word.
+  // the ram returns the old word when w2 writes the line that w1 reads, so
+  // w1 takes those bytes from w2
   assign w1_forward = w2_write && (w2_op_q.line == w1_op_q.line);
   assign w1_data_bytes = w1_forward ? (w1_write_bytes | w2_data_bytes_q) : w1_write_bytes;
   assign w1_data = byte_select(w1_write_bytes, w1_op_q.data, w2_data);

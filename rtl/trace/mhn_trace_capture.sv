@@ -45,8 +45,8 @@ module mhn_trace_capture
     output logic [TIMESTAMP_W-1:0] time_s2_q
 );
 
-  // The partition registers are delayed like the taps, so a record carries
-  // the value of its handshake cycle.
+  // partition registers delayed like the taps, for the value of the
+  // handshake cycle
   logic [REQUESTERS-1:0][PARTITION_W-1:0] partitions_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -205,8 +205,8 @@ module mhn_trace_capture
     fields_s2[SOURCE_MARKER].error = (marker_drops != '0);
   end
 
-  // One entry stays free for a marker, which is never dropped. Filter writes
-  // are at least four cycles apart, and the drain frees the entry in between.
+  // one entry stays free for a marker, and filter writes come at least four
+  // cycles apart, so the drain has freed it again before the next marker
   logic [STAGE_PTR_W-1:0] tail_q;
   logic [STAGE_PTR_W-1:0] head_q;
   logic [STAGE_COUNT_W-1:0] count_q;
@@ -229,9 +229,8 @@ module mhn_trace_capture
   assign write_count = stage_on ? ((total < limit) ? total : limit) : '0;
   assign drop_count  = stage_on ? total - write_count : '0;
 
-  // Each source moves to lane tail + offset through five rotate levels, each
-  // record by its own amount, low bit first. Records keep their order and
-  // land in distinct lanes, so no two meet at any level.
+  // each source moves to lane tail + offset through five rotate levels, low
+  // bit first, and records that keep their order never meet in a level
   typedef struct packed {
     logic                    valid;
     logic [STAGE_LANE_W-1:0] amount;
@@ -328,9 +327,8 @@ module mhn_trace_capture
     req_wait_position_q <= {req_wait_position_q[REQ_ERROR_DELAY-2:0], req_position};
   end
 
-  // The head is always at an even position, so it is kept as a pair index
-  // and the pair is read with one mux. A single pop ends capture and leaves
-  // the fifo empty, so it clears the pointers like a flush.
+  // head kept as a pair index, with a single pop clearing the pointers like
+  // a flush because it ends capture on an empty fifo
   logic [1:0] head_pending;
 
   assign head_q = {head_pair_q, 1'b0};

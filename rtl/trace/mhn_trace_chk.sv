@@ -41,9 +41,8 @@ module mhn_trace_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // The checks are disabled while rst_n is low, and until reset has been
-  // seen at a clock edge, because state before the first reset is random.
-  // The flops see the same net as an asynchronous reset, which is intended.
+  // checks wait for a reset seen at a clock edge, because state before it is
+  // random, and these flops sample rst_n as data on purpose
   /* verilator lint_off SYNCASYNCNET */
   logic reset_seen;
 

@@ -132,8 +132,8 @@ module mhn_trace_control
 
   assign written_now = write_pair ? 2'd2 : (write_single ? 2'd1 : 2'd0);
 
-  // A match freezes once its post count is written, and a register trigger
-  // with a post count of 0 at once, after the records written with it.
+  // a match freezes once its post count is written, and a register trigger
+  // with a post count of 0 at once, after the records written with it
   always_comb begin
     if (!stage_on) begin
       freeze_now = 1'b0;

@@ -27,9 +27,8 @@ module mhn_trace_info
     output trace_note_t note
 );
 
-  // A home txn_id names a tracker by its low bits or a slot by its own. The
-  // two tables are read by exactly those bits, because an index computed over
-  // all home ids makes every read a wide shifter.
+  // tables indexed by the low home id bits only, because an index computed
+  // over all home ids turns every read into a wide shifter
   function automatic logic names_tracker(input logic [TXN_W-1:0] hid);
     return 32'(hid) < TRACKERS;
   endfunction
@@ -53,8 +52,8 @@ module mhn_trace_info
   assign result_slot = sf_trc_result.hid[BI_SLOT_W-1:0];
   assign result_done = sf_trc_result.valid && sf_trc_result.outcome == LOOKUP_DONE;
 
-  // Each entry compares its own index, where a write through a computed
-  // index into the packed table would shift the whole table.
+  // each entry compares its own index, because a write through a computed
+  // index into the packed table would shift the whole table
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tracker_info_q <= '0;
@@ -159,8 +158,8 @@ module mhn_trace_info
     assign query_tracker = names_tracker(queries[query].hid);
     assign query_slot = names_slot(queries[query].hid);
 
-    // In flops the reduced build's copies would cost a table and five read
-    // selects, so they are placed in macros in every build.
+    // macros in every build, because the reduced build's copies in flops
+    // would cost a table and five read selects
     mhn_ram_1r1w #(
         .WIDTH (LINE_ADDR_W),
         .DEPTH (TRACKERS),

@@ -32,12 +32,9 @@ package mhn_trace_pkg;
   localparam int unsigned REC_HASH_W = TRACE_HASH_FIELD ? HASH_W : 0;
   localparam int unsigned RECORD_W = REC_BASE_W + REC_STATE_W + REC_HASH_W;
 
-  // A snoop carries no data, so in staging its targets ride in the hash bits
-  // and every other record drops its targets, which are 0. A staged record
-  // keeps the low bits of its timestamp only, because every record but a
-  // lone one at the head leaves staging within about 40 cycles. It is the
-  // record up to the timestamp, then the low bits, the states, the payload
-  // and a bit that marks a snoop's payload.
+  // staged record, with a snoop's targets in the hash bits and only the low
+  // timestamp bits, because every record but a lone head leaves staging
+  // within about 40 cycles
   localparam int unsigned PAYLOAD_W = TRACE_HASH_FIELD ? HASH_W : CLUSTERS;
   localparam int unsigned STAMP_LOW_W = 8;
   localparam int unsigned STAGE_STATE_LSB = REC_TIME_LSB + STAMP_LOW_W;
@@ -54,8 +51,7 @@ package mhn_trace_pkg;
   localparam int unsigned POSITION_W = 16;
   localparam int unsigned COUNT_W = 13;
 
-  // Record sources of one timestamp, in buffer order: the marker, then the
-  // taps in the order of TAP_ORDER.
+  // record sources of one timestamp in buffer order, the marker first
   localparam int unsigned ORDERED_TAPS = TAPS;
   localparam int unsigned SOURCES = ORDERED_TAPS + 1;
   localparam int unsigned SOURCE_W = $clog2(SOURCES);
@@ -200,7 +196,7 @@ package mhn_trace_pkg;
         SNAP_INDEX_W'(hid);
   endfunction
 
-  // The helpers below take whole structures and each looks at some fields.
+  // helpers take whole structures and each reads only some fields
   /* verilator lint_off UNUSEDSIGNAL */
 
   function automatic trace_fields_t tap_fields(input trace_tap_t tap);

@@ -53,8 +53,8 @@ module mhn_trace_regs
   localparam int unsigned LINE_LO_W = APB_DATA_W - LINE_OFFSET_W;
   localparam int unsigned LINE_HI_W = LINE_ADDR_W - LINE_LO_W;
 
-  // The taps arrive one cycle after their handshake, so records are stamped
-  // with a second counter that runs one behind TRACE_TIME.
+  // records are stamped from a second counter one behind TRACE_TIME, because
+  // the taps arrive a cycle after their handshake
   logic [TIMESTAMP_W-1:0] timestamp_q;
   logic [TIMESTAMP_W-1:0] stamp_q;
 
@@ -176,9 +176,8 @@ module mhn_trace_regs
     end
   end
 
-  // Indices outside the valid records and the pad read as 0, so a buffer
-  // never written since reset cannot be read. The write index holds the pad
-  // or, in a full buffer, the oldest record.
+  // indices outside the valid records and the pad read as 0, so a buffer
+  // never written since reset cannot be read
   assign read_distance = write_index - read_index_q;
   assign read_record = !read_held_q ? '0 : read_half_q ? buffer_read_data[RECORD_SLOT_W+:RECORD_W] :
       buffer_read_data[RECORD_W-1:0];
@@ -319,8 +318,8 @@ module mhn_trace_regs
   logic [APB_DATA_W-1:0] write_mask;
   logic [APB_DATA_W-1:0] wdata;
 
-  // A lane without strobe keeps the register's current bits, which read_value
-  // still holds for the request's offset.
+  // a lane without strobe keeps the current bits, which read_value still
+  // holds for the request's offset
   always_comb begin
     for (int unsigned lane = 0; lane < APB_STRB_W; lane++) begin
       write_mask[lane*8+:8] = {8{request_strobe_q[lane]}};

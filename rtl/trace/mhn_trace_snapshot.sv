@@ -45,8 +45,7 @@ module mhn_trace_snapshot
   logic issue;
   logic complete;
 
-  // One snapshot is taken at a time. A trigger that finds one busy waits for
-  // it, and a capture start marks the one in flight as stale.
+  // one snapshot at a time, with a start marking the one in flight stale
   assign issue = (state_q == SNAP_IDLE) && (pending_q || trigger_event);
   assign complete = (state_q == SNAP_WAIT) && (dir_done_q || sf_trc_debug_rsp.valid) &&
       (entries_done_q || trk_trc_snap.done);
@@ -155,9 +154,8 @@ module mhn_trace_snapshot
     end
   end
 
-  // Entries are kept two to a row in taking order. The array is just under
-  // the flop limit, but in flops its write enables and read mux cost far more
-  // than a macro, so it is placed in one.
+  // entries two to a row in taking order, in a macro although the array is
+  // under the flop limit, because its enables and read mux cost far more
   mhn_ram_1r1w #(
       .WIDTH (2 * $bits(snap_entry_t)),
       .DEPTH (SNAP_ROWS),

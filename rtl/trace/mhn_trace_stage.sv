@@ -28,8 +28,8 @@ module mhn_trace_stage
   // inferring a memory the layout flow would refuse
   logic [1:0][STAGE_LANES-1:0][STAGE_RECORD_W-1:0] stage_q;
 
-  // Every entry compares its own row and lane, where a write through a
-  // computed position would shift the whole array.
+  // each entry compares its own row and lane, because a write through a
+  // computed position would shift the whole array
   always_ff @(posedge clk) begin
     for (int unsigned row = 0; row < 2; row++) begin
       for (int unsigned lane = 0; lane < STAGE_LANES; lane++) begin
@@ -55,10 +55,9 @@ module mhn_trace_stage
   assign head_record = stage_unpack(head_pair[0], head_stamp_q);
   assign next_record = stage_unpack(head_pair[1], next_stamp);
 
-  // Timestamps are rebuilt from their low bits against the stamp of the
-  // records being written, except the head's, which can wait alone for a
-  // partner without bound. Its full stamp is taken when it becomes the head,
-  // on its write into an empty fifo or from the pair that follows a pop.
+  // timestamps rebuilt from their low bits, except the head's, which can
+  // wait alone without bound and so keeps its full stamp from when it became
+  // the head
   logic [STAGE_PAIR_W-1:0] after_pair;
   logic [ STAMP_LOW_W-1:0] after_stamp_low;
 
