@@ -1781,7 +1781,9 @@ The modules below were laid out one at a time or, below 30,000 cells, two
 to four at once, by ``make pnr-<module>`` with the minimum port delays
 above, and ``make pnr-table`` printed each row. The logic of each module is
 unchanged between its commit and the current RTL, which differs there only
-in comments. Every net is routed with no DRC or antenna violation, setup and
+in comments, except in ``mhn_trace_regs``, whose current register window
+adds the wait state of a buffer read and has been synthesized alone (Layout
+by submodule) but not laid out. Every net is routed with no DRC or antenna violation, setup and
 hold are met at both corners, and total negative slack is 0 in each.
 
 .. list-table::

@@ -143,7 +143,7 @@ What is measured:
 | Reduced build after synthesis, commit a22f90a (before the RTL changes named in the `make gls` row) | 533,403 cells, every endpoint met; worst slack 62.6 ps, from the admission registers of `mhn_regs` through ingress to the lookup arbiter of the tracker table, a path that the configuration flops at the ingress entry now cut | `make synth-small` |
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
 | Netlist of `make synth-small` in Icarus 13 with the ASAP7 cell models, the same test | pass on the netlist of commit a22f90a, which predates the RTL changes of the admission registers, the partition of each tracker, the tracker retirement, the trace and data buffer split and the atomics word write-back; every control output known in all 293 cycles from reset release; 351 s to compile and 447 s to simulate on the shared machine, 5.4 GB | `make gls` |
-| Layout of the reduced build, module by module, slow and fast corners, with the SDC's minimum port delays | `mhn_regs`, `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_trace_regs` and `mhn_trace_snapshot` routed with no DRC or antenna violation, setup and hold met at both corners (worst setup 653.8 ps, worst hold 2.8 ps); `mhn_trace_control` stopped in clock tree synthesis at -387.1 ps setup and -118.3 ps hold on its record buffer macro pins; the other units and submodules not laid out on the current RTL (`doc/microarchitecture.rst`, Layout) | `make pnr-<module>`, `make pnr-table` |
+| Layout of the reduced build, module by module, slow and fast corners, with the SDC's minimum port delays | `mhn_regs`, `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_trace_regs` and `mhn_trace_snapshot` routed with no DRC or antenna violation, setup and hold met at both corners (worst setup 653.8 ps, worst hold 2.8 ps), `mhn_trace_regs` at commit b850fe6, which lacks the buffer-read wait state of the current RTL; `mhn_trace_control` of commit b850fe6 stopped in clock tree synthesis at -387.1 ps setup and -118.3 ps hold on its record buffer macro pins, which its current RTL drives from flops (synthesized alone, 419.5 ps worst slack, not laid out); the other units and submodules not laid out on the current RTL (`doc/microarchitecture.rst`, Layout) | `make pnr-<module>`, `make pnr-table` |
 
 The figures of the performance tests are also written to `build/results/`.
 `make synth` and `make synth-small` ran on the RTL before the admission of
@@ -166,10 +166,12 @@ the reason. Beyond those tests:
 - Layout: of the reduced build on the current RTL, only `mhn_regs`,
   `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_trace_regs` and
   `mhn_trace_snapshot` are laid out, each clean at both corners.
-  `mhn_trace_control` stopped in clock tree synthesis (first attempt): its
-  record buffer macros take address and data straight from its inputs,
-  which carry 900 ps of input delay alone, leaving -387.1 ps of setup, and
-  hold repair reached the flow's buffer limit at -118.3 ps. `mhn_snoop` and
+  `mhn_trace_control` and the register window of `mhn_trace_regs` have
+  not been laid out on their current RTL, which drives every record buffer
+  macro pin from a flop of `mhn_trace_control`. The layout of commit
+  b850fe6, whose macros took address and data from the module's inputs,
+  stopped in clock tree synthesis at -387.1 ps of setup and -118.3 ps of
+  hold. `mhn_snoop` and
   `mhn_ingress` were laid out only on earlier commits with 50 ps minimum
   delays. `mhn_io_slave`, `mhn_mem_master`, the other submodules of the
   trace and those of the data buffer have not been laid out. The tracker
