@@ -595,7 +595,9 @@ is still held. Every reservation or bind therefore unbinds any other line that
 carries the same home id, and a home id is bound to at most one line.
 
 DAT in is taken in every cycle. In D1 the message's home id is compared with
-the bound id of every held line. A match that has not landed yet is written, a
+the bound id of every held line. ``mhn_db_lines`` loads its own copy of the D1
+home id from the DAT in port, so the comparison starts from a flop of that
+module. A match that has not landed yet is written, a
 message with 0xFF is dropped, and any other message is unexpected data and is
 logged.
 
@@ -965,8 +967,18 @@ every build option, and a row of two records to 312 bits on eight macros.
 A register access is taken in the cycle it is seen, answered two cycles
 later, and followed by one cycle in which the window takes no request. A write
 takes effect in the cycle after its acknowledge, which is the cycle after the
-access phase. A buffer or snapshot entry read is issued in the cycle the
-access is taken, so the data is there for the answer.
+access phase. A snapshot entry read is issued in the cycle the access is
+taken, so the data is there for the answer. A buffer read is issued in the
+same cycle but reaches the macros from a register of ``mhn_trace_control``,
+so it is answered three cycles after it is taken.
+
+Every pin of the record buffer macros is driven by a flop of
+``mhn_trace_control``. A drained row is written one cycle after its drain,
+and the row register and data register follow the drain in every cycle of
+capture. A buffer read is taken only while RUNNING is 0, from the cycle after
+the last drain on, and reaches the macros a cycle later, after the delayed
+write. RECORD_COUNT, WRITE_INDEX and the status bits change in the cycle of
+the drain, as the interface specifies.
 
 The snapshot issues the filter debug read and the tracker search together in
 the cycle after the trigger. The tracker passes the matching entries two per
@@ -1808,7 +1820,9 @@ The modules below were laid out one at a time or, below 30,000 cells, two
 to four at once, by ``make pnr-<module>`` with the minimum port delays
 above, and ``make pnr-table`` printed each row. The logic of each module is
 unchanged between its commit and the current RTL, which differs there only
-in comments. Every net is routed with no DRC or antenna violation, setup and
+in comments, except in ``mhn_trace_regs``, whose current register window
+adds the wait state of a buffer read and has been synthesized alone (Layout
+by submodule) but not laid out. Every net is routed with no DRC or antenna violation, setup and
 hold are met at both corners, and total negative slack is 0 in each.
 
 .. list-table::
@@ -1893,13 +1907,14 @@ hold are met at both corners, and total negative slack is 0 in each.
      - 0
      - 8.67
 
-``mhn_trace_control`` (commit b850fe6) stopped in clock tree synthesis, the
-first attempt at it. Alone, the record buffer's eight ``fakeram7_2048x39``
-take their address and data straight from the unit's inputs, which carry the
-SDC's 900 ps. Setup repair left a worst slack of -387.1 ps, and hold repair
-inserted 1,828 buffers at the macro data pins, leaving -118.3 ps, before the
-flow's limit of inserted buffers stopped it. In the slice these pins are
-driven from the staging head registers of ``mhn_trace_stage``.
+``mhn_trace_control`` has not been laid out with its current RTL, in which
+every pin of the record buffer's eight ``fakeram7_2048x39`` is driven by a
+flop of the module (see Layout by submodule). The layout of commit b850fe6,
+whose macro address and data pins were driven from the module's inputs with
+the SDC's 900 ps, stopped in clock tree synthesis. Setup repair left a worst
+slack of -387.1 ps, and hold repair inserted 1,828 buffers at the macro data
+pins, leaving -118.3 ps, before the flow's limit of inserted buffers stopped
+it.
 
 ``mhn_snoop`` was laid out whole on an earlier commit with 50 ps minimum
 port delays (200.1 ps worst setup and 23.9 ps worst hold, no DRC) and was
@@ -1934,7 +1949,9 @@ reduced build at commit 57cc9ac. For the others they are at commit d85aa1c,
 of the reduced build for the info, register and snapshot modules and of the
 full size for the rest, which are the same RTL in both builds. The cells are
 from ``make pnr-synth-<module>`` where it was run, at commit 1a580d6 for the
-tracker parts and 57cc9ac for the filter parts.
+tracker parts, 57cc9ac for the filter parts, 1809f8f for
+``mhn_trace_control`` and ``mhn_trace_regs`` and 23c323b for
+``mhn_db_lines`` and ``mhn_db_write``.
 
 .. list-table::
    :header-rows: 1
@@ -1983,13 +2000,13 @@ tracker parts and 57cc9ac for the filter parts.
        leaves through one select and the timestamp rebuild.
    * - ``mhn_trace_control``
      - 2,131
-     - 2,035
+     - 2,867
      - The drain decision runs through the module, from the head pair to
        the pop count, the flush and the trigger. The record buffer macros are
-       inside.
+       inside, and every macro pin is driven by a flop of the module.
    * - ``mhn_trace_regs``
      - 2,781
-     - 3,443
+     - 3,465
      - Register window, configuration and counters, all flopped.
    * - ``mhn_trace_snapshot``
      - 630
@@ -1997,12 +2014,13 @@ tracker parts and 57cc9ac for the filter parts.
      - Snapshot registers and the entry store macro.
    * - ``mhn_db_lines``
      - 20,686
-     - 34,057
-     - Line state in flops. The DAT in match and the fill's line choice are
-       paths from the write path's registers back to it.
+     - 34,253
+     - Line state in flops. The DAT in match starts from the module's copy of
+       the D1 home id. The fill's line choice is a path from the write path's
+       registers back to it.
    * - ``mhn_db_write``
      - 15,633
-     - 20,847
+     - 20,742
      - D1, W1 and W2 registers. The write grants are paths from the client
        ports.
    * - ``mhn_db_read``
@@ -2024,9 +2042,13 @@ a short decode of flops and the acknowledgment status.
 
 ``make pnr-synth-<module>`` also times the synthesized netlist with
 ``syn/timing.tcl`` at the slow corner, before placement. The worst path from
-an input to an output of each of the larger submodules alone is given below
-with its delay inside the module. The DAT in match of ``mhn_db_lines`` leaves
-only 83.3 ps of the 1.2 ns before placement, which the layout may not keep.
+an input to an output of each submodule below, alone, is given with its
+delay inside the module. The rows of ``mhn_trace_control``,
+``mhn_trace_regs``, ``mhn_db_lines`` and ``mhn_db_write`` are from the
+commits named above for their cells. The DAT in match
+of ``mhn_db_lines`` is a path from its copy of the D1 home id to
+``match_landed`` with 908.7 ps of slack before placement, and the worst
+register endpoint of that module is ``free_count_q`` with 405.0 ps.
 
 .. list-table::
    :header-rows: 1
@@ -2042,16 +2064,11 @@ only 83.3 ps of the 1.2 ns before placement, which the layout may not keep.
      - ``pull_mark``
      - 803.2
      - 396.8
-   * - ``mhn_trk_progress``
-     - ``snp_trk_status``
-     - ``chain_view``
-     - 221.8
-     - 978.2
-   * - ``mhn_db_lines``
-     - ``match_hid``
-     - ``match_landed``
-     - 1,116.7
-     - 83.3
+   * - ``mhn_trace_control``
+     - ``config_q``
+     - ``flush``
+     - 780.5
+     - 419.5
    * - ``mhn_db_read``
      - ``w2_line``
      - ``ram_read_line``
@@ -2062,11 +2079,16 @@ only 83.3 ps of the 1.2 ns before placement, which the layout may not keep.
      - ``head_record``
      - 692.1
      - 507.9
+   * - ``mhn_db_lines``
+     - ``alloc_req``
+     - ``alloc_line``
+     - 650.4
+     - 549.6
    * - ``mhn_db_write``
      - ``line_mask``
      - ``merge_read``
-     - 647.6
-     - 552.4
+     - 548.7
+     - 651.3
    * - ``mhn_sf_write``
      - ``bi_sf_slot_line``
      - ``sf_bi_evict``
@@ -2077,11 +2099,21 @@ only 83.3 ps of the 1.2 ns before placement, which the layout may not keep.
      - ``lane_write``
      - 459.9
      - 740.1
+   * - ``mhn_trace_regs``
+     - ``running``
+     - ``stop``
+     - 385.0
+     - 815.0
    * - ``mhn_trace_info``
      - ``note_hid``
      - ``note``
      - 328.5
      - 871.5
+   * - ``mhn_trk_progress``
+     - ``snp_trk_status``
+     - ``chain_view``
+     - 221.8
+     - 978.2
    * - ``mhn_sf_read``
      - ``ras_count``
      - ``sf_trk_lookup_ready``
@@ -2547,19 +2579,19 @@ file and the lines of its points.
    * - ``rtl/trace/mhn_trace_capture.sv`` line 221
      - Not yet tested
      - A marker in the stage that limits the records written with it. No test writes a filter register while records fill the stage.
-   * - ``rtl/trace/mhn_trace_control.sv`` line 192
+   * - ``rtl/trace/mhn_trace_control.sv`` line 190
      - Not yet tested
      - Saturation of the 32-bit drop counter, which needs about 2^32 dropped records.
-   * - ``rtl/trace/mhn_trace_info.sv`` lines 86, 94
+   * - ``rtl/trace/mhn_trace_info.sv`` lines 85, 93
      - Not yet tested
      - An accept or a lookup result that names a back-invalidation slot. A slot's entry is written from the eviction tap, and no test has shown an accept or result record with a slot id, so these arms are probably unreachable in the slice, which is not proved.
-   * - ``rtl/trace/mhn_trace_info.sv`` lines 113, 116
+   * - ``rtl/trace/mhn_trace_info.sv`` lines 112, 115
      - Not yet tested
      - The arms of ``info_read`` that return a tracker's or a slot's entry. Records carry those entries in every trace test, so the zero count is taken to come from Verilator's coverage of the function's inlined calls. This is not resolved.
-   * - ``rtl/trace/mhn_trace_regs.sv`` line 374
+   * - ``rtl/trace/mhn_trace_regs.sv`` line 380
      - Unreachable
      - Default arm of the register write case. A write is applied only to an offset marked writable, and every such offset has an arm of its own.
-   * - ``rtl/trace/mhn_trace_snapshot.sv`` line 103
+   * - ``rtl/trace/mhn_trace_snapshot.sv`` line 102
      - Not yet tested
      - A snapshot that completes after the capture was restarted while it was read, or in the cycle of a restart, and is dropped as stale.
    * - ``rtl/tracker/mhn_trk_cam.sv`` line 451

@@ -20,7 +20,8 @@ module mhn_db_lines
     input db_release_t [RELEASE_PORTS-1:0] release_req,
 
     // dat in lookup by home id
-    input logic [TXN_W-1:0] match_hid,
+    input logic dat_in_valid,
+    input logic [TXN_W-1:0] dat_in_hid,
     output logic match_found,
     output logic [DB_LINE_W-1:0] match_line,
     output logic match_landed,
@@ -73,9 +74,8 @@ module mhn_db_lines
     end
   end
 
-  // allocation order: fill, slot, tracker, i/o
-  // Reservations leave FILL_RESERVE lines free, so a fill can always take a
-  // line and the data that completes a reservation holder is never stuck.
+  // allocation order fill, slot, tracker, i/o, with FILL_RESERVE lines kept
+  // from reservations so that a fill never waits on one
   always_comb begin
     candidate_used = '0;
     taken = '0;
@@ -173,9 +173,8 @@ module mhn_db_lines
         free_q[line] <= free_next[line];
         io_q[line]   <= io_next[line];
 
-        // A ReadOnce line is held after its tracker retires, until the i/o
-        // port reads it. It stops taking dat in once its home id is bound to
-        // a new line, else it would catch that line's data.
+        // a ReadOnce line outlives its tracker until the i/o port reads it,
+        // and leaves the dat in match once its home id is bound again
         if (released || fill_hit) begin
           bound_q[line] <= 1'b0;
         end else if (bind_hit != '0) begin
@@ -225,13 +224,22 @@ module mhn_db_lines
     end
   end
 
-  // dat in lookup
+  // dat in lookup, from a copy of the D1 home id of mhn_db_write so that the
+  // search starts at a flop of this module
+  logic [TXN_W-1:0] match_hid_q;
+
+  always_ff @(posedge clk) begin
+    if (dat_in_valid) begin
+      match_hid_q <= dat_in_hid;
+    end
+  end
+
   always_comb begin
     match_found  = 1'b0;
     match_line   = '0;
     match_landed = 1'b0;
     for (int line = DB_LINES - 1; line >= 0; line--) begin
-      match[line] = !free_q[line] && bound_q[line] && (hid_q[line] == match_hid);
+      match[line] = !free_q[line] && bound_q[line] && (hid_q[line] == match_hid_q);
       if (match[line]) begin
         match_found  = 1'b1;
         match_line   = DB_LINE_W'(line);

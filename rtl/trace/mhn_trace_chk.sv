@@ -41,9 +41,8 @@ module mhn_trace_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // The checks are disabled while rst_n is low, and until reset has been
-  // seen at a clock edge, because state before the first reset is random.
-  // The flops see the same net as an asynchronous reset, which is intended.
+  // checks wait for a reset seen at a clock edge, because state before it is
+  // random, and these flops sample rst_n as data on purpose
   /* verilator lint_off SYNCASYNCNET */
   logic reset_seen;
 
@@ -269,8 +268,8 @@ bind mhn_trace mhn_trace_chk u_trace_chk (
     .triggered(triggered),
     .frozen(frozen),
     .record_count(record_count),
-    .buffer_write(u_control.buffer_write),
-    .buffer_data(u_control.buffer_data),
+    .buffer_write(u_control.buffer_write_q),
+    .buffer_data(u_control.buffer_data_q),
     .buffer_read(buffer_read),
     .snap_waiting(u_snapshot.state_q == u_snapshot.SNAP_WAIT),
     .timestamp_q(u_regs.timestamp_q),

@@ -53,8 +53,8 @@ module mhn_trace_regs
   localparam int unsigned LINE_LO_W = APB_DATA_W - LINE_OFFSET_W;
   localparam int unsigned LINE_HI_W = LINE_ADDR_W - LINE_LO_W;
 
-  // The taps arrive one cycle after their handshake, so records are stamped
-  // with a second counter that runs one behind TRACE_TIME.
+  // records are stamped from a second counter one behind TRACE_TIME, because
+  // the taps arrive a cycle after their handshake
   logic [TIMESTAMP_W-1:0] timestamp_q;
   logic [TIMESTAMP_W-1:0] stamp_q;
 
@@ -70,11 +70,12 @@ module mhn_trace_regs
 
   assign stamp = stamp_q;
 
-  // One access at a time: the request is taken, answered two cycles later,
-  // and a gap cycle follows so that a request still held in the cycle after
-  // its acknowledge is not taken twice.
-  typedef enum logic [1:0] {
+  // one access at a time, answered two cycles after it is taken or three for
+  // a buffer read, and followed by a gap so that a request still held in the
+  // cycle after its acknowledge is not taken twice
+  typedef enum logic [2:0] {
     WINDOW_IDLE,
+    WINDOW_BUFFER,
     WINDOW_ACCESS,
     WINDOW_ACK,
     WINDOW_GAP
@@ -97,7 +98,12 @@ module mhn_trace_regs
       state_q <= WINDOW_IDLE;
     end else begin
       unique case (state_q)
-        WINDOW_IDLE: state_q <= take ? WINDOW_ACCESS : WINDOW_IDLE;
+        WINDOW_IDLE: begin
+          if (take) begin
+            state_q <= buffer_read ? WINDOW_BUFFER : WINDOW_ACCESS;
+          end
+        end
+        WINDOW_BUFFER: state_q <= WINDOW_ACCESS;
         WINDOW_ACCESS: state_q <= WINDOW_ACK;
         WINDOW_ACK: state_q <= WINDOW_GAP;
         default: state_q <= WINDOW_IDLE;
@@ -149,7 +155,8 @@ module mhn_trace_regs
     endcase
   end
 
-  // buffer read, issued with the request so the data is there a cycle later
+  // buffer read, issued with the request and registered at the macro, so the
+  // data is there in the access cycle
   logic [RECORD_INDEX_W-1:0] read_index_q;
   logic [RECORD_W-1:0] read_record;
   logic read_half_q;
@@ -169,9 +176,8 @@ module mhn_trace_regs
     end
   end
 
-  // Indices outside the valid records and the pad read as 0, so a buffer
-  // never written since reset cannot be read. The write index holds the pad
-  // or, in a full buffer, the oldest record.
+  // indices outside the valid records and the pad read as 0, so a buffer
+  // never written since reset cannot be read
   assign read_distance = write_index - read_index_q;
   assign read_record = !read_held_q ? '0 : read_half_q ? buffer_read_data[RECORD_SLOT_W+:RECORD_W] :
       buffer_read_data[RECORD_W-1:0];
@@ -312,8 +318,8 @@ module mhn_trace_regs
   logic [APB_DATA_W-1:0] write_mask;
   logic [APB_DATA_W-1:0] wdata;
 
-  // A lane without strobe keeps the register's current bits, which read_value
-  // still holds for the request's offset.
+  // a lane without strobe keeps the current bits, which read_value still
+  // holds for the request's offset
   always_comb begin
     for (int unsigned lane = 0; lane < APB_STRB_W; lane++) begin
       write_mask[lane*8+:8] = {8{request_strobe_q[lane]}};
