@@ -2576,7 +2576,7 @@ file and the lines of its points.
    * - ``rtl/common/mhn_secded_enc.sv`` lines 14-25
      - Unreachable
      - ``row_masks`` is evaluated only during elaboration, for the ``ROW_MASKS`` constant.
-   * - ``rtl/trace/mhn_trace_capture.sv`` line 221
+   * - ``rtl/trace/mhn_trace_capture.sv`` line 206
      - Not yet tested
      - A marker in the stage that limits the records written with it. No test writes a filter register while records fill the stage.
    * - ``rtl/trace/mhn_trace_control.sv`` line 190

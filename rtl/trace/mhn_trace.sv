@@ -101,6 +101,23 @@ module mhn_trace
   logic [TAPS-1:0][TXN_W-1:0] keys;
   trace_info_t [TAPS-1:0] infos;
 
+  // tap home ids, kept out of the capture so they cost it no pins
+  always_comb begin
+    for (int unsigned tap = 0; tap < TAPS; tap++) begin
+      keys[tap] = trc_taps[tap].txn_id;
+    end
+    keys[TAP_RSP_OUT] = trc_taps[TAP_RSP_OUT].hid;
+    keys[TAP_DAT_OUT] = trc_taps[TAP_DAT_OUT].hid;
+    keys[TAP_BI_ACCEPT] = trc_taps[TAP_BI_ACCEPT].hid;
+    keys[TAP_REQ] = HID_DISCARD;
+    keys[TAP_ACCEPT] = HID_DISCARD;
+    keys[TAP_IO_REQ] = HID_DISCARD;
+    keys[TAP_IO_RSP] = HID_DISCARD;
+    keys[TAP_IO_B] = HID_DISCARD;
+    keys[TAP_MEM_AW] = HID_DISCARD;
+    keys[TAP_MEM_B] = HID_DISCARD;
+  end
+
   mhn_trace_info u_info (
       .clk(clk),
       .rst_n(rst_n),
@@ -150,7 +167,6 @@ module mhn_trace
       .query_lines(query_lines),
       .infos(infos),
       .reg_trc_partitions(reg_trc_partitions),
-      .keys(keys),
       .config_q(config_q),
       .stamp(stamp),
       .capture_on(capture_on),

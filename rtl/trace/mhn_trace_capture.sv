@@ -11,7 +11,6 @@ module mhn_trace_capture
     input logic [QUERIES-1:0][LINE_ADDR_W-1:0] query_lines,
     input trace_info_t [TAPS-1:0] infos,
     input logic [REQUESTERS-1:0][PARTITION_W-1:0] reg_trc_partitions,
-    output logic [TAPS-1:0][TXN_W-1:0] keys,
 
     // settings
     input trace_config_t config_q,
@@ -62,20 +61,6 @@ module mhn_trace_capture
   logic [TAPS-1:0] tap_pass_s1;
 
   always_comb begin
-    for (int unsigned tap = 0; tap < TAPS; tap++) begin
-      keys[tap] = trc_taps[tap].txn_id;
-    end
-    keys[TAP_RSP_OUT] = trc_taps[TAP_RSP_OUT].hid;
-    keys[TAP_DAT_OUT] = trc_taps[TAP_DAT_OUT].hid;
-    keys[TAP_BI_ACCEPT] = trc_taps[TAP_BI_ACCEPT].hid;
-    keys[TAP_REQ] = HID_DISCARD;
-    keys[TAP_ACCEPT] = HID_DISCARD;
-    keys[TAP_IO_REQ] = HID_DISCARD;
-    keys[TAP_IO_RSP] = HID_DISCARD;
-    keys[TAP_IO_B] = HID_DISCARD;
-    keys[TAP_MEM_AW] = HID_DISCARD;
-    keys[TAP_MEM_B] = HID_DISCARD;
-
     for (int unsigned tap = 0; tap < TAPS; tap++) begin
       tap_fields_s1[tap] = tap_fields(trc_taps[tap]);
       if (infos[tap].given) begin
