@@ -1810,7 +1810,7 @@ the module's ports in the reduced build.
      - 6,988
      - 9
    * - ``mhn_trace_capture``
-     - 6,889
+     - 6,761
      - 14
    * - ``mhn_db_lines``
      - 4,434
@@ -1950,8 +1950,9 @@ of the reduced build for the info, register and snapshot modules and of the
 full size for the rest, which are the same RTL in both builds. The cells are
 from ``make pnr-synth-<module>`` where it was run, at commit 1a580d6 for the
 tracker parts, 57cc9ac for the filter parts, 1809f8f for
-``mhn_trace_control`` and ``mhn_trace_regs`` and 23c323b for
-``mhn_db_lines`` and ``mhn_db_write``.
+``mhn_trace_control`` and ``mhn_trace_regs``, f1ee556 for
+``mhn_trace_capture`` and 23c323b for ``mhn_db_lines`` and
+``mhn_db_write``.
 
 .. list-table::
    :header-rows: 1
@@ -1990,9 +1991,11 @@ tracker parts, 57cc9ac for the filter parts, 1809f8f for
        reads are paths from the tap home ids to the partition and states.
    * - ``mhn_trace_capture``
      - 24,347
-     - 33,708
+     - 33,580
      - Taps come from flops of the other units and leave as S2 registers. The
        placed records leave through the rotate network into the staging flops.
+       The tap home ids that key the table reads of ``mhn_trace_info`` are
+       wired in ``mhn_trace`` and do not pass through the module.
    * - ``mhn_trace_stage``
      - 19,199
      - 40,585
@@ -2044,8 +2047,8 @@ a short decode of flops and the acknowledgment status.
 ``syn/timing.tcl`` at the slow corner, before placement. The worst path from
 an input to an output of each submodule below, alone, is given with its
 delay inside the module. The rows of ``mhn_trace_control``,
-``mhn_trace_regs``, ``mhn_db_lines`` and ``mhn_db_write`` are from the
-commits named above for their cells. The DAT in match
+``mhn_trace_regs``, ``mhn_trace_capture``, ``mhn_db_lines`` and
+``mhn_db_write`` are from the commits named above for their cells. The DAT in match
 of ``mhn_db_lines`` is a path from its copy of the D1 home id to
 ``match_landed`` with 908.7 ps of slack before placement, and the worst
 register endpoint of that module is ``free_count_q`` with 405.0 ps.
