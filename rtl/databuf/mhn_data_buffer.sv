@@ -86,13 +86,16 @@ module mhn_data_buffer
   /* verilator lint_off UNUSEDSIGNAL */
   logic [DB_LINES-1:0] line_free;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [DB_LINES-1:0][MASK_W-1:0] line_mask;
-  logic [DB_LINES-1:0] line_error;
+  logic [MASK_W-1:0] w1_line_mask;
+  logic w1_line_error;
+  logic [MASK_W-1:0] read_line_mask;
+  logic read_line_error;
 
   // write pipeline and dat out
   logic dat_out_idle;
   logic [DIRECT_COUNT_W-1:0] direct_count;
   logic bypass_valid;
+  logic bypass_error;
   out_entry_t bypass_entry;
   logic direct_push;
   dat_out_cmd_t direct_cmd;
@@ -100,11 +103,12 @@ module mhn_data_buffer
   logic [DB_LINE_W-1:0] merge_read_line;
   logic ram_write;
   logic [DB_LINE_W-1:0] ram_write_line;
-  logic [DATA_W-1:0] ram_write_data;
   logic w1_valid;
   logic [DB_LINE_W-1:0] w1_line;
   logic w2_valid;
   logic [DB_LINE_W-1:0] w2_line;
+  logic [DATA_W-1:0] w2_data;
+  logic [MASK_W-1:0] w2_data_bytes;
   logic dat_out_read_request;
   logic [DB_LINE_W-1:0] dat_out_read_line;
   db_release_t dat_out_release;
@@ -114,6 +118,11 @@ module mhn_data_buffer
   logic client_read;
   logic [DB_LINE_W-1:0] ram_read_line;
   logic [DATA_W-1:0] ram_read_data;
+  // the dat out bit is unused, because dat out keeps its own read timing
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [READ_CLIENTS-1:0] read_return;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [MASK_W-1:0] read_mask;
   logic read_error;
 
   // dat in is never back-pressured out of reset
@@ -157,9 +166,13 @@ module mhn_data_buffer
       .land_valid     (land_valid),
       .land_line      (land_line),
       .update         (update),
-      .line_free      (line_free),
-      .line_mask      (line_mask),
-      .line_error     (line_error)
+      .w1_line        (w1_line),
+      .w1_line_mask   (w1_line_mask),
+      .w1_line_error  (w1_line_error),
+      .ram_read_line  (ram_read_line),
+      .read_line_mask (read_line_mask),
+      .read_line_error(read_line_error),
+      .line_free      (line_free)
   );
 
   // writes
@@ -185,26 +198,26 @@ module mhn_data_buffer
       .dat_out_idle     (dat_out_idle),
       .direct_count     (direct_count),
       .bypass_valid     (bypass_valid),
-      .bypass_entry     (bypass_entry),
+      .bypass_error     (bypass_error),
       .direct_push      (direct_push),
       .direct_cmd       (direct_cmd),
       .alu_db_wr        (alu_db_wr),
       .db_alu_wr_ready  (db_alu_wr_ready),
       .io_db_wr         (io_db_wr),
       .db_io_wr_ready   (db_io_wr_ready),
-      .line_mask        (line_mask),
-      .line_error       (line_error),
+      .w1_line_mask     (w1_line_mask),
+      .w1_line_error    (w1_line_error),
       .update           (update),
       .merge_read       (merge_read),
       .merge_read_line  (merge_read_line),
-      .ram_read_data    (ram_read_data),
       .ram_write        (ram_write),
       .ram_write_line   (ram_write_line),
-      .ram_write_data   (ram_write_data),
       .w1_valid         (w1_valid),
       .w1_line          (w1_line),
       .w2_valid         (w2_valid),
       .w2_line          (w2_line),
+      .w2_data          (w2_data),
+      .w2_data_bytes    (w2_data_bytes),
       .db_trc_tap_dat_in(db_trc_tap_dat_in),
       .db_reg_ras       (db_reg_ras)
   );
@@ -218,29 +231,63 @@ module mhn_data_buffer
       .dat_out_read_grant  (dat_out_read_grant),
       .mem_db_rd           (mem_db_rd),
       .db_mem_rd_ready     (db_mem_rd_ready),
-      .db_mem_rd_data      (db_mem_rd_data),
       .alu_db_rd           (alu_db_rd),
       .db_alu_rd_ready     (db_alu_rd_ready),
-      .db_alu_rd_data      (db_alu_rd_data),
       .io_db_rd            (io_db_rd),
       .db_io_rd_ready      (db_io_rd_ready),
-      .db_io_rd_data       (db_io_rd_data),
       .merge_read          (merge_read),
       .merge_read_line     (merge_read_line),
       .w1_valid            (w1_valid),
       .w1_line             (w1_line),
       .w2_valid            (w2_valid),
       .w2_line             (w2_line),
+      .w2_data             (w2_data),
+      .w2_data_bytes       (w2_data_bytes),
       .ram_write           (ram_write),
       .ram_write_line      (ram_write_line),
-      .ram_write_data      (ram_write_data),
-      .line_mask           (line_mask),
-      .line_error          (line_error),
+      .read_line_mask      (read_line_mask),
+      .read_line_error     (read_line_error),
       .client_read         (client_read),
       .ram_read_line       (ram_read_line),
       .ram_read_data       (ram_read_data),
+      .read_return         (read_return),
+      .read_mask           (read_mask),
       .read_error          (read_error)
   );
+
+  // client read data, one bus with a valid per client
+  always_comb begin
+    db_mem_rd_data = '{
+        valid: read_return[READ_MEMORY],
+        data: ram_read_data,
+        mask: read_mask,
+        error: read_error
+    };
+    db_alu_rd_data = '{
+        valid: read_return[READ_ALU],
+        data: ram_read_data,
+        mask: read_mask,
+        error: read_error
+    };
+    db_io_rd_data = '{
+        valid: read_return[READ_IO],
+        data: ram_read_data,
+        mask: read_mask,
+        error: read_error
+    };
+  end
+
+  // bypass entry, the fill itself
+  always_comb begin
+    bypass_entry = '0;
+    bypass_entry.msg.opcode = mem_db_fill.direct_cmd.opcode;
+    bypass_entry.msg.dst = mem_db_fill.direct_cmd.dst;
+    bypass_entry.msg.txn_id = mem_db_fill.direct_cmd.txn_id;
+    bypass_entry.msg.hid = mem_db_fill.direct_cmd.hid;
+    bypass_entry.msg.data = mem_db_fill.data;
+    bypass_entry.msg.error = bypass_error;
+    bypass_entry.sent_hid = mem_db_fill.direct_cmd.hid;
+  end
 
   // dat out
   mhn_db_dat_out u_dat_out (

@@ -31,10 +31,14 @@ module mhn_db_lines
     // write pipeline
     input line_update_t update,
 
-    // line state
-    output logic [DB_LINES-1:0] line_free,
-    output logic [DB_LINES-1:0][MASK_W-1:0] line_mask,
-    output logic [DB_LINES-1:0] line_error
+    // line state of the w1 op and of the read port
+    input logic [DB_LINE_W-1:0] w1_line,
+    output logic [MASK_W-1:0] w1_line_mask,
+    output logic w1_line_error,
+    input logic [DB_LINE_W-1:0] ram_read_line,
+    output logic [MASK_W-1:0] read_line_mask,
+    output logic read_line_error,
+    output logic [DB_LINES-1:0] line_free
 );
 
   localparam int unsigned GROUP_LINE_W = $clog2(GROUP_LINES);
@@ -248,8 +252,12 @@ module mhn_db_lines
     end
   end
 
-  assign line_free  = free_q;
-  assign line_mask  = mask_q;
-  assign line_error = error_q;
+  assign line_free = free_q;
+
+  // line state selects
+  assign w1_line_mask = mask_q[w1_line];
+  assign w1_line_error = error_q[w1_line];
+  assign read_line_mask = mask_q[ram_read_line];
+  assign read_line_error = error_q[ram_read_line];
 
 endmodule

@@ -11,13 +11,10 @@ module mhn_db_read
     output logic dat_out_read_grant,
     input db_read_req_t mem_db_rd,
     output logic db_mem_rd_ready,
-    output db_read_data_t db_mem_rd_data,
     input db_read_req_t alu_db_rd,
     output logic db_alu_rd_ready,
-    output db_read_data_t db_alu_rd_data,
     input db_read_req_t io_db_rd,
     output logic db_io_rd_ready,
-    output db_read_data_t db_io_rd_data,
 
     // write pipeline
     input logic merge_read,
@@ -26,18 +23,21 @@ module mhn_db_read
     input logic [DB_LINE_W-1:0] w1_line,
     input logic w2_valid,
     input logic [DB_LINE_W-1:0] w2_line,
+    input logic [DATA_W-1:0] w2_data,
+    input logic [MASK_W-1:0] w2_data_bytes,
     input logic ram_write,
     input logic [DB_LINE_W-1:0] ram_write_line,
-    input logic [DATA_W-1:0] ram_write_data,
 
-    // line state
-    input logic [DB_LINES-1:0][MASK_W-1:0] line_mask,
-    input logic [DB_LINES-1:0] line_error,
+    // line state of the line read
+    input logic [MASK_W-1:0] read_line_mask,
+    input logic read_line_error,
 
     // read data of every reader
     output logic client_read,
     output logic [DB_LINE_W-1:0] ram_read_line,
     output logic [DATA_W-1:0] ram_read_data,
+    output logic [READ_CLIENTS-1:0] read_return,
+    output logic [MASK_W-1:0] read_mask,
     output logic read_error
 );
 
@@ -53,6 +53,7 @@ module mhn_db_read
   logic [READ_CLIENTS-1:0] read_return_q;
   logic [MASK_W-1:0] read_mask_q;
   logic read_error_q;
+  logic [DATA_W-1:0] ram_write_data;
 
   // the merge read first, then the clients in turn, and a client read of a
   // line that w1 or w2 is about to write waits for it
@@ -92,6 +93,9 @@ module mhn_db_read
   assign db_alu_rd_ready = client_grant[READ_ALU];
   assign db_io_rd_ready = client_grant[READ_IO];
 
+  // w2 bytes over the word of its merge read
+  assign ram_write_data = byte_select(w2_data_bytes, w2_data, ram_read_data);
+
   mhn_ram_1r1w #(
       .WIDTH(DATA_W),
       .DEPTH(DB_LINES)
@@ -115,32 +119,13 @@ module mhn_db_read
 
   always_ff @(posedge clk) begin
     if (client_read) begin
-      read_mask_q  <= line_mask[ram_read_line];
-      read_error_q <= line_error[ram_read_line];
+      read_mask_q  <= read_line_mask;
+      read_error_q <= read_line_error;
     end
   end
 
-  assign read_error = read_error_q;
-
-  always_comb begin
-    db_mem_rd_data = '{
-        valid: read_return_q[READ_MEMORY],
-        data: ram_read_data,
-        mask: read_mask_q,
-        error: read_error_q
-    };
-    db_alu_rd_data = '{
-        valid: read_return_q[READ_ALU],
-        data: ram_read_data,
-        mask: read_mask_q,
-        error: read_error_q
-    };
-    db_io_rd_data = '{
-        valid: read_return_q[READ_IO],
-        data: ram_read_data,
-        mask: read_mask_q,
-        error: read_error_q
-    };
-  end
+  assign read_return = read_return_q;
+  assign read_mask   = read_mask_q;
+  assign read_error  = read_error_q;
 
 endmodule

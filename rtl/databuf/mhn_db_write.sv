@@ -31,7 +31,7 @@ module mhn_db_write
     input logic dat_out_idle,
     input logic [DIRECT_COUNT_W-1:0] direct_count,
     output logic bypass_valid,
-    output out_entry_t bypass_entry,
+    output logic bypass_error,
     output logic direct_push,
     output dat_out_cmd_t direct_cmd,
 
@@ -42,23 +42,23 @@ module mhn_db_write
     output logic db_io_wr_ready,
 
     // line state
-    input logic [DB_LINES-1:0][MASK_W-1:0] line_mask,
-    input logic [DB_LINES-1:0] line_error,
+    input logic [MASK_W-1:0] w1_line_mask,
+    input logic w1_line_error,
     output line_update_t update,
 
     // ram
     output logic merge_read,
     output logic [DB_LINE_W-1:0] merge_read_line,
-    input logic [DATA_W-1:0] ram_read_data,
     output logic ram_write,
     output logic [DB_LINE_W-1:0] ram_write_line,
-    output logic [DATA_W-1:0] ram_write_data,
 
     // lines with a write in flight
     output logic w1_valid,
     output logic [DB_LINE_W-1:0] w1_line,
     output logic w2_valid,
     output logic [DB_LINE_W-1:0] w2_line,
+    output logic [DATA_W-1:0] w2_data,
+    output logic [MASK_W-1:0] w2_data_bytes,
 
     // trace and ras
     output trace_tap_t db_trc_tap_dat_in,
@@ -106,7 +106,6 @@ module mhn_db_write
   logic [MASK_W-1:0] w2_data_bytes_q;
   logic [MASK_W-1:0] w2_mask_q;
   logic w2_error_q;
-  logic [DATA_W-1:0] w2_data;
   logic w2_write;
 
   db_fill_t fill_event_q;
@@ -226,18 +225,9 @@ module mhn_db_write
 
   assign load_w0 = d1_write || source_accept;
 
-  // bypass entry straight into the dat out queue
-  always_comb begin
-    bypass_valid = fill_bypass;
-    bypass_entry = '0;
-    bypass_entry.msg.opcode = mem_db_fill.direct_cmd.opcode;
-    bypass_entry.msg.dst = mem_db_fill.direct_cmd.dst;
-    bypass_entry.msg.txn_id = mem_db_fill.direct_cmd.txn_id;
-    bypass_entry.msg.hid = mem_db_fill.direct_cmd.hid;
-    bypass_entry.msg.data = mem_db_fill.data;
-    bypass_entry.msg.error = mem_db_fill.direct_cmd.error || mem_db_fill.error;
-    bypass_entry.sent_hid = mem_db_fill.direct_cmd.hid;
-  end
+  // the rest of the bypass entry is the fill itself
+  assign bypass_valid = fill_bypass;
+  assign bypass_error = mem_db_fill.direct_cmd.error || mem_db_fill.error;
 
   // w1: byte mask with the w2 update forwarded, merge read when needed
   always_ff @(posedge clk or negedge rst_n) begin
@@ -259,8 +249,8 @@ module mhn_db_write
       w1_mask_valid  = w2_mask_q;
       w1_error_valid = w2_error_q;
     end else begin
-      w1_mask_valid  = line_mask[w1_op_q.line];
-      w1_error_valid = line_error[w1_op_q.line];
+      w1_mask_valid  = w1_line_mask;
+      w1_error_valid = w1_line_error;
     end
     w1_write_bytes = w1_op_q.under ? (w1_op_q.mask & ~w1_mask_valid) : w1_op_q.mask;
     w1_keep_bytes  = w1_mask_valid & ~w1_write_bytes;
@@ -270,7 +260,7 @@ module mhn_db_write
   // w1 takes those bytes from w2
   assign w1_forward = w2_write && (w2_op_q.line == w1_op_q.line);
   assign w1_data_bytes = w1_forward ? (w1_write_bytes | w2_data_bytes_q) : w1_write_bytes;
-  assign w1_data = byte_select(w1_write_bytes, w1_op_q.data, w2_data);
+  assign w1_data = byte_select(w1_write_bytes, w1_op_q.data, w2_op_q.data);
 
   assign merge_read = w1_valid_q && (w1_write_bytes != '0) && (w1_keep_bytes != '0);
   assign merge_read_line = w1_op_q.line;
@@ -297,14 +287,15 @@ module mhn_db_write
     end
   end
 
-  assign w2_data = byte_select(w2_data_bytes_q, w2_op_q.data, ram_read_data);
+  // the merge with the ram word is done next to the ram
   assign w2_write = w2_valid_q && w2_write_q;
 
   assign ram_write = w2_write;
   assign ram_write_line = w2_op_q.line;
-  assign ram_write_data = w2_data;
   assign w2_valid = w2_valid_q;
   assign w2_line = w2_op_q.line;
+  assign w2_data = w2_op_q.data;
+  assign w2_data_bytes = w2_data_bytes_q;
 
   always_comb begin
     update = '0;
