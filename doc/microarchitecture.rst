@@ -630,10 +630,16 @@ tracker table and the snoop unit one cycle after W2.
 
 The RAM read port serves the merge read first, then DAT out, the memory
 master, the ALU and the I/O slave in turn. A client read of a line that W1 or
-W2 holds waits, so it never returns the word before that write. The read
-port and the RAM form ``mhn_db_read``, so ``mhn_data_buffer`` only connects
-its four submodules (``mhn_db_lines``, ``mhn_db_write``, ``mhn_db_read`` and
-``mhn_db_dat_out``).
+W2 holds waits, so it never returns the word before that write.
+
+``mhn_data_buffer`` connects four submodules (``mhn_db_lines``,
+``mhn_db_write``, ``mhn_db_read`` and ``mhn_db_dat_out``), each next to the
+state it selects from. ``mhn_db_lines`` holds the line state and returns the
+mask and error of two named lines, the line of W1 and the line of the read
+port. ``mhn_db_read`` holds the read port, the RAM and the W2 merge over the
+RAM word, and returns one read word with a valid per client.
+``mhn_data_buffer`` builds the three client read structs from that word and
+the bypass entry from the fill by field assignments only.
 
 DAT out takes commands from the tracker table and direct fills from W2 in
 turn, reads the line in O1 and queues the message in O2 (three entries). A
@@ -714,7 +720,7 @@ The structures, with their flop bits counted from the RTL:
   W2 over the RAM word.
 * The read data is one RAM word, which goes to the memory master, the ALU,
   the I/O slave and O2 without a copy. The read port (``mhn_db_read``) adds
-  a 4-way arbiter, the line select and the 65-bit mask and error register.
+  a 4-way arbiter and the 65-bit mask and error register.
 * DAT out staging is three 550-bit entries of the output queue, the O2
   command, four direct commands, the selects in front of the queue (RAM word
   or immediate, O2 or bypass) and the 32-bit hash of the sent word.
