@@ -210,7 +210,7 @@ pnr-table:
 # A module with more ports than the die edge holds at 40% is pin-limited, so
 # its floorplan utilization is lowered until the edge holds every port at the
 # pin pitch of M4 and M5 with about 10% to spare.
-PNR_UTILIZATION_mhn_db_write = 17
+PNR_UTILIZATION_mhn_db_write = 18
 PNR_UTILIZATION_mhn_trace_capture = 14
 
 PNR_FLOW = $(FLOW_MAKE) BUILD=small WORK_HOME=$(CURDIR)/build/pnr/$* DESIGN_NAME=$* DESIGN_NICKNAME=$* \

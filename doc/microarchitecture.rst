@@ -1800,7 +1800,8 @@ apart, about 10.2 pins per micron of perimeter, so a module whose port count
 needs more perimeter than 40% gives is pin-limited. Its utilization is
 lowered (``PNR_UTILIZATION_<module>`` in the ``Makefile``) until the edge
 holds its ports with about 10% to spare. The port counts are the bits of
-the module's ports in the reduced build.
+the module's ports in the reduced build, and the area is the module's chip
+area after ``make pnr-synth-<module>``, macros included.
 
 .. list-table::
    :header-rows: 1
@@ -1809,18 +1810,18 @@ the module's ports in the reduced build.
    * - Module
      - Ports (bits)
      - Utilization (%)
-   * - ``mhn_db_write``
-     - 8,520
-     - 5
-   * - ``mhn_db_read``
-     - 6,988
-     - 9
    * - ``mhn_trace_capture``
      - 6,889
      - 14
+   * - ``mhn_db_write``
+     - 3,420
+     - 18
+   * - ``mhn_db_read``
+     - 1,291
+     - 40
    * - ``mhn_db_lines``
-     - 4,434
-     - 30
+     - 417
+     - 40
 
 The modules below were laid out one at a time or, below 30,000 cells, two
 to four at once, by ``make pnr-<module>`` with the minimum port delays
@@ -1956,8 +1957,8 @@ of the reduced build for the info, register and snapshot modules and of the
 full size for the rest, which are the same RTL in both builds. The cells are
 from ``make pnr-synth-<module>`` where it was run, at commit 1a580d6 for the
 tracker parts, 57cc9ac for the filter parts, 1809f8f for
-``mhn_trace_control`` and ``mhn_trace_regs`` and 23c323b for
-``mhn_db_lines`` and ``mhn_db_write``.
+``mhn_trace_control`` and ``mhn_trace_regs`` and 9fb4a85 for
+``mhn_db_lines``, ``mhn_db_write`` and ``mhn_db_read``.
 
 .. list-table::
    :header-rows: 1
@@ -2020,19 +2021,21 @@ tracker parts, 57cc9ac for the filter parts, 1809f8f for
      - Snapshot registers and the entry store macro.
    * - ``mhn_db_lines``
      - 20,686
-     - 34,253
+     - 47,087
      - Line state in flops. The DAT in match starts from the module's copy of
        the D1 home id. The fill's line choice is a path from the write path's
-       registers back to it.
+       registers back to it. The mask and error of the W1 line and of the
+       read line are selected here, from line numbers of the other modules.
    * - ``mhn_db_write``
      - 15,633
-     - 20,742
+     - 10,496
      - D1, W1 and W2 registers. The write grants are paths from the client
-       ports.
+       ports, and the merge read is a path from the W1 line's mask.
    * - ``mhn_db_read``
      - 9,600
-     - 11,351
-     - Read arbiter, RAM macros and the mask and error register.
+     - 1,478
+     - Read arbiter, RAM macros, the W2 merge over the RAM word and the mask
+       and error register. The read line is a path from the W1 and W2 lines.
    * - ``mhn_db_dat_out``
      - 6,417
      - 12,961
@@ -2050,11 +2053,11 @@ a short decode of flops and the acknowledgment status.
 ``syn/timing.tcl`` at the slow corner, before placement. The worst path from
 an input to an output of each submodule below, alone, is given with its
 delay inside the module. The rows of ``mhn_trace_control``,
-``mhn_trace_regs``, ``mhn_db_lines`` and ``mhn_db_write`` are from the
-commits named above for their cells. The DAT in match
+``mhn_trace_regs`` and the data buffer submodules other than
+``mhn_db_dat_out`` are from the commits named above for their cells. The DAT in match
 of ``mhn_db_lines`` is a path from its copy of the D1 home id to
-``match_landed`` with 908.7 ps of slack before placement, and the worst
-register endpoint of that module is ``free_count_q`` with 405.0 ps.
+``match_landed`` with 829.8 ps of slack before placement, and the worst
+register endpoint of that module is ``io_count_q`` with 418.4 ps.
 
 .. list-table::
    :header-rows: 1
@@ -2070,36 +2073,36 @@ register endpoint of that module is ``free_count_q`` with 405.0 ps.
      - ``pull_mark``
      - 803.2
      - 396.8
+   * - ``mhn_db_lines``
+     - ``fill_alloc_want``
+     - ``alloc_line``
+     - 797.9
+     - 402.1
+   * - ``mhn_db_read``
+     - ``w2_line``
+     - ``ram_read_line``
+     - 783.8
+     - 416.2
    * - ``mhn_trace_control``
      - ``config_q``
      - ``flush``
      - 780.5
      - 419.5
-   * - ``mhn_db_read``
-     - ``w2_line``
-     - ``ram_read_line``
-     - 719.8
-     - 480.2
    * - ``mhn_trace_stage``
      - ``head_pair_q``
      - ``head_record``
      - 692.1
      - 507.9
-   * - ``mhn_db_lines``
-     - ``alloc_req``
-     - ``alloc_line``
-     - 650.4
-     - 549.6
-   * - ``mhn_db_write``
-     - ``line_mask``
-     - ``merge_read``
-     - 548.7
-     - 651.3
    * - ``mhn_sf_write``
      - ``bi_sf_slot_line``
      - ``sf_bi_evict``
      - 633.1
      - 566.9
+   * - ``mhn_db_write``
+     - ``w1_line_mask``
+     - ``merge_read``
+     - 502.8
+     - 697.2
    * - ``mhn_trace_capture``
      - ``stage_on``
      - ``lane_write``
