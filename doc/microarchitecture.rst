@@ -373,6 +373,15 @@ after LOOKUP_REPLAY_NO_SLOT (by any ``bi_trk_slot_done``, including one seen
 while its lookup was in the pipeline) or after LOOKUP_BEHIND_SLOT (when it is
 already the head again) goes through a round-robin arbiter into the FIFO.
 
+The allocation valid reaches the tracker table late in the cycle, after the
+admission decision of ingress. The next count, tail, entries and queued flags
+of the FIFO are therefore formed both with and without the allocation, and the
+valid only selects between them at the flops. The chain link of the
+allocation and the rule 5 match of a linked WriteBack are likewise found
+without the valid, which is applied last. These prepared terms carry the
+``keep`` attribute, because the gate mapper takes every input of a module as
+arriving at the same time and would otherwise merge the valid early.
+
 Actions
 ~~~~~~~
 
@@ -2565,7 +2574,7 @@ file and the lines of its points.
    * - ``rtl/trace/mhn_trace_snapshot.sv`` line 103
      - Not yet tested
      - A snapshot that completes after the capture was restarted while it was read, or in the cycle of a restart, and is dropped as stale.
-   * - ``rtl/tracker/mhn_trk_cam.sv`` line 451
+   * - ``rtl/tracker/mhn_trk_cam.sv`` line 463
      - Not yet tested
      - A WriteBack linked in i2 in the cycle of a chain search for its line, from a cluster that is not the recorded owner.
    * - ``rtl/tracker/mhn_trk_entry.sv`` line 213

@@ -178,6 +178,7 @@ module mhn_trk_chain_formal
   logic [TRACKERS-1:0] tracker_unanswered;
   logic [TRACKERS-1:0] looked_up;
   logic [TRACKERS-1:0] pull_eligible;
+  logic alloc_joins_chain;
   logic alloc_linked;
   logic remove_valid;
   logic [ENTRY_W-1:0] remove_entry;
@@ -236,6 +237,7 @@ module mhn_trk_chain_formal
       .alloc_line(alloc.addr[ADDR_W-1:LINE_OFFSET_W]),
       .alloc_opcode(alloc.opcode),
       .alloc_requester(alloc.requester),
+      .alloc_joins_chain(alloc_joins_chain),
       .alloc_linked_i2(alloc_linked),
       .tracker_requester(tracker_requester),
       .tracker_unanswered(tracker_unanswered),
@@ -297,7 +299,7 @@ module mhn_trk_chain_formal
   mhn_trk_lookup_arb u_lookup (
       .clk(clk),
       .rst_n(rst_n),
-      .alloc_push(alloc.valid && !alloc_linked),
+      .alloc_joins_chain(alloc_joins_chain),
       .alloc_index(result_i2.free_index),
       .release_push(release_push),
       .release_index(release_index),

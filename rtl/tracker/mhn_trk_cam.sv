@@ -14,6 +14,7 @@ module mhn_trk_cam
     input logic [LINE_ADDR_W-1:0] alloc_line,
     input req_op_e alloc_opcode,
     input logic [REQUESTER_W-1:0] alloc_requester,
+    output logic alloc_joins_chain,
     output logic alloc_linked_i2,
     input logic [TRACKERS-1:0][REQUESTER_W-1:0] tracker_requester,
     input logic [TRACKERS-1:0] tracker_unanswered,
@@ -190,6 +191,7 @@ module mhn_trk_cam
   logic [LINE_ADDR_W-1:0] snap_line_q;
   logic [LINE_ADDR_W-1:0] snap_line;
   logic [LINE_ADDR_W-1:0] port_line;
+  logic [ENTRIES-1:0] stored_match;
   logic [ENTRIES-1:0] port_match;
   logic snap_wanted;
   logic snap_search;
@@ -212,8 +214,9 @@ module mhn_trk_cam
 
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
-      port_match[e] = valid_q[e] && (line_q[e] == port_line);
+      stored_match[e] = valid_q[e] && (line_q[e] == port_line);
     end
+    port_match = stored_match;
     if (slot_create.valid && alloc_valid && (alloc_line == port_line)) begin
       port_match[alloc_entry] = 1'b1;
     end
@@ -296,16 +299,22 @@ module mhn_trk_cam
   assign demote_entry = insert_head_entry;
 
   // allocation link: behind the tail, behind a slot inserted in this cycle,
-  // or at the head when the tail leaves in this cycle
-  logic alloc_same_insert;
+  // or at the head when the tail leaves in this cycle. the link is found
+  // without the late alloc_valid, and its terms are kept as wires so that
+  // synthesis leaves alloc_valid last.
   logic alloc_to_slot;
   logic alloc_to_tail;
+  (* keep *)
+  logic alloc_behind_slot;
+  (* keep *)
+  logic alloc_behind_tail;
 
-  assign alloc_same_insert = insert_q && (alloc_line == insert_line_q);
-  assign alloc_to_slot = alloc_valid && alloc_same_insert && insert_slot_tail;
-  assign alloc_to_tail = alloc_valid && !alloc_to_slot && hit_q &&
-      !(remove_valid && (remove_entry == tail_entry_q));
-  assign alloc_linked_i2 = alloc_to_slot || alloc_to_tail;
+  assign alloc_behind_slot = insert_q && (alloc_line == insert_line_q) && insert_slot_tail;
+  assign alloc_behind_tail = hit_q && !(remove_valid && (remove_entry == tail_entry_q));
+  assign alloc_joins_chain = alloc_behind_slot || alloc_behind_tail;
+  assign alloc_to_slot = alloc_valid && alloc_behind_slot;
+  assign alloc_to_tail = alloc_valid && !alloc_behind_slot && alloc_behind_tail;
+  assign alloc_linked_i2 = alloc_valid && alloc_joins_chain;
 
   // successor of the removed entry
   assign release_valid = remove_valid && next_valid_q[remove_entry];
@@ -421,19 +430,25 @@ module mhn_trk_cam
   end
 
   // rule 5 search on the port match, including a writeback linked in i2 in
-  // this cycle
+  // this cycle. the search never shares a cycle with a slot create, so it
+  // takes the match without the allocation, and alloc_valid comes in last.
   logic [TRACKERS-1:0] pull_match;
   logic [CLUSTERS-1:0] pull_found;
   logic owner_found;
+  (* keep *) logic alloc_pull_match;
 
   assign pull_taken = pull_search;
+  assign alloc_pull_match = pull_search && alloc_joins_chain &&
+      (alloc_opcode == REQ_WRITE_BACK) &&
+      (alloc_requester != REQUESTER_W'(IO_REQUESTER)) && (alloc_line == pull.line_addr) &&
+      pull.targets[alloc_requester[CLUSTER_W-1:0]];
 
   always_comb begin
     pull_found  = '0;
     owner_found = 1'b0;
     for (int unsigned t = 0; t < TRACKERS; t++) begin
       pull_match[t] = pull_search && pull_eligible[t] && !head_q[t] &&
-          !(release_valid && (release_entry == ENTRY_W'(t))) && port_match[t] &&
+          !(release_valid && (release_entry == ENTRY_W'(t))) && stored_match[t] &&
           pull.targets[tracker_requester[t][CLUSTER_W-1:0]];
       if (pull_match[t]) begin
         pull_found[tracker_requester[t][CLUSTER_W-1:0]] = 1'b1;
@@ -442,10 +457,7 @@ module mhn_trk_cam
         end
       end
     end
-    alloc_pulled = pull_search && alloc_valid && alloc_linked_i2 &&
-        (alloc_opcode == REQ_WRITE_BACK) &&
-        (alloc_requester != REQUESTER_W'(IO_REQUESTER)) && (alloc_line == pull.line_addr) &&
-        pull.targets[alloc_requester[CLUSTER_W-1:0]];
+    alloc_pulled = alloc_valid && alloc_pull_match;
     if (alloc_pulled) begin
       pull_found[alloc_requester[CLUSTER_W-1:0]] = 1'b1;
       if (pull.data_valid && (alloc_requester[CLUSTER_W-1:0] == pull.data_cluster)) begin

@@ -6,7 +6,7 @@ module mhn_trk_lookup_arb
     input logic rst_n,
 
     // trackers that become ready
-    input logic alloc_push,
+    input logic alloc_joins_chain,
     input logic [TRACKER_W-1:0] alloc_index,
     input logic release_push,
     input logic [TRACKER_W-1:0] release_index,
@@ -81,25 +81,68 @@ module mhn_trk_lookup_arb
     return queued_q[index] && !(pop && (pop_index == index));
   endfunction
 
-  logic [2:0] push;
-  logic [2:0][TRACKER_W-1:0] push_index;
-  logic [2:0][TRACKER_W-1:0] push_slot;
+  // alloc_valid comes late from the admission decision, so the next count,
+  // tail, order and queued flags are prepared with and without the
+  // allocation, and alloc_valid only selects at the flop inputs. the prepared
+  // values are kept as wires, since the gate mapper takes every input as
+  // arriving at once and would otherwise fold alloc_valid in early.
+  logic [1:0] push;
+  logic [1:0][TRACKER_W-1:0] push_index;
+  logic [1:0][TRACKER_W-1:0] push_slot;
   logic [1:0] push_count;
+  (* keep *) logic alloc_enters;
+  logic alloc_push;
+  (* keep *) logic [TRACKER_W-1:0] alloc_slot;
 
   assign push[0] = release_push && !still_queued(release_index);
   assign push[1] = wake_valid && !still_queued(wake_index);
-  assign push[2] = alloc_push && !still_queued(alloc_index);
   assign push_index[0] = release_index;
   assign push_index[1] = wake_index;
-  assign push_index[2] = alloc_index;
+  assign push_slot[0] = tail_q;
+  assign push_slot[1] = advance(tail_q, {1'b0, push[0]});
+  assign push_count = {1'b0, push[0]} + {1'b0, push[1]};
+  assign alloc_enters = !alloc_joins_chain && !still_queued(alloc_index);
+  assign alloc_push = alloc_valid && alloc_enters;
+  assign alloc_slot = advance(tail_q, push_count);
+
+  logic [TRACKER_W-1:0] tail_next;
+  (* keep *) logic [TRACKER_W-1:0] tail_next_alloc;
+  (* keep *) logic [COUNT_W-1:0] count_next;
+  (* keep *) logic [COUNT_W-1:0] count_next_alloc;
+  (* keep *) logic [TRACKERS-1:0] queued_next;
+  (* keep *) logic [TRACKERS-1:0] queued_alloc;
+  (* keep *) logic [TRACKERS-1:0] order_write;
+  (* keep *) logic [TRACKERS-1:0] order_write_alloc;
+  logic [TRACKERS-1:0][TRACKER_W-1:0] order_next;
+
+  assign tail_next = alloc_slot;
+  assign tail_next_alloc = advance(tail_q, push_count + 2'd1);
+  assign count_next = count_q + COUNT_W'(push_count) - COUNT_W'(pop);
+  assign count_next_alloc = count_q + COUNT_W'(push_count) + COUNT_W'(1) - COUNT_W'(pop);
 
   always_comb begin
-    push_count = '0;
-    for (int unsigned k = 0; k < 3; k++) begin
-      push_slot[k] = advance(tail_q, push_count);
-      if (push[k]) begin
-        push_count = push_count + 1'b1;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      queued_next[t] = queued_q[t];
+      if (pop && (pop_index == TRACKER_W'(t))) begin
+        queued_next[t] = 1'b0;
       end
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (push[k] && (push_index[k] == TRACKER_W'(t))) begin
+          queued_next[t] = 1'b1;
+        end
+      end
+      queued_alloc[t] = alloc_enters && (alloc_index == TRACKER_W'(t));
+
+      // the three writes of a cycle go to different slots
+      order_write[t]  = 1'b0;
+      order_next[t]   = alloc_index;
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (push[k] && (push_slot[k] == TRACKER_W'(t))) begin
+          order_write[t] = 1'b1;
+          order_next[t]  = push_index[k];
+        end
+      end
+      order_write_alloc[t] = alloc_enters && (alloc_slot == TRACKER_W'(t));
     end
   end
 
@@ -113,25 +156,16 @@ module mhn_trk_lookup_arb
       if (pop) begin
         head_q <= advance(head_q, 2'd1);
       end
-      tail_q  <= advance(tail_q, push_count);
-      count_q <= count_q + COUNT_W'(push_count) - COUNT_W'(pop);
-      for (int unsigned t = 0; t < TRACKERS; t++) begin
-        if (pop && (pop_index == TRACKER_W'(t))) begin
-          queued_q[t] <= 1'b0;
-        end
-        for (int unsigned k = 0; k < 3; k++) begin
-          if (push[k] && (push_index[k] == TRACKER_W'(t))) begin
-            queued_q[t] <= 1'b1;
-          end
-        end
-      end
+      tail_q   <= alloc_push ? tail_next_alloc : tail_next;
+      count_q  <= alloc_push ? count_next_alloc : count_next;
+      queued_q <= queued_next | ({TRACKERS{alloc_valid}} & queued_alloc);
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned k = 0; k < 3; k++) begin
-      if (push[k]) begin
-        order_q[push_slot[k]] <= push_index[k];
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      if (order_write[t] || (alloc_valid && order_write_alloc[t])) begin
+        order_q[t] <= order_next[t];
       end
     end
   end

@@ -62,6 +62,7 @@ module mhn_trk_search
   logic [TRACKERS-1:0] tracker_unanswered;
   logic [TRACKERS-1:0] looked_up;
   logic [TRACKERS-1:0] pull_eligible;
+  logic alloc_joins_chain;
   logic insert_valid;
   logic [LINE_ADDR_W-1:0] insert_line;
   logic [PARTITION_W-1:0] insert_partition;
@@ -96,6 +97,7 @@ module mhn_trk_search
       .alloc_line(ing_trk_alloc_i2.addr[ADDR_W-1:LINE_OFFSET_W]),
       .alloc_opcode(ing_trk_alloc_i2.opcode),
       .alloc_requester(ing_trk_alloc_i2.requester),
+      .alloc_joins_chain(alloc_joins_chain),
       .alloc_linked_i2(alloc_linked),
       .tracker_requester(tracker_requester),
       .tracker_unanswered(tracker_unanswered),
@@ -158,7 +160,7 @@ module mhn_trk_search
   mhn_trk_lookup_arb u_lookup (
       .clk(clk),
       .rst_n(rst_n),
-      .alloc_push(ing_trk_alloc_i2.valid && !alloc_linked),
+      .alloc_joins_chain(alloc_joins_chain),
       .alloc_index(alloc_index),
       .release_push(release_push),
       .release_index(release_index),
