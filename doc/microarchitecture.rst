@@ -1830,9 +1830,7 @@ The modules below were laid out one at a time or, below 30,000 cells, two
 to four at once, by ``make pnr-<module>`` with the minimum port delays
 above, and ``make pnr-table`` printed each row. The logic of each module is
 unchanged between its commit and the current RTL, which differs there only
-in comments, except in ``mhn_trace_regs``, whose current register window
-adds the wait state of a buffer read and has been synthesized alone (Layout
-by submodule) but not laid out. Every net is routed with no DRC or antenna violation, setup and
+in comments. Every net is routed with no DRC or antenna violation, setup and
 hold are met at both corners, and total negative slack is 0 in each.
 
 .. list-table::
@@ -1884,16 +1882,16 @@ hold are met at both corners, and total negative slack is 0 in each.
      - 0
      - 4.36
    * - ``mhn_trace_regs``
-     - b850fe6
-     - 1,243
-     - 1,094
-     - 49.4
-     - 653.8
-     - 8.4
-     - 937.2
-     - 24.8
+     - 2cc8d35
+     - 1,261
+     - 1,112
+     - 49.1
+     - 704.0
+     - 7.4
+     - 963.0
+     - 22.3
      - 0
-     - 0.69
+     - 0.78
    * - ``mhn_atomic_alu``
      - 21fed7a
      - 5,379
@@ -1905,6 +1903,28 @@ hold are met at both corners, and total negative slack is 0 in each.
      - 43.3
      - 0
      - 9.48
+   * - ``mhn_trace_info``
+     - a55b7e4
+     - 5,900
+     - 5,569
+     - 41.2
+     - 476.8
+     - 29.9
+     - 796.5
+     - 31.7
+     - 0
+     - 11.77
+   * - ``mhn_db_read``
+     - 745986c
+     - 5,346
+     - 5,046
+     - 43.3
+     - 587.6
+     - 13.2
+     - 899.4
+     - 18.6
+     - 0
+     - 15.80
    * - ``mhn_db_dat_out``
      - a55b7e4
      - 4,761
@@ -1917,14 +1937,27 @@ hold are met at both corners, and total negative slack is 0 in each.
      - 0
      - 8.67
 
-``mhn_trace_control`` has not been laid out with its current RTL, in which
-every pin of the record buffer's eight ``fakeram7_2048x39`` is driven by a
-flop of the module (see Layout by submodule). The layout of commit b850fe6,
-whose macro address and data pins were driven from the module's inputs with
-the SDC's 900 ps, stopped in clock tree synthesis. Setup repair left a worst
-slack of -387.1 ps, and hold repair inserted 1,828 buffers at the macro data
-pins, leaving -118.3 ps, before the flow's limit of inserted buffers stopped
-it.
+``mhn_trace_control`` failed both of its attempts and is listed as a miss
+(README, Known issues). The first, on commit b850fe6, drove the address and
+data pins of the record buffer's eight ``fakeram7_2048x39`` from the
+module's inputs with the SDC's 900 ps. Setup repair left -387.1 ps, and hold
+repair stopped at the flow's limit of inserted buffers with -118.3 ps at the
+macro data pins. The second, on commit 2cc8d35, drives every macro pin from
+a flop of the module and met setup in clock tree synthesis (3.4 ps after
+repair). Its buffer registers take their data from the module's inputs and
+started hold repair at -406.7 ps. The eight macros spread the core over
+68,662 µm², and the register tree, balanced against the macro tree, is far
+deeper than the tree of ``mhn_bi_engine`` from which the SDC's minimum input
+delay is taken. Hold repair stopped at the buffer limit after 1,902 buffers
+with -200.0 ps left. In the slice these registers are loaded from flops of
+``mhn_trace_stage`` on the same tree, so the miss is one of the module laid
+out alone, but the SDC keeps one pair of minimum delays for every unit.
+
+The first attempt at ``mhn_db_read`` (commit a55b7e4, 6,988 port bits, 9%
+utilization) stopped in global placement, which had not converged after
+about 110 minutes (routing congestion 1.15 at the die edge). The line masks
+and read data now cross the data buffer's submodules as one selected line
+(Layout by submodule), and the second attempt above routed clean at 40%.
 
 ``mhn_snoop`` was laid out whole on an earlier commit with 50 ps minimum
 port delays (200.1 ps worst setup and 23.9 ps worst hold, no DRC) and was
@@ -1937,8 +1970,8 @@ limit). With the minimum delays above it passed clock tree synthesis after
 3,744 hold buffers and global routing, and was stopped in detailed routing
 because the word write-back replaced it. ``mhn_io_slave``,
 ``mhn_mem_master``, the two parts of the tracker table, the two parts of the
-filter pipeline, the other submodules of the trace and the submodules of the
-data buffer other than ``mhn_db_dat_out`` have not been laid out. At about
+filter pipeline, ``mhn_trace_capture``, ``mhn_trace_stage``,
+``mhn_db_lines`` and ``mhn_db_write`` have not been laid out. At about
 30,000 cells routed an hour on an idle machine they need about 12 hours in
 all.
 
