@@ -163,22 +163,22 @@ the reason. Beyond those tests:
   collected coverage, and has not been timed on two cores since. With
   coverage it is estimated at about 3,600 s. `make test` and `make mutants`
   take most of it.
-- Layout: of the reduced build on the current RTL, only `mhn_regs`,
-  `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_trace_regs` and
-  `mhn_trace_snapshot` are laid out, each clean at both corners.
-  `mhn_trace_control` and the register window of `mhn_trace_regs` have
-  not been laid out on their current RTL, which drives every record buffer
-  macro pin from a flop of `mhn_trace_control`. The layout of commit
-  b850fe6, whose macros took address and data from the module's inputs,
-  stopped in clock tree synthesis at -387.1 ps of setup and -118.3 ps of
-  hold. `mhn_snoop` and
-  `mhn_ingress` were laid out only on earlier commits with 50 ps minimum
-  delays. `mhn_io_slave`, `mhn_mem_master`, the two parts of the tracker
-  table and of the filter pipeline, the other submodules of the trace and
-  those of the data buffer other than `mhn_db_dat_out` have not been laid
-  out.
-- `make gls` has run only on the netlist of commit a22f90a, because no
-  `make synth-small` of the current RTL exists.
+- Layout: of the reduced build on the current RTL, `mhn_regs`,
+  `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_trace_info`, `mhn_trace_regs`,
+  `mhn_trace_snapshot`, `mhn_db_read` and `mhn_db_dat_out` are laid out,
+  each clean at both corners. `mhn_trace_control` failed both attempts and
+  is a miss: the second, with every record buffer macro pin driven from a
+  flop, met setup but stopped in hold repair at the flow's buffer limit
+  with -200.0 ps left (from -406.7 ps) at the buffer registers that its
+  inputs load. Its eight macros make its clock tree far deeper than that of
+  `mhn_bi_engine`, from which the SDC's one minimum input delay is taken
+  (`doc/microarchitecture.rst`, Layout). `mhn_snoop` and `mhn_ingress` were
+  laid out only on earlier commits with 50 ps minimum delays.
+  `mhn_io_slave`, `mhn_mem_master`, the two parts of the tracker table and
+  of the filter pipeline, `mhn_trace_capture`, `mhn_trace_stage`,
+  `mhn_db_lines` and `mhn_db_write` have not been laid out.
+  `mhn_trace_capture` (6,761 port bits) and `mhn_db_write` (3,420) are
+  pin-limited and are floorplanned below 40% utilization.
 - The trace keeps five copies of its tracker line table, because all five
   queries can be asked in one cycle and each macro has one read port
   (`doc/microarchitecture.rst`, Line copies).
