@@ -39,3 +39,7 @@ export ADDER_MAP_FILE :=
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export TNS_END_PERCENT = 100
+
+# hold repair after clock tree synthesis and global routing
+export PRE_CTS_TCL = $(PROJECT_ROOT)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_ROOT)/syn/hold_repair.tcl
