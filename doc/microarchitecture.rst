@@ -1260,10 +1260,9 @@ timed. Paths from the reset synchronizer are left out because the reset net is
 not buffered before placement. ``syn/units.sh`` prints the tables below from
 the flow's reports, which stay in ``build/``.
 
-The whole-slice figures below were not measured on the current RTL. They
-come from an earlier commit, with 50 ps minimum port delays, and every unit
-changed since was synthesized alone (below). Synthesis took 2 h 18 min on
-the shared machine and 3.2 GB of memory. Every endpoint meets 3.0 ns.
+The figures below are of commit a5bde6c, whose RTL is that of a55b7e4.
+Synthesis took 2 h 39 min on the shared machine and 2.2 GB of memory, and
+every endpoint meets 3.0 ns.
 
 .. list-table::
    :header-rows: 1
@@ -1274,101 +1273,71 @@ the shared machine and 3.2 GB of memory. Every endpoint meets 3.0 ns.
      - Worst setup slack (ps)
      - Failing endpoints
    * - ``u_tracker_table``
-     - 240,712
-     - 656.1
+     - 232,982
+     - 89.3
      - 0
    * - ``u_trace``
-     - 124,519
-     - 459.2
+     - 123,624
+     - 599.7
      - 0
    * - ``u_sf_pipeline``
-     - 84,759
-     - 629.7
+     - 84,949
+     - 450.6
      - 0
    * - ``u_data_buffer``
-     - 78,116
-     - 267.5
+     - 76,824
+     - 329.5
      - 0
    * - ``u_mem_master``
-     - 51,449
-     - 1,236.3
+     - 51,195
+     - 1,216.5
      - 0
    * - ``u_io_slave``
-     - 47,140
-     - 1,038.6
-     - 0
-   * - ``u_snoop``
-     - 47,061
-     - 1,567.9
+     - 47,311
+     - 659.0
      - 0
    * - ``u_ingress``
-     - 41,628
-     - 569.9
+     - 43,844
+     - 520.2
+     - 0
+   * - ``u_snoop``
+     - 35,847
+     - 1,587.7
      - 0
    * - ``u_atomic_alu``
-     - 32,796
-     - 1,078.2
+     - 16,666
+     - 1,095.5
      - 0
    * - ``u_regs``
-     - 6,611
-     - 1,228.7
+     - 6,832
+     - 1,263.3
      - 0
    * - ``u_bi_engine``
-     - 4,363
-     - 1,395.0
+     - 4,617
+     - 1,378.0
      - 0
    * - Output ports
      -
-     - 1,097.0
+     - 1,101.8
      - 0
    * - Whole slice
-     - 760,664
-     - 267.5
+     - 725,927
+     - 89.3
      - 0
 
-The macros of that run are 64 ``fakeram7_256x256`` (filter rows), 8
-``fakeram7_2048x39`` (trace buffer), 8 ``fakeregfile_64x64`` (data buffer),
-7 ``fakeregfile_128x64`` (operand store, tracker request copies, trace
-snapshot) and 32 ``fakeregfile_32x46`` (line copies of the trace and the
-acknowledgment collector, tracker snoop decisions, memory read contexts).
-The RAM mapping above gives the macros of the current RTL.
+The macros are 64 ``fakeram7_256x256`` (filter rows), 8
+``fakeram7_2048x39`` (trace buffer), 8 ``fakeregfile_64x64`` (data buffer)
+and 15 ``fakeregfile_128x64`` (the register files of the other units, as
+given under RAM mapping).
 
-The 20 worst paths:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 45 15
-
-   * - Start point
-     - End point
-     - Slack (ps)
-   * - ``u_data_buffer/u_write/match_hid[2]``
-     - ``u_data_buffer/u_lines/free_count_q[5]``
-     - 267.5
-   * - ``u_data_buffer/u_write/match_hid[2]``
-     - ``u_data_buffer/u_lines/free_count_q[6]``
-     - 269.5
-   * - ``u_data_buffer/u_write/match_hid[2]``
-     - ``u_data_buffer/u_lines/free_count_q[4]``
-     - 287.3
-   * - ``u_data_buffer/u_write/match_hid[2]``
-     - ``u_data_buffer/u_lines/free_count_q[3]``
-     - 297.3
-   * - ``u_data_buffer/u_write/match_hid[2]``
-     - ``u_data_buffer/u_lines/free_count_q[2]``
-     - 391.3
-   * - ``u_trace/u_capture/head_pair_q[4]``
-     - address pin 9 of the eight ``u_trace/u_buffer`` macros of row 0, one
-       path each
-     - 459.2
-   * - ``u_trace/u_capture/head_pair_q[4]``
-     - further address pins of ``u_trace/u_buffer`` row 0, columns 0 and 1
-       (seven paths)
-     - 461.8
-
-The data buffer's worst path counts free lines after the write path's
-buffer-line match, and the trace's runs from the staging head through the
-record select into the buffer macros.
+The 20 worst paths all start at bit 162 of the ingress configuration flops
+(``u_ingress/cfg_q``) and end at the lookup order flops of the tracker table
+(``u_tracker_table/u_lookup/order_q``), each with 89.3 ps of slack. They run
+through the admission decision of I2 to the allocation, then through the
+chain link of the CAM into the lookup order, the same path family as the
+failing endpoint of the reduced build below. The lookup order now takes the
+allocation valid last (see Lookup order), and no whole-slice run of the
+full size has timed the current RTL.
 
 The memory master alone (``make synth-unit UNIT=mhn_mem_master``, flat,
 with the port delays of the SDC on every port of the unit), with its B port
