@@ -115,8 +115,8 @@ release 1.0 still lacks:
 
 - a clean `make pnr-table` row for every unit or submodule of the reduced
   build on the current RTL, at both corners;
-- a whole-slice `make synth` and `make synth-small` on the current RTL;
-- a `make gls` run on the netlist of the current RTL.
+- a whole-slice `make synth` and `make synth-small`, and a `make gls` run on
+  the netlist, of the current RTL.
 
 What is measured:
 
@@ -139,18 +139,19 @@ What is measured:
 | CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, while the other six cores ran the regression and a layout before `make test` collected coverage (target 30 minutes) | 2,997 s in all: `make test` 1,731 s, `make mutants` 1,020 s (52 rows), `make elab` 142 s, `make formal` 53 s, `make lint` 44 s; an earlier run on a more loaded machine took 3,220 s | `.ci/run` |
 | CI on eight cores, fresh clone, empty HOME, while layouts, synthesis runs and other simulations kept the load average between 20 and 45 | `make lint` 187 s, `make test` 4,476 s (553 tests with coverage, 547 passed, 6 failed as listed), `make coverage` 151 s (failed on line numbers of the block list, which was then corrected and passed on the same files), `make elab` 88 s, `make formal` 177 s, `make mutants` 904 s (52 of 52); 6,052 s in all | `.ci/run` |
 | Line and branch coverage per unit, both builds, every test of `make test` (target 90%) | at least 97.1% of the lines and 97.3% of the branches of every unit (trace lowest), after 51 points excluded as unreachable with reasons; all 125 cover points reached; 12 code points not reached, each listed with its reason; measured by `.ci/run` on commit 3472dff, whose RTL and tests are those of the final tree | `make test`, `make coverage` |
-| Full-size synthesis at 3.0 ns, slow corner, data pins | 760,664 cells, every endpoint met, worst slack 267.5 ps (data buffer), on the RTL before the I/O admission, rule 5, acknowledgment table and data buffer changes; of those units, `mhn_data_buffer` and `mhn_ingress` alone meet 3.0 ns, `mhn_ingress` with 302.2 ps of slack and every input-to-output path within what the port delays leave (`doc/microarchitecture.rst`) | `make synth`, `make synth-unit` |
-| Reduced build after synthesis, commit a22f90a (before the RTL changes named in the `make gls` row) | 533,403 cells, every endpoint met; worst slack 62.6 ps, from the admission registers of `mhn_regs` through ingress to the lookup arbiter of the tracker table, a path that the configuration flops at the ingress entry now cut | `make synth-small` |
+| Full-size synthesis at 3.0 ns, slow corner, data pins, commit a5bde6c (the RTL of a55b7e4) | 725,927 cells, every endpoint met, worst slack 89.3 ps, from the ingress configuration flops through the I2 allocation and the CAM's chain link to the tracker's lookup order, which now takes the allocation valid last; 2 h 39 min, 2.2 GB | `make synth` |
+| Reduced build after synthesis, commit a55b7e4 | 480,067 cells; one endpoint failed by 5.7 ps, on the same path family as the full size (ingress pool to the tracker's lookup count), which the RTL now restructures (`doc/microarchitecture.rst`, Reduced build) | `make synth-small` |
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
-| Netlist of `make synth-small` in Icarus 13 with the ASAP7 cell models, the same test | pass on the netlist of commit a22f90a, which predates the RTL changes of the admission registers, the partition of each tracker, the tracker retirement, the trace and data buffer split and the atomics word write-back; every control output known in all 293 cycles from reset release; 351 s to compile and 447 s to simulate on the shared machine, 5.4 GB | `make gls` |
-| Layout of the reduced build, module by module, slow and fast corners, with the SDC's minimum port delays | `mhn_regs`, `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_trace_regs` and `mhn_trace_snapshot` routed with no DRC or antenna violation, setup and hold met at both corners (worst setup 653.8 ps, worst hold 2.8 ps), `mhn_trace_regs` at commit b850fe6, which lacks the buffer-read wait state of the current RTL; `mhn_trace_control` of commit b850fe6 stopped in clock tree synthesis at -387.1 ps setup and -118.3 ps hold on its record buffer macro pins, which its current RTL drives from flops (synthesized alone, 419.5 ps worst slack, not laid out); the other units and submodules not laid out on the current RTL (`doc/microarchitecture.rst`, Layout) | `make pnr-<module>`, `make pnr-table` |
+| Netlist of `make synth-small` of commit a55b7e4 in Icarus 13 with the ASAP7 cell models, the same test | pass, every control output known in all 293 cycles from reset release; 96 s to compile and 251 s to simulate on the shared machine, 5.0 GB | `make gls` |
+| Layout of the reduced build, module by module, slow and fast corners, with the SDC's minimum port delays | `mhn_regs`, `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_trace_info`, `mhn_trace_regs`, `mhn_trace_snapshot`, `mhn_db_read` and `mhn_db_dat_out` routed with no DRC or antenna violation, setup and hold met at both corners (worst setup 476.8 ps, worst hold 2.8 ps); `mhn_trace_control` missed in both attempts (hold); the other modules not laid out on the current RTL (`doc/microarchitecture.rst`, Layout) | `make pnr-<module>`, `make pnr-table` |
 
 The figures of the performance tests are also written to `build/results/`.
-`make synth` and `make synth-small` ran on the RTL before the admission of
-the I/O port outside virtual time, the rule 5 search on the second CAM port,
-the two-bit acknowledgment kind of the snoop unit and the two data buffer
-changes. The units changed later were synthesized alone with
-`make synth-unit` (tables in `doc/microarchitecture.rst`).
+`make synth`, `make synth-small` and `make gls` ran on the RTL of commit
+a55b7e4. The tracker and filter splits, the lookup order that takes the
+allocation valid last, the trace record buffer registers and the data buffer
+submodules came after it, and their modules were synthesized alone with
+`make pnr-synth-<module>` (`doc/microarchitecture.rst`, Layout by
+submodule).
 
 ## Known issues
 
