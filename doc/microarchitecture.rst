@@ -1772,6 +1772,16 @@ ASAP7 flops.
      - -107
      - -(94.3 + 12.3), rounded up in size
 
+A unit laid out alone registers many inputs straight from its ports. Its
+own clock tree can be much deeper than the tree of ``mhn_bi_engine`` that
+the minimum input delay comes from, most of all around macros and on a
+large die, so those flops need hold buffers that the slice would not. Hold
+repair may insert buffers up to the module's own instance count
+(``syn/hold_repair.tcl``, against the flow's default of 20%). The constraints
+and margins are unchanged. ``mhn_trace_control`` failed at the default
+limit, and ``mhn_db_write`` needed 5,287 hold buffers in clock tree
+synthesis under the raised one.
+
 The floorplan is sized for 40% utilization, except where the die edge
 would not hold every port. The pins are placed on M4 and M5 at two tracks
 apart, about 10.2 pins per micron of perimeter, so a module whose port count
