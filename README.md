@@ -159,11 +159,15 @@ Tests listed in `dv/known_issues.txt` run in `make test` or `make regress`
 and are reported as `KNOWN FAIL` without failing it. Each line there gives
 the reason. Beyond those tests:
 
-- CI misses its 30-minute target. On two cores of this machine
-  (`taskset -c 0,1`, JOBS=2) `.ci/run` took 2,997 s before `make test`
-  collected coverage, and has not been timed on two cores since. With
-  coverage it is estimated at about 3,600 s. `make test` and `make mutants`
-  take most of it.
+- CI misses its 30-minute target, and on two cores it may not stay well
+  inside the 120-minute limit. On two cores of this machine
+  (`taskset -c 0,1`, JOBS=2, the other six cores running layouts and a
+  regression) `.ci/run` took 2,997 s before `make test` collected coverage.
+  A two-core run on the current tree was stopped for time after its first
+  140 tests: the 14 coverage models took 1,374 s of build time and the
+  tests averaged 14.7 s each, which puts `make test` alone at about
+  5,000 s and the whole run near 7,000 s. The eight-core figure in the
+  table above is of the same tree's predecessor under load.
 - Layout: of the reduced build on the current RTL, `mhn_regs`,
   `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_trace_info`, `mhn_trace_regs`,
   `mhn_trace_snapshot`, `mhn_db_read` and `mhn_db_dat_out` are laid out,
