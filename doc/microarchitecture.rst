@@ -1669,10 +1669,11 @@ Reduced build
 ~~~~~~~~~~~~~
 
 ``make synth-small`` takes the reduced build (256 sets, 32 trackers) through
-the same synthesis and timing. On commit a55b7e4 it gave 480,067 cells. The
-trace, the data buffer, the atomics ALU and the I/O slave do not shrink with
-the sets and trackers. The macros are 16 ``fakeram7_64x256``, 8
-``fakeram7_2048x39``, 8 ``fakeregfile_64x64`` and 23 ``fakeregfile_32x46``.
+the same synthesis and timing. On commit 60de895, whose RTL is the current
+one, it gave 476,990 cells with every endpoint met. The trace, the data
+buffer, the atomics ALU and the I/O slave do not shrink with the sets and
+trackers. The macros are 16 ``fakeram7_64x256``, 8 ``fakeram7_2048x39``, 8
+``fakeregfile_64x64`` and 23 ``fakeregfile_32x46``.
 
 .. list-table::
    :header-rows: 1
@@ -1682,45 +1683,46 @@ the sets and trackers. The macros are 16 ``fakeram7_64x256``, 8
      - Cells
      - Worst setup slack (ps)
    * - ``u_trace``
-     - 96,569
-     - 654.3
+     - 97,374
+     - 754.5
    * - ``u_data_buffer``
-     - 77,003
-     - 163.7
+     - 69,409
+     - 347.5
    * - ``u_tracker_table``
-     - 64,799
-     - -5.7
+     - 64,914
+     - 494.9
    * - ``u_sf_pipeline``
-     - 60,858
-     - 1,281.8
+     - 63,656
+     - 1,122.1
    * - ``u_mem_master``
-     - 50,943
-     - 1,181.9
+     - 51,070
+     - 1,152.6
    * - ``u_io_slave``
-     - 47,450
-     - 509.6
+     - 47,171
+     - 664.3
    * - ``u_ingress``
-     - 39,634
-     - 441.9
+     - 39,993
+     - 575.2
    * - ``u_atomic_alu``
-     - 16,666
-     - 1,002.1
+     - 16,437
+     - 1,197.0
    * - ``u_snoop``
-     - 13,702
-     - 1,664.9
+     - 13,207
+     - 1,763.0
    * - ``u_regs``
-     - 6,472
-     - 1,162.8
+     - 6,532
+     - 1,141.4
    * - ``u_bi_engine``
-     - 4,735
-     - 1,358.2
+     - 4,556
+     - 1,324.7
 
-One endpoint failed, by 5.7 ps, and the next five paths met by 3.0 to
-46.2 ps. All six start at the partition free flags of the ingress pool, run
-through the credit arbiter and back through the pool to the allocation of
-I2 (1,815 ps at the ingress boundary), then through the chain link of the
-CAM into the count, tail and order registers of the lookup arbiter.
-No later run of ``make synth-small`` has timed this path.
+The worst paths (347.5 ps and up) count the free lines of the data buffer
+after the DAT in match, from the home id copy in ``mhn_db_lines``. The worst
+path of the tracker table (494.9 ps) runs from the partition free flags of
+the ingress pool through the allocation of I2 into the chain link flops of a
+tracker. On commit a55b7e4, before the lookup order took the allocation
+valid last, the same synthesis failed one endpoint by 5.7 ps on the path
+from those flags through the CAM's chain link into the lookup count.
 
 The reduced build is far past the 40,000 cells that the layout flow takes
 whole, so ``make pnr`` lays out each of the eleven units on its own

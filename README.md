@@ -115,8 +115,7 @@ release 1.0 still lacks:
 
 - a clean `make pnr-table` row for every unit or submodule of the reduced
   build on the current RTL, at both corners;
-- a whole-slice `make synth` and `make synth-small`, and a `make gls` run on
-  the netlist, of the current RTL.
+- a whole-slice `make synth` of the current RTL.
 
 What is measured:
 
@@ -140,18 +139,16 @@ What is measured:
 | CI on eight cores, fresh clone, empty HOME, while layouts, synthesis runs and other simulations kept the load average between 20 and 45 | `make lint` 187 s, `make test` 4,476 s (553 tests with coverage, 547 passed, 6 failed as listed), `make coverage` 151 s (failed on line numbers of the block list, which was then corrected and passed on the same files), `make elab` 88 s, `make formal` 177 s, `make mutants` 904 s (52 of 52); 6,052 s in all | `.ci/run` |
 | Line and branch coverage per unit, both builds, every test of `make test` (target 90%) | at least 97.1% of the lines and 97.3% of the branches of every unit (trace lowest), after 51 points excluded as unreachable with reasons; all 125 cover points reached; 12 code points not reached, each listed with its reason; measured by `.ci/run` on commit 3472dff, whose RTL and tests are those of the final tree | `make test`, `make coverage` |
 | Full-size synthesis at 3.0 ns, slow corner, data pins, commit a5bde6c (the RTL of a55b7e4) | 725,927 cells, every endpoint met, worst slack 89.3 ps, from the ingress configuration flops through the I2 allocation and the CAM's chain link to the tracker's lookup order, which now takes the allocation valid last; 2 h 39 min, 2.2 GB | `make synth` |
-| Reduced build after synthesis, commit a55b7e4 | 480,067 cells; one endpoint failed by 5.7 ps, on the same path family as the full size (ingress pool to the tracker's lookup count), which the RTL now restructures (`doc/microarchitecture.rst`, Reduced build) | `make synth-small` |
+| Reduced build after synthesis, commit 60de895 (the current RTL) | 476,990 cells, every endpoint met, worst slack 347.5 ps (data buffer free-line count after the DAT in match), 494.9 ps in the tracker table; commit a55b7e4 had failed one endpoint by 5.7 ps on the path that the lookup order now restructures | `make synth-small` |
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
-| Netlist of `make synth-small` of commit a55b7e4 in Icarus 13 with the ASAP7 cell models, the same test | pass, every control output known in all 293 cycles from reset release; 96 s to compile and 251 s to simulate on the shared machine, 5.0 GB | `make gls` |
+| Netlist of `make synth-small` of commit 60de895 in Icarus 13 with the ASAP7 cell models, the same test | pass, every control output known in all 293 cycles from reset release; 353 s to compile and 489 s to simulate on the shared machine, 4.9 GB | `make gls` |
 | Layout of the reduced build, module by module, slow and fast corners, with the SDC's minimum port delays | `mhn_regs`, `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_trace_info`, `mhn_trace_regs`, `mhn_trace_snapshot`, `mhn_db_read` and `mhn_db_dat_out` routed with no DRC or antenna violation, setup and hold met at both corners (worst setup 476.8 ps, worst hold 2.8 ps); `mhn_trace_control` missed in both attempts (hold); the other modules not laid out on the current RTL (`doc/microarchitecture.rst`, Layout) | `make pnr-<module>`, `make pnr-table` |
 
 The figures of the performance tests are also written to `build/results/`.
-`make synth`, `make synth-small` and `make gls` ran on the RTL of commit
-a55b7e4. The tracker and filter splits, the lookup order that takes the
-allocation valid last, the trace record buffer registers and the data buffer
-submodules came after it, and their modules were synthesized alone with
-`make pnr-synth-<module>` (`doc/microarchitecture.rst`, Layout by
-submodule).
+`make synth-small` and `make gls` ran on the current RTL (commit 60de895).
+`make synth` ran on the RTL of commit a55b7e4, before the tracker and filter
+splits, the lookup order that takes the allocation valid last, the trace
+record buffer registers and the data buffer submodules.
 
 ## Known issues
 
