@@ -1950,11 +1950,16 @@ with 50 ps minimum delays (6,618 hold buffers at -62.6 ps, then the buffer
 limit). With the minimum delays above it passed clock tree synthesis after
 3,744 hold buffers and global routing, and was stopped in detailed routing
 because the word write-back replaced it. ``mhn_io_slave``,
-``mhn_mem_master``, the two parts of the tracker table, the two parts of the
-filter pipeline, ``mhn_trace_capture``, ``mhn_trace_stage``,
-``mhn_db_lines`` and ``mhn_db_write`` have not been laid out. At about
-30,000 cells routed an hour on an idle machine they need about 12 hours in
-all.
+``mhn_mem_master``, ``mhn_trk_progress``, the two parts of the filter
+pipeline, ``mhn_trace_capture``, ``mhn_trace_stage`` and ``mhn_db_lines``
+have not been laid out. At about 30,000 cells routed an hour on an idle
+machine they need about 10 hours in all.
+
+Two layouts of commit c90e3d2 were stopped in detailed routing for time,
+with setup and hold met after global routing. ``mhn_trk_search`` took 937
+hold buffers in clock tree synthesis. ``mhn_db_write`` stopped in clock tree
+synthesis at the flow's default buffer limit (2,760 hold buffers, -53.8 ps
+left) and, with the raised limit, met hold after 5,287 buffers.
 
 Layout by submodule
 ~~~~~~~~~~~~~~~~~~~

@@ -176,9 +176,11 @@ the reason. Beyond those tests:
   `mhn_bi_engine`, from which the SDC's one minimum input delay is taken
   (`doc/microarchitecture.rst`, Layout). `mhn_snoop` and `mhn_ingress` were
   laid out only on earlier commits with 50 ps minimum delays.
-  `mhn_io_slave`, `mhn_mem_master`, the two parts of the tracker table and
-  of the filter pipeline, `mhn_trace_capture`, `mhn_trace_stage`,
-  `mhn_db_lines` and `mhn_db_write` have not been laid out.
+  `mhn_trk_search` and `mhn_db_write` passed global routing and were
+  stopped in detailed routing for time. `mhn_io_slave`, `mhn_mem_master`,
+  `mhn_trk_progress`, the two parts of the filter pipeline,
+  `mhn_trace_capture`, `mhn_trace_stage` and `mhn_db_lines` have not been
+  laid out.
   `mhn_trace_capture` (6,761 port bits) and `mhn_db_write` (3,420) are
   pin-limited and are floorplanned below 40% utilization.
 - The trace keeps five copies of its tracker line table, because all five
