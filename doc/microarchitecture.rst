@@ -2629,6 +2629,9 @@ file and the lines of its points.
    * - ``rtl/trace/mhn_trace_snapshot.sv`` line 102
      - Not yet tested
      - A snapshot that completes after the capture was restarted while it was read, or in the cycle of a restart, and is dropped as stale.
+   * - ``rtl/tracker/mhn_trk_cam.sv`` line 232
+     - Not yet tested
+     - A snapshot request in the cycle of a slot creation, which the CAM holds pending for the next free search cycle. No test aims a snapshot at that cycle, and the random tests that met it by their timing no longer do.
    * - ``rtl/tracker/mhn_trk_cam.sv`` line 463
      - Not yet tested
      - A WriteBack linked in i2 in the cycle of a chain search for its line, from a cluster that is not the recorded owner.
