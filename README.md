@@ -115,7 +115,9 @@ release 1.0 still lacks:
 
 - a clean `make pnr-table` row for every unit or submodule of the reduced
   build on the current RTL, at both corners;
-- a whole-slice `make synth` of the current RTL.
+- a whole-slice `make synth` of the current RTL;
+- a `.ci/run` that stays well inside CI's 120 minutes on two cores (Known
+  issues).
 
 What is measured:
 
