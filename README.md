@@ -138,7 +138,7 @@ What is measured:
 | Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains | 13 of 13 pass, the tracker chains bounded to depth 10 with their cover task reached, the others unbounded; 11 min 19 s on the shared machine at a load average near 30 | `make formal` |
 | Mutants of all twelve units, each against the test that kills it soonest | 51 of 52 killed, M18 waived as equivalent | `make mutants` |
 | CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, while the other six cores ran the regression and a layout before `make test` collected coverage (target 30 minutes) | 2,997 s in all: `make test` 1,731 s, `make mutants` 1,020 s (52 rows), `make elab` 142 s, `make formal` 53 s, `make lint` 44 s; an earlier run on a more loaded machine took 3,220 s | `.ci/run` |
-| CI on eight cores, fresh clone, empty HOME, commit 9567890 (the current RTL and tests), while a layout, synthesis and a netlist simulation shared the machine | `make lint` passed, `make test` 3,232 s (553 tests with coverage, 547 passed, 6 failed as listed), `make coverage` 146 s (failed on one unlisted point, which the list now gives, and then passed on the same files), `make elab` 82 s, `make formal` 13 of 13 | `.ci/run` |
+| CI on eight cores, fresh clone, empty HOME, commit 9567890 (the current RTL and tests), while a layout, synthesis and a netlist simulation shared the machine | `make lint` passed, `make test` 3,232 s (553 tests with coverage, 547 passed, 6 failed as listed), `make coverage` 146 s (failed on one unlisted point, which the list now gives, and then passed on the same files), `make elab` 82 s, `make formal` 13 of 13 (189 s), `make mutants` 52 of 52 (811 s); 4,603 s in all | `.ci/run` |
 | Line and branch coverage per unit, both builds, every test of `make test` (target 90%) | at least 97.2% of the lines and 97.4% of the branches of every unit (trace lowest), after 51 points excluded as unreachable with reasons; all 125 cover points reached; 12 code points not reached, each listed with its reason; measured by `.ci/run` on commit 9567890 | `make test`, `make coverage` |
 | Full-size synthesis at 3.0 ns, slow corner, data pins, commit a5bde6c (the RTL of a55b7e4) | 725,927 cells, every endpoint met, worst slack 89.3 ps, from the ingress configuration flops through the I2 allocation and the CAM's chain link to the tracker's lookup order, which now takes the allocation valid last; 2 h 39 min, 2.2 GB | `make synth` |
 | Reduced build after synthesis, commit 60de895 (the current RTL) | 476,990 cells, every endpoint met, worst slack 347.5 ps (data buffer free-line count after the DAT in match), 494.9 ps in the tracker table; commit a55b7e4 had failed one endpoint by 5.7 ps on the path that the lookup order now restructures | `make synth-small` |
