@@ -64,6 +64,7 @@ class Bench:
         self.sent = []
         self.ras = []
         self.dat_out = []
+        self.direct_hids = set()
 
     def check(self, condition, message):
         if not condition:
@@ -84,7 +85,7 @@ class Bench:
         dut = self.dut
         await self.settle()
         event = unpack(FILL_EVENT, int(dut.db_trk_fill.value))
-        if event["valid"]:
+        if event["valid"] and event["hid"] not in self.direct_hids:
             self.fill_landed(event)
         data = unpack(READ_DATA, int(dut.db_io_rd_data.value))
         if data["valid"]:
@@ -139,16 +140,25 @@ class Bench:
         await self.edge()
 
     # memory fills
-    async def fill(self, hid, data, error=False, line=None):
+    async def fill(self, hid, data, error=False, line=None, direct_cmd=None):
         dut = self.dut
         request = {"hid": hid, "line_valid": int(line is not None), "line": line or 0, "data": data,
                    "error": int(error)}
+        if direct_cmd is not None:
+            request["direct"] = 1
+            request["direct_cmd"] = pack(DAT_OUT_CMD, direct_cmd)
+            self.direct_hids.add(hid)
         dut.mem_db_fill.value = pack(FILL, request)
         dut.mem_db_fill_valid.value = 1
         for _ in range(50):
             await self.settle()
             if int(dut.db_mem_fill_ready.value):
-                self.fills.append(request)
+                if direct_cmd is None:
+                    self.fills.append(request)
+                elif line is not None:
+                    state = self.lines[line]
+                    state.data = byte_merge(state.data, data, FULL_MASK & ~state.mask)
+                    state.mask = FULL_MASK
                 await self.edge()
                 return
             await self.edge()
@@ -395,6 +405,51 @@ async def dat_in_and_dat_out(dut):
     free = int(dut.u_lines.free_q.value)
     assert free >> lines[1] & 1, "the DataE line was not released"
     assert not free >> lines[0] & 1, "the DataS line was released without its flag"
+
+
+@cocotb.test()
+async def direct_fills(dut):
+    """A direct fill sends its filled line on DAT out, also when it goes through the write stages.
+
+    The fill into a reserved line never takes the bypass, and the fill without a line finds DAT out busy."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 5)
+    rng = bench.rng
+    own = await bench.reserve(0x24)
+    await bench.write(own, rng.getrandbits(512), bench.random_mask())
+
+    # a command held on the port keeps the second fill off the bypass
+    held = {"opcode": ATOMIC_DATA, "dst": 1, "txn_id": 0x30, "hid": 0x41, "source": SOURCE_IMMEDIATE,
+            "immediate": rng.getrandbits(64)}
+    dut.trk_db_datout_valid.value = 1
+    dut.trk_db_datout.value = pack(DAT_OUT_CMD, held)
+    await bench.settle()
+    assert int(dut.db_trk_datout_ready.value), "DAT out command not taken"
+    await bench.edge()
+
+    free_before = bin(int(dut.u_lines.free_q.value)).count("1")
+    own_cmd = {"opcode": DATA_E, "dst": 5, "txn_id": 0x31, "hid": 0x24, "source": SOURCE_LINE, "line": 0}
+    free_cmd = {"opcode": DATA_S, "dst": 6, "txn_id": 0x32, "hid": 0x25, "source": SOURCE_LINE, "line": 0}
+    free_data = rng.getrandbits(512)
+    await bench.fill(0x24, rng.getrandbits(512), line=own, direct_cmd=own_cmd)
+    await bench.fill(0x25, free_data, direct_cmd=free_cmd)
+    await bench.idle(3)
+    taken = free_before - bin(int(dut.u_lines.free_q.value)).count("1")
+    assert taken == 1, f"the direct fill without a line took {taken} lines"
+    expected = [{"opcode": ATOMIC_DATA, "dst": 1, "txn_id": 0x30, "hid": DISCARD, "data": held["immediate"],
+                 "error": 0}]
+    for command, data in ((own_cmd, bench.lines[own].data), (free_cmd, free_data)):
+        expected.append({"opcode": command["opcode"], "dst": command["dst"], "txn_id": command["txn_id"],
+                         "hid": command["hid"], "data": data, "error": 0})
+    for _ in range(40):
+        dut.dat_out_ready.value = int(rng.random() < 0.5)
+        await bench.edge()
+        if len(bench.dat_out) == len(expected):
+            break
+    await bench.idle(3)
+    assert bench.dat_out == expected, f"DAT out {bench.dat_out}, expected {expected}"
+    free = int(dut.u_lines.free_q.value)
+    assert bin(free).count("1") == free_before, "the line taken by the direct fill was not released"
+    assert not free >> own & 1, "the reserved line was released by its direct fill"
 
 
 @cocotb.test()
