@@ -25,6 +25,9 @@ POINT_IN, POINT_OUT = 0, 1
 AGENT_HOME = 17
 TRACE_TYPE_SNP, TRACE_TYPE_RSP_IN = 0x10, 0x14
 STATUS_W = 6
+
+# the status of a home id is compared exactly once it has had no event for this many cycles, and
+# before that is only required to show no acknowledgments done too early
 SETTLE = 3
 
 SNOOP_REQ = Layout(("hid", 8), ("opcode", 2), ("targets", 16), ("line", LINE_W), ("fwd_home", 1),
@@ -288,7 +291,7 @@ class SnoopBench:
                                     hid=rng.randrange(256)) << (lane * RSP_IN.width)
         dut.rsp_in_msg.value = word
 
-        # writeback classification: a forced writeback comes with its own query
+        # writeback classification, where a forced writeback brings its own query
         self.forced_now = None
         for index, (due, hid, cluster) in enumerate(self.forced):
             if due <= cycle:
@@ -334,7 +337,7 @@ class SnoopBench:
         # status before this cycle's events, which show from the next cycle
         self.check_status()
 
-        # invalidate query, with this cycle's commit and forced writeback applied
+        # invalidate query, which already sees this cycle's commit
         self.check_query()
 
         # requests and the two search stages
