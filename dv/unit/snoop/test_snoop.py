@@ -27,7 +27,7 @@ TRACE_TYPE_SNP, TRACE_TYPE_RSP_IN = 0x10, 0x14
 STATUS_W = 6
 
 # the status of a home id is compared exactly once it has had no event for this many cycles, and
-# before that is only required to show no acknowledgments done too early
+# before that must show all zeros while its search runs and no acknowledgments done too early
 SETTLE = 3
 
 SNOOP_REQ = Layout(("hid", 8), ("opcode", 2), ("targets", 16), ("line", LINE_W), ("fwd_home", 1),
@@ -560,7 +560,9 @@ class SnoopBench:
             if entry.last <= cycle - SETTLE:
                 self.check(status == entry.status(),
                            f"hid {hid:#x} status {STATUS.unpack(status)}, expected {STATUS.unpack(entry.status())}")
-            elif (entry.in_flight or entry.pending) and entry.accepted_at < cycle:
+            elif entry.in_flight and entry.accepted_at < cycle:
+                self.check(status == 0, f"hid {hid:#x} status {STATUS.unpack(status)} while its search runs")
+            elif entry.pending and entry.accepted_at < cycle:
                 self.check(not STATUS.unpack(status)["acks_done"], f"hid {hid:#x} shows acks done too early")
 
     def check_query(self):
