@@ -1791,21 +1791,31 @@ needs more perimeter than 40% gives is pin-limited. Its utilization is
 lowered (``PNR_UTILIZATION_<module>`` in the ``Makefile``) until the edge
 holds its ports with about 10% to spare. The port counts are the bits of
 the module's ports in the reduced build, and the area is the module's chip
-area after ``make pnr-synth-<module>``, macros included.
+area after ``make pnr-synth-<module>``, macros included. A module of area A
+at utilization U has a core of about √(A/U) on a side, whose edge holds
+about 40.8 √(A/U) pins. The utilization below is the largest whole percent
+at which that is at least 1.1 times the port bits.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20
+   :widths: 34 22 22 22
 
    * - Module
      - Ports (bits)
+     - Area (µm²)
      - Utilization (%)
    * - ``mhn_trace_capture``
      - 6,761
-     - 14
+     - 3,624.9
+     - 10
    * - ``mhn_db_write``
      - 3,420
+     - 1,540.6
      - 18
+
+At 10% the core of ``mhn_trace_capture`` is about 190 µm on a side. Its
+port bits are close to those of the first attempt at ``mhn_db_read``, which
+stopped in global placement at 9% (below).
 
 The modules below were laid out one at a time or, below 30,000 cells, two
 to four at once, by ``make pnr-<module>`` with the minimum port delays
