@@ -1817,6 +1817,307 @@ At 10% the core of ``mhn_trace_capture`` is about 190 µm on a side. Its
 port bits are close to those of the first attempt at ``mhn_db_read``, which
 stopped in global placement at 9% (below).
 
+The modules that have not been laid out on the current RTL were taken
+through ``make pnr-synth-<module>`` one at a time on commit 51ab3be, and
+their port bits were counted in the reduced build. The pins at 40% are
+what the die edge of the module's area holds at 40% utilization. Only
+``mhn_trace_capture`` has more port bits than that. No path of these
+modules has negative setup slack or less than 150 ps. The worst endpoint
+is an output port in every module except ``mhn_sf_read``, whose worst is
+the chip enable of its filter macros. The worst path of ``mhn_ingress``
+runs from the configuration flops through the admission decision to
+``ing_io_admit`` and ``ing_trk_alloc_i2``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 11 12 11 11 13
+
+   * - Module
+     - Commit
+     - Cells
+     - Area (µm²)
+     - Port bits
+     - Pins at 40%
+     - Worst setup slack (ps)
+   * - ``mhn_snoop``
+     - 51ab3be
+     - 14,138
+     - 1,830.9
+     - 1,234
+     - 2,760
+     - 602.2
+   * - ``mhn_ingress``
+     - 51ab3be
+     - 39,172
+     - 4,964.3
+     - 1,217
+     - 4,545
+     - 338.6
+   * - ``mhn_trk_progress``
+     - 51ab3be
+     - 35,174
+     - 5,194.4
+     - 2,580
+     - 4,649
+     - 978.2
+   * - ``mhn_sf_read``
+     - 51ab3be
+     - 43,100
+     - 30,053.4
+     - 2,146
+     - 11,183
+     - 986.3
+   * - ``mhn_sf_write``
+     - 51ab3be
+     - 20,769
+     - 2,831.2
+     - 2,787
+     - 3,433
+     - 566.9
+   * - ``mhn_trace_capture``
+     - 51ab3be
+     - 33,580
+     - 3,624.9
+     - 6,761
+     - 3,884
+     - 740.1
+   * - ``mhn_trace_stage``
+     - 51ab3be
+     - 40,585
+     - 5,611.2
+     - 4,176
+     - 4,832
+     - 507.9
+   * - ``mhn_db_lines``
+     - 51ab3be
+     - 47,087
+     - 5,764.7
+     - 417
+     - 4,898
+     - 402.1
+   * - ``mhn_io_slave``
+     - 51ab3be
+     - not run
+     - not run
+     - 2,143
+     -
+     - not run
+   * - ``mhn_mem_master``
+     - 51ab3be
+     - not run
+     - not run
+     - 3,405
+     -
+     - not run
+
+The synthesis of ``mhn_io_slave`` and ``mhn_mem_master`` for layout was not
+run on this commit. At 40% their edges hold their ports unless their area
+after synthesis is below 1,335 µm² and 3,371 µm². In the synthesis of the
+whole reduced build they have 47,171 and 51,070 cells (Reduced build).
+
+The paths from an input to an output of these modules are listed below
+from the same runs, one row per output with the number of its bits that
+such a path reaches and the worst input. The time in the module is the
+arrival less the 900 ps input delay, out of the 1.2 ns that the two port
+delays leave.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 24 8 24 13 13
+
+   * - Module
+     - Output
+     - Bits
+     - Worst input
+     - In the module (ps)
+     - Slack (ps)
+   * - ``mhn_snoop``
+     - ``snp_ing_inv_data_i2``
+     - 1
+     - ``ing_snp_inv_query_i2``
+     - 597.8
+     - 602.2
+   * - ``mhn_snoop``
+     - ``snp_ing_inv_pending_i2``
+     - 1
+     - ``ing_snp_inv_query_i2``
+     - 593.3
+     - 606.7
+   * - ``mhn_snoop``
+     - ``snp_bi_req_ready``
+     - 1
+     - ``trk_snp_req_valid``
+     - 147.6
+     - 1,052.4
+   * - ``mhn_snoop``
+     - ``snp_trk_req_ready``
+     - 1
+     - ``trk_snp_pull_taken``
+     - 147.1
+     - 1,052.9
+   * - ``mhn_ingress``
+     - ``ing_io_admit``
+     - 2
+     - ``trk_ing_cam_i2``
+     - 639.2
+     - 560.8
+   * - ``mhn_ingress``
+     - ``ing_trk_alloc_i2``
+     - 1
+     - ``trk_ing_cam_i2``
+     - 639.2
+     - 560.8
+   * - ``mhn_ingress``
+     - ``ing_io_req_ready``
+     - 1
+     - ``sf_init_done``
+     - 327.5
+     - 872.5
+   * - ``mhn_ingress``
+     - ``req_ready``
+     - 1
+     - ``sf_init_done``
+     - 170.4
+     - 1,029.6
+   * - ``mhn_ingress``
+     - ``ing_trc_query_rsp_out``
+     - 1
+     - ``rsp_out_ready``
+     - 169.6
+     - 1,030.4
+   * - ``mhn_ingress``
+     - ``ing_snp_forced_wb_i2``
+     - 9
+     - ``trk_ing_cam_i2``
+     - 160.0
+     - 1,040.0
+   * - ``mhn_ingress``
+     - ``ing_trk_rsp_left``
+     - 1
+     - ``rsp_out_ready``
+     - 127.5
+     - 1,072.5
+   * - ``mhn_ingress``
+     - ``ing_snp_inv_query_i2``
+     - 9
+     - ``trk_ing_cam_i2``
+     - 69.6
+     - 1,130.4
+   * - ``mhn_trk_progress``
+     - ``chain_view``
+     - 32
+     - ``snp_trk_status``
+     - 221.8
+     - 978.2
+   * - ``mhn_trk_progress``
+     - ``trk_snp_expect_data``
+     - 1
+     - ``ing_trk_rsp_ready``
+     - 79.5
+     - 1,120.5
+   * - ``mhn_sf_read``
+     - ``sf_trk_lookup_ready``
+     - 1
+     - ``ras_count``
+     - 150.3
+     - 1,049.7
+   * - ``mhn_sf_write``
+     - ``sf_bi_evict``
+     - 4
+     - ``bi_sf_slot_line``
+     - 633.1
+     - 566.9
+   * - ``mhn_trace_capture``
+     - ``lane_write``
+     - 32
+     - ``stage_on``
+     - 459.9
+     - 740.1
+   * - ``mhn_trace_capture``
+     - ``lane_records``
+     - 1,056
+     - ``marker_drops``
+     - 442.2
+     - 757.8
+   * - ``mhn_trace_capture``
+     - ``write_count``
+     - 5
+     - ``stage_on``
+     - 234.8
+     - 965.2
+   * - ``mhn_trace_capture``
+     - ``drop_count``
+     - 6
+     - ``stage_on``
+     - 177.1
+     - 1,022.9
+   * - ``mhn_trace_capture``
+     - ``marker_taken``
+     - 1
+     - ``stage_on``
+     - 77.7
+     - 1,122.3
+   * - ``mhn_trace_capture``
+     - ``req_patch``
+     - 1
+     - ``ing_trc_req_error``
+     - 23.4
+     - 1,176.6
+   * - ``mhn_trace_capture``
+     - ``req_patch_error``
+     - 1
+     - ``ing_trc_req_error``
+     - 21.4
+     - 1,178.6
+   * - ``mhn_trace_stage``
+     - ``head_record``
+     - 124
+     - ``head_pair_q``
+     - 692.1
+     - 507.9
+   * - ``mhn_trace_stage``
+     - ``next_record``
+     - 156
+     - ``head_pair_q``
+     - 691.6
+     - 508.4
+   * - ``mhn_db_lines``
+     - ``alloc_line``
+     - 18
+     - ``fill_alloc_want``
+     - 797.9
+     - 402.1
+   * - ``mhn_db_lines``
+     - ``alloc_ready``
+     - 3
+     - ``fill_alloc_want``
+     - 525.8
+     - 674.2
+   * - ``mhn_db_lines``
+     - ``read_line_mask``, ``read_line_error``
+     - 65
+     - ``ram_read_line``
+     - 448.6
+     - 751.4
+   * - ``mhn_db_lines``
+     - ``w1_line_mask``, ``w1_line_error``
+     - 65
+     - ``w1_line``
+     - 448.6
+     - 751.4
+   * - ``mhn_db_lines``
+     - ``fill_alloc_line``
+     - 6
+     - ``fill_alloc_want``
+     - 273.8
+     - 926.2
+   * - ``mhn_db_lines``
+     - ``fill_alloc_ok``
+     - 1
+     - ``fill_alloc_want``
+     - 150.1
+     - 1,049.9
+
 The modules below were laid out one at a time or, below 30,000 cells, two
 to four at once, by ``make pnr-<module>`` with the minimum port delays
 above, and ``make pnr-table`` printed each row. The logic of each module is
@@ -1962,8 +2263,11 @@ limit). With the minimum delays above it passed clock tree synthesis after
 because the word write-back replaced it. ``mhn_io_slave``,
 ``mhn_mem_master``, ``mhn_trk_progress``, the two parts of the filter
 pipeline, ``mhn_trace_capture``, ``mhn_trace_stage`` and ``mhn_db_lines``
-have not been laid out. At about 30,000 cells routed an hour on an idle
-machine they need about 10 hours in all.
+have not been laid out. Together with ``mhn_snoop`` and ``mhn_ingress``
+they hold about 372,000 cells (the synthesis for layout above, and the
+whole-slice counts of the reduced build for the I/O slave and the memory
+master). At about 30,000 cells routed an hour on an idle machine they need
+about 12 hours in all.
 
 Two layouts of commit c90e3d2 were stopped in detailed routing for time,
 with setup and hold met after global routing. ``mhn_trk_search`` took 937
