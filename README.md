@@ -145,6 +145,7 @@ What is measured:
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
 | Netlist of `make synth-small` of commit 60de895 in Icarus 13 with the ASAP7 cell models, the same test | pass, every control output known in all 293 cycles from reset release; 353 s to compile and 489 s to simulate on the shared machine, 4.9 GB | `make gls` |
 | Layout of the reduced build, module by module, slow and fast corners, with the SDC's minimum port delays | `mhn_regs`, `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_trace_info`, `mhn_trace_regs`, `mhn_trace_snapshot`, `mhn_db_read` and `mhn_db_dat_out` routed with no DRC or antenna violation, setup and hold met at both corners (worst setup 476.8 ps, worst hold 2.8 ps); `mhn_trace_control` missed in both attempts (hold); the other modules not laid out on the current RTL (`doc/microarchitecture.rst`, Layout) | `make pnr-<module>`, `make pnr-table` |
+| Synthesis for layout of the modules not yet laid out, reduced build, slow corner, commit 51ab3be | `mhn_snoop`, `mhn_ingress`, `mhn_trk_progress`, `mhn_sf_read`, `mhn_sf_write`, `mhn_trace_capture`, `mhn_trace_stage` and `mhn_db_lines` meet every endpoint, worst slack 338.6 ps (`mhn_ingress`, configuration flops to `ing_io_admit`), none under 150 ps; `mhn_io_slave` and `mhn_mem_master` not run (`doc/microarchitecture.rst`, Layout) | `make pnr-synth-<module>` |
 
 The figures of the performance tests are also written to `build/results/`.
 `make synth-small` and `make gls` ran on the current RTL (commit 60de895).
@@ -184,7 +185,9 @@ the reason. Beyond those tests:
   `mhn_trace_capture`, `mhn_trace_stage` and `mhn_db_lines` have not been
   laid out.
   `mhn_trace_capture` (6,761 port bits) and `mhn_db_write` (3,420) are
-  pin-limited and are floorplanned below 40% utilization.
+  pin-limited and are floorplanned at 10% and 18% utilization. At 10%
+  `mhn_trace_capture` is close to the first attempt at `mhn_db_read`
+  (6,988 port bits at 9%), which did not converge in global placement.
 - The trace keeps five copies of its tracker line table, because all five
   queries can be asked in one cycle and each macro has one read port
   (`doc/microarchitecture.rst`, Line copies).
