@@ -1826,7 +1826,13 @@ modules has negative setup slack or less than 150 ps. The worst endpoint
 is an output port in every module except ``mhn_sf_read``, whose worst is
 the chip enable of its filter macros. The worst path of ``mhn_ingress``
 runs from the configuration flops through the admission decision to
-``ing_io_admit`` and ``ing_trk_alloc_i2``.
+``ing_io_admit`` and ``ing_trk_alloc_i2``. Two modules write macros
+straight from their inputs. Before clock tree synthesis these pins have
+186.4 ps of hold slack in ``mhn_sf_read`` (``s3_row_q`` to the write data
+of the filter macros) and 62.0 ps in ``mhn_trk_progress``
+(``ing_trk_alloc_i2`` and ``alloc_index`` to the write data and address of
+its register files), and the macros' clock insertion delay will take part
+of it.
 
 .. list-table::
    :header-rows: 1
