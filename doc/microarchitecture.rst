@@ -1824,7 +1824,7 @@ what the die edge of the module's area holds at 40% utilization. Only
 ``mhn_trace_capture`` has more port bits than that. No path of these
 modules has negative setup slack or less than 150 ps. The worst endpoint
 is an output port in every module except ``mhn_sf_read``, whose worst is
-the chip enable of its filter macros. The worst path of ``mhn_ingress``
+the chip enable of its filter macros, reached from ``ras_count``. The worst path of ``mhn_ingress``
 runs from the configuration flops through the admission decision to
 ``ing_io_admit`` and ``ing_trk_alloc_i2``. Two modules write macros
 straight from their inputs. Before clock tree synthesis these pins have
