@@ -1819,20 +1819,20 @@ stopped in global placement at 9% (below).
 
 The modules that have not been laid out on the current RTL were taken
 through ``make pnr-synth-<module>`` one at a time on commit 51ab3be, and
-their port bits were counted in the reduced build. The pins at 40% are
-what the die edge of the module's area holds at 40% utilization. Only
-``mhn_trace_capture`` has more port bits than that. No path of these
-modules has negative setup slack or less than 150 ps. The worst endpoint
-is an output port in every module except ``mhn_sf_read``, whose worst is
-the chip enable of its filter macros, reached from ``ras_count``. The worst path of ``mhn_ingress``
-runs from the configuration flops through the admission decision to
-``ing_io_admit`` and ``ing_trk_alloc_i2``. Two modules write macros
-straight from their inputs. Before clock tree synthesis these pins have
-186.4 ps of hold slack in ``mhn_sf_read`` (``s3_row_q`` to the write data
-of the filter macros) and 62.0 ps in ``mhn_trk_progress``
+their port bits were counted in the reduced build. The pins at 40% are what
+the die edge of the module's area holds at 40% utilization. Only
+``mhn_trace_capture`` has more port bits than that. No path of these modules
+has negative setup slack or less than 150 ps. The worst endpoint is an
+output port in every module except ``mhn_sf_read``, whose worst is the chip
+enable of its filter macros, reached from ``ras_count``. The worst path of
+``mhn_ingress`` runs from the configuration flops through the admission
+decision to ``ing_io_admit`` and ``ing_trk_alloc_i2``. Two modules write
+macros straight from their inputs. Before clock tree synthesis these pins
+have 186.4 ps of hold slack in ``mhn_sf_read`` (``s3_row_q`` to the write
+data of the filter macros) and 62.0 ps in ``mhn_trk_progress``
 (``ing_trk_alloc_i2`` and ``alloc_index`` to the write data and address of
-its register files), and the macros' clock insertion delay will take part
-of it.
+its register files), and the macros' clock insertion delay will take part of
+it.
 
 .. list-table::
    :header-rows: 1
