@@ -30,7 +30,7 @@ class RandomTraffic(BenchTest):
     way_mask = None
     second_partition_mask = None
     sets = 0
-    least_rate = 10
+    cycles_per_acceptance = 10
     stall = 0.25
     transit = (0, 8)
     read_latency = (20, 60)
@@ -62,7 +62,7 @@ class RandomTraffic(BenchTest):
             self.way_mask = rng.choice([0x0001, 0x0003, 0x0007])
 
         # slow pacing lowers the acceptance floor, not the checks
-        self.least_rate *= 3
+        self.cycles_per_acceptance *= 3
         self.logger.info("varied settings: stall %s, transit %s, read %s, write %s, depth %d, rate %s, mix %s, "
                          "way masks %s %s", self.stall, self.transit, self.read_latency, self.write_latency,
                          self.depth, self.rate, self.mix, self.way_mask, self.second_partition_mask)
@@ -114,7 +114,8 @@ class RandomTraffic(BenchTest):
         self.logger.info("%d acceptances, %d refusals, %d evictions, %d reads checked, checks %s", accepted,
                          len(bench.model.admission.refusals), self.evictions, bench.golden.checked,
                          dict(bench.checker.checks) | dict(bench.port_checker.checks))
-        assert accepted > self.cycles // self.least_rate, f"only {accepted} acceptances in {self.cycles} cycles"
+        assert accepted > self.cycles // self.cycles_per_acceptance, \
+            f"only {accepted} acceptances in {self.cycles} cycles"
         assert bench.golden.checked > accepted // 8, f"only {bench.golden.checked} reads checked"
         if self.way_mask is not None:
             assert self.evictions > accepted // 10, f"only {self.evictions} evictions"
@@ -157,7 +158,7 @@ class RandomHotLines(RandomTraffic):
     line_count = 4
     depth = 2
     rate = 0.3
-    least_rate = 15
+    cycles_per_acceptance = 15
 
 
 @pyuvm.test()
@@ -182,7 +183,7 @@ class RandomEvicting(RandomTraffic):
     way_mask = 0x0003
     depth = 2
     rate = 0.3
-    least_rate = 30
+    cycles_per_acceptance = 30
 
 
 @pyuvm.test()
