@@ -249,7 +249,7 @@ class ClusterModel:
             credited = request.credited
         if credited:
             if self.credits <= 0:
-                self.fail(f"credited REQ without a credit")
+                self.fail("credited REQ without a credit")
             self.credits -= 1
         request.credited = credited
         addr = request.line << 6
@@ -461,7 +461,7 @@ class ClusterModel:
                 writeback.refused = False
             self._send(request, credited=True)
             return
-        for line, record in self.lines.items():
+        for record in self.lines.values():
             if record.ops and record.request is None and record.writeback is None:
                 op = record.ops[0]
                 if self._try_op(record, op):

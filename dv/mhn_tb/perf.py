@@ -40,20 +40,20 @@ def rate(admission, start, end, requesters=None):
     return len(accepted) / window, len(accepted), window
 
 
-def cascades(admission):
+def longest_cascade(admission):
     """Longest run of one requester's refusals in which every refusal after the
     first is of a request that crossed an earlier Retry."""
-    longest = {}
+    longest = 0
     current = collections.Counter()
-    for cycle, requester, txn_id, reason in admission.decisions:
+    for _, requester, _, reason in admission.decisions:
         if reason is None:
             continue
         if reason == "waiting" and current[requester]:
             current[requester] += 1
         else:
             current[requester] = 1
-        longest[requester] = max(longest.get(requester, 0), current[requester])
-    return max(longest.values(), default=0), longest
+        longest = max(longest, current[requester])
+    return longest
 
 
 def refusal_delays(admission, requesters, start=0):

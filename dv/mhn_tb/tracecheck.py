@@ -213,7 +213,7 @@ class TraceCheck:
     def pass_chains(self):
         holders = collections.defaultdict(list)
         by_requester = collections.defaultdict(list)
-        for line, entries in self.order.items():
+        for entries in self.order.values():
             for step in entries:
                 if step.is_slot:
                     continue

@@ -606,7 +606,7 @@ class TraceTimestamps(TraceBenchTest):
         assert offset == wanted, f"records stamped {offset - wanted} cycles from the TRACE_TIME of their handshake"
 
         accepted = collections.Counter()
-        for cycle, requester, txn_id, reason in bench.model.admission.decisions:
+        for cycle, requester, _, reason in bench.model.admission.decisions:
             if reason is None and start <= cycle <= end and requester < 16:
                 accepted[(requester, self.count.at(cycle) + ACCEPT_DELAY)] += 1
         accepts = collections.Counter((r.src, r.time) for r in records if r.type == T_ACCEPT and r.src < 16)
@@ -2129,7 +2129,7 @@ class IoRefusalOrder(CycleTest):
         await env.cycles(40)
         await reader.write(TRACE_CTRL, 0)
         await env.cycles(40)
-        status, records = await reader.read_all()
+        _, records = await reader.read_all()
         for k, line in enumerate(others):
             data = bytes(reads[k].result().data)
             assert data == line.to_bytes(8, "little"), f"I/O read of line {line:#x} returned {data.hex()}"

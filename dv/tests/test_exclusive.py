@@ -182,7 +182,7 @@ class UpgradeLosesToReadExclusive(FlowTest):
         await upgrade.wait()
         await bench.quiesce()
         first = self.last_lookup(line, Kind.READ_EXCLUSIVE, winner)
-        self.expect(first, f"S{{1,2,3}}", "E{2}", Snoop.INVALIDATE, 1 << 1 | 1 << 3, Grant.DATA_E)
+        self.expect(first, "S{1,2,3}", "E{2}", Snoop.INVALIDATE, 1 << 1 | 1 << 3, Grant.DATA_E)
         nacked = self.last_lookup(line, Kind.UPGRADE, loser)
         self.expect(nacked, "E{2}", "E{2}", grant=Grant.NACK)
         retry = self.last_lookup(line, Kind.READ_EXCLUSIVE, loser)

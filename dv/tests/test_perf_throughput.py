@@ -61,7 +61,7 @@ class Throughput(BenchTest):
         admission = self.bench.model.admission
         decided = [reason for cycle, _, _, reason in admission.decisions if start <= cycle <= end]
         reasons = collections.Counter(reason for reason in decided if reason is not None)
-        longest, _ = perf.cascades(admission)
+        longest = perf.longest_cascade(admission)
         self.logger.info("%d requests decided, %d refusals in the window by reason %s, longest cascade %d",
                          len(decided), sum(reasons.values()), dict(reasons), longest)
         return sum(reasons.values()), longest
@@ -72,7 +72,7 @@ class Throughput(BenchTest):
         await self.setup_registers()
         start, end = await self.run_traffic(range(16))
         problems = self.mix_problems(start, end, "all clusters")
-        value, accepted, window = perf.rate(bench.model.admission, start, end)
+        value, _, window = perf.rate(bench.model.admission, start, end)
         refusals, longest = self.log_refusals(start, end)
         text = (f"{value:.3f} accepted requests per cycle over {window} cycles after a {perf.WARM_UP}-cycle "
                 f"warm-up (target {TARGET}), {refusals} refusals, longest cascade {longest}; "

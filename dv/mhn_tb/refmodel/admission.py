@@ -377,7 +377,7 @@ class Admission:
             return "waiting"
         if ahead:
             return "ahead"
-        reserved_low, reserved_high, shared_low, shared_high, _, _ = self._counts(cycle, r)
+        _, reserved_high, shared_low, shared_high, _, _ = self._counts(cycle, r)
         # the partition counts and caps that make a refusal most likely
         first, last = self.register_window(cycle + DECISION_DELAY)
         partitions = self.partitions_at(r, first, last)

@@ -1547,7 +1547,6 @@ class SliceModel:
         target.awaiting[c] = "forced" if forced else "stand-in"
 
     def _grant_ready(self, txn):
-        record = self._line(txn.line)
         for c in txn.pending_answers():
             for wb in self._crossing_writebacks(txn, c):
                 txn.answers[c] = FORCED
@@ -1742,7 +1741,7 @@ class SliceModel:
         return True
 
     def _on_write(self, record, cycle, payload):
-        data, strobe, axi_id = payload
+        data, strobe, _ = payload
         if not record.writes:
             active = self._current(record, ("write", cycle, payload))
             if active is not None and not active.retired:

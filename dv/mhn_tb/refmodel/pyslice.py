@@ -438,7 +438,7 @@ class PySlice:
         if tracker.write_done:
             return
         tracker.write_done = True
-        self.mem_writes.append((tracker.line, data, strobe, tracker.hid))
+        self.mem_writes.append((tracker.line, data, strobe))
 
     def _retire(self, tracker):
         tracker.retired = True
@@ -511,7 +511,7 @@ class PySlice:
 
     def _memory_requests(self, cycle, out):
         if self.mem_writes:
-            line, data, strobe, hid = self.mem_writes[0]
+            line, data, strobe = self.mem_writes[0]
             if line not in self.write_busy:
                 self.mem_writes.pop(0)
                 self.memory[line] = data
