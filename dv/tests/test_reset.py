@@ -95,11 +95,7 @@ class RequestAtResetRelease(FirstCycleTest):
                 ready_cycle = cycle
                 break
         assert ready_cycle is not None, "REQ never became ready after reset"
-        for _ in range(2000):
-            if done.is_set():
-                break
-            await RisingEdge(env.dut.clk)
-        assert done.is_set(), "the request waiting through the init walk was not served"
+        await self.until(done.is_set, 2000, "the service of the request waiting through the init walk")
         assert self.bench.cluster(4).state(self.line) == E
         await self.finish()
         self.drop_objection()
@@ -128,11 +124,7 @@ class RequestAtInitEnd(FirstCycleTest):
         assert first is not None, "REQ never became ready"
         assert abs(first - walk) <= 2, f"REQ ready {first} cycles after reset, the init walk takes {walk}"
         assert all(readiness[first:]), "REQ fell again after the init walk with nothing refused"
-        for _ in range(2000):
-            if done.is_set():
-                break
-            await RisingEdge(env.dut.clk)
-        assert done.is_set(), "the request at the end of the init walk was not served"
+        await self.until(done.is_set, 2000, "the service of the request at the end of the init walk")
         status = await env.apb.read(0x0000)
         assert status & (1 << 8), "STATUS.INIT_DONE is 0 after the walk"
         await self.finish()
@@ -364,7 +356,6 @@ class AccessesAtResetRelease(PortTraffic, ReleaseTest):
     async def run_phase(self):
         self.raise_objection()
         env = self.env
-        dut = env.dut
         await self.start_slice()
         await env.wait_init()
         walk = env.build_config.init_walk_cycles
@@ -391,11 +382,7 @@ class AccessesAtResetRelease(PortTraffic, ReleaseTest):
         await write
         response = await read
         assert response.resp == 0 and bytes(response.data) == self.read_data, "I/O read after reset"
-        for _ in range(2000):
-            if done.is_set():
-                break
-            await RisingEdge(dut.clk)
-        assert done.is_set(), "the request offered in cycle 0 was not served"
+        await self.until(done.is_set, 2000, "the service of the request offered in cycle 0")
         assert self.bench.cluster(4).state(self.line) == E
 
         self.logger.info("first offers after release: %s", self.offered)
@@ -459,11 +446,7 @@ class AccessesAtInitEnd(ReleaseTest):
         await write
         response = await read
         assert response.resp == 0 and bytes(response.data) == self.read_data, "I/O read after the walk"
-        for _ in range(2000):
-            if done.is_set():
-                break
-            await RisingEdge(dut.clk)
-        assert done.is_set(), "the request at the end of the init walk was not served"
+        await self.until(done.is_set, 2000, "the service of the request at the end of the init walk")
         self.logger.info("first transfers after release: %s", self.seen)
         assert self.seen.get("req", walk) >= walk and self.seen.get("s_axi_ar", walk) >= walk
         assert walk - 4 <= self.seen.get("dat_in", 0) <= walk, f"DAT in taken in cycle {self.seen.get('dat_in')}"
