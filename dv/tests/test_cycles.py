@@ -104,6 +104,24 @@ async def budget(clk, cycles, name):
     raise AssertionError(f"{name} not done within {cycles} cycles")
 
 
+async def trigger_and_poll(reader, count):
+    """Register trigger, then TRACE_STATUS reads until SNAPSHOT_BOUND cycles
+    have passed and the snapshot. Returns the trigger cycle, the setup cycle
+    and SNAP_VALID of every read, and the snapshot."""
+    await reader.trigger()
+    trigger = count.last_access(TRACE_CTRL)["done"] + 1
+    polls = []
+    while count.ended < trigger + SNAPSHOT_BOUND + 12:
+        value = await reader.read(TRACE_STATUS)
+        polls.append((count.apb[-1]["setup"], bool(value & 1 << 4)))
+    return trigger, polls, await reader.snapshot()
+
+
+def check_snap_valid(trigger, polls):
+    late = [setup for setup, valid in polls if setup >= trigger + SNAPSHOT_BOUND and not valid]
+    assert not late, f"SNAP_VALID 0 in an access from cycle {late[0]}, {late[0] - trigger} after the trigger"
+
+
 class CycleTest(MhnTest):
     """Port-level test without the reference model. The expected values are
     computed by the test from the interface alone."""
@@ -938,13 +956,7 @@ class SnapshotCycles(TraceBenchTest):
         loads = [bench.start(c, Op("load", line, 8)) for c in waiters]
         await env.cycles(120)
 
-        await self.reader.trigger()
-        trigger = count.last_access(TRACE_CTRL)["done"] + 1
-        polls = []
-        while count.ended < trigger + SNAPSHOT_BOUND + 12:
-            value = await self.reader.read(TRACE_STATUS)
-            polls.append((count.apb[-1]["setup"], bool(value & 1 << 4)))
-        snapshot = await self.reader.snapshot()
+        trigger, polls, snapshot = await trigger_and_poll(self.reader, count)
         released[0] = True
         await store.wait()
         for done in loads:
@@ -957,8 +969,7 @@ class SnapshotCycles(TraceBenchTest):
         self.logger.info("SNAP_VALID first read by an access from cycle %s, trigger in cycle %d, %d entries",
                          first, trigger, snapshot["entries"])
         assert snapshot["matches"] >= 2, f"snapshot of {snapshot['matches']} entries"
-        late = [setup for setup, valid in polls if setup >= trigger + SNAPSHOT_BOUND and not valid]
-        assert not late, f"SNAP_VALID 0 in an access from cycle {late[0]}, {late[0] - trigger} after the trigger"
+        check_snap_valid(trigger, polls)
         await self.finish()
 
 
@@ -998,13 +1009,7 @@ class SnapshotLongChain(CycleTest):
         reader = TraceReader(env.apb)
         await reader.set_trigger(self.LINE, match=False)
         await reader.start()
-        await reader.trigger()
-        trigger = count.last_access(TRACE_CTRL)["done"] + 1
-        polls = []
-        while count.ended < trigger + SNAPSHOT_BOUND + 12:
-            value = await reader.read(TRACE_STATUS)
-            polls.append((count.apb[-1]["setup"], bool(value & 1 << 4)))
-        snapshot = await reader.snapshot()
+        trigger, polls, snapshot = await trigger_and_poll(reader, count)
 
         first = next((setup for setup, valid in polls if valid), None)
         holders = 1 + waiters - len(retries)
@@ -1014,8 +1019,7 @@ class SnapshotLongChain(CycleTest):
             f"MATCHES {snapshot['matches']}, ENTRIES {snapshot['entries']}, {holders} trackers hold the line"
         assert snapshot["dir_hit"] and snapshot["state"] == 1 and snapshot["presence"] == 0b110, \
             f"SNAP_DIR state {snapshot['state']} presence {snapshot['presence']:#x}, the lookup left S(1, 2)"
-        late = [setup for setup, valid in polls if setup >= trigger + SNAPSHOT_BOUND and not valid]
-        assert not late, f"SNAP_VALID 0 in an access from cycle {late[0]}, {late[0] - trigger} after the trigger"
+        check_snap_valid(trigger, polls)
         await env.clock_reset.reset(8)
         await env.wait_init()
 
