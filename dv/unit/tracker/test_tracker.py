@@ -1010,6 +1010,14 @@ class Bench:
         self.compacks.append((self.cycle + delay, hid))
         self.compacks = deque(sorted(self.compacks))
 
+    async def run_releasing_compacks(self, cycles, delay, due=lambda txn: txn.granted):
+        for _ in range(cycles):
+            await self.step()
+            for txn in self.txns.values():
+                if not txn.freed and due(txn) and not txn.compack_done and \
+                        all(h != txn.hid for _, h in self.compacks):
+                    self.release_compack(txn.hid, delay=delay)
+
     # data buffer
 
     def buffer_side(self, inputs, outputs, ready):
@@ -1556,12 +1564,7 @@ async def every_tracker_in_use(dut):
     bench.hold_compack.clear()
     for txn in sorted(live, key=lambda t: -t.hid)[:extra]:
         bench.release_compack(txn.hid, delay=1)
-    for _ in range(400):
-        await bench.step()
-        for txn in bench.txns.values():
-            if not txn.freed and txn.granted and not txn.compack_done and \
-                    all(h != txn.hid for _, h in bench.compacks):
-                bench.release_compack(txn.hid, delay=3)
+    await bench.run_releasing_compacks(400, delay=3)
     await bench.drain()
     assert len(bench.history) == bench.trackers + extra
 
@@ -1688,12 +1691,7 @@ async def snapshot_of_line(dut):
         if txn.granted and not txn.compack_done:
             bench.release_compack(txn.hid, delay=1)
     bench.finish_slot(3, bench.cycle + 5)
-    for _ in range(600):
-        await bench.step()
-        for txn in bench.txns.values():
-            if not txn.freed and txn.granted and not txn.compack_done and \
-                    all(h != txn.hid for _, h in bench.compacks):
-                bench.release_compack(txn.hid, delay=1)
+    await bench.run_releasing_compacks(600, delay=1)
     await bench.drain()
 
 
@@ -1769,12 +1767,8 @@ async def duplicate_requests(dut):
     for txn in bench.history:
         if txn.compack_needed and (txn.granted or txn.delivered) and not txn.compack_done:
             bench.release_compack(txn.hid, delay=1)
-    for _ in range(300):
-        await bench.step()
-        for txn in bench.txns.values():
-            if not txn.freed and txn.compack_needed and (txn.granted or txn.delivered) and \
-                    not txn.compack_done and all(h != txn.hid for _, h in bench.compacks):
-                bench.release_compack(txn.hid, delay=2)
+    await bench.run_releasing_compacks(300, delay=2,
+                                       due=lambda txn: txn.compack_needed and (txn.granted or txn.delivered))
     await bench.drain()
 
 
