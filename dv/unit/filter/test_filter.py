@@ -517,6 +517,11 @@ def line_in_set(set_index, tag):
     return (tag << SET_W) | set_index
 
 
+def lines_in_random_sets(set_count, line_count):
+    sets = random.sample(range(SETS), set_count)
+    return [line_in_set(random.choice(sets), tag) for tag in range(1, line_count + 1)]
+
+
 @cocotb.test()
 async def init_walk(dut):
     """Init walk length, empty rows with valid codes, ready low until it ends."""
@@ -575,8 +580,7 @@ async def request_types(dut):
 async def same_set_back_to_back(dut):
     """Lookups to one or two sets with gaps of 0 to 6 cycles hit every bypass and the write queue."""
     harness, _ = await start(dut)
-    sets = random.sample(range(SETS), 2)
-    lines = [line_in_set(random.choice(sets), tag) for tag in range(1, 10)]
+    lines = lines_in_random_sets(2, 9)
     for _ in range(3000):
         opcode = random.choice((READ_SHARED, READ_SHARED, READ_EXCLUSIVE, UPGRADE, WRITE_BACK, CLEAN_EVICT))
         harness.lookup(random.choice(lines), random.randrange(CLUSTERS), opcode,
@@ -694,8 +698,7 @@ async def secded_errors(dut):
 async def debug_reads(dut):
     """Debug reads between lookups return the entry and change nothing."""
     harness, _ = await start(dut)
-    sets = random.sample(range(SETS), 4)
-    lines = [line_in_set(random.choice(sets), tag) for tag in range(1, 20)]
+    lines = lines_in_random_sets(4, 19)
     for index in range(600):
         harness.lookup(random.choice(lines), random.randrange(CLUSTERS),
                        random.choice((READ_SHARED, READ_EXCLUSIVE, CLEAN_EVICT)), gap=random.choice((0, 0, 2)))
@@ -713,8 +716,7 @@ async def random_traffic(dut):
     harness, _ = await start(dut)
     harness.masks = [random.choice((0, 0xFFFF, 0x00FF, 0xFF00, 0x0F0F, 0x000F)) for _ in range(PARTITIONS)]
     harness.slot_hold_cycles = (1, 60)
-    sets = random.sample(range(SETS), 6)
-    lines = [line_in_set(random.choice(sets), tag) for tag in range(1, 120)]
+    lines = lines_in_random_sets(6, 119)
     for index in range(8000):
         opcode = random.choice(OPCODES)
         requester = IO_REQUESTER if opcode in (READ_ONCE, WRITE_UNIQUE) else random.randrange(CLUSTERS)
