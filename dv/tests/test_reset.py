@@ -172,7 +172,16 @@ class PortWatch:
 
 
 class PortTraffic:
-    """Random I/O bursts over io_set and APB accesses, while running[0] holds."""
+    """Random cluster requests over working_set, I/O bursts over io_set and
+    APB accesses, while running[0] holds."""
+
+    def start_traffic(self, running, rate):
+        for cluster in self.bench.clusters:
+            cluster.workload = RandomWorkload(cluster.rng, self.working_set, depth=3, rate=rate,
+                                              stop=lambda: not running[0])
+        tasks = [cocotb.start_soon(self.io_traffic(running, axi_id)) for axi_id in (1, 2, 3)]
+        tasks.append(cocotb.start_soon(self.apb_traffic(running)))
+        return tasks
 
     async def io_traffic(self, running, axi_id):
         rng = self.bench.rng
@@ -212,11 +221,7 @@ class ResetEveryPort(PortTraffic, BenchTest):
 
     async def traffic(self, cycles):
         running = [True]
-        for cluster in self.bench.clusters:
-            cluster.workload = RandomWorkload(cluster.rng, self.working_set, depth=3, rate=0.4,
-                                              stop=lambda: not running[0])
-        tasks = [cocotb.start_soon(self.io_traffic(running, axi_id)) for axi_id in (1, 2, 3)]
-        tasks.append(cocotb.start_soon(self.apb_traffic(running)))
+        tasks = self.start_traffic(running, rate=0.4)
         await ClockCycles(self.env.dut.clk, cycles)
         running[0] = False
         return tasks
@@ -335,11 +340,7 @@ class AccessesAtResetRelease(PortTraffic, ReleaseTest):
     async def reset_in_traffic(self, cycles):
         env = self.env
         running = [True]
-        for cluster in self.bench.clusters:
-            cluster.workload = RandomWorkload(cluster.rng, self.working_set, depth=3, rate=0.5,
-                                              stop=lambda: not running[0])
-        tasks = [cocotb.start_soon(self.io_traffic(running, axi_id)) for axi_id in (1, 2, 3)]
-        tasks.append(cocotb.start_soon(self.apb_traffic(running)))
+        tasks = self.start_traffic(running, rate=0.5)
         await ClockCycles(env.dut.clk, cycles)
 
         # stop every source of new work before rst_n falls, because a
