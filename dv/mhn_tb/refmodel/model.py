@@ -851,7 +851,8 @@ class SliceModel:
                 self._lookup_before_slot(record, txn, head)
                 return head
         if txn is not None and txn.is_slot and not txn.retired and not self._slot_acted(txn) \
-                and event[0] != "write" and self._settle_masks(record.line, self.cycle, evicted=False):
+                and event[0] != "write" and not self._names_slot(event) \
+                and self._settle_masks(record.line, self.cycle, evicted=False):
             return self._current(record, event)
         if txn is not None and not txn.retired:
             return txn
@@ -867,6 +868,15 @@ class SliceModel:
             record.chain.remove(choice)
         self._activate(record, choice, self.cycle)
         return choice if record.active is choice else None
+
+    @staticmethod
+    def _names_slot(event):
+        """A WbPull whose data goes to a slot is that slot's own action, not
+        another transaction's."""
+        if event[0] != "rsp_out":
+            return False
+        msg = event[2][0]
+        return msg.opcode == 4 and SLOT_BASE <= msg.home_txn_id < NO_HID
 
     def _activate(self, record, txn, cycle):
         record.active = txn
@@ -914,6 +924,16 @@ class SliceModel:
             if active.outputs == 0 and not active.granted:
                 slot.ambiguous_with = active
                 slot.alternative_victim = active.before.copy()
+        else:
+            # an eviction placed after the line's last transaction retired still
+            # follows it when that retirement came after the evicting lookup's
+            # first message, so the next waiter cannot have looked up first
+            placed = self.serial[victim_line]
+            previous = placed[-1] if placed else None
+            ceiling = txn.first_output
+            if previous is not None and previous.retired and ceiling is not None and \
+                    previous.retire_cycle is not None and previous.retire_cycle >= ceiling:
+                slot.follows = previous
         slot.swappable = True
         victim.chain.appendleft(slot)
         self.note(f"eviction of line {victim_line:#x} ({victim_entry}) by {txn.describe()}")
