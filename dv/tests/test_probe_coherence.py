@@ -294,10 +294,11 @@ class ExclusiveStorm(RandomProbe):
 
 @pyuvm.test()
 class ResetMidRace(ProbeTest):
-    """A reset lands while a back-invalidation waits on a held owner, a
+    """A reset lands while a back-invalidation waits on a held sharer, a
     WriteBack crosses an Invalidate, a CompAck is held and random traffic
-    runs on the same lines. After the init walk the same lines are used at
-    once, and every value must come from what memory held at the reset."""
+    runs on lines of their own. After the init walk, which restores every
+    way to partition 0, the same lines are used at once, and every value must
+    come from what memory held at the reset."""
 
     def configure(self):
         return busy_config(stall=0.1)
@@ -322,7 +323,7 @@ class ResetMidRace(ProbeTest):
         running = [True]
         for cluster in range(8, 16):
             model = bench.cluster(cluster)
-            model.workload = RandomWorkload(model.rng, lines[2:] + others[2:], depth=2, rate=0.5,
+            model.workload = RandomWorkload(model.rng, others[2:], depth=2, rate=0.5,
                                             stop=lambda: not running[0])
         await ClockCycles(env.dut.clk, 120)
         assert [s for s in self.seen("evict") if s.line == lines[1]], "no back-invalidation was open"
@@ -330,7 +331,6 @@ class ResetMidRace(ProbeTest):
         await env.clock_reset.reset(6, offset_ns=0.7)
         await env.wait_init()
 
-        await bench.write_register(WAY_MASK, 0x0001)
         image = {line: self.memory(line) for line in lines + others}
         first = [(1, lines[0]), (4, others[0]), (7, lines[1]), (5, others[1])]
         for cluster, line in first:

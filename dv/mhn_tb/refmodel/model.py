@@ -870,6 +870,16 @@ class SliceModel:
         return choice if record.active is choice else None
 
     @staticmethod
+    def _read_queued(record, ceiling):
+        """A memory read or data grant of the line, held in its queue from
+        before the evicting lookup's first message. Only the active
+        transaction can have sent it, so that transaction looked the line up
+        before the eviction."""
+        if ceiling is None:
+            return False
+        return any(kind in ("ar", "dat_out") and cycle < ceiling for kind, cycle, _ in record.queue)
+
+    @staticmethod
     def _names_slot(event):
         """A WbPull whose data goes to a slot is that slot's own action, not
         another transaction's."""
@@ -921,7 +931,7 @@ class SliceModel:
         active = victim.active
         if active is not None and not active.retired and active.state == "active":
             slot.follows = active
-            if active.outputs == 0 and not active.granted:
+            if active.outputs == 0 and not active.granted and not self._read_queued(victim, txn.first_output):
                 slot.ambiguous_with = active
                 slot.alternative_victim = active.before.copy()
         else:
