@@ -847,7 +847,7 @@ class SliceModel:
             evicting = txn.slot_for
             limit = evicting.first_output if evicting.first_output is not None else self.cycle
             if head is not None and head.fate != "refused" and head.cycle <= limit and \
-                    self._explains(head, record, event, txn.victim_entry):
+                    not self._names_slot(event) and self._explains(head, record, event, txn.victim_entry):
                 self._lookup_before_slot(record, txn, head)
                 return head
         if txn is not None and txn.is_slot and not txn.retired and not self._slot_acted(txn) \
