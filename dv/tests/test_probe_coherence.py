@@ -190,6 +190,53 @@ class LateOwnerWithEviction(ProbeTest):
         await self.finish()
 
 
+@pyuvm.test()
+class LateSlotAnswersWithWaiters(ProbeTest):
+    """A back-invalidation of S{1, 2} waits for a late InvAck of cluster 1,
+    and its Invalidate to cluster 2 is held, while cluster 2's Upgrade, a
+    ReadShared and a ReadExclusive queue behind the slot. Every waiter finds
+    the line absent or as the waiter before it left it, and the Upgrade is
+    Nacked and sent again as ReadExclusive."""
+
+    async def body(self):
+        bench = self.bench
+        env = self.env
+        victim, newcomer = await self.one_way_set(2, set_index=25)
+        late, upgrader, evictor, reader, writer = 1, 2, 3, 4, 5
+        await self.share(victim, [late, upgrader])
+
+        env.interconnect.hold("snp", upgrader)
+        env.interconnect.hold("rsp_in", late)
+        fill = self.start(evictor, "load", newcomer)
+        await self.until(lambda: self.messages("SNP", cluster=late, message="Invalidate", line=victim),
+                         what="the slot's Invalidate")
+        upgrade = self.start(upgrader, "store", victim, offset=8, value=0x0202)
+        await self.until(lambda: self.messages("REQ", cluster=upgrader, message="Upgrade"), what="the Upgrade")
+        read = self.start(reader, "load", victim)
+        await self.until(lambda: self.messages("REQ", cluster=reader, line=victim), what="the ReadShared")
+        store = self.start(writer, "store", victim, offset=16, value=0x0505, mode="readexclusive")
+        await self.until(lambda: self.messages("REQ", cluster=writer, line=victim), what="the ReadExclusive")
+        await ClockCycles(env.dut.clk, 100)
+        assert not read.is_set() and not store.is_set(), "a waiter was served before the slot completed"
+        env.interconnect.release("snp", upgrader)
+        env.interconnect.release("rsp_in", late)
+        for done in (upgrade, fill, read, store):
+            await done.wait()
+        await bench.quiesce()
+
+        slot = [s for s in self.seen("evict") if s.line == victim][0]
+        assert slot.answers == {late: "InvAck", upgrader: "InvAck"}, slot.answers
+        self.expect(self.lookups(victim, Kind.UPGRADE, upgrader)[0], "I", "I", grant=Grant.NACK)
+        self.expect(self.last_lookup(victim, Kind.READ_SHARED, reader), "I", f"E{{{reader}}}", grant=Grant.DATA_E)
+        self.expect(self.last_lookup(victim, Kind.READ_EXCLUSIVE, writer), f"E{{{reader}}}", f"E{{{writer}}}",
+                    Snoop.FWD_EXCLUSIVE, 1 << reader)
+        self.expect(self.last_lookup(victim, Kind.READ_EXCLUSIVE, upgrader), f"E{{{writer}}}",
+                    f"E{{{upgrader}}}", Snoop.FWD_EXCLUSIVE, 1 << writer)
+        value = await bench.load(9, victim)
+        assert word(value, 1) == 0x0202 and word(value, 2) == 0x0505, f"line {value:#x}"
+        await self.finish()
+
+
 class RandomProbe(BenchTest):
     mix = FULL_MIX
     cycles = 2500

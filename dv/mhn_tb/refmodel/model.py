@@ -645,6 +645,16 @@ class SliceModel:
 
     # line processing
 
+    def _run_victim(self, record):
+        """Runs a victim's line, unless the lookup of its active transaction
+        is itself still being placed further up, which runs the line when it
+        ends."""
+        active = record.active
+        if active is not None and active.state == "active" and active.decision is None and not active.is_slot:
+            self._advance(record, self.cycle)
+            return
+        self._run(record)
+
     def _run(self, record):
         while record.queue:
             kind, cycle, payload = record.queue[0]
@@ -949,7 +959,7 @@ class SliceModel:
         self.note(f"eviction of line {victim_line:#x} ({victim_entry}) by {txn.describe()}")
         self._emit("evict", cycle, slot)
         if run:
-            self._run(victim)
+            self._run_victim(victim)
         else:
             self._advance(victim, cycle)
         return slot
@@ -997,7 +1007,7 @@ class SliceModel:
         pending["steps"].append(step)
         if evicted is not None:
             step["slot"] = self._evict(txn, evicted, cycle, run=False)
-            self._run(self._line(evicted[0]))
+            self._run_victim(self._line(evicted[0]))
         self._fold_lookups(pending)
 
     def _insert_in_accept_order(self, pending, step, line, cycle):
@@ -1162,7 +1172,7 @@ class SliceModel:
         # the victims' lines run once the set is consistent, because they can look it up again
         for victim_line in touched:
             if victim_line != line:
-                self._run(self._line(victim_line))
+                self._run_victim(self._line(victim_line))
 
     def _acted_slots(self, steps):
         return collections.Counter(step["slot"].line for step in steps if self._slot_acted(step["slot"]))
