@@ -54,8 +54,9 @@ class UpgradeStorm(ProbeTest):
         winners = [t for t in upgrades if t.decision.grant == Grant.GRANT_M]
         assert len(winners) == 1, [t.decision.describe() for t in upgrades]
         winner = winners[0]
+        assert winner is upgrades[0], f"{winner.describe()} won but was not looked up first"
         others = sum(1 << c for c in sharers if c != winner.requester)
-        self.expect(winner, self.entry_before(winner), f"E{{{winner.requester}}}", Snoop.INVALIDATE, others,
+        self.expect(winner, "S{2,3,4,5,6,7,8,9}", f"E{{{winner.requester}}}", Snoop.INVALIDATE, others,
                     Grant.GRANT_M)
         assert len(self.messages("RSP_OUT", message="GrantM")) == 1
         assert len(self.messages("RSP_OUT", message="Nack")) == len(sharers) - 1
@@ -65,9 +66,6 @@ class UpgradeStorm(ProbeTest):
         for index, cluster in enumerate(sharers):
             assert word(value, index) == 0x5100 + cluster, f"word {index}: {word(value, index):#x}"
         await self.finish()
-
-    def entry_before(self, txn):
-        return str(txn.decision.before)
 
 
 class StandInWriteUnique(ProbeTest):
