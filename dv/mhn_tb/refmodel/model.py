@@ -645,6 +645,16 @@ class SliceModel:
 
     # line processing
 
+    def _run_victim(self, record):
+        """Runs a victim's line, unless the lookup of its active transaction
+        is itself still being placed further up, which runs the line when it
+        ends."""
+        active = record.active
+        if active is not None and active.state == "active" and active.decision is None and not active.is_slot:
+            self._advance(record, self.cycle)
+            return
+        self._run(record)
+
     def _run(self, record):
         while record.queue:
             kind, cycle, payload = record.queue[0]
@@ -847,11 +857,12 @@ class SliceModel:
             evicting = txn.slot_for
             limit = evicting.first_output if evicting.first_output is not None else self.cycle
             if head is not None and head.fate != "refused" and head.cycle <= limit and \
-                    self._explains(head, record, event, txn.victim_entry):
+                    not self._names_slot(event) and self._explains(head, record, event, txn.victim_entry):
                 self._lookup_before_slot(record, txn, head)
                 return head
         if txn is not None and txn.is_slot and not txn.retired and not self._slot_acted(txn) \
-                and event[0] != "write" and self._settle_masks(record.line, self.cycle, evicted=False):
+                and event[0] != "write" and not self._names_slot(event) \
+                and self._settle_masks(record.line, self.cycle, evicted=False):
             return self._current(record, event)
         if txn is not None and not txn.retired:
             return txn
@@ -867,6 +878,25 @@ class SliceModel:
             record.chain.remove(choice)
         self._activate(record, choice, self.cycle)
         return choice if record.active is choice else None
+
+    @staticmethod
+    def _read_queued(record, ceiling):
+        """A memory read or data grant of the line, held in its queue from
+        before the evicting lookup's first message. Only the active
+        transaction can have sent it, so that transaction looked the line up
+        before the eviction."""
+        if ceiling is None:
+            return False
+        return any(kind in ("ar", "dat_out") and cycle < ceiling for kind, cycle, _ in record.queue)
+
+    @staticmethod
+    def _names_slot(event):
+        """A WbPull whose data goes to a slot is that slot's own action, not
+        another transaction's."""
+        if event[0] != "rsp_out":
+            return False
+        msg = event[2][0]
+        return msg.opcode == 4 and SLOT_BASE <= msg.home_txn_id < NO_HID
 
     def _activate(self, record, txn, cycle):
         record.active = txn
@@ -911,15 +941,25 @@ class SliceModel:
         active = victim.active
         if active is not None and not active.retired and active.state == "active":
             slot.follows = active
-            if active.outputs == 0 and not active.granted:
+            if active.outputs == 0 and not active.granted and not self._read_queued(victim, txn.first_output):
                 slot.ambiguous_with = active
                 slot.alternative_victim = active.before.copy()
+        else:
+            # an eviction placed after the line's last transaction retired still
+            # follows it when that retirement came after the evicting lookup's
+            # first message, so the next waiter cannot have looked up first
+            placed = self.serial[victim_line]
+            previous = placed[-1] if placed else None
+            ceiling = txn.first_output
+            if previous is not None and previous.retired and ceiling is not None and \
+                    previous.retire_cycle is not None and previous.retire_cycle >= ceiling:
+                slot.follows = previous
         slot.swappable = True
         victim.chain.appendleft(slot)
         self.note(f"eviction of line {victim_line:#x} ({victim_entry}) by {txn.describe()}")
         self._emit("evict", cycle, slot)
         if run:
-            self._run(victim)
+            self._run_victim(victim)
         else:
             self._advance(victim, cycle)
         return slot
@@ -967,7 +1007,7 @@ class SliceModel:
         pending["steps"].append(step)
         if evicted is not None:
             step["slot"] = self._evict(txn, evicted, cycle, run=False)
-            self._run(self._line(evicted[0]))
+            self._run_victim(self._line(evicted[0]))
         self._fold_lookups(pending)
 
     def _insert_in_accept_order(self, pending, step, line, cycle):
@@ -1132,7 +1172,7 @@ class SliceModel:
         # the victims' lines run once the set is consistent, because they can look it up again
         for victim_line in touched:
             if victim_line != line:
-                self._run(self._line(victim_line))
+                self._run_victim(self._line(victim_line))
 
     def _acted_slots(self, steps):
         return collections.Counter(step["slot"].line for step in steps if self._slot_acted(step["slot"]))
