@@ -250,7 +250,10 @@ class SliceModel:
         if msg.addr & 63:
             self.fail(f"snoop address {msg.addr:#x} is not line aligned")
         if msg.opcode != Snoop.INVALIDATE and not msg.fwd_home:
-            txn = self._by_key(msg.fwd_cluster, msg.fwd_txn_id, lambda t: t.line == line)
+            # a finished WriteBack stays keyed after its WbPull, and its
+            # txn_id may come back on a later request of the same line
+            txn = self._by_key(msg.fwd_cluster, msg.fwd_txn_id,
+                               lambda t: t.line == line and t.kind != Kind.WRITE_BACK)
             if txn is None:
                 self.fail(f"forward names cluster {msg.fwd_cluster} txn {msg.fwd_txn_id:#x} with no request on line {line:#x}")
             self._resolve(txn, "accepted")
@@ -706,6 +709,10 @@ class SliceModel:
             if event[0] == "write":
                 fitting = [c for c in io_matching if self._write_fits(c.io, event[2])]
                 keep = fitting[:1] or io_matching[:1]
+            elif io_matching[0].kind == Kind.WRITE_UNIQUE:
+                # writes of different AWIDs leave different lines, so the
+                # choice is left to the trials until the memory write shows it
+                keep = io_matching
             else:
                 keep = io_matching[:1]
             matching = [c for c in matching if c.io is None or c in keep]
