@@ -2,21 +2,23 @@ import random
 
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles, RisingEdge
-from cocotbext.axi import AxiResp
+from cocotb.triggers import ClockCycles, Event, RisingEdge
+from cocotbext.axi import AxiLockType, AxiProt, AxiResp
+from cocotbext.axi.axi_master import AxiReadCmd, AxiWriteCmd
 from test_cycles import CycleTest, stray_data, stray_response, unknown_request
 from test_io_race import IoRaceTest
 from test_trace import TraceTest
 
 from mhn_tb.benchtest import BenchTest
-from mhn_tb.cluster import RandomWorkload
+from mhn_tb.cluster import Op, RandomWorkload
 from mhn_tb.env import TbConfig
 from mhn_tb.memory import MemoryConfig
 from mhn_tb.messages import ReqOp
 from mhn_tb.pacing import Pacing
 from mhn_tb.refmodel import Kind
 from mhn_tb.refmodel.protocol import atomic_apply
-from mhn_tb.refmodel.trace import READ_DATA, READ_INDEX, TRACE_CTRL, TRACE_STATUS, TraceFilter
+from mhn_tb.refmodel.trace import (READ_DATA, READ_INDEX, TRACE_CTRL, TRACE_DROPS, TRACE_POSITION, TRACE_POST,
+                                   TRACE_PRE, TRACE_STATUS, TraceFilter)
 from mhn_tb.regs import IRQ_ENABLE, IRQ_STATUS, Irq
 
 SEEDS = [5821]
@@ -26,10 +28,12 @@ MEM_STATUS, MEM_ADDR_LO, MEM_ADDR_HI, MEM_INFO = 0x0420, 0x0424, 0x0428, 0x042C
 PROTO_STATUS, PROTO_INFO, PROTO_ADDR_LO, PROTO_ADDR_HI = 0x0430, 0x0434, 0x0438, 0x043C
 VALID, OVERFLOW = 1 << 0, 1 << 1
 UNKNOWN_OPCODE_KIND = 4
-STATUS_RUNNING = 1 << 0
+STATUS_RUNNING, STATUS_TRIGGERED, STATUS_FROZEN = 1 << 0, 1 << 1, 1 << 2
 RECORDS = 4096
 LINE_BYTES = 64
 SLVERR, DECERR = 2, 3
+RESERVED_BURST = 3
+EVICT_DELAY = 20
 
 
 @pyuvm.test()
@@ -172,6 +176,126 @@ class RasClearMeetsErrors(CycleTest):
         await apb.write(IRQ_STATUS, 0x7FF)
 
 
+@pyuvm.test()
+class IrqWritesMeetErrors(CycleTest):
+    """An unknown REQ opcode arrives from a few cycles before to a few cycles
+    after a write of IRQ_ENABLE or a clearing write of IRQ_STATUS. irq
+    follows the registered AND of both registers in every cycle: the enable
+    acts two cycles after its access phase and the error six cycles after
+    its handshake, and an error that sets PROTOCOL in the cycle the clear
+    takes effect keeps it set."""
+
+    BUDGET = 12000
+
+    async def body(self):
+        env = self.env
+        apb = env.apb
+        count = self.count
+        handshakes = []
+        env.monitors["req"].listeners.append(lambda cycle, msg: handshakes.append(count.at(cycle)))
+        wrong = []
+        met = set()
+
+        async def error_near_write(delay, offset, value):
+            env.req.put(unknown_request(4, delay))
+            await env.cycles(delay)
+            await apb.write(offset, value)
+            done = count.last_access(offset)["done"]
+            await count.until(done + 16)
+            return handshakes[-1], done
+
+        for delay in range(10):
+            await apb.write(IRQ_ENABLE, 0)
+            await apb.write(IRQ_STATUS, 0x7FF)
+            await env.cycles(10)
+            handshake, done = await error_near_write(delay, IRQ_ENABLE, Irq.PROTOCOL)
+            rise = max(handshake + 6, done + 2)
+            levels = [count.samples[c]["irq"] for c in range(done, done + 16)]
+            wanted = [c >= rise for c in range(done, done + 16)]
+            if levels != wanted:
+                wrong.append(f"enable written in cycle {done}, error in cycle {handshake}: irq {levels}")
+
+        for delay in range(10):
+            await apb.write(IRQ_STATUS, 0x7FF)
+            env.req.put(unknown_request(4, 100 + delay))
+            await env.cycles(20)
+            assert await apb.read(IRQ_STATUS) & Irq.PROTOCOL
+            handshake, done = await error_near_write(delay, IRQ_STATUS, Irq.PROTOCOL)
+            kept = handshake + 5 >= done + 1
+            met.add(handshake + 5 - (done + 1))
+            levels = [count.samples[c]["irq"] for c in range(done, done + 16)]
+            wanted = [c <= done + 1 or (kept and c >= handshake + 6) for c in range(done, done + 16)]
+            if levels != wanted:
+                wrong.append(f"clear written in cycle {done}, error in cycle {handshake}: irq {levels}")
+
+        await apb.write(IRQ_ENABLE, 0)
+        await apb.write(IRQ_STATUS, 0x7FF)
+        assert 0 in met, f"no error set PROTOCOL in the cycle of the clear (offsets {sorted(met)})"
+        assert not wrong, "; ".join(wrong[:4])
+
+
+@pyuvm.test()
+class TraceControlRewrites(CycleTest):
+    """TRACE_CTRL written again while it already holds the value. ENABLE
+    written 1 while capture runs does not restart it, and written 1 again
+    after the freeze changes nothing. TRIGGER written after the trace has
+    triggered and frozen moves no index and sets no status bit. Only 0 and
+    then 1 starts a new capture."""
+
+    BUDGET = 8000
+
+    async def state(self):
+        apb = self.env.apb
+        return (await apb.read(TRACE_STATUS), await apb.read(TRACE_POSITION), await apb.read(TRACE_DROPS))
+
+    async def body(self):
+        env = self.env
+        apb = env.apb
+        self.stream(env.req, lambda i: unknown_request(5, i), 1000)
+        await apb.write(TRACE_PRE, 16)
+        await apb.write(TRACE_POST, 40)
+        await apb.write(TRACE_CTRL, 1)
+        await env.cycles(100)
+
+        before = (await apb.read(TRACE_STATUS)) >> 16 & 0x1FFF
+        await apb.write(TRACE_CTRL, 1)
+        after = (await apb.read(TRACE_STATUS)) >> 16 & 0x1FFF
+        assert before >= 90 and after >= before, \
+            f"RECORD_COUNT {before} before and {after} after ENABLE was written 1 again while capture ran"
+
+        await apb.write(TRACE_CTRL, 1 | 2)
+        await env.cycles(80)
+        frozen = await self.state()
+        assert frozen[0] & (STATUS_TRIGGERED | STATUS_FROZEN) == STATUS_TRIGGERED | STATUS_FROZEN, \
+            f"TRACE_STATUS {frozen[0]:#x} after a register trigger with TRACE_POST 40"
+        await apb.write(IRQ_STATUS, Irq.TRACE_TRIGGERED | Irq.TRACE_FROZEN)
+
+        await apb.write(TRACE_CTRL, 1)
+        await env.cycles(20)
+        again = await self.state()
+        assert again == frozen, f"ENABLE written 1 on a frozen trace: status, position and drops {again}, " \
+                                f"before {frozen}"
+        await apb.write(TRACE_CTRL, 1 | 2)
+        await env.cycles(20)
+        again = await self.state()
+        assert again == frozen, f"TRIGGER written on a frozen trace: status, position and drops {again}, " \
+                                f"before {frozen}"
+        irq = await apb.read(IRQ_STATUS)
+        assert not irq & (Irq.TRACE_TRIGGERED | Irq.TRACE_FROZEN), \
+            f"IRQ_STATUS {irq:#x} after TRIGGER and ENABLE were written on a frozen trace"
+
+        await apb.write(TRACE_CTRL, 0)
+        await apb.write(TRACE_CTRL, 1)
+        restarted = await apb.read(TRACE_STATUS)
+        assert restarted & STATUS_RUNNING and not restarted & (STATUS_TRIGGERED | STATUS_FROZEN), \
+            f"TRACE_STATUS {restarted:#x} after ENABLE was written 0 and then 1"
+        assert restarted >> 16 & 0x1FFF < 20, f"RECORD_COUNT {restarted >> 16 & 0x1FFF} just after a restart"
+        await apb.write(TRACE_CTRL, 0)
+        await env.cycles(1000)
+        await apb.write(PROTO_STATUS, VALID | OVERFLOW)
+        await apb.write(IRQ_STATUS, 0x7FF)
+
+
 class ProbeTest(BenchTest):
     def prepare(self):
         self.bench.io_enabled = True
@@ -183,11 +307,11 @@ class ProbeTest(BenchTest):
 
 @pyuvm.test()
 class MemoryErrorsOnBothChannels(ProbeTest):
-    """An I/O read of 16 lines whose memory reads all fail and an I/O write
-    of 8 lines whose memory writes all fail run at once, so R and B errors
-    reach the log in the same cycles while MEM_STATUS is read back to back.
-    The log counts all 24, keeps the first one's details, the read beats of
-    every line carry SLVERR and the write ends with SLVERR."""
+    """An I/O read of 16 lines whose memory reads all fail, and WriteBacks of
+    8 modified lines whose memory writes all fail, are timed so that R and B
+    errors reach the log in the same cycles while MEM_STATUS is read back to
+    back. The log counts all 24 and keeps the first one's details, and the
+    read beats of every line carry SLVERR."""
 
     def configure(self):
         return TbConfig(memory=MemoryConfig(read_latency=(24, 24), write_latency=(4, 4)))
@@ -195,9 +319,14 @@ class MemoryErrorsOnBothChannels(ProbeTest):
     async def body(self):
         env = self.env
         apb = env.apb
+        bench = self.bench
         read_lines = self.lines(16, base=0x5A000)
-        write_lines = self.lines(8, base=0x5A100)
-        self.bench.init_lines(read_lines + write_lines)
+        dirty_lines = self.lines(8, base=0x5A100)
+        bench.init_lines(read_lines + dirty_lines)
+        for cluster, line in enumerate(dirty_lines, start=1):
+            await bench.store(cluster, line, 0xD1D1_0000 + cluster, offset=8)
+        await bench.quiesce()
+
         errors = []
         original = env.memory._event
 
@@ -209,7 +338,7 @@ class MemoryErrorsOnBothChannels(ProbeTest):
         env.memory._event = record
         for line in read_lines:
             env.memory.inject_error("r", line << 6, AxiResp.SLVERR, 1)
-        for index, line in enumerate(write_lines):
+        for index, line in enumerate(dirty_lines):
             env.memory.inject_error("b", line << 6, AxiResp.DECERR if index % 2 else AxiResp.SLVERR, 1)
 
         polls = []
@@ -221,18 +350,21 @@ class MemoryErrorsOnBothChannels(ProbeTest):
 
         poller = cocotb.start_soon(poll())
         reader = cocotb.start_soon(env.io.read(read_lines[0] << 6, 16 * LINE_BYTES, arid=3))
-        await ClockCycles(env.dut.clk, 10)
-        written = self.payload(8 * LINE_BYTES)
-        writer = cocotb.start_soon(env.io.write(write_lines[0] << 6, written, awid=5))
+        await ClockCycles(env.dut.clk, EVICT_DELAY)
+        evictions = [bench.start(cluster, Op("evict", line)) for cluster, line in enumerate(dirty_lines, start=1)]
         read = await reader
-        write = await writer
-        await self.bench.quiesce()
+        for done in evictions:
+            await done.wait()
+        await bench.quiesce()
         running[0] = False
         await poller
 
+        shared = {event.cycle for event in errors if event.kind == "r"} & {e.cycle for e in errors if e.kind == "b"}
+        self.logger.info("memory errors in cycles %s, R and B together in %d", sorted(e.cycle for e in errors),
+                         len(shared))
         assert len(errors) == 24, f"{len(errors)} memory error responses seen, 24 set up"
+        assert shared, "no cycle had an R and a B error"
         assert read.resp == AxiResp.SLVERR, f"RRESP {read.resp} on a burst whose every line failed"
-        assert write.resp == AxiResp.SLVERR, f"BRESP {write.resp} on a burst whose every line failed"
         counts = [value >> 16 for value in polls]
         assert counts == sorted(counts), f"MEM_STATUS.COUNT went down while it was polled: {counts}"
 
@@ -407,6 +539,66 @@ class IoLongBursts(ProbeTest):
             got = env.memory.read_line(line << 6)
             want = int.from_bytes(image[LINE_BYTES * index:LINE_BYTES * (index + 1)], "little")
             assert got == want, f"memory line {line:#x} is {got:#x}, expected {want:#x}"
+        await self.finish()
+
+
+@pyuvm.test()
+class IoReservedBurstCode(ProbeTest):
+    """Reads and writes with AxBURST 3, which the port treats as INCR:
+    unaligned, crossing a line, and narrow. The commands go straight into
+    the AXI master's queues, because its own calls accept only the three
+    defined burst types."""
+
+    async def command(self, channel, cmd):
+        channel.in_flight_operations += 1
+        channel._idle.clear()
+        queue = channel.write_command_queue if isinstance(cmd, AxiWriteCmd) else channel.read_command_queue
+        await queue.put(cmd)
+        await cmd.event.wait()
+        return cmd.event.data
+
+    async def write(self, addr, data, size):
+        cmd = AxiWriteCmd(addr, bytes(data), 6, RESERVED_BURST, size, AxiLockType.NORMAL, 0b0011,
+                          AxiProt.NONSECURE, 0, 0, 0, 0, Event())
+        return await self.command(self.env.io.master.write_if, cmd)
+
+    async def read(self, addr, length, size):
+        cmd = AxiReadCmd(addr, length, 7, RESERVED_BURST, size, AxiLockType.NORMAL, 0b0011,
+                         AxiProt.NONSECURE, 0, 0, 0, Event())
+        return await self.command(self.env.io.master.read_if, cmd)
+
+    def prepare(self):
+        super().prepare()
+        self.bursts = []
+        self.bench.message_hooks.append(
+            lambda cycle, pending: self.bursts.extend(beat["burst"] for name in ("s_aw", "s_ar")
+                                                      for beat in pending.get(name, ())))
+
+    async def body(self):
+        env = self.env
+        lines = self.lines(4, base=0x5F000)
+        self.bench.init_lines(lines)
+        image = bytearray(b"".join(env.memory.read_line(line << 6).to_bytes(64, "little") for line in lines))
+        base = lines[0] << 6
+
+        for offset, length, size in ((20, 100, 4), (70, 24, 2), (130, 9, 0), (3, 61, 3)):
+            data = self.payload(length)
+            response = await self.write(base + offset, data, size)
+            assert response.resp == AxiResp.OKAY, f"BRESP {response.resp} for AWBURST 3 at {offset}"
+            image[offset:offset + length] = data
+            await self.bench.quiesce()
+            got = b"".join(env.memory.read_line(line << 6).to_bytes(64, "little") for line in lines)
+            wrong = [index for index in range(len(image)) if got[index] != image[index]]
+            assert not wrong, f"AWBURST 3 write of {length} bytes at offset {offset}, size {size}: memory " \
+                              f"differs at bytes {wrong[:8]}"
+
+        for offset, length, size in ((20, 100, 4), (60, 40, 1), (129, 5, 0)):
+            response = await self.read(base + offset, length, size)
+            assert response.resp == AxiResp.OKAY, f"RRESP {response.resp} for ARBURST 3 at {offset}"
+            got = bytes(response.data)
+            assert got == bytes(image[offset:offset + length]), \
+                f"ARBURST 3 read of {length} bytes at offset {offset}, size {size} returned other bytes"
+        assert len(self.bursts) >= 7 and set(self.bursts) == {RESERVED_BURST}, f"burst codes seen {self.bursts}"
         await self.finish()
 
 
