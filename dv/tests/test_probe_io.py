@@ -13,7 +13,7 @@ from mhn_tb.benchtest import BenchTest
 from mhn_tb.cluster import Op, RandomWorkload
 from mhn_tb.env import TbConfig
 from mhn_tb.memory import MemoryConfig
-from mhn_tb.messages import ReqOp
+from mhn_tb.messages import DatOp, ReqMsg, ReqOp, RspInMsg, RspInOp, RspOutOp
 from mhn_tb.pacing import Pacing
 from mhn_tb.refmodel import Kind
 from mhn_tb.refmodel.protocol import atomic_apply
@@ -28,6 +28,8 @@ MEM_STATUS, MEM_ADDR_LO, MEM_ADDR_HI, MEM_INFO = 0x0420, 0x0424, 0x0428, 0x042C
 PROTO_STATUS, PROTO_INFO, PROTO_ADDR_LO, PROTO_ADDR_HI = 0x0430, 0x0434, 0x0438, 0x043C
 VALID, OVERFLOW = 1 << 0, 1 << 1
 UNKNOWN_OPCODE_KIND = 4
+REQUESTER_CFG, SHARED_CAP = 0x0100, 0x0220
+UNKNOWN_AMO_OP = 12
 STATUS_RUNNING, STATUS_TRIGGERED, STATUS_FROZEN = 1 << 0, 1 << 1, 1 << 2
 RECORDS = 4096
 LINE_BYTES = 64
@@ -292,6 +294,76 @@ class TraceControlRewrites(CycleTest):
         assert restarted >> 16 & 0x1FFF < 20, f"RECORD_COUNT {restarted >> 16 & 0x1FFF} just after a restart"
         await apb.write(TRACE_CTRL, 0)
         await env.cycles(1000)
+        await apb.write(PROTO_STATUS, VALID | OVERFLOW)
+        await apb.write(IRQ_STATUS, 0x7FF)
+
+
+@pyuvm.test()
+class CreditedUnknownAtomic(CycleTest):
+    """Cluster 1 sits in a partition with a shared cap of 0 and holds its
+    reserved trackers on ReadShareds whose CompAck is kept back. A third
+    request is refused, and the CompAck of one frees a tracker for the
+    CreditGrant. The credited re-send is an Atomic with an unknown operation:
+    it is dropped and logged, spends its credit and frees its tracker, so the
+    next ReadShared of the cluster is accepted at once."""
+
+    BUDGET = 6000
+
+    async def answer(self, name, txn_id, opcode=None):
+        for _ in range(400):
+            for msg in self.seen[name]:
+                if msg.dst == 1 and msg.txn_id == txn_id and (opcode is None or msg.opcode == opcode):
+                    return msg
+            await RisingEdge(self.env.dut.clk)
+        raise AssertionError(f"no {name} message for cluster 1 txn {txn_id:#x}")
+
+    async def body(self):
+        env = self.env
+        apb = env.apb
+        self.seen = {"rsp_out": [], "dat_out": []}
+        for name, messages in self.seen.items():
+            env.monitors[name].listeners.append(lambda cycle, msg, messages=messages: messages.append(msg))
+        await apb.write(REQUESTER_CFG + 4 * 1, 3)
+        await apb.write(SHARED_CAP + 4 * 3, 0)
+        lines = [0x61000 + 7 * k for k in range(5)]
+
+        held = []
+        for index in range(env.build_config.reserved_per_requester):
+            env.req.put(ReqMsg(ReqOp.READ_SHARED, 1, 0x10 + index, lines[index] << 6))
+            held.append(await self.answer("dat_out", 0x10 + index))
+        env.req.put(ReqMsg(ReqOp.READ_SHARED, 1, 0x12, lines[2] << 6))
+        await self.answer("rsp_out", 0x12, RspOutOp.RETRY)
+
+        env.rsp_in.put(RspInMsg(RspInOp.COMP_ACK, 1, held.pop(0).home_txn_id))
+        for _ in range(400):
+            if any(m.dst == 1 and m.opcode == RspOutOp.CREDIT_GRANT for m in self.seen["rsp_out"]):
+                break
+            await RisingEdge(env.dut.clk)
+        else:
+            raise AssertionError("no CreditGrant for cluster 1 after a reserved tracker freed")
+        env.req.put(ReqMsg(ReqOp.ATOMIC, 1, 0x13, lines[3] << 6, credited=1, amo_op=UNKNOWN_AMO_OP, amo_size=1,
+                           operand=5))
+        await env.cycles(60)
+        answered = [m for name in self.seen for m in self.seen[name] if m.dst == 1 and m.txn_id == 0x13]
+        assert not answered, f"the dropped Atomic got {answered}"
+        status = await apb.read(PROTO_STATUS)
+        info = await apb.read(PROTO_INFO)
+        want = UNKNOWN_OPCODE_KIND | 1 << 8 | int(ReqOp.ATOMIC) << 12 | 0x13 << 16
+        assert status == VALID | 1 << 16 and info == want, \
+            f"PROTO_STATUS {status:#x} and PROTO_INFO {info:#x}, expected {VALID | 1 << 16:#x} and {want:#x}"
+
+        env.req.put(ReqMsg(ReqOp.READ_SHARED, 1, 0x14, lines[4] << 6))
+        for _ in range(400):
+            replies = [m for name in self.seen for m in self.seen[name] if m.dst == 1 and m.txn_id == 0x14]
+            if replies:
+                break
+            await RisingEdge(env.dut.clk)
+        assert replies and replies[0].opcode == DatOp.DATA_E and replies[0] in self.seen["dat_out"], \
+            f"the ReadShared after the dropped credited Atomic got {replies[:1]}, so its tracker was not freed"
+
+        for grant in held + replies[:1]:
+            env.rsp_in.put(RspInMsg(RspInOp.COMP_ACK, 1, grant.home_txn_id))
+        await env.cycles(40)
         await apb.write(PROTO_STATUS, VALID | OVERFLOW)
         await apb.write(IRQ_STATUS, 0x7FF)
 
