@@ -368,6 +368,12 @@ class CreditedUnknownAtomic(CycleTest):
         await apb.write(IRQ_STATUS, 0x7FF)
 
 
+def merge_word(line_value, offset, data):
+    width = 8 * len(data)
+    value = int.from_bytes(data, "little")
+    return line_value & ~(((1 << width) - 1) << (8 * offset)) | value << (8 * offset)
+
+
 class ProbeTest(BenchTest):
     def prepare(self):
         self.bench.io_enabled = True
@@ -537,6 +543,66 @@ class ForwardNamesReusedTxnId(ProbeTest):
         await bench.quiesce()
         assert any(msg.fwd_cluster == 7 and msg.fwd_txn_id == reused for msg in forwards), \
             f"no forward names cluster 7 txn {reused:#x}"
+        await self.finish()
+
+
+@pyuvm.test()
+class IoWriteAtomicSweep(ProbeTest):
+    """An I/O write of the 8 bytes of an Atomic's word starts from 14 cycles
+    before the Atomic to the same cycle, one cycle at a time, on a line that
+    cluster 3 holds in M, so both invalidate it and the second waits in the
+    chain. The I/O path is longer, so the order turns over inside the sweep.
+    Memory ends with one of the two orders, and the Atomic's old value is the
+    one of that order."""
+
+    async def body(self):
+        bench = self.bench
+        env = self.env
+        offset = 24
+        orders = {}
+        for delay in range(-14, 1):
+            line = 0x62000 + 5 * (delay + 14)
+            bench.init_lines([line])
+            await bench.store(3, line, 0x0BAD_F00D_0000_0000 | (delay & 0xFFFF), offset=offset)
+            await bench.quiesce()
+            held = bench.cluster(3).line(line).data
+            written = self.payload(8)
+            operand = self.rng.getrandbits(64)
+
+            async def io_write():
+                if delay > 0:
+                    await ClockCycles(env.dut.clk, delay)
+                response = await env.io.write((line << 6) + offset, written, awid=2)
+                assert response.resp == AxiResp.OKAY, f"BRESP {response.resp}"
+
+            async def atomic():
+                if delay < 0:
+                    await ClockCycles(env.dut.clk, -delay)
+                return await bench.atomic(5, line, offset, 1, operand, size=1)
+
+            writer = cocotb.start_soon(io_write())
+            old, error = await atomic()
+            await writer
+            await bench.quiesce()
+
+            assert not error, f"delay {delay}: AtomicData error flag"
+            atomic_first = atomic_apply(held, (line << 6) | offset, 1, 1, operand)[1]
+            atomic_first = merge_word(atomic_first, offset, written)
+            write_first = merge_word(held, offset, written)
+            write_first_old = write_first >> (8 * offset) & (1 << 64) - 1
+            write_first = atomic_apply(write_first, (line << 6) | offset, 1, 1, operand)[1]
+            got = env.memory.read_line(line << 6)
+            held_old = held >> (8 * offset) & (1 << 64) - 1
+            orders[delay] = "atomic" if got == atomic_first else "write"
+            if got == atomic_first:
+                assert old == held_old, f"delay {delay}: Atomic served first, old value {old:#x}, " \
+                                        f"expected {held_old:#x}"
+            else:
+                assert got == write_first, f"delay {delay}: memory {got:#x} is neither order"
+                assert old == write_first_old, f"delay {delay}: write served first, old value {old:#x}, " \
+                                               f"expected {write_first_old:#x}"
+        self.logger.info("first served by delay: %s", orders)
+        assert set(orders.values()) == {"atomic", "write"}, f"the sweep served one order only: {orders}"
         await self.finish()
 
 
