@@ -607,6 +607,51 @@ class IoWriteAtomicSweep(ProbeTest):
 
 
 @pyuvm.test()
+class IoSameIdReadsInOrder(ProbeTest):
+    """Reads with one ARID: the first finds its line in M at cluster 3,
+    whose snoops are held, and the later ones miss. No R beat of the later
+    reads leaves before the first read's data, and each read returns its own
+    line, the first one the owner's dirty data. A read with another ARID
+    runs beside them, and its order against them is free."""
+
+    async def body(self):
+        bench = self.bench
+        env = self.env
+        lines = self.lines(5, base=0x63000, stride=3)
+        bench.init_lines(lines)
+        await bench.store(3, lines[0], 0x5EED_0000_0000_0003, offset=16)
+        await bench.quiesce()
+        dirty = bench.cluster(3).line(lines[0]).data
+
+        beats = []
+        self.bench.message_hooks.append(
+            lambda cycle, pending: beats.extend((cycle, beat["id"]) for beat in pending.get("s_r", ())))
+        env.interconnect.hold("snp", 3)
+        first = cocotb.start_soon(env.io.read(lines[0] << 6, 64, arid=5))
+        await ClockCycles(env.dut.clk, 10)
+        later = [cocotb.start_soon(env.io.read(line << 6, 64, arid=5)) for line in lines[1:3]]
+        other = cocotb.start_soon(env.io.read(lines[3] << 6, 64, arid=6))
+        await ClockCycles(env.dut.clk, 200)
+        early = [cycle for cycle, axi_id in beats if axi_id == 5]
+        assert not early, f"R beats of ARID 5 in cycles {early} while its first read waits for the owner"
+        held_until = env.clock_reset.cycle
+        env.interconnect.release("snp", 3)
+
+        response = await first
+        got = int.from_bytes(bytes(response.data), "little")
+        assert response.resp == AxiResp.OKAY and got == dirty, f"first read returned {got:#x}, owner held {dirty:#x}"
+        for line, task in zip(lines[1:3], later):
+            response = await task
+            got = int.from_bytes(bytes(response.data), "little")
+            want = env.memory.read_line(line << 6)
+            assert response.resp == AxiResp.OKAY and got == want, f"read of line {line:#x} returned {got:#x}"
+        await other
+        passed = [cycle for cycle, axi_id in beats if axi_id == 6]
+        self.logger.info("ARID 6 beats in cycles %s, the owner's snoop held until cycle %d", passed, held_until)
+        await self.finish()
+
+
+@pyuvm.test()
 class IoWritesMeetAtomics(IoRaceTest):
     """Clusters mostly run atomics on the lines that the I/O master reads
     and writes in part, so I/O writes and atomics meet in one line's chain
