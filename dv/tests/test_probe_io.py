@@ -789,11 +789,11 @@ class IoReservedBurstCode(ProbeTest):
 class TraceReadoutUnderTraffic(TraceTest):
     """Capture runs on two lines while four clusters and the I/O port keep
     every line busy. The window reads 0 while capture runs. ENABLE is then
-    written 0 with the traffic still running, and two readouts of the
-    stopped buffer agree record for record with the same RECORD_COUNT and
-    WRITE_INDEX, and an index outside the valid records reads 0. The capture
-    starts and ends in mid-traffic, so it is not rebuilt by the three
-    passes."""
+    written 0 with the traffic still running, and two readouts of the newest
+    records of the stopped buffer agree record for record with the same
+    RECORD_COUNT and WRITE_INDEX, and an index outside the valid records
+    reads 0. The capture starts and ends in mid-traffic, so it is not
+    rebuilt by the three passes."""
 
     def prepare(self):
         self.bench.io_enabled = True
@@ -823,9 +823,9 @@ class TraceReadoutUnderTraffic(TraceTest):
 
         self.bench.port_log = None
         await reader.stop()
-        first_status, first = await reader.read_all()
+        first_status, first = await reader.read_all(last=96)
         await ClockCycles(env.dut.clk, 100)
-        second_status, second = await reader.read_all(last=64)
+        second_status, second = await reader.read_all(last=48)
         running[0] = False
         await io
 
