@@ -5,7 +5,7 @@ import pyuvm
 from cocotb.triggers import ClockCycles, Event, RisingEdge
 from cocotbext.axi import AxiLockType, AxiProt, AxiResp
 from cocotbext.axi.axi_master import AxiReadCmd, AxiWriteCmd
-from test_cycles import CycleTest, stray_data, stray_response, unknown_request
+from test_cycles import APB_TRACE_WAIT, TRACE_BLOCK, CycleTest, stray_data, stray_response, unknown_request
 from test_io_race import IoRaceTest
 from test_trace import TraceTest
 
@@ -17,8 +17,9 @@ from mhn_tb.messages import DatOp, ReqMsg, ReqOp, RspInMsg, RspInOp, RspOutOp
 from mhn_tb.pacing import Pacing
 from mhn_tb.refmodel import Kind
 from mhn_tb.refmodel.protocol import atomic_apply
-from mhn_tb.refmodel.trace import (READ_DATA, READ_INDEX, TRACE_CTRL, TRACE_DROPS, TRACE_POSITION, TRACE_POST,
-                                   TRACE_PRE, TRACE_STATUS, TraceFilter)
+from mhn_tb.refmodel.trace import (FILTER_AGENT, FILTER_PARTITION, FILTER_TYPE_LO, READ_DATA, READ_INDEX,
+                                   SNAP_ENTRY, SNAP_STATUS, TRACE_CTRL, TRACE_DROPS, TRACE_POSITION, TRACE_POST,
+                                   TRACE_PRE, TRACE_STATUS, TRACE_TIME, TraceFilter)
 from mhn_tb.regs import IRQ_ENABLE, IRQ_STATUS, Irq
 
 SEEDS = [5821]
@@ -364,6 +365,56 @@ class CreditedUnknownAtomic(CycleTest):
         for grant in held + replies[:1]:
             env.rsp_in.put(RspInMsg(RspInOp.COMP_ACK, 1, grant.home_txn_id))
         await env.cycles(40)
+        await apb.write(PROTO_STATUS, VALID | OVERFLOW)
+        await apb.write(IRQ_STATUS, 0x7FF)
+
+
+@pyuvm.test()
+class TraceApbUnderFullCapture(CycleTest):
+    """Four records in every cycle keep the staging FIFO full while software
+    reads the trace status, position, time, window and snapshot registers
+    and rewrites the filters, each write inserting a marker. Every access to
+    the trace block completes within four wait states, and the window reads
+    0."""
+
+    BUDGET = 10000
+
+    async def body(self):
+        env = self.env
+        apb = env.apb
+        count = self.count
+        cycles = 2500
+        self.stream(env.req, lambda i: unknown_request(7, i), cycles)
+        self.stream(env.rsp_in, stray_response, 2 * cycles)
+        self.stream(env.dat_in, stray_data, cycles)
+        await apb.write(TRACE_PRE, 4096)
+        await apb.write(TRACE_POST, 4096)
+        await apb.write(TRACE_CTRL, 1)
+        await env.cycles(100)
+
+        start = len(count.apb)
+        reads = (TRACE_STATUS, TRACE_POSITION, TRACE_DROPS, TRACE_TIME, READ_DATA, READ_DATA + 16, SNAP_STATUS,
+                 SNAP_ENTRY)
+        writes = ((FILTER_AGENT, 0x7FFFF), (FILTER_TYPE_LO, 0xFFFFFFFF), (FILTER_PARTITION, 0xFF), (READ_INDEX, 7))
+        window = []
+        for round_index in range(40):
+            for offset in reads:
+                value = await apb.read(offset)
+                if offset in (READ_DATA, READ_DATA + 16):
+                    window.append(value)
+            offset, value = writes[round_index % len(writes)]
+            await apb.write(offset, value)
+        drops = await apb.read(TRACE_DROPS)
+        accesses = [a for a in count.apb[start:] if a["addr"] in TRACE_BLOCK]
+        worst = max(a["done"] - a["setup"] - 1 for a in accesses)
+        self.logger.info("%d trace block accesses under full capture, worst wait %d, %d drops", len(accesses),
+                         worst, drops)
+        assert drops, "the staging FIFO never filled"
+        assert worst <= APB_TRACE_WAIT, f"a trace block access waited {worst} cycles"
+        assert not any(window), "the window did not read 0 while capture ran"
+
+        await apb.write(TRACE_CTRL, 0)
+        await env.cycles(cycles)
         await apb.write(PROTO_STATUS, VALID | OVERFLOW)
         await apb.write(IRQ_STATUS, 0x7FF)
 
