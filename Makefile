@@ -48,14 +48,23 @@ lint-format:
 	if [ $$failed -ne 0 ]; then echo "lint-format: files above differ from verible-verilog-format"; exit 1; fi; \
 	echo "lint-format: $(words $(FORMAT_FILES)) files formatted"
 
-# CI runs the first fixed seed of every test and the target tests on the
-# default build only, make regress every seed of every test on both builds
-CI_EXCLUDE := small/test_perf_throughput.Throughput/*,small/test_perf_admission.Flood/*,small/test_second_review.SharesUnderWeights/*,small/test_trace_drops.TraceZeroDropHotLine/*
+# CI runs the first fixed seed of every test on the default build, and on
+# the reduced build the top-level tests whose outcome depends on its sizes
+# (pools, partitions, build register) and a random and a directed set. make
+# regress runs every seed of every test on both builds.
+CI_SMALL := test_smoke test_registers test_reset test_partitions test_random test_readshared \
+	test_writeback test_forward
+CI_SMALL_OUT := $(filter-out $(CI_SMALL),$(basename $(notdir $(wildcard dv/tests/test_*.py))))
+comma := ,
+empty :=
+space := $(empty) $(empty)
+CI_EXCLUDE := small/*/*/*,$(subst $(space),$(comma),$(patsubst %,small/%.*,$(CI_SMALL_OUT)))
+CI_SELECT := --first-seed --exclude '$(CI_EXCLUDE)'
 
 # make test builds its models with line and cover-point coverage under
 # build/cov, and each test leaves its coverage file there for make coverage.
 test: deps
-	MHN_COVERAGE=1 $(VENV_PYTHON) dv/run_tests.py --first-seed --exclude '$(CI_EXCLUDE)'
+	MHN_COVERAGE=1 $(VENV_PYTHON) dv/run_tests.py $(CI_SELECT)
 
 .PHONY: regress
 regress: deps
@@ -81,7 +90,7 @@ soak: deps
 # test list; it runs no test and fails on a missing or stale file
 .PHONY: coverage
 coverage: deps
-	$(VENV_PYTHON) dv/coverage_report.py --first-seed --exclude '$(CI_EXCLUDE)'
+	$(VENV_PYTHON) dv/coverage_report.py $(CI_SELECT)
 
 # deliberate RTL faults of the units in dv/mutants/due.txt, each in a copy
 .PHONY: mutants

@@ -59,24 +59,28 @@ model goes through ccache (cache in `build/ccache`), which lets the mutant
 copies reuse every object file that their line leaves unchanged.
 
 `make test` runs the first fixed seed of every unit and top-level test on
-each of its builds, found from the test modules, so a new test joins CI
-without a list. The full regression is `make regress`, which must pass before
-a change to the RTL lands. It adds what CI leaves out:
+the default build, found from the test modules, so a new test joins CI
+without a list. On the reduced build it runs the top-level tests whose
+outcome depends on the build's sizes (`test_partitions`, `test_registers`,
+`test_reset`) and `test_random`, `test_readshared`, `test_writeback`,
+`test_forward` and `test_smoke` (`CI_SMALL` in the `Makefile`). The full
+regression is `make regress`, which must pass before a change to the RTL
+lands. It adds what CI leaves out:
 
+- every other test on the reduced build, including its runs of the four
+  target tests (`test_perf_throughput.Throughput`,
+  `test_perf_admission.Flood`, `test_second_review.SharesUnderWeights` and
+  `test_trace_drops.TraceZeroDropHotLine`) and the reduced build's own unit
+  tests of the filter pipeline and the tracker table;
 - the further seeds of `test_random` (3917, 5641 and 7723 of every test, on
   both builds) and its `EXTRA_SEEDS` (1000007 of `RandomHotLines`);
 - the further seeds of `test_io_race`, `test_perf_admission.FloodBurst` and
-  the other tests that name more than one;
-- the reduced build's runs of the four target tests
-  (`test_perf_throughput.Throughput`, `test_perf_admission.Flood`,
-  `test_second_review.SharesUnderWeights` and
-  `test_trace_drops.TraceZeroDropHotLine`), which CI runs on the default
-  build only.
+  the other tests that name more than one.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint_waivers.vlt` with reasons |
-| `make test` | the first fixed seed of every unit and top-level test, from random initial state with assertions on and line and cover-point coverage collected under `build/cov`, the four target tests on the default build only; ends with `N passed, N failed` |
+| `make test` | the first fixed seed of every unit and top-level test on the default build and of the `CI_SMALL` tests on the reduced build, from random initial state with assertions on and line and cover-point coverage collected under `build/cov`; ends with `N passed, N failed` |
 | `make regress` | every fixed seed of every test on every build it names, outside CI, before a change to the RTL lands |
 | `make elab` | Yosys read_slang of both builds, failing on a latch, a loop, an undriven or a multiply driven net |
 | `make formal` | SymbiYosys proofs of the FIFO, the arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains (`formal/`), one line per proof, ending with `N passed, N failed` (kinds, depths and times in `doc/microarchitecture.rst`) |
