@@ -26,7 +26,7 @@ Rows are identified by a prefix and a number.
    * - MC
      - Counterexamples found by the protocol models.
 
-The Covered by column names the test or run and says whether it exists. Tests live in ``dv/tests`` (top level, run by ``make test``), ``dv/unit`` (unit testbenches, run by ``make test``) and ``dv/tests/cases`` (directed cases, run by ``test_cases``). A row whose test still fails names it as listed in ``dv/known_issues.txt``. An entry that begins with Planned names a test that does not exist yet.
+The Covered by column names the test or run and says whether it exists. Tests live in ``dv/tests`` (top level, run by ``make test`` on the default build and by ``make regress`` on both), ``dv/unit`` (unit testbenches, run by ``make test``) and ``dv/tests/cases`` (directed cases, run by ``test_cases``). A row whose test still fails names it as listed in ``dv/known_issues.txt``. An entry that begins with Planned names a test that does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -476,7 +476,8 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - ``test_review_directed`` Sp7IoAcceptLatency (every I/O line request
        accepted within 14 cycles under full cluster load), and
        ``test_review_directed`` Sp7IoUnderFullLoad (longest burst 131 cycles
-       on the default build, 117 on the reduced build, in ``make test``).
+       on the default build in ``make test``, 117 on the reduced build in
+       ``make regress``).
    * - SP-15
      - Rule 4 of admission refused a cluster's request whenever any
        requester was eligible for a credit, although the grant takes at
