@@ -127,12 +127,12 @@ What is measured:
 
 | Result | Figure | Measured by |
 |---|---|---|
-| Decision-table rows of every cluster request (ReadShared, ReadExclusive, Upgrade won and lost, WriteBack voluntary, stale, forced, refused and standing in, CleanEvict, every atomic operation at 32 and 64 bits in four line states), direct transfer and the corner cases | pass on both builds | `make test`, `test_readshared`, `test_exclusive`, `test_writeback`, `test_atomic`, `test_forward`, `test_corner`, `test_cases` |
+| Decision-table rows of every cluster request (ReadShared, ReadExclusive, Upgrade won and lost, WriteBack voluntary, stale, forced, refused and standing in, CleanEvict, every atomic operation at 32 and 64 bits in four line states), direct transfer and the corner cases | pass on both builds | `make test` (default build), `make regress` (both builds), `test_readshared`, `test_exclusive`, `test_writeback`, `test_atomic`, `test_forward`, `test_corner`, `test_cases` |
 | Random loads, stores and atomics with clean and silent evictions, hot and evicting sets, partitions, values checked against the golden history and the four invariants checked every cycle | pass on both builds, four or five fixed seeds each; 44 to 50 further seeds per test and build, half with drawn pacing, latency and mix, found no design fault | `make regress`, `test_random`; `make soak` |
-| Cycle counts the interface states (reset release and assertion, APB wait states, irq, RAS COUNT saturation and clearing, W beats without strobes, REQ hold for I/O, Retry queue, acceptance and trace timestamps, activity window, credit for a requester ahead, RSP out shares, trace markers, drops, wrap-around and snapshot, memory ID limits, Retry, WbPull and CreditGrant latencies alone and under load, the Retry and WbPull queue depths, error to irq, RUNNING after a stop, retirement after the last CompAck) | pass on both builds | `make test`, `test_cycles` |
-| Partitions, memory errors and the poison table, SECDED single and double errors | pass on both builds | `make test`, `test_partitions`, `test_memory`, `test_secded` |
-| I/O port (WriteUnique merges, bursts, per-ID order, B after the memory B, errors, backpressure, I/O and cluster requests on the same lines, line request latency under full load), registers and header, RAS log and interrupt, reset on every port | pass on both builds except the tests listed in `dv/known_issues.txt` | `make test`, `test_io_port`, `test_io_race`, `test_registers`, `test_ras`, `test_ras_filter`, `test_reset`, `test_review_directed` |
-| Trace filters, trigger and freeze, snapshot, markers and drops, and each line's serialization rebuilt by the three passes against the model | pass on both builds | `make test`, `test_trace`, `test_trace_controls`, `test_trace_drops` |
+| Cycle counts the interface states (reset release and assertion, APB wait states, irq, RAS COUNT saturation and clearing, W beats without strobes, REQ hold for I/O, Retry queue, acceptance and trace timestamps, activity window, credit for a requester ahead, RSP out shares, trace markers, drops, wrap-around and snapshot, memory ID limits, Retry, WbPull and CreditGrant latencies alone and under load, the Retry and WbPull queue depths, error to irq, RUNNING after a stop, retirement after the last CompAck) | pass on both builds | `make test` (default build), `make regress` (both builds), `test_cycles` |
+| Partitions, memory errors and the poison table, SECDED single and double errors | pass on both builds | `make test` (default build), `make regress` (both builds), `test_partitions`, `test_memory`, `test_secded` |
+| I/O port (WriteUnique merges, bursts, per-ID order, B after the memory B, errors, backpressure, I/O and cluster requests on the same lines, line request latency under full load), registers and header, RAS log and interrupt, reset on every port | pass on both builds except the tests listed in `dv/known_issues.txt` | `make test` (default build), `make regress` (both builds), `test_io_port`, `test_io_race`, `test_registers`, `test_ras`, `test_ras_filter`, `test_reset`, `test_review_directed` |
+| Trace filters, trigger and freeze, snapshot, markers and drops, and each line's serialization rebuilt by the three passes against the model | pass on both builds | `make test` (default build), `make regress` (both builds), `test_trace`, `test_trace_controls`, `test_trace_drops` |
 | Throughput, 16 clusters, 50-cycle memory, each request type within two points of the mix (target 0.9) | 0.957 accepted requests per cycle on the default build with no refusal (ReadShared 49.8%, ReadExclusive 20.3%, Upgrade 10.1%, WriteBack 9.9%, CleanEvict 9.9%), 0.450 on the reduced build | `make test` (default build), `make regress` (reduced build), `test_perf_throughput.Throughput` |
 | Partition 0 beside clusters 8 to 15 in partition 1 capped at 4 shared trackers and at full load, against partition 0 alone (target at least 95% of it, and no refusal of partition 0 for running ahead) | 0.552 against 0.944 accepted requests per cycle (58.5%) on the default build with no refusal of partition 0, 0.271 against 0.391 (69.4%) on the reduced build with none for running ahead | `make test`, `test_perf_throughput.ThroughputCappedPartition` |
 | Flood, worst victim request from its first Retry to its acceptance (target 64 cycles) | on the default build no victim request is refused in the stated traffic (0 of 1,871), and with victims sending bursts of four the worst is 38 cycles over 375 refused victim requests in ten seeds; 109 cycles in the stated traffic and 425 with bursts on the reduced build | `make test` (default build), `make regress` (ten seeds and the reduced build), `test_perf_admission.Flood`, `test_perf_admission.FloodBurst` |
