@@ -63,15 +63,17 @@ the default build, found from the test modules, so a new test joins CI
 without a list. On the reduced build it runs the top-level tests whose
 outcome depends on the build's sizes (`test_partitions`, `test_registers`,
 `test_reset`) and `test_random`, `test_readshared`, `test_writeback`,
-`test_forward` and `test_smoke` (`CI_SMALL` in the `Makefile`). The full
+`test_forward` and `test_smoke` (`CI_SMALL` in the `Makefile`), and the
+tracker table's unit tests, which alone reach two of its demotion branches.
+The full
 regression is `make regress`, which must pass before a change to the RTL
 lands. It adds what CI leaves out:
 
 - every other test on the reduced build, including its runs of the four
   target tests (`test_perf_throughput.Throughput`,
   `test_perf_admission.Flood`, `test_second_review.SharesUnderWeights` and
-  `test_trace_drops.TraceZeroDropHotLine`) and the reduced build's own unit
-  tests of the filter pipeline and the tracker table;
+  `test_trace_drops.TraceZeroDropHotLine`) and the filter pipeline's unit
+  tests;
 - the further seeds of `test_random` (3917, 5641 and 7723 of every test, on
   both builds) and its `EXTRA_SEEDS` (1000007 of `RandomHotLines`);
 - the further seeds of `test_io_race`, `test_perf_admission.FloodBurst` and
