@@ -2234,6 +2234,17 @@ hold are met at both corners, and total negative slack is 0 in each.
      - 41.6
      - 0
      - 8.67
+   * - ``mhn_db_write``
+     - c90e3d2
+     - 8,933
+     - 8,537
+     - 25.4
+     - 561.1
+     - 29.3
+     - 907.6
+     - 27.5
+     - 0
+     - 4.15
 
 ``mhn_trace_control`` failed both of its attempts and is listed as a miss
 (README, Known issues). The first, on commit b850fe6, drove the address and
@@ -2275,11 +2286,12 @@ whole-slice counts of the reduced build for the I/O slave and the memory
 master). At about 30,000 cells routed an hour on an idle machine they need
 about 12 hours in all.
 
-Two layouts of commit c90e3d2 were stopped in detailed routing for time,
-with setup and hold met after global routing. ``mhn_trk_search`` took 937
-hold buffers in clock tree synthesis. ``mhn_db_write`` stopped in clock tree
-synthesis at the flow's default buffer limit (2,760 hold buffers, -53.8 ps
-left) and, with the raised limit, met hold after 5,287 buffers.
+``mhn_db_write`` is floorplanned at 18% for its 3,420 port bits and reaches
+25.4% after hold repair. Its first attempt stopped in clock tree synthesis
+at the flow's default buffer limit (2,760 hold buffers, -53.8 ps left). With
+the raised limit it met hold after 5,287 buffers, and the row above is that
+second attempt. ``mhn_trk_search`` (commit c90e3d2) took 937 hold buffers in
+clock tree synthesis and met setup and hold after global routing.
 
 Layout by submodule
 ~~~~~~~~~~~~~~~~~~~
