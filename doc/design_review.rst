@@ -1,14 +1,14 @@
 Morganite-HN design review
 ==========================
 
-This table tracks every finding against the slice's design, with the case
-that fails, its severity, the fix in the interface specification (or the
-reason for none), and the test or run that covers it. A serious finding can
-hang the slice, lose or corrupt data, break an invariant or miss a
-performance target. A minor one makes a case undefined or untraceable without
-such an effect.
+Every finding against the slice's design is kept below with the case that
+fails, its severity, the fix in the interface specification (or the reason
+for none), and the test or run that covers it. A serious finding can hang
+the slice, lose or corrupt data, break an invariant or miss a performance
+target. A minor one makes a case undefined or untraceable without such an
+effect.
 
-Rows are identified by a prefix and a number.
+A row is identified by a prefix for its source and a number.
 
 .. list-table::
    :header-rows: 1
@@ -26,7 +26,13 @@ Rows are identified by a prefix and a number.
    * - MC
      - Counterexamples found by the protocol models.
 
-The Covered by column names the test or run and says whether it exists. Tests live in ``dv/tests`` (top level, run by ``make test`` on the default build and by ``make regress`` on both), ``dv/unit`` (unit testbenches, run by ``make test``) and ``dv/tests/cases`` (directed cases, run by ``test_cases``). A row whose test still fails names it as listed in ``dv/known_issues.txt``. An entry that begins with Planned names a test that does not exist yet.
+The Covered by column names the test or run and says whether it exists.
+Top-level tests are in ``dv/tests`` and run by ``make test`` on the default
+build and by ``make regress`` on both. Unit testbenches are in ``dv/unit``
+and run by ``make test``, and the directed cases in ``dv/tests/cases`` are
+run by ``test_cases``. A test that fails is named as listed in
+``dv/known_issues.txt``. An entry that begins with Planned names a test that
+does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -204,11 +210,13 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - Minor
      - The operand store maps onto ``fakeregfile_32x46``, and the cell count
        is measured by synthesis.
-     - ``make synth-small`` measured 534,532 cells, so ``make pnr`` lays out
-       the units one at a time. ``mhn_regs``, ``mhn_bi_engine`` and
-       ``mhn_snoop`` are routed with no DRC violation and with setup and hold
-       met at both corners. The other eight units have not completed the
-       flow.
+     - ``make synth-small`` of the RTL recorded at commit e362dcc has
+       534,532 cells, so ``make pnr`` lays out the units one at a time. On
+       that commit ``mhn_regs``, ``mhn_bi_engine`` and ``mhn_snoop`` were
+       routed with no DRC violation and with setup and hold met at both
+       corners, and the other eight units did not complete the flow. The
+       results of the current RTL are in the microarchitecture document
+       (Reduced build, Layout).
    * - SR-1
      - A WriteBack refused with Retry is not at the home, so it cannot answer
        an Invalidate of its line. The cluster waits for the WbPull that never
@@ -448,7 +456,8 @@ The Covered by column names the test or run and says whether it exists. Tests li
        are refused for the unanswered Retry, and each of their Retries holds
        it again after its CreditGrant. ReadShared traffic from 16 clusters
        gave 0.503 accepted requests per cycle, and 9,327 of 9,573 refusals
-       were of requests that had crossed a Retry.
+       were of requests that had crossed a Retry (recorded at commit
+       18452df).
      - Serious
      - Cluster obligation 10 and rule 1 of Admission of a request refuse
        only the requests sent before the cluster received its Retry, so one
@@ -456,7 +465,8 @@ The Covered by column names the test or run and says whether it exists. Tests li
        window is 32 cycles, a requester held only by its partition's cap
        does not hold vt_sys back, and BURST_ALLOWANCE resets to 65535.
      - ``test_perf_throughput`` Throughput (full request mix, 0.978 accepted
-       requests per cycle on the default build), ``test_admission``
+       requests per cycle on the default build, recorded at commit 81e35c6),
+       ``test_admission``
        RetryAndCredit, ``test_cycles`` ActivityWindow (the 32-cycle window),
        ``ingress/test_ingress`` capped_requester_holds_back_no_one, and
        ``test_registers`` RegistersAtReset (BURST_ALLOWANCE reset value).
@@ -466,7 +476,7 @@ The Covered by column names the test or run and says whether it exists. Tests li
        its credit waited until the clusters caught up, and the I/O slave
        held every later line behind the refused one, so a burst of two
        lines took up to 2,003 cycles on the default build and 2,665 on the
-       reduced build.
+       reduced build (recorded at commit 1ee1ba0).
      - Serious
      - The I/O port takes no part in virtual time, it is granted ahead of
        the clusters, and it takes a shared tracker even when the grant of
@@ -476,8 +486,9 @@ The Covered by column names the test or run and says whether it exists. Tests li
      - ``test_review_directed`` Sp7IoAcceptLatency (every I/O line request
        accepted within 14 cycles under full cluster load), and
        ``test_review_directed`` Sp7IoUnderFullLoad (longest burst 131 cycles
-       on the default build in ``make test``, 117 on the reduced build in
-       ``make regress``).
+       on the default build in ``make test``, recorded at commit 940c50e, and
+       117 on the reduced build in ``make regress``, recorded at commit
+       ca44431).
    * - SP-15
      - Rule 4 of admission refused a cluster's request whenever any
        requester was eligible for a credit, although the grant takes at
