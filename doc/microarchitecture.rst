@@ -875,7 +875,7 @@ The port's three trace taps carry five kinds of record. The request tap
 carries every line request offered. The response tap carries an R line record
 or a refusal, and the B tap a write response or a credit grant. A refusal or a
 credit is a pulse that cannot wait, so the record it would collide with waits
-instead: the first beat of a new R line is held back for a refusal, and a B
+instead. The first beat of a new R line is held back for a refusal, and a B
 response for a refusal or a credit. This also keeps the buffer order of the
 interface, because a refusal record never shares a cycle with a write
 response. The trace gives the I/O records the partition register of the
@@ -1007,7 +1007,7 @@ Line copies
 The five copies of the line table cannot be fewer while each query reads its
 own, because all five queries can be asked in one cycle: RSP in carries two
 responses in one beat, DAT in is taken in every cycle, and RSP out and DAT out
-are ports of their own. No unit passes the line with these messages today.
+are ports of their own. No unit passes the line with these messages.
 RSP in and DAT in carry only the home txn_id. The tracker table sends the RSP
 out and DAT out messages, but it reads a line only for its filter lookup,
 snoop, memory read and memory write requests, each from a copy of its request
@@ -1255,9 +1255,8 @@ Synthesis
 for ASAP7 with the hierarchy kept per unit, then times the netlist at the slow
 corner against ``syn/constraint.sdc`` (3.0 ns, input and output delays of
 0.9 ns maximum on every data port, and the minimum delays given under
-Layout). Only data pins are
-timed. Paths from the reset synchronizer are left out because the reset net is
-not buffered before placement. ``syn/units.sh`` prints the tables below from
+Layout). Only data pins are timed. Paths from the reset synchronizer are left
+out because the reset net is not buffered before placement. ``syn/units.sh`` prints the tables below from
 the flow's reports, which stay in ``build/``.
 
 The figures below are of commit a5bde6c, whose RTL is that of a55b7e4.
@@ -1335,12 +1334,13 @@ The 20 worst paths all start at bit 162 of the ingress configuration flops
 (``u_tracker_table/u_lookup/order_q``), each with 89.3 ps of slack. They run
 through the admission decision of I2 to the allocation, then through the
 chain link of the CAM into the lookup order, the same path family as the
-failing endpoint of the reduced build below. The lookup order now takes the
-allocation valid last (see Lookup order), and no whole-slice run of the
-full size has timed the current RTL.
+failing endpoint of the reduced build below. The current lookup order takes
+the allocation valid last (see Lookup order). No whole-slice run of the full
+size has timed the current RTL.
 
 The memory master alone (``make synth-unit UNIT=mhn_mem_master``, flat,
-with the port delays of the SDC on every port of the unit), with its B port
+with the port delays of the SDC on every port of the unit, recorded at
+commit d3f25ad, whose memory master logic is the current one), with its B port
 registered and its read contexts on two ``fakeregfile_128x64``, has 54,093
 cells and a worst setup slack of 874.9 ps, with no failing endpoint. The worst
 path runs from ``trk_mem_wr_valid`` to ``mem_trc_wr_hid``, every path from
@@ -1353,8 +1353,9 @@ endpoint). Its worst paths run from the tap ports to the S2 position
 registers, so each carries 900 ps of input delay that a flop in the
 neighbouring unit does not have.
 
-The tracker table alone meets 3.0 ns (``make synth-unit UNIT=mhn_tracker_table``,
-210,329 cells, worst slack 813.8 ps, no failing endpoint). Its worst path runs
+The tracker table alone meets 3.0 ns (``make synth-unit UNIT=mhn_tracker_table``
+recorded at commit 5209402 and not rerun on the current RTL, 210,329 cells,
+worst slack 813.8 ps, no failing endpoint). Its worst path runs
 from the ``bi_trk_slot_create`` input to the ``trk_snp_pull_taken`` output
 (see Input-to-output paths), and its worst path into a flop ends at the
 pulled-cluster flops of the CAM with 888.3 ps. It holds 24,471 flops and
@@ -1364,12 +1365,17 @@ decisions).
 Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The units below were synthesized alone by the same target
+Each unit below is synthesized alone by the same target
 (``make synth-unit UNIT=<module>``). The ``mhn_regs`` row is of the RTL of
 the whole-slice run above, the ``mhn_ingress`` row of the RTL named below
-it, the ``mhn_data_buffer`` row of commit b5d622d (the data buffer RTL of
-commit d85aa1c), and the other rows are of the current RTL. The data buffer
-alone has 8,839 flops, and its worst path runs from the fill input
+it, and the ``mhn_data_buffer`` row of commit b5d622d (the data buffer RTL
+of commit d85aa1c). The ``mhn_tracker_table`` row was recorded at commit
+5209402, the ``mhn_snoop`` row at commit 039feb9, and the other rows at
+commit d3f25ad. The logic of the memory master, the I/O slave, the snoop
+unit, the atomics ALU and the back-invalidation engine on those commits is
+that of the current RTL. The tracker table, filter pipeline and data buffer
+rows are not rerun on the current RTL. The data buffer alone has 8,839
+flops, and its worst path runs from the fill input
 ``mem_db_fill`` through the line search to the count of I/O lines.
 
 .. list-table::
@@ -1656,21 +1662,23 @@ Search port and acknowledgment table
 
 The rule 5 search shares the second CAM search port of ``mhn_trk_cam`` (see
 Chains), and the acknowledgment table of the snoop unit keeps only the kind
-and owner-valid flag (see Snoop unit). Alone (``make synth-unit``),
-``mhn_trk_cam`` has 67,208 cells, 7,764 flops and a worst setup slack of
+and owner-valid flag (see Snoop unit). Alone (``make synth-unit``, recorded
+at commit 039feb9), ``mhn_trk_cam`` has 67,208 cells, 7,764 flops and a worst setup slack of
 404.3 ps, and ``mhn_snoop`` 35,488 cells, 4,048 flops and 398.8 ps, neither
 with a failing endpoint. The worst path of ``mhn_trk_cam`` alone ends at the
 ``head_next`` outputs, which carry 900 ps of output delay. The worst path of
 ``mhn_snoop`` alone is the WriteBack classification from
 ``ing_snp_inv_query_i2`` through the table read to ``snp_ing_inv_data_i2``,
-an input to output path that carries both port delays of the SDC.
+an input to output path that carries both port delays of the SDC. The snoop
+unit of that commit has the logic of the current RTL, and the CAM figures are
+not rerun on the current RTL.
 
 Reduced build
 ~~~~~~~~~~~~~
 
 ``make synth-small`` takes the reduced build (256 sets, 32 trackers) through
-the same synthesis and timing. On commit 60de895, whose RTL is the current
-one, it gave 476,990 cells with every endpoint met. The trace, the data
+the same synthesis and timing. On commit 60de895, which holds the current
+RTL, it gives 476,990 cells with every endpoint met. The trace, the data
 buffer, the atomics ALU and the I/O slave do not shrink with the sets and
 trackers. The macros are 16 ``fakeram7_64x256``, 8 ``fakeram7_2048x39``, 8
 ``fakeregfile_64x64`` and 23 ``fakeregfile_32x46``.
@@ -1720,9 +1728,10 @@ The worst paths (347.5 ps and up) count the free lines of the data buffer
 after the DAT in match, from the home id copy in ``mhn_db_lines``. The worst
 path of the tracker table (494.9 ps) runs from the partition free flags of
 the ingress pool through the allocation of I2 into the chain link flops of a
-tracker. On commit a55b7e4, before the lookup order took the allocation
-valid last, the same synthesis failed one endpoint by 5.7 ps on the path
-from those flags through the CAM's chain link into the lookup count.
+tracker. The same synthesis of commit a55b7e4 fails one endpoint by 5.7 ps
+on the path from those flags through the CAM's chain link into the lookup
+count. The current lookup order takes the allocation valid last, which
+shortens that path.
 
 The reduced build is far past the 40,000 cells that the layout flow takes
 whole, so ``make pnr`` lays out each of the eleven units on its own
@@ -1779,10 +1788,10 @@ own clock tree can be much deeper than the tree of ``mhn_bi_engine`` that
 the minimum input delay comes from, most of all around macros and on a
 large die, so those flops need hold buffers that the slice would not. Hold
 repair may insert buffers up to the module's own instance count
-(``syn/hold_repair.tcl``, against the flow's default of 20%). The constraints
-and margins are unchanged. ``mhn_trace_control`` failed at the default
-limit, and ``mhn_db_write`` needed 5,287 hold buffers in clock tree
-synthesis under the raised one.
+(``syn/hold_repair.tcl``, against the flow's default of 20%). The
+constraints and margins are those of the SDC for every module.
+``mhn_db_write`` takes 5,287 hold buffers in clock tree synthesis under the
+raised limit (below).
 
 The floorplan is sized for 40% utilization, except where the die edge
 would not hold every port. The pins are placed on M4 and M5 at two tracks
@@ -1814,12 +1823,12 @@ at which that is at least 1.1 times the port bits.
      - 18
 
 At 10% the core of ``mhn_trace_capture`` is about 190 µm on a side. Its
-port bits are close to those of the first attempt at ``mhn_db_read``, which
-stopped in global placement at 9% (below).
+port bits are close to those of ``mhn_db_read`` of commit a55b7e4, whose
+layout at 9% did not converge in global placement (below).
 
-The modules that have not been laid out on the current RTL were taken
-through ``make pnr-synth-<module>`` one at a time on commit 51ab3be, and
-their port bits were counted in the reduced build. The pins at 40% are what
+The modules not laid out on the current RTL are taken through
+``make pnr-synth-<module>`` one at a time on commit 51ab3be, which holds the
+current RTL, and their port bits are counted in the reduced build. The pins at 40% are what
 the die edge of the module's area holds at 40% utilization. Only
 ``mhn_trace_capture`` has more port bits than that. No path of these modules
 has negative setup slack or less than 150 ps. The worst endpoint is an
@@ -2126,9 +2135,9 @@ delays leave.
 
 The modules below were laid out one at a time or, below 30,000 cells, two
 to four at once, by ``make pnr-<module>`` with the minimum port delays
-above, and ``make pnr-table`` printed each row. The logic of each module is
-unchanged between its commit and the current RTL, which differs there only
-in comments. Every net is routed with no DRC or antenna violation, setup and
+above, and ``make pnr-table`` printed each row. The logic of each module on
+its commit is that of the current RTL, which differs there only in
+comments. Every net is routed with no DRC or antenna violation, setup and
 hold are met at both corners, and total negative slack is 0 in each.
 
 .. list-table::
@@ -2235,51 +2244,79 @@ hold are met at both corners, and total negative slack is 0 in each.
      - 0
      - 8.67
 
-``mhn_trace_control`` failed both of its attempts and is listed as a miss
-(README, Known issues). The first, on commit b850fe6, drove the address and
-data pins of the record buffer's eight ``fakeram7_2048x39`` from the
-module's inputs with the SDC's 900 ps. Setup repair left -387.1 ps, and hold
-repair stopped at the flow's limit of inserted buffers with -118.3 ps at the
-macro data pins. The second, on commit 2cc8d35, drives every macro pin from
-a flop of the module and met setup in clock tree synthesis (3.4 ps after
-repair). Its buffer registers take their data from the module's inputs and
-started hold repair at -406.7 ps. The eight macros spread the core over
-68,662 µm², and the register tree, balanced against the macro tree, is far
-deeper than the tree of ``mhn_bi_engine`` from which the SDC's minimum input
-delay is taken. Hold repair stopped at the buffer limit after 1,902 buffers
-with -200.0 ps left. In the slice these registers are loaded from flops of
-``mhn_trace_stage`` on the same tree, so the miss is one of the module laid
-out alone, but the SDC keeps one pair of minimum delays for every unit.
+``mhn_trace_control`` is a miss (README, Known issues). Its two layouts
+differ in how the record buffer's eight ``fakeram7_2048x39`` are driven.
+With the macro address and data pins driven from the module's inputs and
+the SDC's 900 ps (commit b850fe6), setup repair leaves -387.1 ps, and hold
+repair stops at the flow's limit of inserted buffers with -118.3 ps at the
+macro data pins. With every macro pin driven from a flop of the module
+(commit 2cc8d35), setup is met in clock tree synthesis (3.4 ps after
+repair). The buffer registers of that version take their data from the
+module's inputs and start hold repair at -406.7 ps. The eight macros spread
+the core over 68,662 µm², and the register tree, balanced against the macro
+tree, is far deeper than the tree of ``mhn_bi_engine`` from which the SDC's
+minimum input delay is taken. Hold repair stops at the buffer limit after
+1,902 buffers with -200.0 ps left. In the slice these registers are loaded
+from flops of ``mhn_trace_stage`` on the same tree, so the miss is one of the
+module laid out alone, but the SDC keeps one pair of minimum delays for
+every unit.
 
-The first attempt at ``mhn_db_read`` (commit a55b7e4, 6,988 port bits, 9%
-utilization) stopped in global placement, which had not converged after
-about 110 minutes (routing congestion 1.15 at the die edge). The line masks
-and read data now cross the data buffer's submodules as one selected line
-(Layout by submodule), and the second attempt above routed clean at 40%.
+The layouts below did not complete. The commit is the one the run used, or
+the one that recorded the result where the run's own commit is not stated.
 
-``mhn_snoop`` was laid out whole on an earlier commit with 50 ps minimum
-port delays (200.1 ps worst setup and 23.9 ps worst hold, no DRC) and was
-not rerun on the current RTL. ``mhn_ingress`` was laid out with 50 ps
-minimum delays before the last RTL change of the unit, passed global routing
-with -1.3 ps of setup slack and was stopped in detailed routing for time.
-The whole-line form of ``mhn_atomic_alu`` stopped in clock tree synthesis
-with 50 ps minimum delays (6,618 hold buffers at -62.6 ps, then the buffer
-limit). With the minimum delays above it passed clock tree synthesis after
-3,744 hold buffers and global routing, and was stopped in detailed routing
-because the word write-back replaced it. ``mhn_io_slave``,
-``mhn_mem_master``, ``mhn_trk_progress``, the two parts of the filter
-pipeline, ``mhn_trace_capture``, ``mhn_trace_stage`` and ``mhn_db_lines``
-have not been laid out. Together with ``mhn_snoop`` and ``mhn_ingress``
-they hold about 372,000 cells (the synthesis for layout above, and the
-whole-slice counts of the reduced build for the I/O slave and the memory
-master). At about 30,000 cells routed an hour on an idle machine they need
-about 12 hours in all.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
 
-Two layouts of commit c90e3d2 were stopped in detailed routing for time,
-with setup and hold met after global routing. ``mhn_trk_search`` took 937
-hold buffers in clock tree synthesis. ``mhn_db_write`` stopped in clock tree
-synthesis at the flow's default buffer limit (2,760 hold buffers, -53.8 ps
-left) and, with the raised limit, met hold after 5,287 buffers.
+   * - Module
+     - Commit
+     - Result
+   * - ``mhn_db_read``
+     - a55b7e4
+     - 6,988 port bits at 9% utilization. Global placement had not
+       converged after about 110 minutes (routing congestion 1.15 at the die
+       edge). In the current RTL the line masks and read data cross the data
+       buffer's submodules as one selected line (Layout by submodule), and
+       the layout of commit 745986c above routes clean at 40%.
+   * - ``mhn_snoop``
+     - recorded at e362dcc
+     - Laid out whole with 50 ps minimum port delays, 200.1 ps worst setup
+       and 23.9 ps worst hold, no DRC violation. Not rerun on the current
+       RTL.
+   * - ``mhn_ingress``
+     - recorded at fe5c70b
+     - 50 ps minimum delays, on ingress RTL older than commit 6b9b622.
+       Global routing with -1.3 ps of setup slack, stopped in detailed
+       routing for time.
+   * - ``mhn_atomic_alu`` (whole-line form)
+     - recorded at e362dcc
+     - 50 ps minimum delays. Stopped in clock tree synthesis at the buffer
+       limit after 6,618 hold buffers at -62.6 ps.
+   * - ``mhn_atomic_alu`` (whole-line form)
+     - recorded at 870d13c
+     - The SDC's minimum delays. Passed clock tree synthesis after 3,744
+       hold buffers and global routing, and was stopped in detailed routing
+       because the word write-back form replaces it (row of commit 21fed7a
+       above).
+   * - ``mhn_trk_search``
+     - c90e3d2
+     - 937 hold buffers in clock tree synthesis, setup and hold met after
+       global routing, stopped in detailed routing for time.
+   * - ``mhn_db_write``
+     - c90e3d2
+     - Stopped in clock tree synthesis at the flow's default buffer limit
+       (2,760 hold buffers, -53.8 ps left). With the raised limit, hold met
+       after 5,287 buffers and setup and hold met after global routing,
+       stopped in detailed routing for time.
+
+The logic of ``mhn_trk_search`` and ``mhn_db_write`` on commit c90e3d2 is that
+of the current RTL. ``mhn_io_slave``, ``mhn_mem_master``,
+``mhn_trk_progress``, the two parts of the filter pipeline,
+``mhn_trace_capture``, ``mhn_trace_stage`` and ``mhn_db_lines`` are not laid
+out. Together with ``mhn_snoop`` and ``mhn_ingress`` they hold about 372,000
+cells (the synthesis for layout above, and the whole-slice counts of the
+reduced build for the I/O slave and the memory master). At about 30,000
+cells routed an hour on an idle machine they need about 12 hours in all.
 
 Layout by submodule
 ~~~~~~~~~~~~~~~~~~~
@@ -2674,10 +2711,11 @@ The ``cover`` task of the same file checks that the bound is deep enough. It
 reaches all four trackers and the slot valid at step 6, a waiter released
 into the lookup order at step 5, a slot behind an active tracker with a
 waiter behind it at step 8, and a ready tracker passed over for one free
-lookup cycle at step 8. Depth 12 also passes but takes about 10 minutes, past
-the budget of ``make formal``. abc pdr did
-not converge within 15 minutes, and k-induction would need the lookup order
-and the chains tied together entry by entry.
+lookup cycle at step 8. Depth 12 also passes but takes about 10 minutes,
+past the budget of ``make formal`` (recorded at commit 7016218). abc pdr
+does not converge within 15 minutes (recorded at commit 35b0a14), and
+k-induction would need the lookup order and the chains tied together entry
+by entry. Neither run is repeated on the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -2756,8 +2794,11 @@ and the chains tied together entry by entry.
 
 The times are those printed by ``make formal`` on the 8-core development
 machine while other builds and simulations kept its load average near 30.
-The proofs run one after another, so ``make formal`` takes about their sum,
-495 s there, and 381 s under ``taskset -c 0,1``.
+They were recorded at commit a0d4601 for the first eleven proofs and at
+commit 35b0a14 for the tracker chain proofs, and are not rerun on the
+current RTL. The proofs run one after another, so ``make formal`` takes
+about their sum, 495 s there, and 381 s under ``taskset -c 0,1``. The README
+gives the time of a later whole run.
 
 Coverage
 ~~~~~~~~
@@ -2813,11 +2854,12 @@ Results
 ^^^^^^^
 
 The figures below were measured by ``.ci/run`` (``make test`` and then
-``make coverage``) on commit 3472dff, whose RTL and tests are those of the
-current tree, 553 tests on both builds, of which 547 passed and 6 failed as
-listed in ``dv/known_issues.txt``. The list of blocks was then brought to the
-current line numbers and ``make coverage`` run again on the same files.
-Lines and branches are given after the exclusion of the blocks listed as
+``make coverage``) on commit 3472dff with 553 tests on both builds, of which
+547 passed and 6 failed as listed in ``dv/known_issues.txt``. They are not
+rerun on the current RTL and tests. ``make coverage`` with the list of
+blocks of commit 0b98028, keyed to the line numbers of that RTL, passed on
+the coverage files of the same run. The README gives the figures of a later
+``.ci/run`` on commit 9567890. Lines and branches are given after the exclusion of the blocks listed as
 unreachable, most of them in ``rtl/common`` functions that run only during
 elaboration. All 125 cover points were reached.
 
@@ -2885,26 +2927,28 @@ elaboration. All 125 cover points were reached.
 Cost
 ^^^^
 
-Coverage counters make the models slower to build and to run. On the shared
-machine, the default build's top-level model took 637 s to build with
-coverage and 584 s without, at different times and loads, so the two compare
-only roughly. Six tests of the default build (``RandomMixed``,
+Coverage counters make the models slower to build and to run. The figures
+of this section were recorded at commit e1981a3 and are not rerun on the
+current RTL. On the shared machine, the default build's top-level model took
+637 s to build with coverage and 584 s without, at different times and
+loads, so the two compare only roughly. Six tests of the default build (``RandomMixed``,
 ``RandomBusy`` and ``RandomHotLines`` of ``test_random``, and
 ``UpgradeWins``, ``ReadExclusiveForwardMiss`` and
 ``ExclusiveRowsUnderBackpressure`` of ``test_exclusive``, seed 12345), run at
 the same time with and without coverage, used 140.6 s and 113.1 s of CPU time,
 1.24 times as much with coverage. ``make coverage`` took 172 s.
 
-The ``make test`` run above took 8,058 s at ``JOBS=3`` with 11,290 s of CPU
-time, on the shared 8-core machine at a load average near 28, and is not a
-figure for CI. ``make test`` with coverage has not been run on two cores. From
-the two-core ``.ci/run`` in the README, whose ``make test`` took 1,731 s
-without coverage, it is estimated at about 2,150 s, and ``.ci/run`` at about
-3,600 s before the cost to ``make mutants`` below.
+``make test`` with coverage took 8,058 s at ``JOBS=3`` with 11,290 s of CPU
+time, on the shared 8-core machine at a load average near 28, which is not a
+figure for CI. No complete two-core run of ``make test`` with coverage is
+recorded (README, Known issues, gives a partial one). From the two-core
+``.ci/run`` in the README, whose ``make test`` took 1,731 s without
+coverage, it is estimated at about 2,150 s, and ``.ci/run`` at about 3,600 s
+before the cost to ``make mutants`` below.
 
 ``make mutants`` builds its models without coverage, so it does not find
 the objects of ``make test`` in ccache and compiles its first copy of each
-model in full. That cost has not been measured on two cores.
+model in full. That cost is not measured on two cores.
 
 Blocks not reached
 ^^^^^^^^^^^^^^^^^^
