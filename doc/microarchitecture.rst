@@ -1099,16 +1099,17 @@ Where the cells go, with flop bits counted from the RTL:
 * The line copies, the record buffer and the snapshot store are macros.
   Control, the register window and the snapshot are small.
 
-Three structures of commit 9adbe0e did no work of their own and are absent
-at commit d85aa1c. The table was read and written through an index computed
-over all 136 home ids, which made each read and write a shift of the whole
-table. At d85aa1c it is a tracker table and a slot table, each read by the
-home id's own index bits and written by a compare in every entry. The
-staging entries took the REQ error flag through a computed position in the
-same way, and each entry compares its own row and lane. In the reduced build
-the five line copies fell below the RAM wrapper's flop limit and were kept in
-flops, which synthesis merges into one table of 32 lines (1,344 flops) with
-five read selects, and at d85aa1c they are macros in both builds.
+Commit 9adbe0e has three structures that do no work of their own, and
+commit d85aa1c has none of them. At 9adbe0e the table is read and written
+through an index computed over all 136 home ids, which makes each read and
+write a shift of the whole table. At d85aa1c it is a tracker table and a slot
+table, each read by the home id's own index bits and written by a compare in
+every entry. The staging entries of 9adbe0e take the REQ error flag through a
+computed position in the same way, and at d85aa1c each entry compares its own
+row and lane. In the reduced build of 9adbe0e the five line copies fall below
+the RAM wrapper's flop limit and are kept in flops, which synthesis merges
+into one table of 32 lines (1,344 flops) with five read selects. At d85aa1c
+they are macros in both builds.
 
 RAM mapping
 -----------
