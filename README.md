@@ -1,14 +1,9 @@
 # Morganite-HN
 
-Morganite-HN is the home-node slice of a 16-cluster server die. It keeps an
-inclusive snoop filter of 4,096 sets by 16 ways with SECDED and partitioned
-pseudo-LRU, serializes every 64-byte line in accept order through 128
-trackers with an address-hazard CAM and per-line waiter chains, admits one
-request per cycle with retry-and-credit admission, snoops with
-owner-to-requester forwarding, moves lines through a 64-line data buffer to a
-512-bit AXI4 memory master and a 128-bit coherent AXI4 I/O slave, runs far
-atomics, records a coherence trace and holds its registers and RAS log on
-APB4. The design is SystemVerilog, one clock of 333 MHz and one reset.
+Morganite-HN is the home-node slice of a 16-cluster server die. Four
+identical slices each own a quarter of physical memory, and each is the
+coherence point for its lines. The design is SystemVerilog on one 333 MHz
+clock and one reset.
 
 ```
             REQ in ─►┌─────────┐ accept  ┌──────────────┐ lookup ┌─────────────────┐   ┌──────────┐
@@ -24,6 +19,20 @@ APB4. The design is SystemVerilog, one clock of 333 MHz and one reset.
                  atomics ALU    I/O AXI4 slave (128-bit)
   taps from every port and the pipeline ─► trace (4096 records)      APB4 ─► registers, RAS log, irq
 ```
+
+## Features
+
+- Inclusive snoop filter of 4,096 sets by 16 ways, with SECDED and
+  partitioned pseudo-LRU.
+- Every 64-byte line serialized in accept order through 128 trackers, with
+  an address-hazard CAM and per-line waiter chains.
+- One request accepted per cycle, with retry-and-credit admission.
+- Snoops with owner-to-requester forwarding.
+- A 64-line data buffer between the cluster ports, a 512-bit AXI4 memory
+  master and a 128-bit coherent AXI4 I/O slave.
+- Far atomics executed in the slice.
+- A coherence trace of 4,096 records.
+- Registers, RAS log and interrupt on APB4.
 
 ## Documents
 
@@ -51,12 +60,13 @@ APB4. The design is SystemVerilog, one clock of 333 MHz and one reset.
 
 The test command is `make lint test coverage elab formal mutants`. CI
 (`.ci/run`) installs ccache and the Python packages into `build/venv`, calls
-these six targets one at a time, runs every step even after one fails, and ends with the
-`N passed, N failed` line summed over the steps. Verilator 5.052, slang and
-Yosys with read_slang must be on PATH, and `make formal` also needs
-SymbiYosys (`sby`) with the yices and bitwuzla solvers. The generated C++ of every simulation
-model goes through ccache (cache in `build/ccache`), which lets the mutant
-copies reuse every object file that their line leaves unchanged.
+these six targets one at a time, runs every step even after one fails, and
+ends with the `N passed, N failed` line summed over the steps. Verilator
+5.052, slang and Yosys with read_slang must be on PATH, and `make formal`
+also needs SymbiYosys (`sby`) with the yices and bitwuzla solvers. The
+generated C++ of every simulation model goes through ccache (cache in
+`build/ccache`), which lets the mutant copies reuse every object file that
+their line leaves unchanged.
 
 `make test` runs the first fixed seed of every unit and top-level test on
 the default build, found from the test modules, so a new test joins CI
@@ -65,36 +75,36 @@ outcome depends on the build's sizes (`test_partitions`, `test_registers`,
 `test_reset`) and `test_random`, `test_readshared`, `test_writeback`,
 `test_forward` and `test_smoke` (`CI_SMALL` in the `Makefile`), and the
 tracker table's unit tests, which alone reach two of its demotion branches.
-The full
-regression is `make regress`, which must pass before a change to the RTL
-lands. It adds what CI leaves out:
+
+The full regression is `make regress`, which must pass before a change to
+the RTL lands. It adds what CI leaves out:
 
 - every other test on the reduced build, including its runs of the four
   target tests (`test_perf_throughput.Throughput`,
   `test_perf_admission.Flood`, `test_second_review.SharesUnderWeights` and
   `test_trace_drops.TraceZeroDropHotLine`) and the filter pipeline's unit
-  tests;
+  tests,
 - the further seeds of `test_random` (3917, 5641 and 7723 of every test, on
-  both builds) and its `EXTRA_SEEDS` (1000007 of `RandomHotLines`);
+  both builds) and its `EXTRA_SEEDS` (1000007 of `RandomHotLines`),
 - the further seeds of `test_io_race`, `test_perf_admission.FloodBurst` and
   the other tests that name more than one.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint_waivers.vlt` with reasons |
-| `make test` | the first fixed seed of every unit and top-level test on the default build and of the `CI_SMALL` tests on the reduced build, from random initial state with assertions on and line and cover-point coverage collected under `build/cov`; ends with `N passed, N failed` |
+| `make test` | the first fixed seed of every unit and top-level test on the default build and of the `CI_SMALL` tests on the reduced build, from random initial state with assertions on and line and cover-point coverage collected under `build/cov`, ending with `N passed, N failed` |
 | `make regress` | every fixed seed of every test on every build it names, outside CI, before a change to the RTL lands |
 | `make elab` | Yosys read_slang of both builds, failing on a latch, a loop, an undriven or a multiply driven net |
 | `make formal` | SymbiYosys proofs of the FIFO, the arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains (`formal/`), one line per proof, ending with `N passed, N failed` (kinds, depths and times in `doc/microarchitecture.rst`) |
-| `make mutants` | every row of the mutation table, each against the one test that kills it soonest; CI runs it after the four above |
-| `make coverage` | the coverage files that `make test` left, merged and reported per unit by `dv/coverage_report.py`; fails below 90% of the lines or branches of a unit, on a cover point neither reached nor listed with its reason, and on a missing, stale or unparsable coverage file; CI runs it after `make test` |
+| `make mutants` | every row of the mutation table, each against the one test that kills it soonest, run by CI after the four above |
+| `make coverage` | the coverage files that `make test` left, merged and reported per unit by `dv/coverage_report.py`, run by CI after `make test`. It fails below 90% of the lines or branches of a unit, on a cover point neither reached nor listed with its reason, and on a missing, stale or unparsable coverage file. |
 | `make model` | both rumur models, outside CI (installs rumur) |
 | `make soak` | `test_random` over many more seeds, outside CI (seed ranges in `dv/README.rst`) |
 | `make synth` | ASAP7 synthesis of the full size with the OpenROAD flow (`$FLOW_HOME`), then OpenSTA (`sta`) times data pins at the slow corner and `syn/units.sh` prints cells, macros and worst slack per unit, outside CI |
 | `make synth-small` | the same for the reduced build |
 | `make synth-unit UNIT=<module>` | one unit of the full size alone, flat, from the same configuration and SDC |
 | `make generic-stat UNIT=<module>` | Yosys generic gates and flops of one module of the full size (or of the reduced build with `GENERIC_BUILD=small`), flat, macros as black boxes, for comparing two versions of a unit |
-| `make gls` | the reduced build's netlist from `make synth-small` in Icarus with the ASAP7 cell models and `rtl/macros`, started from X: one top-level test of a memory fill, a forward, a WriteBack and an I/O read, with every control output checked for unknown bits in each cycle after reset release, outside CI (`dv/README.rst`) |
+| `make gls` | the reduced build's netlist from `make synth-small` in Icarus with the ASAP7 cell models and `rtl/macros`, started from X, running one top-level test of a memory fill, a forward, a WriteBack and an I/O read with every control output checked for unknown bits in each cycle after reset release, outside CI (`dv/README.rst`) |
 | `make gls-elab` | the same test on the reduced build elaborated by Yosys without synthesis, a check of the test itself in minutes, outside CI |
 | `make pnr` | layout of the reduced build module by module (`make pnr-<module>`), because it is past 40,000 cells, outside CI |
 | `make pnr-synth-<module>` | only the synthesis step of that layout, for the cells it will place |
