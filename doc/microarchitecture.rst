@@ -168,26 +168,26 @@ the spare flag of the pool and, for a choice in the same partition, of the
 partition.
 
 The partitions, classes, weights and caps of ``reg_ing_cfg`` enter ingress
-through one flop stage, which loads when the register outputs differ from
-it, and BURST_ALLOWANCE enters through the threshold register of virtual
-time, whose ahead flags are registered again. A write therefore reaches
-admission, the credit arbiter and virtual time one cycle after the register
-changes, and a BURST_ALLOWANCE write two cycles after it. The free and spare flags
-are compared against the cap that the flop stage takes next, so in every
-cycle they match the registered caps. The REQ and RSP out taps read the
-partition from ``reg_ing_cfg`` directly, because their records carry the
-register of the handshake cycle.
+through one flop stage, which loads when the register outputs differ from it,
+and BURST_ALLOWANCE enters through the threshold register of virtual time,
+whose ahead flags are registered again. A write therefore reaches admission,
+the credit arbiter and virtual time one cycle after the register changes, and
+a BURST_ALLOWANCE write two cycles after it. The free and spare flags are
+compared against the cap that the flop stage takes next, so in every cycle
+they match the registered caps. The REQ and RSP out taps read the partition
+from ``reg_ing_cfg`` directly, because their records carry the register of the
+handshake cycle.
 
-A cluster is active for 32 cycles after a request of its own enters I0
-from REQ, while it has unanswered Retries, and while a credit granted to it
-waits in the RSP out grant counts or output register, unless it is held by
-its cap. The I/O port is never active, its ahead flag stays 0 and its ``vt``
-is loaded with ``vt_sys`` in every cycle. A 6-bit count per requester is reloaded at entry and counts down.
-The opcode is decoded at the REQ handshake for this, so a CreditReturn or an
-unknown opcode reloads nothing. The cap flag is taken from the registered free flag of the
-partition, a registered flag that its cap is below SHARED, and the reserved
-count, and it also selects
-``vt_sys`` as the held value of a lagging requester, beside the lag clamp. The smallest ``vt``
+A cluster is active for 32 cycles after a request of its own enters I0 from
+REQ, while it has unanswered Retries, and while a credit granted to it waits
+in the RSP out grant counts or output register, unless it is held by its cap.
+The I/O port is never active, its ahead flag stays 0 and its ``vt`` is loaded
+with ``vt_sys`` in every cycle. A 6-bit count per requester is reloaded at
+entry and counts down. The opcode is decoded at the REQ handshake for this, so
+a CreditReturn or an unknown opcode reloads nothing. The cap flag is taken
+from the registered free flag of the partition, a registered flag that its cap
+is below SHARED, and the reserved count, and it also selects ``vt_sys`` as the
+held value of a lagging requester, beside the lag clamp. The smallest ``vt``
 of the active requesters is found by a five-level tree over the signed leads
 ``vt[r] - vt_sys`` and registered with a flag that some requester was active.
 In the next cycle ``vt_sys`` takes the registered minimum when it lies ahead,
@@ -241,10 +241,10 @@ the weighted round-robin choice of the class, and the two are combined at the
 end. When the I/O port is a candidate it is chosen instead, and the turn and
 its count are left alone. The grant yields only to an I/O line request in I2
 that takes the last shared tracker of the pool or of the grant's partition,
-because a cluster's request leaves that tracker to the grant. A grant to a cluster is added
-to that cluster's count of CreditGrants to send, so a grant never waits for
-room on RSP out. A grant to the I/O port is registered and reaches
-``ing_io_credit`` one cycle after the grant.
+because a cluster's request leaves that tracker to the grant. A grant to a
+cluster is added to that cluster's count of CreditGrants to send, so a grant
+never waits for room on RSP out. A grant to the I/O port is registered and
+reaches ``ing_io_credit`` one cycle after the grant.
 
 RSP out
 ~~~~~~~
@@ -254,8 +254,7 @@ arbiter over three sources: completions, Retries and CreditGrants. The
 completion source is itself a round-robin between the tracker table's
 messages, which enter through a two-entry queue, and the forced WbPulls.
 ``ing_trk_rsp_left`` is pulsed when a message of the tracker table leaves the
-port.
-CreditGrants to different clusters leave in round-robin order of the
+port. CreditGrants to different clusters leave in round-robin order of the
 clusters. A Retry counts as sent for credit eligibility in the cycle after its
 handshake on RSP out, so a cluster's CreditGrant is granted no earlier than
 the cycle after its Retry left and is sent later still.
@@ -463,17 +462,17 @@ the command port.
 A tracker retires when its grant, completion or I/O response has been sent,
 its CompAck has arrived if it needs one, its acknowledgments and data have
 arrived, its memory write has been handed and its buffer line is released.
-DataS, DataE and AtomicData count as sent when ``db_trk_sent`` reports them
-on DAT out, and an I/O response when ``trk_io_done`` is pulsed. A response for
+DataS, DataE and AtomicData count as sent when ``db_trk_sent`` reports them on
+DAT out, and an I/O response when ``trk_io_done`` is pulsed. A response for
 RSP out counts as sent when it leaves the port, which ingress reports on
 ``ing_trk_rsp_left``. Ingress keeps the tracker table's messages in order, so
 the table holds the indices of the (at most three) messages that ingress has
 taken in a FIFO and marks the oldest as sent on each pulse. A Comp or Nack
 counted as sent when ingress took it would let its tracker retire, and the
-next transaction of the line could then reach the memory port before the
-Comp reached the cluster.
-The retirement arbiter picks one tracker per cycle, the tracker leaves its
-chain in the next cycle, and ``trk_ing_free`` is pulsed in that cycle.
+next transaction of the line could then reach the memory port before the Comp
+reached the cluster. The retirement arbiter picks one tracker per cycle, the
+tracker leaves its chain in the next cycle, and ``trk_ing_free`` is pulsed in
+that cycle.
 
 Protocol errors
 ~~~~~~~~~~~~~~~
@@ -809,14 +808,13 @@ Registers
 ---------
 
 The register block answers every access outside the trace block in the cycle
-after its setup phase. Trace accesses are forwarded to the trace unit and
-wait for its answer. The RAS inputs are one event per unit and cycle, except
-that the snoop unit and the tracker table each report the two RSP in lanes as
-two events, so every protocol error on RSP in is counted in the cycle it is
-found. Each log part sorts the
-events of a cycle into its slot order, keeps the details of the first one
-while VALID is clear, and adds them all to COUNT. ``irq`` is registered from
-IRQ_STATUS AND IRQ_ENABLE.
+after its setup phase. Trace accesses are forwarded to the trace unit and wait
+for its answer. The RAS inputs are one event per unit and cycle, except that
+the snoop unit and the tracker table each report the two RSP in lanes as two
+events, so every protocol error on RSP in is counted in the cycle it is found.
+Each log part sorts the events of a cycle into its slot order, keeps the
+details of the first one while VALID is clear, and adds them all to COUNT.
+``irq`` is registered from IRQ_STATUS AND IRQ_ENABLE.
 
 I/O slave
 ---------
@@ -832,8 +830,8 @@ memory master names the entry (``mem_io_b``) when the B of that write
 arrives. The data buffer line itself is released earlier, by the memory
 master, once the data has been read for W.
 
-AR and AW each pass through a two-entry queue into a splitter, which yields one
-line segment per cycle: the line, the first beat's offset in it, the beat
+AR and AW each pass through a two-entry queue into a splitter, which yields
+one line segment per cycle: the line, the first beat's offset in it, the beat
 count, the size and the wrap mask within the line. A wrap region wider than a
 line is line aligned, so the splitter wraps at a line boundary and a burst can
 visit its first line twice, as two segments. Reservations alternate between
@@ -919,22 +917,23 @@ The tracker accept record writes the line, the partition and a given bit, the
 lookup result from the filter pipeline writes the states, and a filter
 eviction writes a slot's line, partition and victim state. Partition, states
 and the given bit are flops read in the first trace stage. The accept record
-writes the states as I, so they read as I until the lookup result arrives.
-The lines are kept in five 1R1W copies, one for each of RSP in lane 0, lane 1,
-DAT in, RSP out and DAT out, which ask with the home txn_id in the handshake
-cycle and get the line with the tap. The copies are kept because each macro
-has one read port, and a flop array would need a 128-entry, 42-bit mux for
-every reader. They are placed in ``fakeregfile_32x46`` macros in both
-builds, because the reduced build's 32-entry copies would otherwise fall below
-the RAM wrapper's flop limit and cost a flop table and five read selects. An
-RSP out and a DAT out ask with the tracker that sends them rather than the home txn_id on the port, which is 0xFF for a Nack, a Comp and
-AtomicData. A memory write reads its transaction's partition and states from
-the table when it is handed to the memory master, and keeps them in its write
-context for the AW and B records, because the transaction may retire and its
-home txn_id be given again before those. Records that take a partition
-register (RSP in and DAT in without a transaction, and the I/O records) read
-a copy of the registers delayed by one cycle like the taps, so they carry the
-value of their handshake cycle and the unit's partition inputs end in flops.
+writes the states as I, so they read as I until the lookup result arrives. The
+lines are kept in five 1R1W copies, one for each of RSP in lane 0, lane 1, DAT
+in, RSP out and DAT out, which ask with the home txn_id in the handshake cycle
+and get the line with the tap. The copies are kept because each macro has one
+read port, and a flop array would need a 128-entry, 42-bit mux for every
+reader. They are placed in ``fakeregfile_32x46`` macros in both builds,
+because the reduced build's 32-entry copies would otherwise fall below the RAM
+wrapper's flop limit and cost a flop table and five read selects. An RSP out
+and a DAT out ask with the tracker that sends them rather than the home txn_id
+on the port, which is 0xFF for a Nack, a Comp and AtomicData. A memory write
+reads its transaction's partition and states from the table when it is handed
+to the memory master, and keeps them in its write context for the AW and B
+records, because the transaction may retire and its home txn_id be given again
+before those. Records that take a partition register (RSP in and DAT in
+without a transaction, and the I/O records) read a copy of the registers
+delayed by one cycle like the taps, so they carry the value of their handshake
+cycle and the unit's partition inputs end in flops.
 
 Capture then takes two stages.
 
@@ -965,16 +964,17 @@ ends capture and clears the pointers.
 
 A staged record is narrower than the record. A snoop carries no data, so its
 targets travel in the hash bits with a flag, and the other records drop their
-targets, which are 0. Only the low 8 bits of the timestamp are kept. The
-drain rebuilds a timestamp from the stamp of the records being written in the
-same cycle, which holds because a record that is not alone at the head leaves
-the FIFO within about 40 cycles (32 pairs ahead of it and the two-cycle wait
-for a REQ flag). The head can wait alone for a partner without bound, so its
-full stamp is kept in a register, loaded when a record is written into an
-empty FIFO and, after a pop, from the record that becomes the head. The trigger condition is compared on those two records, so
-only two comparators are needed and the trigger index is that of a written
-record. A REQ record whose flag has not arrived holds the drain for at most two
-cycles, and only when the FIFO has nearly run dry.
+targets, which are 0. Only the low 8 bits of the timestamp are kept. The drain
+rebuilds a timestamp from the stamp of the records being written in the same
+cycle, which holds because a record that is not alone at the head leaves the
+FIFO within about 40 cycles (32 pairs ahead of it and the two-cycle wait for a
+REQ flag). The head can wait alone for a partner without bound, so its full
+stamp is kept in a register, loaded when a record is written into an empty
+FIFO and, after a pop, from the record that becomes the head. The trigger
+condition is compared on those two records, so only two comparators are needed
+and the trigger index is that of a written record. A REQ record whose flag has
+not arrived holds the drain for at most two cycles, and only when the FIFO has
+nearly run dry.
 
 Each record is padded to 156 bits, four ``fakeram7_2048x39`` columns, in
 every build option, and a row of two records to 312 bits on eight macros.
@@ -1019,10 +1019,10 @@ line from the memory master's read context. The copies would move rather than
 go, so they are kept.
 
 The copies are the macros, five ``fakeregfile_128x64`` at full size and five
-``fakeregfile_32x46`` in the reduced build. The cells of ``mhn_trace_info`` are in the table of
-partition, states and given bit (128 tracker entries and 8 slot entries of 8
-bits), its ten reads (the nine taps that name a transaction and the memory
-write note) and the slot line reads.
+``fakeregfile_32x46`` in the reduced build. The cells of ``mhn_trace_info``
+are in the table of partition, states and given bit (128 tracker entries and 8
+slot entries of 8 bits), its ten reads (the nine taps that name a transaction
+and the memory write note) and the slot line reads.
 
 Trace area
 ~~~~~~~~~~
@@ -1252,13 +1252,13 @@ Budgets
 Synthesis
 ---------
 
-``make synth`` synthesizes the full-size build (4,096 sets, 128 trackers)
-for ASAP7 with the hierarchy kept per unit, then times the netlist at the slow
-corner against ``syn/constraint.sdc`` (3.0 ns, input and output delays of
-0.9 ns maximum on every data port, and the minimum delays given under
-Layout). Only data pins are timed. Paths from the reset synchronizer are left
-out because the reset net is not buffered before placement. ``syn/units.sh`` prints the tables below from
-the flow's reports, which stay in ``build/``.
+``make synth`` synthesizes the full-size build (4,096 sets, 128 trackers) for
+ASAP7 with the hierarchy kept per unit, then times the netlist at the slow
+corner against ``syn/constraint.sdc`` (3.0 ns, input and output delays of 0.9
+ns maximum on every data port, and the minimum delays given under Layout).
+Only data pins are timed. Paths from the reset synchronizer are left out
+because the reset net is not buffered before placement. ``syn/units.sh``
+prints the tables below from the flow's reports, which stay in ``build/``.
 
 The figures below are of commit a5bde6c, whose RTL is that of a55b7e4.
 Synthesis took 2 h 39 min on the shared machine and 2.2 GB of memory, and
@@ -1354,14 +1354,14 @@ endpoint). Its worst paths run from the tap ports to the S2 position
 registers, so each carries 900 ps of input delay that a flop in the
 neighbouring unit does not have.
 
-The tracker table alone meets 3.0 ns (``make synth-unit UNIT=mhn_tracker_table``
-recorded at commit 5209402 and not rerun on the current RTL, 210,329 cells,
-worst slack 813.8 ps, no failing endpoint). Its worst path runs
-from the ``bi_trk_slot_create`` input to the ``trk_snp_pull_taken`` output
-(see Input-to-output paths), and its worst path into a flop ends at the
-pulled-cluster flops of the CAM with 888.3 ps. It holds 24,471 flops and
-seven ``fakeregfile_128x64`` (operand store, request copies and snoop
-decisions).
+The tracker table alone meets 3.0 ns (``make synth-unit
+UNIT=mhn_tracker_table``, recorded at commit 5209402 and not rerun on the
+current RTL, 210,329 cells, worst slack 813.8 ps, no failing endpoint). Its
+worst path runs from the ``bi_trk_slot_create`` input to the
+``trk_snp_pull_taken`` output (see Input-to-output paths), and its worst path
+into a flop ends at the pulled-cluster flops of the CAM with 888.3 ps. It
+holds 24,471 flops and seven ``fakeregfile_128x64`` (operand store, request
+copies and snoop decisions).
 
 Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1827,22 +1827,21 @@ At 10% the core of ``mhn_trace_capture`` is about 190 µm on a side. Its
 port bits are close to those of ``mhn_db_read`` of commit a55b7e4, whose
 layout at 9% did not converge in global placement (below).
 
-The modules not laid out on the current RTL are taken through
-``make pnr-synth-<module>`` one at a time on commit 51ab3be, which holds the
-current RTL, and their port bits are counted in the reduced build. The pins at 40% are what
-the die edge of the module's area holds at 40% utilization. Only
+The modules not laid out on the current RTL are taken through ``make
+pnr-synth-<module>`` one at a time on commit 51ab3be, which holds the current
+RTL, and their port bits are counted in the reduced build. The pins at 40% are
+what the die edge of the module's area holds at 40% utilization. Only
 ``mhn_trace_capture`` has more port bits than that. No path of these modules
-has negative setup slack or less than 150 ps. The worst endpoint is an
-output port in every module except ``mhn_sf_read``, whose worst is the chip
-enable of its filter macros, reached from ``ras_count``. The worst path of
+has negative setup slack or less than 150 ps. The worst endpoint is an output
+port in every module except ``mhn_sf_read``, whose worst is the chip enable of
+its filter macros, reached from ``ras_count``. The worst path of
 ``mhn_ingress`` runs from the configuration flops through the admission
 decision to ``ing_io_admit`` and ``ing_trk_alloc_i2``. Two modules write
-macros straight from their inputs. Before clock tree synthesis these pins
-have 186.4 ps of hold slack in ``mhn_sf_read`` (``s3_row_q`` to the write
-data of the filter macros) and 62.0 ps in ``mhn_trk_progress``
-(``ing_trk_alloc_i2`` and ``alloc_index`` to the write data and address of
-its register files), and the macros' clock insertion delay will take part of
-it.
+macros straight from their inputs. Before clock tree synthesis these pins have
+186.4 ps of hold slack in ``mhn_sf_read`` (``s3_row_q`` to the write data of
+the filter macros) and 62.0 ps in ``mhn_trk_progress`` (``ing_trk_alloc_i2``
+and ``alloc_index`` to the write data and address of its register files), and
+the macros' clock insertion delay will take part of it.
 
 .. list-table::
    :header-rows: 1
@@ -2434,12 +2433,11 @@ a short decode of flops and the acknowledgment status.
 
 ``make pnr-synth-<module>`` also times the synthesized netlist with
 ``syn/timing.tcl`` at the slow corner, before placement. The worst path from
-an input to an output of each submodule below, alone, is given with its
-delay inside the module. The rows of ``mhn_trace_control``,
-``mhn_trace_regs``, ``mhn_trace_capture`` and the data buffer submodules
-other than ``mhn_db_dat_out`` are from the commits named above for their
-cells. The DAT in match
-of ``mhn_db_lines`` is a path from its copy of the D1 home id to
+an input to an output of each submodule below, alone, is given with its delay
+inside the module. The rows of ``mhn_trace_control``, ``mhn_trace_regs``,
+``mhn_trace_capture`` and the data buffer submodules other than
+``mhn_db_dat_out`` are from the commits named above for their cells. The DAT
+in match of ``mhn_db_lines`` is a path from its copy of the D1 home id to
 ``match_landed`` with 829.8 ps of slack before placement, and the worst
 register endpoint of that module is ``io_count_q`` with 418.4 ps.
 
@@ -2536,13 +2534,14 @@ and the cells of each part from ``make pnr-synth-<module>`` at commit
        registers and ``mhn_sf_ras`` (1,763)
 
 The tracker parts meet at the chain view of each tracker, which leaves the
-progress part from flops except for its granted flag, and at the chain,
-lookup and issue events that the search part returns. The filter parts meet at the decoded S1 row, which leaves
-the read side and enters the S2 registers, and at the S2 and S3 registers,
-which the read side takes from flops for its source choice, its S1 capture
-and its write queue. The S2 registers sit on the update side because the
-select of the S2 row mux drives every bit of the row. Entering as an input,
-it would take most of the 1.2 ns of the path to ``sf_bi_evict``.
+progress part from flops except for its granted flag, and at the chain, lookup
+and issue events that the search part returns. The filter parts meet at the
+decoded S1 row, which leaves the read side and enters the S2 registers, and at
+the S2 and S3 registers, which the read side takes from flops for its source
+choice, its S1 capture and its write queue. The S2 registers sit on the update
+side because the select of the S2 row mux drives every bit of the row.
+Entering as an input, it would take most of the 1.2 ns of the path to
+``sf_bi_evict``.
 
 Verification
 ------------
@@ -2843,13 +2842,13 @@ continuous assignments without ``?:`` and has no point, which the report
 expects.
 
 The report fails when a test of the list has no coverage file or one older
-than its model, a coverage file does not parse, ``verilator_coverage`` fails, a unit other than
-``rtl/top`` has no point, a unit is below 90% of its lines or of its branches,
-a point not reached lies outside the blocks listed below, a point in a block
-listed as unreachable was reached, or a cover point at zero is not listed
-below. Points on the lines of a block listed as unreachable are left out of
-the figures and counted in the excluded column. Blocks listed as not yet
-tested stay in the figures.
+than its model, a coverage file does not parse, ``verilator_coverage`` fails,
+a unit other than ``rtl/top`` has no point, a unit is below 90% of its lines
+or of its branches, a point not reached lies outside the blocks listed below,
+a point in a block listed as unreachable was reached, or a cover point at zero
+is not listed below. Points on the lines of a block listed as unreachable are
+left out of the figures and counted in the excluded column. Blocks listed as
+not yet tested stay in the figures.
 
 Results
 ^^^^^^^
@@ -3010,14 +3009,13 @@ file and the lines of its points.
 Cover points
 ^^^^^^^^^^^^
 
-The cover points sit in a block of their own at the end of each bound
-checker (at the top of the ingress checker). They use the checker's reset
-guard, so nothing counts before the first reset. Each row of the decision
-table is one point, keyed by the request's opcode and the entry at lookup as
-the filter pipeline hands them to the tracker table in S3. The corner cases of
-the requirements are the points named ``c_corner_*``, each counted in the cycle
-in which its two events meet. Counts are summed over both builds and every
-test.
+The cover points sit in a block of their own at the end of each bound checker
+(at the top of the ingress checker). They use the checker's reset guard, so
+nothing counts before the first reset. Each row of the decision table is one
+point, keyed by the request's opcode and the entry at lookup as the filter
+pipeline hands them to the tracker table in S3. The corner cases of the
+requirements are the points named ``c_corner_*``, each counted in the cycle in
+which its two events meet. Counts are summed over both builds and every test.
 
 .. list-table::
    :header-rows: 1
