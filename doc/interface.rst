@@ -928,12 +928,12 @@ any number of cycles before it while older snoops wait for ``snp_ready``, so a
 WriteBack can be forced although it moved on REQ before its Invalidate was
 presented. At the ports the outcome follows from the Invalidate's targets. A
 WriteBack that is not refused is forced when its source is a target whose
-answer has not arrived, whether the Invalidate is presented before or after the
-WriteBack moves on REQ, and it stands in when the Invalidate leaves its source
-out. The WbPull's
-``rsp_out_inv_valid`` shows which. The WbPull of a forced WriteBack may leave
-RSP out before its Invalidate moves on SNP, and the cluster then drops the
-Invalidate when it arrives (rule 8 of Cluster obligations).
+answer has not arrived, whether the Invalidate is presented before or after
+the WriteBack moves on REQ, and it stands in when the Invalidate leaves its
+source out. The WbPull's ``rsp_out_inv_valid`` shows which. The WbPull of a
+forced WriteBack may leave RSP out before its Invalidate moves on SNP, and the
+cluster then drops the Invalidate when it arrives (rule 8 of Cluster
+obligations).
 
 WriteBacks waiting in the chain
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1315,17 +1315,17 @@ cycle t + 32. A credit counts as sent from the cycle after its CreditGrant
 leaves RSP out. A requester is held by its cap while it uses all its reserved
 trackers and its partition uses at least SHARED_CAP shared trackers, where
 SHARED_CAP is less than SHARED. Such a requester cannot be accepted until its
-own partition frees a tracker, so it must not hold back the others. A partition
-whose cap is SHARED or more is limited only by the pool, which all partitions
-share, and its requesters are never held by their cap. The window is about
-twice the time a cluster waits for its turn when REQ is served round-robin
-over 16 clusters, so a cluster that always has a request ready stays active,
-and a cluster that had nothing to send for 32 cycles stops holding the others
-back. The system virtual time follows the slowest active requester: in every
-cycle in which at least one requester is active, vt_sys becomes max(vt_sys,
-m), where m is the smallest vt[r] over the active requesters as registered in
-the previous cycle. vt_sys never decreases, and it holds while no requester is
-active.
+own partition frees a tracker, so it must not hold back the others. A
+partition whose cap is SHARED or more is limited only by the pool, which all
+partitions share, and its requesters are never held by their cap. The window
+is about twice the time a cluster waits for its turn when REQ is served
+round-robin over 16 clusters, so a cluster that always has a request ready
+stays active, and a cluster that had nothing to send for 32 cycles stops
+holding the others back. The system virtual time follows the slowest active
+requester. In every cycle in which at least one requester is active, vt_sys
+becomes max(vt_sys, m), where m is the smallest vt[r] over the active
+requesters as registered in the previous cycle. vt_sys never decreases, and it
+holds while no requester is active.
 
 On every acceptance of a request from r, credited or not, with w the weight of
 r's class at that time:
@@ -1336,13 +1336,14 @@ r's class at that time:
 In every cycle, a requester whose vt lags vt_sys by more than 2^22 is pulled
 up to vt_sys minus 2^22, so that wrapping never turns a lag into a lead. A
 requester held by its cap whose vt lags vt_sys is pulled up to vt_sys in every
-cycle, so that it banks no credit while its partition keeps it out. An
-idle requester is brought up to vt_sys by its next acceptance, so it banks no
+cycle, so that it banks no credit while its partition keeps it out. An idle
+requester is brought up to vt_sys by its next acceptance, so it banks no
 credit while idle, and it leaves the minimum 32 cycles after its last request,
-so it holds back no one for longer. A requester r is ahead when vt[r] minus vt_sys is
-greater than BURST_ALLOWANCE. With every requester busy, a requester of weight
-w can therefore lead the slowest one by at most BURST_ALLOWANCE plus one step,
-and the acceptances of busy requesters settle in proportion to their weights.
+so it holds back no one for longer. A requester r is ahead when vt[r] minus
+vt_sys is greater than BURST_ALLOWANCE. With every requester busy, a requester
+of weight w can therefore lead the slowest one by at most BURST_ALLOWANCE plus
+one step, and the acceptances of busy requesters settle in proportion to their
+weights.
 
 Admission of a request
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1394,16 +1395,14 @@ fewer grants in this turn than its weight. The turn then passes to the next
 class in that order that has a candidate, and when the class holding the turn
 has no candidate the turn passes at once. A class's count of grants restarts
 each time it gets the turn, and class 0 has the turn after reset. Within the
-class, the candidate
-that has waited longest is chosen. A requester starts to wait when it is
-first refused, and when it is granted a credit and still has unanswered
-Retries it starts to wait anew at the grant.
+class, the candidate that has waited longest is chosen. A requester starts to
+wait when it is first refused, and when it is granted a credit and still has
+unanswered Retries it starts to wait anew at the grant.
 
 A grant sets a tracker aside (earmarks it) for the requester at once, counted
-as a
-reserved tracker when r uses fewer than RESERVED_PER_REQUESTER, else as a
-shared one of r's partition. A grant to a cluster is sent as a CreditGrant.
-A grant to the I/O port is a signal to the I/O slave, which then presents its
+as a reserved tracker when r uses fewer than RESERVED_PER_REQUESTER, else as a
+shared one of r's partition. A grant to a cluster is sent as a CreditGrant. A
+grant to the I/O port is a signal to the I/O slave, which then presents its
 held request as credited.
 
 Within one cycle, the admission decision and the credit arbiter both use the
@@ -1516,19 +1515,19 @@ The I/O slave splits each burst into line requests, in the order the burst
 visits its lines. An INCR burst gives one request per line it touches, and a
 FIXED burst gives one request. A WRAP burst gives one request for each run of
 consecutive beats in one line, in beat order from the start address, so a
-burst that starts inside a line and wraps back into it gives two requests
-for that line. Each request is served on its own, so the beats of the second
-visit may observe a write that was served between the two. A read gives ReadOnce requests. A write gives WriteUnique
-requests, each with the union of its strobed bytes in that line. For a FIXED
-write, later beats overwrite earlier ones. A line with no strobed byte makes
-no request. The line requests are presented to admission as requester 16,
-and their admission and its latency are given under I/O line requests.
-ReadOnce requests are presented in AR order. WriteUnique requests keep AW
-order only per AWID, by the commit rule below. The lines of one burst, and
-the bursts of different AWIDs, are presented in no fixed order, so a line
-whose W beats are in does not wait for another AWID. The read and write
-streams are merged in no fixed order, as AXI4 sets no order between reads
-and writes.
+burst that starts inside a line and wraps back into it gives two requests for
+that line. Each request is served on its own, so the beats of the second visit
+may observe a write that was served between the two. A read gives ReadOnce
+requests. A write gives WriteUnique requests, each with the union of its
+strobed bytes in that line. For a FIXED write, later beats overwrite earlier
+ones. A line with no strobed byte makes no request. The line requests are
+presented to admission as requester 16, and their admission and its latency
+are given under I/O line requests. ReadOnce requests are presented in AR
+order. WriteUnique requests keep AW order only per AWID, by the commit rule
+below. The lines of one burst, and the bursts of different AWIDs, are
+presented in no fixed order, so a line whose W beats are in does not wait for
+another AWID. The read and write streams are merged in no fixed order, as AXI4
+sets no order between reads and writes.
 
 * Each line request holds a data buffer line from before it is presented
   until its data has left the buffer for the R channel or the memory master.
@@ -1573,8 +1572,9 @@ entries. A line in the table is checked on every read, so the data of a later
 read of that line is marked even when RRESP is OKAY. A full-line write to the
 line that ends with OKAY takes it out of the table. A write counts as full
 when its WSTRB has all 64 bits set, whatever request it came from. A partial
-write leaves the line in the table. A write error that finds the table full, for a line not already in it,
-is lost and logged as uncorrectable (POISON_FULL).
+write leaves the line in the table. A write error that finds the table full,
+for a line not already in it, is lost and logged as uncorrectable
+(POISON_FULL).
 
 Where requests meet
 -------------------
