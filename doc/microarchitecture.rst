@@ -1349,7 +1349,7 @@ the R port has at least 1,449.9 ps of slack, and the B port drives only its
 register.
 
 The trace alone meets 3.0 ns (``make synth-unit UNIT=mhn_trace`` at commit
-d85aa1c, 108,797 cells, 12,032 flops, worst slack 622.3 ps, no failing
+d85aa1c, not rerun on the current RTL, 108,797 cells, 12,032 flops, worst slack 622.3 ps, no failing
 endpoint). Its worst paths run from the tap ports to the S2 position
 registers, so each carries 900 ps of input delay that a flop in the
 neighbouring unit does not have.
@@ -1492,7 +1492,8 @@ delay, for the worst bit of the output, and every path meets 3.0 ns. The
 inputs are those with a combinational path to the output.
 ``mhn_atomic_alu`` and ``mhn_bi_engine`` have none. The filter pipeline
 registers ``reg_sf_way_masks`` where it enters, and no other unit below takes
-an input from ``mhn_regs``.
+an input from ``mhn_regs``. The filter pipeline and tracker table rows are not
+rerun on the current RTL, which splits both units (Layout by submodule).
 
 .. list-table::
    :header-rows: 1
@@ -1580,8 +1581,8 @@ check to the valid bit of ``sf_bi_evict``. In the slice the slot lines come
 from flops of the back-invalidation engine, which registers the eviction
 after a slot decode.
 
-Paths from input to output
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Data buffer and trace paths
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A path from an input of a unit to one of its outputs carries both 900 ps
 port delays of the SDC when the unit is synthesized alone, so it has 1.2 ns
@@ -1589,7 +1590,8 @@ of its own. ``syn/timing.tcl`` writes these paths to ``port_paths.txt``. The
 tables give the worst path to each output of the data buffer and the trace
 from ``make synth-unit``, with the delay inside the unit (arrival minus the
 900 ps input delay). Outputs with the same start and a similar delay share a
-row, which gives the worst of them. No such path fails.
+row, which gives the worst of them. No such path fails. Neither table is
+rerun on the current RTL.
 
 Data buffer, commit b5d622d:
 
