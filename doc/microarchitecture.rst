@@ -895,11 +895,11 @@ merge read in W1, so the ALU holds no line. ``alu_trk_done`` follows one
 cycle after the write. A line read with its error flag set is not written,
 and its done carries the error and an old value of 0.
 
-``make synth-unit UNIT=mhn_atomic_alu`` gives 15,272 cells (2,036 um2) and a
-worst slack of 1,585.2 ps, with no failing endpoint and no path from an input
-to an output. A write back of the whole line would keep a line in the first
+``make synth-unit UNIT=mhn_atomic_alu`` on commit d3f25ad, whose ALU logic is
+the current one, gives 15,272 cells (2,036 µm²) and a worst slack of
+1,585.2 ps, with no failing endpoint and no path from an input to an output. A write back of the whole line would keep a line in the first
 stage and one per result queue entry. That form, measured with the same
-target on commit 40fea32, gives 32,633 cells (4,470 um2) and 1,602.9 ps.
+target on commit 40fea32, gives 32,633 cells (4,470 µm²) and 1,602.9 ps.
 
 Trace
 -----
@@ -1756,9 +1756,9 @@ tree. An input is launched no earlier than the fast corner's smallest clock
 insertion delay plus the fast clock-to-output of the smallest flop, and an
 output must hold past the largest insertion delay plus the receiving flop's
 hold time. The figures come from the clock tree of ``mhn_bi_engine`` after
-clock tree synthesis (``make pnr-mhn_bi_engine``, stage ``4_cts``, timed at
-the BC corner with placement parasitics) and from the BC library of the
-ASAP7 flops.
+clock tree synthesis (``make pnr-mhn_bi_engine`` recorded at commit 9adbe0e,
+stage ``4_cts``, timed at the BC corner with placement parasitics) and from
+the BC library of the ASAP7 flops.
 
 .. list-table::
    :header-rows: 1
