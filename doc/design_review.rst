@@ -30,8 +30,8 @@ The Covered by column names the test or run and says whether it exists.
 Top-level tests are in ``dv/tests`` and run by ``make test`` on the default
 build and by ``make regress`` on both. Unit testbenches are in ``dv/unit``
 and run by ``make test``, and the directed cases in ``dv/tests/cases`` are
-run by ``test_cases``. A test that fails is named as listed in
-``dv/known_issues.txt``. An entry that begins with Planned names a test that
+run by ``test_cases``. A covering test that fails is said to be listed as a
+known issue, and its line in ``dv/known_issues.txt`` gives the reason. An entry that begins with Planned names a test that
 does not exist yet.
 
 .. list-table::
@@ -210,9 +210,9 @@ does not exist yet.
      - Minor
      - The operand store maps onto ``fakeregfile_32x46``, and the cell count
        is measured by synthesis.
-     - ``make synth-small`` of the RTL recorded at commit e362dcc has
-       534,532 cells, so ``make pnr`` lays out the units one at a time. On
-       that commit ``mhn_regs``, ``mhn_bi_engine`` and ``mhn_snoop`` were
+     - ``make synth-small`` gave 534,532 cells (recorded at commit
+       e362dcc), so ``make pnr`` lays out the units one at a time. On that
+       commit ``mhn_regs``, ``mhn_bi_engine`` and ``mhn_snoop`` were
        routed with no DRC violation and with setup and hold met at both
        corners, and the other eight units did not complete the flow. The
        results of the current RTL are in the microarchitecture document
