@@ -1113,7 +1113,7 @@ the violations it can see (see Errors).
      - not applicable
      - not applicable
 
-A cluster waiting for its own grant answers from the state it holds now. A
+A cluster waiting for its own grant answers from its current state. A
 cluster in S with an Upgrade outstanding answers an Invalidate with InvAck
 and moves to I, and its Upgrade is then Nacked.
 
@@ -1132,7 +1132,7 @@ behind that transaction and sends its Invalidates only after the transaction
 retires, so that they follow its grant and CompAck. Otherwise the slot goes
 to the head of the chain, ahead of every waiter. A released waiter whose
 lookup is still in the pipeline is then made again behind the slot. New
-requests still join the tail. Every later lookup of the victim line waits
+requests join the tail. Every later lookup of the victim line waits
 behind the slot and is made after the slot completes.
 
 The slot sends an Invalidate to every cluster of the victim's presence vector
