@@ -1188,9 +1188,9 @@ the cycle of the grant. The credited request that spends it is accepted on
 the tracker set aside by the grant, and that tracker stays counted in the
 same partition until it is freed. A credited request or a CreditReturn
 spends a shared credit of its requester before a reserved one. The
-transaction itself has the partition of its requester
-at acceptance (see Trace records), which selects its filter ways and can
-differ from the partition its tracker is counted in.
+transaction itself has the partition of its requester at acceptance (see
+Trace records), which selects its filter ways and can differ from the
+partition its tracker is counted in.
 
 A tracker is available to r when either of these holds:
 
