@@ -593,9 +593,8 @@ back-invalidation slots, the trackers and the I/O port, each from a different
 group, so four lines can be taken in one cycle. A reservation is granted only
 while at least four lines stay free after it, counted at the start of the
 cycle, which keeps a line for the fills in flight. The I/O port is granted
-only while it holds fewer than 16. An I/O line
-request binds the line it reserved to its tracker instead of taking a new
-one.
+only while it holds fewer than 16. An I/O line request binds the line it
+reserved to its tracker instead of taking a new one.
 
 A ReadOnce line stays held after its tracker retires, until the I/O port has
 read it, so the tracker's home id can be bound to a new line while the old one
@@ -2929,16 +2928,16 @@ elaboration. All 125 cover points were reached.
 Cost
 ^^^^
 
-Coverage counters make the models slower to build and to run. The figures
-of this section were recorded at commit e1981a3 and are not rerun on the
-current RTL. On the shared machine, the default build's top-level model took
-637 s to build with coverage and 584 s without, at different times and
-loads, so the two compare only roughly. Six tests of the default build (``RandomMixed``,
-``RandomBusy`` and ``RandomHotLines`` of ``test_random``, and
-``UpgradeWins``, ``ReadExclusiveForwardMiss`` and
-``ExclusiveRowsUnderBackpressure`` of ``test_exclusive``, seed 12345), run at
-the same time with and without coverage, used 140.6 s and 113.1 s of CPU time,
-1.24 times as much with coverage. ``make coverage`` took 172 s.
+Coverage counters make the models slower to build and to run. The figures of
+this section were recorded at commit e1981a3 and are not rerun on the current
+RTL. On the shared machine, the default build's top-level model took 637 s to
+build with coverage and 584 s without, at different times and loads, so the
+two compare only roughly. Six tests of the default build (``RandomMixed``,
+``RandomBusy`` and ``RandomHotLines`` of ``test_random``, and ``UpgradeWins``,
+``ReadExclusiveForwardMiss`` and ``ExclusiveRowsUnderBackpressure`` of
+``test_exclusive``, seed 12345), run at the same time with and without
+coverage, used 140.6 s and 113.1 s of CPU time, 1.24 times as much with
+coverage. ``make coverage`` took 172 s.
 
 ``make test`` with coverage took 8,058 s at ``JOBS=3`` with 11,290 s of CPU
 time, on the shared 8-core machine at a load average near 28, which is not a
