@@ -1004,7 +1004,7 @@ Line copies
 ~~~~~~~~~~~
 
 The five copies of the line table cannot be fewer while each query reads its
-own, because all five queries can be asked in one cycle: RSP in carries two
+own, because all five queries can be asked in one cycle. RSP in carries two
 responses in one beat, DAT in is taken in every cycle, and RSP out and DAT out
 are ports of their own. No unit passes the line with these messages.
 RSP in and DAT in carry only the home txn_id. The tracker table sends the RSP
@@ -1014,8 +1014,8 @@ table of its own. Passing the line with RSP out and DAT out would add two
 such copies there, as well as 42 bits to every entry between the tracker
 table and the port (the ingress completion queue, and the data buffer's O2
 register, direct queue and output queue), and a direct fill would need the
-line from the memory master's read context. The copies would move rather than
-go, so they are kept.
+line from the memory master's read context. The copies would move to other
+units rather than go away, so they are kept in the trace.
 
 The copies are the macros, five ``fakeregfile_128x64`` at full size and five
 ``fakeregfile_32x46`` in the reduced build. The cells of ``mhn_trace_info``
@@ -1029,7 +1029,7 @@ Trace area
 The figures are generic gates and flops from ``make generic-stat
 UNIT=<module>`` as in the data buffer's area section, on the full-size build
 unless the row names the reduced one (``GENERIC_BUILD=small``). At commit
-9adbe0e the staging rows were part of ``mhn_trace_capture``. At commit
+9adbe0e the staging rows are part of ``mhn_trace_capture``. At commit
 d85aa1c they form ``mhn_trace_stage``, the record buffer and the interrupt
 flags sit in ``mhn_trace_control``, and the two counters in
 ``mhn_trace_regs``.
