@@ -3014,9 +3014,9 @@ The cover points sit in a block of their own at the end of each bound checker
 (at the top of the ingress checker). They use the checker's reset guard, so
 nothing counts before the first reset. Each row of the decision table is one
 point, keyed by the request's opcode and the entry at lookup as the filter
-pipeline hands them to the tracker table in S3. The corner cases of the
-requirements are the points named ``c_corner_*``, each counted in the cycle in
-which its two events meet. Counts are summed over both builds and every test.
+pipeline hands them to the tracker table in S3. The corner-case points are
+named ``c_corner_*``, and each is counted in the cycle in which its two events
+meet. Counts are summed over both builds and every test.
 
 .. list-table::
    :header-rows: 1
@@ -3401,7 +3401,7 @@ which its two events meet. Counts are summed over both builds and every test.
      - 815
      - The owner's line arrives for an Atomic on E{o} (atomic on a line held in M).
 
-Every cover point was reached. ``c_mem_read_ids_full`` and
+Every cover point was reached in the run of Results. ``c_mem_read_ids_full`` and
 ``c_mem_read_behind_write_same_cycle`` are reached by the unit tests of the
 memory master (``every_id_full`` and ``read_with_write_same_cycle``) and not
 at the top level. In the slice, every ID at its limit needs all 128 trackers
