@@ -1792,8 +1792,9 @@ large die, so those flops need hold buffers that the slice would not. Hold
 repair may insert buffers up to the module's own instance count
 (``syn/hold_repair.tcl``, against the flow's default of 20%). The
 constraints and margins are those of the SDC for every module.
+``mhn_trace_control`` stops in hold repair at the default limit, and
 ``mhn_db_write`` takes 5,287 hold buffers in clock tree synthesis under the
-raised limit (below).
+raised one (below).
 
 The floorplan is sized for 40% utilization, except where the die edge
 would not hold every port. The pins are placed on M4 and M5 at two tracks
