@@ -132,8 +132,9 @@ does not exist yet.
      - ``test_perf_throughput`` ThroughputCappedPartition (clusters 8 to 15
        in a partition capped below the shared pool). Partition 0 keeps 58.5%
        of its rate alone on the default build and 69.4% on the reduced build
-       against 95%, with no partition 0 request refused on the default
-       build, so it is listed as a known issue.
+       against 95% (recorded at commit 11a1a3e), with no partition 0
+       request refused on the default build, so it is listed as a known
+       issue.
    * - DR-8
      - Retry had the lowest priority on RSP out and one shared queue, and REQ
        went not-ready when it filled, so a victim's Retry could wait over 64
@@ -142,7 +143,8 @@ does not exist yet.
      - RSP out is round-robin among completions, Retries and CreditGrants,
        and a requester's Retry leaves before its CreditGrant.
      - ``test_perf_admission`` FloodBurst passes on the default build
-       (worst 38 cycles over 375 refused victim requests in ten seeds).
+       (worst 38 cycles over 375 refused victim requests in ten seeds,
+       recorded at commit 11a1a3e).
        Flood refuses no victim on the default build, so its own check that
        the bound was exercised fails and is listed. Both are listed on the
        reduced build.
