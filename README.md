@@ -26,7 +26,10 @@ clock and one reset.
   partitioned pseudo-LRU.
 - Every 64-byte line serialized in accept order through 128 trackers, with
   an address-hazard CAM and per-line waiter chains.
-- One request accepted per cycle, with retry-and-credit admission.
+- One request accepted per cycle, with retry-and-credit admission and
+  weighted credit grants over four QoS classes.
+- Eight partitions, each with its own filter ways and cap on shared
+  trackers.
 - Snoops with owner-to-requester forwarding.
 - A 64-line data buffer between the cluster ports, a 512-bit AXI4 memory
   master and a 128-bit coherent AXI4 I/O slave.
