@@ -168,26 +168,26 @@ the spare flag of the pool and, for a choice in the same partition, of the
 partition.
 
 The partitions, classes, weights and caps of ``reg_ing_cfg`` enter ingress
-through one flop stage, which loads when the register outputs differ from
-it, and BURST_ALLOWANCE enters through the threshold register of virtual
-time, whose ahead flags are registered again. A write therefore reaches
-admission, the credit arbiter and virtual time one cycle after the register
-changes, and a BURST_ALLOWANCE write two cycles after it. The free and spare flags
-are compared against the cap that the flop stage takes next, so in every
-cycle they match the registered caps. The REQ and RSP out taps read the
-partition from ``reg_ing_cfg`` directly, because their records carry the
-register of the handshake cycle.
+through one flop stage, which loads when the register outputs differ from it,
+and BURST_ALLOWANCE enters through the threshold register of virtual time,
+whose ahead flags are registered again. A write therefore reaches admission,
+the credit arbiter and virtual time one cycle after the register changes, and
+a BURST_ALLOWANCE write two cycles after it. The free and spare flags are
+compared against the cap that the flop stage takes next, so in every cycle
+they match the registered caps. The REQ and RSP out taps read the partition
+from ``reg_ing_cfg`` directly, because their records carry the register of the
+handshake cycle.
 
-A cluster is active for 32 cycles after a request of its own enters I0
-from REQ, while it has unanswered Retries, and while a credit granted to it
-waits in the RSP out grant counts or output register, unless it is held by
-its cap. The I/O port is never active, its ahead flag stays 0 and its ``vt``
-is loaded with ``vt_sys`` in every cycle. A 6-bit count per requester is reloaded at entry and counts down.
-The opcode is decoded at the REQ handshake for this, so a CreditReturn or an
-unknown opcode reloads nothing. The cap flag is taken from the registered free flag of the
-partition, a registered flag that its cap is below SHARED, and the reserved
-count, and it also selects
-``vt_sys`` as the held value of a lagging requester, beside the lag clamp. The smallest ``vt``
+A cluster is active for 32 cycles after a request of its own enters I0 from
+REQ, while it has unanswered Retries, and while a credit granted to it waits
+in the RSP out grant counts or output register, unless it is held by its cap.
+The I/O port is never active, its ahead flag stays 0 and its ``vt`` is loaded
+with ``vt_sys`` in every cycle. A 6-bit count per requester is reloaded at
+entry and counts down. The opcode is decoded at the REQ handshake for this, so
+a CreditReturn or an unknown opcode reloads nothing. The cap flag is taken
+from the registered free flag of the partition, a registered flag that its cap
+is below SHARED, and the reserved count, and it also selects ``vt_sys`` as the
+held value of a lagging requester, beside the lag clamp. The smallest ``vt``
 of the active requesters is found by a five-level tree over the signed leads
 ``vt[r] - vt_sys`` and registered with a flag that some requester was active.
 In the next cycle ``vt_sys`` takes the registered minimum when it lies ahead,
@@ -241,10 +241,10 @@ the weighted round-robin choice of the class, and the two are combined at the
 end. When the I/O port is a candidate it is chosen instead, and the turn and
 its count are left alone. The grant yields only to an I/O line request in I2
 that takes the last shared tracker of the pool or of the grant's partition,
-because a cluster's request leaves that tracker to the grant. A grant to a cluster is added
-to that cluster's count of CreditGrants to send, so a grant never waits for
-room on RSP out. A grant to the I/O port is registered and reaches
-``ing_io_credit`` one cycle after the grant.
+because a cluster's request leaves that tracker to the grant. A grant to a
+cluster is added to that cluster's count of CreditGrants to send, so a grant
+never waits for room on RSP out. A grant to the I/O port is registered and
+reaches ``ing_io_credit`` one cycle after the grant.
 
 RSP out
 ~~~~~~~
@@ -254,8 +254,7 @@ arbiter over three sources: completions, Retries and CreditGrants. The
 completion source is itself a round-robin between the tracker table's
 messages, which enter through a two-entry queue, and the forced WbPulls.
 ``ing_trk_rsp_left`` is pulsed when a message of the tracker table leaves the
-port.
-CreditGrants to different clusters leave in round-robin order of the
+port. CreditGrants to different clusters leave in round-robin order of the
 clusters. A Retry counts as sent for credit eligibility in the cycle after its
 handshake on RSP out, so a cluster's CreditGrant is granted no earlier than
 the cycle after its Retry left and is sent later still.
@@ -463,17 +462,17 @@ the command port.
 A tracker retires when its grant, completion or I/O response has been sent,
 its CompAck has arrived if it needs one, its acknowledgments and data have
 arrived, its memory write has been handed and its buffer line is released.
-DataS, DataE and AtomicData count as sent when ``db_trk_sent`` reports them
-on DAT out, and an I/O response when ``trk_io_done`` is pulsed. A response for
+DataS, DataE and AtomicData count as sent when ``db_trk_sent`` reports them on
+DAT out, and an I/O response when ``trk_io_done`` is pulsed. A response for
 RSP out counts as sent when it leaves the port, which ingress reports on
 ``ing_trk_rsp_left``. Ingress keeps the tracker table's messages in order, so
 the table holds the indices of the (at most three) messages that ingress has
 taken in a FIFO and marks the oldest as sent on each pulse. A Comp or Nack
 counted as sent when ingress took it would let its tracker retire, and the
-next transaction of the line could then reach the memory port before the
-Comp reached the cluster.
-The retirement arbiter picks one tracker per cycle, the tracker leaves its
-chain in the next cycle, and ``trk_ing_free`` is pulsed in that cycle.
+next transaction of the line could then reach the memory port before the Comp
+reached the cluster. The retirement arbiter picks one tracker per cycle, the
+tracker leaves its chain in the next cycle, and ``trk_ing_free`` is pulsed in
+that cycle.
 
 Protocol errors
 ~~~~~~~~~~~~~~~
@@ -594,9 +593,8 @@ back-invalidation slots, the trackers and the I/O port, each from a different
 group, so four lines can be taken in one cycle. A reservation is granted only
 while at least four lines stay free after it, counted at the start of the
 cycle, which keeps a line for the fills in flight. The I/O port is granted
-only while it holds fewer than 16. An I/O line
-request binds the line it reserved to its tracker instead of taking a new
-one.
+only while it holds fewer than 16. An I/O line request binds the line it
+reserved to its tracker instead of taking a new one.
 
 A ReadOnce line stays held after its tracker retires, until the I/O port has
 read it, so the tracker's home id can be bound to a new line while the old one
@@ -809,14 +807,13 @@ Registers
 ---------
 
 The register block answers every access outside the trace block in the cycle
-after its setup phase. Trace accesses are forwarded to the trace unit and
-wait for its answer. The RAS inputs are one event per unit and cycle, except
-that the snoop unit and the tracker table each report the two RSP in lanes as
-two events, so every protocol error on RSP in is counted in the cycle it is
-found. Each log part sorts the
-events of a cycle into its slot order, keeps the details of the first one
-while VALID is clear, and adds them all to COUNT. ``irq`` is registered from
-IRQ_STATUS AND IRQ_ENABLE.
+after its setup phase. Trace accesses are forwarded to the trace unit and wait
+for its answer. The RAS inputs are one event per unit and cycle, except that
+the snoop unit and the tracker table each report the two RSP in lanes as two
+events, so every protocol error on RSP in is counted in the cycle it is found.
+Each log part sorts the events of a cycle into its slot order, keeps the
+details of the first one while VALID is clear, and adds them all to COUNT.
+``irq`` is registered from IRQ_STATUS AND IRQ_ENABLE.
 
 I/O slave
 ---------
@@ -832,8 +829,8 @@ memory master names the entry (``mem_io_b``) when the B of that write
 arrives. The data buffer line itself is released earlier, by the memory
 master, once the data has been read for W.
 
-AR and AW each pass through a two-entry queue into a splitter, which yields one
-line segment per cycle: the line, the first beat's offset in it, the beat
+AR and AW each pass through a two-entry queue into a splitter, which yields
+one line segment per cycle: the line, the first beat's offset in it, the beat
 count, the size and the wrap mask within the line. A wrap region wider than a
 line is line aligned, so the splitter wraps at a line boundary and a burst can
 visit its first line twice, as two segments. Reservations alternate between
@@ -875,7 +872,7 @@ The port's three trace taps carry five kinds of record. The request tap
 carries every line request offered. The response tap carries an R line record
 or a refusal, and the B tap a write response or a credit grant. A refusal or a
 credit is a pulse that cannot wait, so the record it would collide with waits
-instead: the first beat of a new R line is held back for a refusal, and a B
+instead. The first beat of a new R line is held back for a refusal, and a B
 response for a refusal or a credit. This also keeps the buffer order of the
 interface, because a refusal record never shares a cycle with a write
 response. The trace gives the I/O records the partition register of the
@@ -897,11 +894,11 @@ merge read in W1, so the ALU holds no line. ``alu_trk_done`` follows one
 cycle after the write. A line read with its error flag set is not written,
 and its done carries the error and an old value of 0.
 
-``make synth-unit UNIT=mhn_atomic_alu`` gives 15,272 cells (2,036 um2) and a
-worst slack of 1,585.2 ps, with no failing endpoint and no path from an input
-to an output. A write back of the whole line would keep a line in the first
+``make synth-unit UNIT=mhn_atomic_alu`` on commit d3f25ad, whose ALU logic is
+the current one, gives 15,272 cells (2,036 µm²) and a worst slack of
+1,585.2 ps, with no failing endpoint and no path from an input to an output. A write back of the whole line would keep a line in the first
 stage and one per result queue entry. That form, measured with the same
-target on commit 40fea32, gives 32,633 cells (4,470 um2) and 1,602.9 ps.
+target on commit 40fea32, gives 32,633 cells (4,470 µm²) and 1,602.9 ps.
 
 Trace
 -----
@@ -919,22 +916,23 @@ The tracker accept record writes the line, the partition and a given bit, the
 lookup result from the filter pipeline writes the states, and a filter
 eviction writes a slot's line, partition and victim state. Partition, states
 and the given bit are flops read in the first trace stage. The accept record
-writes the states as I, so they read as I until the lookup result arrives.
-The lines are kept in five 1R1W copies, one for each of RSP in lane 0, lane 1,
-DAT in, RSP out and DAT out, which ask with the home txn_id in the handshake
-cycle and get the line with the tap. The copies are kept because each macro
-has one read port, and a flop array would need a 128-entry, 42-bit mux for
-every reader. They are placed in ``fakeregfile_32x46`` macros in both
-builds, because the reduced build's 32-entry copies would otherwise fall below
-the RAM wrapper's flop limit and cost a flop table and five read selects. An
-RSP out and a DAT out ask with the tracker that sends them rather than the home txn_id on the port, which is 0xFF for a Nack, a Comp and
-AtomicData. A memory write reads its transaction's partition and states from
-the table when it is handed to the memory master, and keeps them in its write
-context for the AW and B records, because the transaction may retire and its
-home txn_id be given again before those. Records that take a partition
-register (RSP in and DAT in without a transaction, and the I/O records) read
-a copy of the registers delayed by one cycle like the taps, so they carry the
-value of their handshake cycle and the unit's partition inputs end in flops.
+writes the states as I, so they read as I until the lookup result arrives. The
+lines are kept in five 1R1W copies, one for each of RSP in lane 0, lane 1, DAT
+in, RSP out and DAT out, which ask with the home txn_id in the handshake cycle
+and get the line with the tap. The copies are kept because each macro has one
+read port, and a flop array would need a 128-entry, 42-bit mux for every
+reader. They are placed in ``fakeregfile_32x46`` macros in both builds,
+because the reduced build's 32-entry copies would otherwise fall below the RAM
+wrapper's flop limit and cost a flop table and five read selects. An RSP out
+and a DAT out ask with the tracker that sends them rather than the home txn_id
+on the port, which is 0xFF for a Nack, a Comp and AtomicData. A memory write
+reads its transaction's partition and states from the table when it is handed
+to the memory master, and keeps them in its write context for the AW and B
+records, because the transaction may retire and its home txn_id be given again
+before those. Records that take a partition register (RSP in and DAT in
+without a transaction, and the I/O records) read a copy of the registers
+delayed by one cycle like the taps, so they carry the value of their handshake
+cycle and the unit's partition inputs end in flops.
 
 Capture then takes two stages.
 
@@ -965,16 +963,17 @@ ends capture and clears the pointers.
 
 A staged record is narrower than the record. A snoop carries no data, so its
 targets travel in the hash bits with a flag, and the other records drop their
-targets, which are 0. Only the low 8 bits of the timestamp are kept. The
-drain rebuilds a timestamp from the stamp of the records being written in the
-same cycle, which holds because a record that is not alone at the head leaves
-the FIFO within about 40 cycles (32 pairs ahead of it and the two-cycle wait
-for a REQ flag). The head can wait alone for a partner without bound, so its
-full stamp is kept in a register, loaded when a record is written into an
-empty FIFO and, after a pop, from the record that becomes the head. The trigger condition is compared on those two records, so
-only two comparators are needed and the trigger index is that of a written
-record. A REQ record whose flag has not arrived holds the drain for at most two
-cycles, and only when the FIFO has nearly run dry.
+targets, which are 0. Only the low 8 bits of the timestamp are kept. The drain
+rebuilds a timestamp from the stamp of the records being written in the same
+cycle, which holds because a record that is not alone at the head leaves the
+FIFO within about 40 cycles (32 pairs ahead of it and the two-cycle wait for a
+REQ flag). The head can wait alone for a partner without bound, so its full
+stamp is kept in a register, loaded when a record is written into an empty
+FIFO and, after a pop, from the record that becomes the head. The trigger
+condition is compared on those two records, so only two comparators are needed
+and the trigger index is that of a written record. A REQ record whose flag has
+not arrived holds the drain for at most two cycles, and only when the FIFO has
+nearly run dry.
 
 Each record is padded to 156 bits, four ``fakeram7_2048x39`` columns, in
 every build option, and a row of two records to 312 bits on eight macros.
@@ -1005,9 +1004,9 @@ Line copies
 ~~~~~~~~~~~
 
 The five copies of the line table cannot be fewer while each query reads its
-own, because all five queries can be asked in one cycle: RSP in carries two
+own, because all five queries can be asked in one cycle. RSP in carries two
 responses in one beat, DAT in is taken in every cycle, and RSP out and DAT out
-are ports of their own. No unit passes the line with these messages today.
+are ports of their own. No unit passes the line with these messages.
 RSP in and DAT in carry only the home txn_id. The tracker table sends the RSP
 out and DAT out messages, but it reads a line only for its filter lookup,
 snoop, memory read and memory write requests, each from a copy of its request
@@ -1015,14 +1014,14 @@ table of its own. Passing the line with RSP out and DAT out would add two
 such copies there, as well as 42 bits to every entry between the tracker
 table and the port (the ingress completion queue, and the data buffer's O2
 register, direct queue and output queue), and a direct fill would need the
-line from the memory master's read context. The copies would move rather than
-go, so they are kept.
+line from the memory master's read context. The copies would move to other
+units rather than go away, so they are kept in the trace.
 
 The copies are the macros, five ``fakeregfile_128x64`` at full size and five
-``fakeregfile_32x46`` in the reduced build. The cells of ``mhn_trace_info`` are in the table of
-partition, states and given bit (128 tracker entries and 8 slot entries of 8
-bits), its ten reads (the nine taps that name a transaction and the memory
-write note) and the slot line reads.
+``fakeregfile_32x46`` in the reduced build. The cells of ``mhn_trace_info``
+are in the table of partition, states and given bit (128 tracker entries and 8
+slot entries of 8 bits), its ten reads (the nine taps that name a transaction
+and the memory write note) and the slot line reads.
 
 Trace area
 ~~~~~~~~~~
@@ -1030,7 +1029,7 @@ Trace area
 The figures are generic gates and flops from ``make generic-stat
 UNIT=<module>`` as in the data buffer's area section, on the full-size build
 unless the row names the reduced one (``GENERIC_BUILD=small``). At commit
-9adbe0e the staging rows were part of ``mhn_trace_capture``. At commit
+9adbe0e the staging rows are part of ``mhn_trace_capture``. At commit
 d85aa1c they form ``mhn_trace_stage``, the record buffer and the interrupt
 flags sit in ``mhn_trace_control``, and the two counters in
 ``mhn_trace_regs``.
@@ -1099,16 +1098,17 @@ Where the cells go, with flop bits counted from the RTL:
 * The line copies, the record buffer and the snapshot store are macros.
   Control, the register window and the snapshot are small.
 
-Three structures of commit 9adbe0e did no work of their own and are absent
-at commit d85aa1c. The table was read and written through an index computed
-over all 136 home ids, which made each read and write a shift of the whole
-table. At d85aa1c it is a tracker table and a slot table, each read by the
-home id's own index bits and written by a compare in every entry. The
-staging entries took the REQ error flag through a computed position in the
-same way, and each entry compares its own row and lane. In the reduced build
-the five line copies fell below the RAM wrapper's flop limit and were kept in
-flops, which synthesis merges into one table of 32 lines (1,344 flops) with
-five read selects, and at d85aa1c they are macros in both builds.
+Commit 9adbe0e has three structures that do no work of their own, and
+commit d85aa1c has none of them. At 9adbe0e the table is read and written
+through an index computed over all 136 home ids, which makes each read and
+write a shift of the whole table. At d85aa1c it is a tracker table and a slot
+table, each read by the home id's own index bits and written by a compare in
+every entry. The staging entries of 9adbe0e take the REQ error flag through a
+computed position in the same way, and at d85aa1c each entry compares its own
+row and lane. In the reduced build of 9adbe0e the five line copies fall below
+the RAM wrapper's flop limit and are kept in flops, which synthesis merges
+into one table of 32 lines (1,344 flops) with five read selects. At d85aa1c
+they are macros in both builds.
 
 RAM mapping
 -----------
@@ -1251,14 +1251,13 @@ Budgets
 Synthesis
 ---------
 
-``make synth`` synthesizes the full-size build (4,096 sets, 128 trackers)
-for ASAP7 with the hierarchy kept per unit, then times the netlist at the slow
-corner against ``syn/constraint.sdc`` (3.0 ns, input and output delays of
-0.9 ns maximum on every data port, and the minimum delays given under
-Layout). Only data pins are
-timed. Paths from the reset synchronizer are left out because the reset net is
-not buffered before placement. ``syn/units.sh`` prints the tables below from
-the flow's reports, which stay in ``build/``.
+``make synth`` synthesizes the full-size build (4,096 sets, 128 trackers) for
+ASAP7 with the hierarchy kept per unit, then times the netlist at the slow
+corner against ``syn/constraint.sdc`` (3.0 ns, input and output delays of 0.9
+ns maximum on every data port, and the minimum delays given under Layout).
+Only data pins are timed. Paths from the reset synchronizer are left out
+because the reset net is not buffered before placement. ``syn/units.sh``
+prints the tables below from the flow's reports, which stay in ``build/``.
 
 The figures below are of commit a5bde6c, whose RTL is that of a55b7e4.
 Synthesis took 2 h 39 min on the shared machine and 2.2 GB of memory, and
@@ -1335,12 +1334,13 @@ The 20 worst paths all start at bit 162 of the ingress configuration flops
 (``u_tracker_table/u_lookup/order_q``), each with 89.3 ps of slack. They run
 through the admission decision of I2 to the allocation, then through the
 chain link of the CAM into the lookup order, the same path family as the
-failing endpoint of the reduced build below. The lookup order now takes the
-allocation valid last (see Lookup order), and no whole-slice run of the
-full size has timed the current RTL.
+failing endpoint of the reduced build below. The current lookup order takes
+the allocation valid last (see Lookup order). No whole-slice run of the full
+size has timed the current RTL.
 
 The memory master alone (``make synth-unit UNIT=mhn_mem_master``, flat,
-with the port delays of the SDC on every port of the unit), with its B port
+with the port delays of the SDC on every port of the unit, recorded at
+commit d3f25ad, whose memory master logic is the current one), with its B port
 registered and its read contexts on two ``fakeregfile_128x64``, has 54,093
 cells and a worst setup slack of 874.9 ps, with no failing endpoint. The worst
 path runs from ``trk_mem_wr_valid`` to ``mem_trc_wr_hid``, every path from
@@ -1348,28 +1348,34 @@ the R port has at least 1,449.9 ps of slack, and the B port drives only its
 register.
 
 The trace alone meets 3.0 ns (``make synth-unit UNIT=mhn_trace`` at commit
-d85aa1c, 108,797 cells, 12,032 flops, worst slack 622.3 ps, no failing
+d85aa1c, not rerun on the current RTL, 108,797 cells, 12,032 flops, worst slack 622.3 ps, no failing
 endpoint). Its worst paths run from the tap ports to the S2 position
 registers, so each carries 900 ps of input delay that a flop in the
 neighbouring unit does not have.
 
-The tracker table alone meets 3.0 ns (``make synth-unit UNIT=mhn_tracker_table``,
-210,329 cells, worst slack 813.8 ps, no failing endpoint). Its worst path runs
-from the ``bi_trk_slot_create`` input to the ``trk_snp_pull_taken`` output
-(see Input-to-output paths), and its worst path into a flop ends at the
-pulled-cluster flops of the CAM with 888.3 ps. It holds 24,471 flops and
-seven ``fakeregfile_128x64`` (operand store, request copies and snoop
-decisions).
+The tracker table alone meets 3.0 ns (``make synth-unit
+UNIT=mhn_tracker_table``, recorded at commit 5209402 and not rerun on the
+current RTL, 210,329 cells, worst slack 813.8 ps, no failing endpoint). Its
+worst path runs from the ``bi_trk_slot_create`` input to the
+``trk_snp_pull_taken`` output (see Input-to-output paths), and its worst path
+into a flop ends at the pulled-cluster flops of the CAM with 888.3 ps. It
+holds 24,471 flops and seven ``fakeregfile_128x64`` (operand store, request
+copies and snoop decisions).
 
 Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The units below were synthesized alone by the same target
+Each unit below is synthesized alone by the same target
 (``make synth-unit UNIT=<module>``). The ``mhn_regs`` row is of the RTL of
 the whole-slice run above, the ``mhn_ingress`` row of the RTL named below
-it, the ``mhn_data_buffer`` row of commit b5d622d (the data buffer RTL of
-commit d85aa1c), and the other rows are of the current RTL. The data buffer
-alone has 8,839 flops, and its worst path runs from the fill input
+it, and the ``mhn_data_buffer`` row of commit b5d622d (the data buffer RTL
+of commit d85aa1c). The ``mhn_tracker_table`` row was recorded at commit
+5209402, the ``mhn_snoop`` row at commit 039feb9, and the other rows at
+commit d3f25ad. The logic of the memory master, the I/O slave, the snoop
+unit, the atomics ALU and the back-invalidation engine on those commits is
+that of the current RTL. The tracker table, filter pipeline and data buffer
+rows are not rerun on the current RTL. The data buffer alone has 8,839
+flops, and its worst path runs from the fill input
 ``mem_db_fill`` through the line search to the count of I/O lines.
 
 .. list-table::
@@ -1485,7 +1491,8 @@ delay, for the worst bit of the output, and every path meets 3.0 ns. The
 inputs are those with a combinational path to the output.
 ``mhn_atomic_alu`` and ``mhn_bi_engine`` have none. The filter pipeline
 registers ``reg_sf_way_masks`` where it enters, and no other unit below takes
-an input from ``mhn_regs``.
+an input from ``mhn_regs``. The filter pipeline and tracker table rows are not
+rerun on the current RTL, which splits both units (Layout by submodule).
 
 .. list-table::
    :header-rows: 1
@@ -1573,8 +1580,8 @@ check to the valid bit of ``sf_bi_evict``. In the slice the slot lines come
 from flops of the back-invalidation engine, which registers the eviction
 after a slot decode.
 
-Paths from input to output
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Data buffer and trace paths
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A path from an input of a unit to one of its outputs carries both 900 ps
 port delays of the SDC when the unit is synthesized alone, so it has 1.2 ns
@@ -1582,7 +1589,8 @@ of its own. ``syn/timing.tcl`` writes these paths to ``port_paths.txt``. The
 tables give the worst path to each output of the data buffer and the trace
 from ``make synth-unit``, with the delay inside the unit (arrival minus the
 900 ps input delay). Outputs with the same start and a similar delay share a
-row, which gives the worst of them. No such path fails.
+row, which gives the worst of them. No such path fails. Neither table is
+rerun on the current RTL.
 
 Data buffer, commit b5d622d:
 
@@ -1656,21 +1664,23 @@ Search port and acknowledgment table
 
 The rule 5 search shares the second CAM search port of ``mhn_trk_cam`` (see
 Chains), and the acknowledgment table of the snoop unit keeps only the kind
-and owner-valid flag (see Snoop unit). Alone (``make synth-unit``),
-``mhn_trk_cam`` has 67,208 cells, 7,764 flops and a worst setup slack of
+and owner-valid flag (see Snoop unit). Alone (``make synth-unit``, recorded
+at commit 039feb9), ``mhn_trk_cam`` has 67,208 cells, 7,764 flops and a worst setup slack of
 404.3 ps, and ``mhn_snoop`` 35,488 cells, 4,048 flops and 398.8 ps, neither
 with a failing endpoint. The worst path of ``mhn_trk_cam`` alone ends at the
 ``head_next`` outputs, which carry 900 ps of output delay. The worst path of
 ``mhn_snoop`` alone is the WriteBack classification from
 ``ing_snp_inv_query_i2`` through the table read to ``snp_ing_inv_data_i2``,
-an input to output path that carries both port delays of the SDC.
+an input to output path that carries both port delays of the SDC. The snoop
+unit of that commit has the logic of the current RTL, and the CAM figures are
+not rerun on the current RTL.
 
 Reduced build
 ~~~~~~~~~~~~~
 
 ``make synth-small`` takes the reduced build (256 sets, 32 trackers) through
-the same synthesis and timing. On commit 60de895, whose RTL is the current
-one, it gave 476,990 cells with every endpoint met. The trace, the data
+the same synthesis and timing. On commit 60de895, which holds the current
+RTL, it gives 476,990 cells with every endpoint met. The trace, the data
 buffer, the atomics ALU and the I/O slave do not shrink with the sets and
 trackers. The macros are 16 ``fakeram7_64x256``, 8 ``fakeram7_2048x39``, 8
 ``fakeregfile_64x64`` and 23 ``fakeregfile_32x46``.
@@ -1720,9 +1730,10 @@ The worst paths (347.5 ps and up) count the free lines of the data buffer
 after the DAT in match, from the home id copy in ``mhn_db_lines``. The worst
 path of the tracker table (494.9 ps) runs from the partition free flags of
 the ingress pool through the allocation of I2 into the chain link flops of a
-tracker. On commit a55b7e4, before the lookup order took the allocation
-valid last, the same synthesis failed one endpoint by 5.7 ps on the path
-from those flags through the CAM's chain link into the lookup count.
+tracker. The same synthesis of commit a55b7e4 fails one endpoint by 5.7 ps
+on the path from those flags through the CAM's chain link into the lookup
+count. The current lookup order takes the allocation valid last, which
+shortens that path.
 
 The reduced build is far past the 40,000 cells that the layout flow takes
 whole, so ``make pnr`` lays out each of the eleven units on its own
@@ -1744,9 +1755,9 @@ tree. An input is launched no earlier than the fast corner's smallest clock
 insertion delay plus the fast clock-to-output of the smallest flop, and an
 output must hold past the largest insertion delay plus the receiving flop's
 hold time. The figures come from the clock tree of ``mhn_bi_engine`` after
-clock tree synthesis (``make pnr-mhn_bi_engine``, stage ``4_cts``, timed at
-the BC corner with placement parasitics) and from the BC library of the
-ASAP7 flops.
+clock tree synthesis (``make pnr-mhn_bi_engine`` recorded at commit 9adbe0e,
+stage ``4_cts``, timed at the BC corner with placement parasitics) and from
+the BC library of the ASAP7 flops.
 
 .. list-table::
    :header-rows: 1
@@ -1779,10 +1790,11 @@ own clock tree can be much deeper than the tree of ``mhn_bi_engine`` that
 the minimum input delay comes from, most of all around macros and on a
 large die, so those flops need hold buffers that the slice would not. Hold
 repair may insert buffers up to the module's own instance count
-(``syn/hold_repair.tcl``, against the flow's default of 20%). The constraints
-and margins are unchanged. ``mhn_trace_control`` failed at the default
-limit, and ``mhn_db_write`` needed 5,287 hold buffers in clock tree
-synthesis under the raised one.
+(``syn/hold_repair.tcl``, against the flow's default of 20%). The
+constraints and margins are those of the SDC for every module.
+``mhn_trace_control`` stops in hold repair at the default limit, and
+``mhn_db_write`` takes 5,287 hold buffers in clock tree synthesis under the
+raised one (below).
 
 The floorplan is sized for 40% utilization, except where the die edge
 would not hold every port. The pins are placed on M4 and M5 at two tracks
@@ -1814,25 +1826,24 @@ at which that is at least 1.1 times the port bits.
      - 18
 
 At 10% the core of ``mhn_trace_capture`` is about 190 µm on a side. Its
-port bits are close to those of the first attempt at ``mhn_db_read``, which
-stopped in global placement at 9% (below).
+port bits are close to those of ``mhn_db_read`` of commit a55b7e4, whose
+layout at 9% did not converge in global placement (below).
 
-The modules that have not been laid out on the current RTL were taken
-through ``make pnr-synth-<module>`` one at a time on commit 51ab3be, and
-their port bits were counted in the reduced build. The pins at 40% are what
-the die edge of the module's area holds at 40% utilization. Only
+The modules not laid out on the current RTL are taken through ``make
+pnr-synth-<module>`` one at a time on commit 51ab3be, which holds the current
+RTL, and their port bits are counted in the reduced build. The pins at 40% are
+what the die edge of the module's area holds at 40% utilization. Only
 ``mhn_trace_capture`` has more port bits than that. No path of these modules
-has negative setup slack or less than 150 ps. The worst endpoint is an
-output port in every module except ``mhn_sf_read``, whose worst is the chip
-enable of its filter macros, reached from ``ras_count``. The worst path of
+has negative setup slack or less than 150 ps. The worst endpoint is an output
+port in every module except ``mhn_sf_read``, whose worst is the chip enable of
+its filter macros, reached from ``ras_count``. The worst path of
 ``mhn_ingress`` runs from the configuration flops through the admission
 decision to ``ing_io_admit`` and ``ing_trk_alloc_i2``. Two modules write
-macros straight from their inputs. Before clock tree synthesis these pins
-have 186.4 ps of hold slack in ``mhn_sf_read`` (``s3_row_q`` to the write
-data of the filter macros) and 62.0 ps in ``mhn_trk_progress``
-(``ing_trk_alloc_i2`` and ``alloc_index`` to the write data and address of
-its register files), and the macros' clock insertion delay will take part of
-it.
+macros straight from their inputs. Before clock tree synthesis these pins have
+186.4 ps of hold slack in ``mhn_sf_read`` (``s3_row_q`` to the write data of
+the filter macros) and 62.0 ps in ``mhn_trk_progress`` (``ing_trk_alloc_i2``
+and ``alloc_index`` to the write data and address of its register files), and
+the macros' clock insertion delay will take part of it.
 
 .. list-table::
    :header-rows: 1
@@ -2126,9 +2137,9 @@ delays leave.
 
 The modules below were laid out one at a time or, below 30,000 cells, two
 to four at once, by ``make pnr-<module>`` with the minimum port delays
-above, and ``make pnr-table`` printed each row. The logic of each module is
-unchanged between its commit and the current RTL, which differs there only
-in comments. Every net is routed with no DRC or antenna violation, setup and
+above, and ``make pnr-table`` printed each row. The logic of each module on
+its commit is that of the current RTL, which differs there only in
+comments. Every net is routed with no DRC or antenna violation, setup and
 hold are met at both corners, and total negative slack is 0 in each.
 
 .. list-table::
@@ -2246,52 +2257,80 @@ hold are met at both corners, and total negative slack is 0 in each.
      - 0
      - 4.15
 
-``mhn_trace_control`` failed both of its attempts and is listed as a miss
-(README, Known issues). The first, on commit b850fe6, drove the address and
-data pins of the record buffer's eight ``fakeram7_2048x39`` from the
-module's inputs with the SDC's 900 ps. Setup repair left -387.1 ps, and hold
-repair stopped at the flow's limit of inserted buffers with -118.3 ps at the
-macro data pins. The second, on commit 2cc8d35, drives every macro pin from
-a flop of the module and met setup in clock tree synthesis (3.4 ps after
-repair). Its buffer registers take their data from the module's inputs and
-started hold repair at -406.7 ps. The eight macros spread the core over
-68,662 µm², and the register tree, balanced against the macro tree, is far
-deeper than the tree of ``mhn_bi_engine`` from which the SDC's minimum input
-delay is taken. Hold repair stopped at the buffer limit after 1,902 buffers
-with -200.0 ps left. In the slice these registers are loaded from flops of
-``mhn_trace_stage`` on the same tree, so the miss is one of the module laid
-out alone, but the SDC keeps one pair of minimum delays for every unit.
+``mhn_trace_control`` is a miss (README, Known issues). Its two layouts
+differ in how the record buffer's eight ``fakeram7_2048x39`` are driven.
+With the macro address and data pins driven from the module's inputs and
+the SDC's 900 ps (commit b850fe6), setup repair leaves -387.1 ps, and hold
+repair stops at the flow's limit of inserted buffers with -118.3 ps at the
+macro data pins. With every macro pin driven from a flop of the module
+(commit 2cc8d35), setup is met in clock tree synthesis (3.4 ps after
+repair). The buffer registers of that version take their data from the
+module's inputs and start hold repair at -406.7 ps. The eight macros spread
+the core over 68,662 µm², and the register tree, balanced against the macro
+tree, is far deeper than the tree of ``mhn_bi_engine`` from which the SDC's
+minimum input delay is taken. Hold repair stops at the buffer limit after
+1,902 buffers with -200.0 ps left. In the slice these registers are loaded
+from flops of ``mhn_trace_stage`` on the same tree, so the miss is one of the
+module laid out alone, but the SDC keeps one pair of minimum delays for
+every unit.
 
-The first attempt at ``mhn_db_read`` (commit a55b7e4, 6,988 port bits, 9%
-utilization) stopped in global placement, which had not converged after
-about 110 minutes (routing congestion 1.15 at the die edge). The line masks
-and read data now cross the data buffer's submodules as one selected line
-(Layout by submodule), and the second attempt above routed clean at 40%.
+The layouts below did not complete. The commit is the one the run used, or
+the one that recorded the result where the run's own commit is not stated.
 
-``mhn_snoop`` was laid out whole on an earlier commit with 50 ps minimum
-port delays (200.1 ps worst setup and 23.9 ps worst hold, no DRC) and was
-not rerun on the current RTL. ``mhn_ingress`` was laid out with 50 ps
-minimum delays before the last RTL change of the unit, passed global routing
-with -1.3 ps of setup slack and was stopped in detailed routing for time.
-The whole-line form of ``mhn_atomic_alu`` stopped in clock tree synthesis
-with 50 ps minimum delays (6,618 hold buffers at -62.6 ps, then the buffer
-limit). With the minimum delays above it passed clock tree synthesis after
-3,744 hold buffers and global routing, and was stopped in detailed routing
-because the word write-back replaced it. ``mhn_io_slave``,
-``mhn_mem_master``, ``mhn_trk_progress``, the two parts of the filter
-pipeline, ``mhn_trace_capture``, ``mhn_trace_stage`` and ``mhn_db_lines``
-have not been laid out. Together with ``mhn_snoop`` and ``mhn_ingress``
-they hold about 372,000 cells (the synthesis for layout above, and the
-whole-slice counts of the reduced build for the I/O slave and the memory
-master). At about 30,000 cells routed an hour on an idle machine they need
-about 12 hours in all.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
 
-``mhn_db_write`` is floorplanned at 18% for its 3,420 port bits and reaches
-25.4% after hold repair. Its first attempt stopped in clock tree synthesis
-at the flow's default buffer limit (2,760 hold buffers, -53.8 ps left). With
-the raised limit it met hold after 5,287 buffers, and the row above is that
-second attempt. ``mhn_trk_search`` (commit c90e3d2) took 937 hold buffers in
-clock tree synthesis and met setup and hold after global routing.
+   * - Module
+     - Commit
+     - Result
+   * - ``mhn_db_read``
+     - a55b7e4
+     - 6,988 port bits at 9% utilization. Global placement had not
+       converged after about 110 minutes (routing congestion 1.15 at the die
+       edge). In the current RTL the line masks and read data cross the data
+       buffer's submodules as one selected line (Layout by submodule), and
+       the layout of commit 745986c above routes clean at 40%.
+   * - ``mhn_snoop``
+     - recorded at e362dcc
+     - Laid out whole with 50 ps minimum port delays, 200.1 ps worst setup
+       and 23.9 ps worst hold, no DRC violation. Not rerun on the current
+       RTL.
+   * - ``mhn_ingress``
+     - recorded at fe5c70b
+     - 50 ps minimum delays, on ingress RTL older than commit 6b9b622.
+       Global routing with -1.3 ps of setup slack, stopped in detailed
+       routing for time.
+   * - ``mhn_atomic_alu`` (whole-line form)
+     - recorded at e362dcc
+     - 50 ps minimum delays. Stopped in clock tree synthesis at the buffer
+       limit after 6,618 hold buffers at -62.6 ps.
+   * - ``mhn_atomic_alu`` (whole-line form)
+     - recorded at 870d13c
+     - The SDC's minimum delays. Passed clock tree synthesis after 3,744
+       hold buffers and global routing, and was stopped in detailed routing
+       because the word write-back form replaces it (row of commit 21fed7a
+       above).
+   * - ``mhn_trk_search``
+     - c90e3d2
+     - 937 hold buffers in clock tree synthesis, setup and hold met after
+       global routing, stopped in detailed routing for time.
+   * - ``mhn_db_write``
+     - c90e3d2
+     - Stopped in clock tree synthesis at the flow's default buffer limit
+       (2,760 hold buffers, -53.8 ps left). The same commit with the raised
+       limit met hold after 5,287 buffers and is the row of the table above,
+       floorplanned at 18% for its 3,420 port bits and at 25.4% after hold
+       repair.
+
+The logic of ``mhn_trk_search`` on commit c90e3d2 is that of the current
+RTL. ``mhn_io_slave``, ``mhn_mem_master``,
+``mhn_trk_progress``, the two parts of the filter pipeline,
+``mhn_trace_capture``, ``mhn_trace_stage`` and ``mhn_db_lines`` are not laid
+out. Together with ``mhn_snoop`` and ``mhn_ingress`` they hold about 372,000
+cells (the synthesis for layout above, and the whole-slice counts of the
+reduced build for the I/O slave and the memory master). At about 30,000
+cells routed an hour on an idle machine they need about 12 hours in all.
 
 Layout by submodule
 ~~~~~~~~~~~~~~~~~~~
@@ -2408,12 +2447,11 @@ a short decode of flops and the acknowledgment status.
 
 ``make pnr-synth-<module>`` also times the synthesized netlist with
 ``syn/timing.tcl`` at the slow corner, before placement. The worst path from
-an input to an output of each submodule below, alone, is given with its
-delay inside the module. The rows of ``mhn_trace_control``,
-``mhn_trace_regs``, ``mhn_trace_capture`` and the data buffer submodules
-other than ``mhn_db_dat_out`` are from the commits named above for their
-cells. The DAT in match
-of ``mhn_db_lines`` is a path from its copy of the D1 home id to
+an input to an output of each submodule below, alone, is given with its delay
+inside the module. The rows of ``mhn_trace_control``, ``mhn_trace_regs``,
+``mhn_trace_capture`` and the data buffer submodules other than
+``mhn_db_dat_out`` are from the commits named above for their cells. The DAT
+in match of ``mhn_db_lines`` is a path from its copy of the D1 home id to
 ``match_landed`` with 829.8 ps of slack before placement, and the worst
 register endpoint of that module is ``io_count_q`` with 418.4 ps.
 
@@ -2510,13 +2548,14 @@ and the cells of each part from ``make pnr-synth-<module>`` at commit
        registers and ``mhn_sf_ras`` (1,763)
 
 The tracker parts meet at the chain view of each tracker, which leaves the
-progress part from flops except for its granted flag, and at the chain,
-lookup and issue events that the search part returns. The filter parts meet at the decoded S1 row, which leaves
-the read side and enters the S2 registers, and at the S2 and S3 registers,
-which the read side takes from flops for its source choice, its S1 capture
-and its write queue. The S2 registers sit on the update side because the
-select of the S2 row mux drives every bit of the row. Entering as an input,
-it would take most of the 1.2 ns of the path to ``sf_bi_evict``.
+progress part from flops except for its granted flag, and at the chain, lookup
+and issue events that the search part returns. The filter parts meet at the
+decoded S1 row, which leaves the read side and enters the S2 registers, and at
+the S2 and S3 registers, which the read side takes from flops for its source
+choice, its S1 capture and its write queue. The S2 registers sit on the update
+side because the select of the S2 row mux drives every bit of the row.
+Entering as an input, it would take most of the 1.2 ns of the path to
+``sf_bi_evict``.
 
 Verification
 ------------
@@ -2686,10 +2725,11 @@ The ``cover`` task of the same file checks that the bound is deep enough. It
 reaches all four trackers and the slot valid at step 6, a waiter released
 into the lookup order at step 5, a slot behind an active tracker with a
 waiter behind it at step 8, and a ready tracker passed over for one free
-lookup cycle at step 8. Depth 12 also passes but takes about 10 minutes, past
-the budget of ``make formal``. abc pdr did
-not converge within 15 minutes, and k-induction would need the lookup order
-and the chains tied together entry by entry.
+lookup cycle at step 8. Depth 12 also passes but takes about 10 minutes,
+past the budget of ``make formal`` (recorded at commit 7016218). abc pdr
+does not converge within 15 minutes (recorded at commit 35b0a14), and
+k-induction would need the lookup order and the chains tied together entry
+by entry. Neither run is repeated on the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -2768,8 +2808,11 @@ and the chains tied together entry by entry.
 
 The times are those printed by ``make formal`` on the 8-core development
 machine while other builds and simulations kept its load average near 30.
-The proofs run one after another, so ``make formal`` takes about their sum,
-495 s there, and 381 s under ``taskset -c 0,1``.
+They were recorded at commit a0d4601 for the first eleven proofs and at
+commit 35b0a14 for the tracker chain proofs, and are not rerun on the
+current RTL. The proofs run one after another, so ``make formal`` takes
+about their sum, 495 s there, and 381 s under ``taskset -c 0,1``. The README
+gives the time of a later whole run.
 
 Coverage
 ~~~~~~~~
@@ -2813,23 +2856,24 @@ continuous assignments without ``?:`` and has no point, which the report
 expects.
 
 The report fails when a test of the list has no coverage file or one older
-than its model, a coverage file does not parse, ``verilator_coverage`` fails, a unit other than
-``rtl/top`` has no point, a unit is below 90% of its lines or of its branches,
-a point not reached lies outside the blocks listed below, a point in a block
-listed as unreachable was reached, or a cover point at zero is not listed
-below. Points on the lines of a block listed as unreachable are left out of
-the figures and counted in the excluded column. Blocks listed as not yet
-tested stay in the figures.
+than its model, a coverage file does not parse, ``verilator_coverage`` fails,
+a unit other than ``rtl/top`` has no point, a unit is below 90% of its lines
+or of its branches, a point not reached lies outside the blocks listed below,
+a point in a block listed as unreachable was reached, or a cover point at zero
+is not listed below. Points on the lines of a block listed as unreachable are
+left out of the figures and counted in the excluded column. Blocks listed as
+not yet tested stay in the figures.
 
 Results
 ^^^^^^^
 
 The figures below were measured by ``.ci/run`` (``make test`` and then
-``make coverage``) on commit 3472dff, whose RTL and tests are those of the
-current tree, 553 tests on both builds, of which 547 passed and 6 failed as
-listed in ``dv/known_issues.txt``. The list of blocks was then brought to the
-current line numbers and ``make coverage`` run again on the same files.
-Lines and branches are given after the exclusion of the blocks listed as
+``make coverage``) on commit 3472dff with 553 tests on both builds, of which
+547 passed and 6 failed as listed in ``dv/known_issues.txt``. They are not
+rerun on the current RTL and tests. ``make coverage`` with the list of
+blocks of commit 0b98028, keyed to the line numbers of that RTL, passed on
+the coverage files of the same run. The README gives the figures of a later
+``.ci/run`` on commit 9567890. Lines and branches are given after the exclusion of the blocks listed as
 unreachable, most of them in ``rtl/common`` functions that run only during
 elaboration. All 125 cover points were reached.
 
@@ -2897,26 +2941,28 @@ elaboration. All 125 cover points were reached.
 Cost
 ^^^^
 
-Coverage counters make the models slower to build and to run. On the shared
-machine, the default build's top-level model took 637 s to build with
-coverage and 584 s without, at different times and loads, so the two compare
-only roughly. Six tests of the default build (``RandomMixed``,
-``RandomBusy`` and ``RandomHotLines`` of ``test_random``, and
-``UpgradeWins``, ``ReadExclusiveForwardMiss`` and
-``ExclusiveRowsUnderBackpressure`` of ``test_exclusive``, seed 12345), run at
-the same time with and without coverage, used 140.6 s and 113.1 s of CPU time,
-1.24 times as much with coverage. ``make coverage`` took 172 s.
+Coverage counters make the models slower to build and to run. The figures of
+this section were recorded at commit e1981a3 and are not rerun on the current
+RTL. On the shared machine, the default build's top-level model took 637 s to
+build with coverage and 584 s without, at different times and loads, so the
+two compare only roughly. Six tests of the default build (``RandomMixed``,
+``RandomBusy`` and ``RandomHotLines`` of ``test_random``, and ``UpgradeWins``,
+``ReadExclusiveForwardMiss`` and ``ExclusiveRowsUnderBackpressure`` of
+``test_exclusive``, seed 12345), run at the same time with and without
+coverage, used 140.6 s and 113.1 s of CPU time, 1.24 times as much with
+coverage. ``make coverage`` took 172 s.
 
-The ``make test`` run above took 8,058 s at ``JOBS=3`` with 11,290 s of CPU
-time, on the shared 8-core machine at a load average near 28, and is not a
-figure for CI. ``make test`` with coverage has not been run on two cores. From
-the two-core ``.ci/run`` in the README, whose ``make test`` took 1,731 s
-without coverage, it is estimated at about 2,150 s, and ``.ci/run`` at about
-3,600 s before the cost to ``make mutants`` below.
+``make test`` with coverage took 8,058 s at ``JOBS=3`` with 11,290 s of CPU
+time, on the shared 8-core machine at a load average near 28, which is not a
+figure for CI. No complete two-core run of ``make test`` with coverage is
+recorded (README, Known issues, gives a partial one). From the two-core
+``.ci/run`` in the README, whose ``make test`` took 1,731 s without
+coverage, it is estimated at about 2,150 s, and ``.ci/run`` at about 3,600 s
+before the cost to ``make mutants`` below.
 
 ``make mutants`` builds its models without coverage, so it does not find
 the objects of ``make test`` in ccache and compiles its first copy of each
-model in full. That cost has not been measured on two cores.
+model in full. That cost is not measured on two cores.
 
 Blocks not reached
 ^^^^^^^^^^^^^^^^^^
@@ -2977,14 +3023,13 @@ file and the lines of its points.
 Cover points
 ^^^^^^^^^^^^
 
-The cover points sit in a block of their own at the end of each bound
-checker (at the top of the ingress checker). They use the checker's reset
-guard, so nothing counts before the first reset. Each row of the decision
-table is one point, keyed by the request's opcode and the entry at lookup as
-the filter pipeline hands them to the tracker table in S3. The corner cases of
-the requirements are the points named ``c_corner_*``, each counted in the cycle
-in which its two events meet. Counts are summed over both builds and every
-test.
+The cover points sit in a block of their own at the end of each bound checker
+(at the top of the ingress checker). They use the checker's reset guard, so
+nothing counts before the first reset. Each row of the decision table is one
+point, keyed by the request's opcode and the entry at lookup as the filter
+pipeline hands them to the tracker table in S3. The corner-case points are
+named ``c_corner_*``, and each is counted in the cycle in which its two events
+meet. Counts are summed over both builds and every test.
 
 .. list-table::
    :header-rows: 1
@@ -3369,7 +3414,7 @@ test.
      - 815
      - The owner's line arrives for an Atomic on E{o} (atomic on a line held in M).
 
-Every cover point was reached. ``c_mem_read_ids_full`` and
+Every cover point was reached in the run of Results. ``c_mem_read_ids_full`` and
 ``c_mem_read_behind_write_same_cycle`` are reached by the unit tests of the
 memory master (``every_id_full`` and ``read_with_write_same_cycle``) and not
 at the top level. In the slice, every ID at its limit needs all 128 trackers
