@@ -2245,6 +2245,17 @@ hold are met at both corners, and total negative slack is 0 in each.
      - 41.6
      - 0
      - 8.67
+   * - ``mhn_trk_search``
+     - c90e3d2
+     - 9,092
+     - 8,692
+     - 43.5
+     - 14.3
+     - 22.9
+     - 610.7
+     - 19.5
+     - 0
+     - 13.14
    * - ``mhn_db_write``
      - c90e3d2
      - 8,933
@@ -2311,10 +2322,6 @@ the one that recorded the result where the run's own commit is not stated.
        hold buffers and global routing, and was stopped in detailed routing
        because the word write-back form replaces it (row of commit 21fed7a
        above).
-   * - ``mhn_trk_search``
-     - c90e3d2
-     - 937 hold buffers in clock tree synthesis, setup and hold met after
-       global routing, stopped in detailed routing for time.
    * - ``mhn_db_write``
      - c90e3d2
      - Stopped in clock tree synthesis at the flow's default buffer limit
@@ -2323,8 +2330,7 @@ the one that recorded the result where the run's own commit is not stated.
        floorplanned at 18% for its 3,420 port bits and at 25.4% after hold
        repair.
 
-The logic of ``mhn_trk_search`` on commit c90e3d2 is that of the current
-RTL. ``mhn_io_slave``, ``mhn_mem_master``,
+``mhn_io_slave``, ``mhn_mem_master``,
 ``mhn_trk_progress``, the two parts of the filter pipeline,
 ``mhn_trace_capture``, ``mhn_trace_stage`` and ``mhn_db_lines`` are not laid
 out. Together with ``mhn_snoop`` and ``mhn_ingress`` they hold about 372,000
