@@ -2330,10 +2330,9 @@ the one that recorded the result where the run's own commit is not stated.
        floorplanned at 18% for its 3,420 port bits and at 25.4% after hold
        repair.
 
-``mhn_io_slave``, ``mhn_mem_master``,
-``mhn_trk_progress``, the two parts of the filter pipeline,
-``mhn_trace_capture``, ``mhn_trace_stage`` and ``mhn_db_lines`` are not laid
-out. Together with ``mhn_snoop`` and ``mhn_ingress`` they hold about 372,000
+``mhn_io_slave``, ``mhn_mem_master``, ``mhn_trk_progress``, the two parts of
+the filter pipeline, ``mhn_trace_capture``, ``mhn_trace_stage`` and
+``mhn_db_lines`` are not laid out. Together with ``mhn_snoop`` and ``mhn_ingress`` they hold about 372,000
 cells (the synthesis for layout above, and the whole-slice counts of the
 reduced build for the I/O slave and the memory master). At about 30,000
 cells routed an hour on an idle machine they need about 12 hours in all.
