@@ -48,19 +48,21 @@ lint-format:
 	if [ $$failed -ne 0 ]; then echo "lint-format: files above differ from verible-verilog-format"; exit 1; fi; \
 	echo "lint-format: $(words $(FORMAT_FILES)) files formatted"
 
-# CI runs the first fixed seed of every test on the default build. On the
-# reduced build it runs the tracker table's unit tests, whose small pools
-# reach two demotion branches that no other test reaches, and the top-level
-# tests whose outcome depends on its sizes (pools, partitions, build
-# register) with a random and a directed set. make regress runs every seed
-# of every test on both builds.
-CI_SMALL := test_smoke test_registers test_reset test_partitions test_random test_readshared \
-	test_writeback test_forward
+# CI runs the first fixed seed of every test on the default build, except
+# the probe modules and the four long trace runs of CI_LONG, which measure no
+# target. On the reduced build it runs the tracker table's unit tests, whose
+# small pools reach two demotion branches that no other test reaches, and
+# test_smoke and test_registers (the build register of its own sizes). make
+# regress runs every seed of every test on both builds.
+CI_SMALL := test_smoke test_registers
+CI_LONG := test_trace_drops.PerfTraceHotLine test_trace_drops.TraceOverflowFilterChange \
+	test_trace_controls.TraceFilters test_trace.TraceMixed
 CI_SMALL_OUT := $(filter-out $(CI_SMALL),$(basename $(notdir $(wildcard dv/tests/test_*.py))))
 comma := ,
 empty :=
 space := $(empty) $(empty)
-CI_EXCLUDE := small/filter/*,$(subst $(space),$(comma),$(patsubst %,small/%.*,$(CI_SMALL_OUT)))
+CI_EXCLUDE := small/filter/*,*/test_probe_*,$(subst $(space),$(comma),$(patsubst %,small/%.*,$(CI_SMALL_OUT)) \
+	$(CI_LONG))
 CI_SELECT := --first-seed --exclude '$(CI_EXCLUDE)'
 
 # make test builds its models with line and cover-point coverage under

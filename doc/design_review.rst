@@ -28,7 +28,8 @@ A row is identified by a prefix for its source and a number.
 
 The Covered by column names the test or run and says whether it exists.
 Top-level tests are in ``dv/tests`` and run by ``make test`` on the default
-build and by ``make regress`` on both. Unit testbenches are in ``dv/unit``
+build, except the runs of ``CI_LONG`` in the ``Makefile``, and by
+``make regress`` on both. Unit testbenches are in ``dv/unit``
 and run by ``make test``, and the directed cases in ``dv/tests/cases`` are
 run by ``test_cases``. A covering test that fails is said to be listed as a
 known issue, and its line in ``dv/known_issues.txt`` gives the reason. An entry that begins with Planned names a test that

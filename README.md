@@ -73,11 +73,11 @@ their line leaves unchanged.
 
 `make test` runs the first fixed seed of every unit and top-level test on
 the default build, found from the test modules, so a new test joins CI
-without a list. On the reduced build it runs the top-level tests whose
-outcome depends on the build's sizes (`test_partitions`, `test_registers`,
-`test_reset`) and `test_random`, `test_readshared`, `test_writeback`,
-`test_forward` and `test_smoke` (`CI_SMALL` in the `Makefile`), and the
-tracker table's unit tests, which alone reach two of its demotion branches.
+without a list. It leaves out the probe modules (`test_probe_coherence`,
+`test_probe_io`) and four long trace runs that measure no target (`CI_LONG`
+in the `Makefile`). On the reduced build it runs `test_smoke`,
+`test_registers` (the build register of its own sizes) and the tracker
+table's unit tests, which alone reach two of its demotion branches.
 
 The full regression is `make regress`, which must pass before a change to
 the RTL lands. It adds what CI leaves out:
@@ -87,6 +87,7 @@ the RTL lands. It adds what CI leaves out:
   `test_perf_admission.Flood`, `test_second_review.SharesUnderWeights` and
   `test_trace_drops.TraceZeroDropHotLine`) and the filter pipeline's unit
   tests,
+- the probe modules and the runs of `CI_LONG` on both builds,
 - the further seeds of `test_random` (3917, 5641 and 7723 of every test, on
   both builds) and its `EXTRA_SEEDS` (1000007 of `RandomHotLines`),
 - the further seeds of `test_io_race`, `test_perf_admission.FloodBurst` and
@@ -95,7 +96,7 @@ the RTL lands. It adds what CI leaves out:
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint_waivers.vlt` with reasons |
-| `make test` | the first fixed seed of every unit and top-level test on the default build and of the `CI_SMALL` tests on the reduced build, from random initial state with assertions on and line and cover-point coverage collected under `build/cov`, ending with `N passed, N failed` |
+| `make test` | the first fixed seed of every unit and top-level test on the default build except the probes and `CI_LONG`, and of `CI_SMALL` and the tracker unit tests on the reduced build, from random initial state with assertions on and line and cover-point coverage collected under `build/cov`, ending with `N passed, N failed` |
 | `make regress` | every fixed seed of every test on every build it names, outside CI, before a change to the RTL lands |
 | `make elab` | Yosys read_slang of both builds, failing on a latch, a loop, an undriven or a multiply driven net |
 | `make formal` | SymbiYosys proofs of the FIFO, the arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains (`formal/`), one line per proof, ending with `N passed, N failed` (kinds, depths and times in `doc/microarchitecture.rst`) |
