@@ -1259,8 +1259,8 @@ Only data pins are timed. Paths from the reset synchronizer are left out
 because the reset net is not buffered before placement. ``syn/units.sh``
 prints the tables below from the flow's reports, which stay in ``build/``.
 
-The figures below are of commit a5bde6c, whose RTL is that of a55b7e4.
-Synthesis took 2 h 39 min on the shared machine and 2.2 GB of memory, and
+The figures below are of commit 51ab3be, whose RTL is the current RTL.
+Synthesis took 2 h 52 min on the shared machine and 2.2 GB of memory, and
 every endpoint meets 3.0 ns.
 
 .. list-table::
@@ -1272,56 +1272,56 @@ every endpoint meets 3.0 ns.
      - Worst setup slack (ps)
      - Failing endpoints
    * - ``u_tracker_table``
-     - 232,982
-     - 89.3
+     - 236,766
+     - 471.5
      - 0
    * - ``u_trace``
-     - 123,624
-     - 599.7
+     - 124,964
+     - 754.6
      - 0
    * - ``u_sf_pipeline``
-     - 84,949
-     - 450.6
+     - 88,598
+     - 785.6
      - 0
    * - ``u_data_buffer``
-     - 76,824
-     - 329.5
+     - 69,254
+     - 338.8
      - 0
    * - ``u_mem_master``
-     - 51,195
-     - 1,216.5
+     - 51,365
+     - 1,203.2
      - 0
    * - ``u_io_slave``
-     - 47,311
-     - 659.0
+     - 47,216
+     - 633.4
      - 0
    * - ``u_ingress``
-     - 43,844
-     - 520.2
+     - 43,252
+     - 497.6
      - 0
    * - ``u_snoop``
-     - 35,847
-     - 1,587.7
+     - 37,128
+     - 1,615.3
      - 0
    * - ``u_atomic_alu``
-     - 16,666
-     - 1,095.5
+     - 16,437
+     - 1,169.2
      - 0
    * - ``u_regs``
-     - 6,832
-     - 1,263.3
+     - 6,664
+     - 1,265.8
      - 0
    * - ``u_bi_engine``
-     - 4,617
-     - 1,378.0
+     - 4,685
+     - 1,301.1
      - 0
    * - Output ports
      -
-     - 1,101.8
+     - 1,132.5
      - 0
    * - Whole slice
-     - 725,927
-     - 89.3
+     - 729,000
+     - 338.8
      - 0
 
 The macros are 64 ``fakeram7_256x256`` (filter rows), 8
@@ -1329,14 +1329,15 @@ The macros are 64 ``fakeram7_256x256`` (filter rows), 8
 and 15 ``fakeregfile_128x64`` (the register files of the other units, as
 given under RAM mapping).
 
-The 20 worst paths all start at bit 162 of the ingress configuration flops
-(``u_ingress/cfg_q``) and end at the lookup order flops of the tracker table
-(``u_tracker_table/u_lookup/order_q``), each with 89.3 ps of slack. They run
-through the admission decision of I2 to the allocation, then through the
-chain link of the CAM into the lookup order, the same path family as the
-failing endpoint of the reduced build below. The current lookup order takes
-the allocation valid last (see Lookup order). No whole-slice run of the full
-size has timed the current RTL.
+Of the 20 worst paths, five start at the DAT in match flops of the data
+buffer (``u_data_buffer.u_lines/match_hid_q``) and end at its free-line
+count (``free_count_q``), the worst with 338.8 ps of slack. The other 15
+start at bit 162 of the ingress configuration flops (``u_ingress/cfg_q``)
+and run through the admission decision of I2 to the allocation. Twelve of them
+end in the tracker table, at the lookup state of an entry
+(``u_progress/g_entry[*].u_entry.lk_q``, 471.5 ps at the worst) or at the
+chain link flops of the CAM (``u_search/u_cam/next``), and three at the
+credit arbiter's age flops (``u_credit_arb/first_older_q``, 497.6 ps).
 
 The memory master alone (``make synth-unit UNIT=mhn_mem_master``, flat,
 with the port delays of the SDC on every port of the unit, recorded at

@@ -160,18 +160,16 @@ What is measured:
 | CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, while the other six cores ran the regression and a layout before `make test` collected coverage (target 30 minutes) | 2,997 s in all: `make test` 1,731 s, `make mutants` 1,020 s (52 rows), `make elab` 142 s, `make formal` 53 s, `make lint` 44 s; an earlier run on a more loaded machine took 3,220 s | `.ci/run` |
 | CI on eight cores, fresh clone, empty HOME, commit 9567890 (the current RTL and tests), while a layout, synthesis and a netlist simulation shared the machine | `make lint` passed, `make test` 3,232 s (553 tests with coverage, 547 passed, 6 failed as listed), `make coverage` 146 s (failed on one unlisted point, which the list now gives, and then passed on the same files), `make elab` 82 s, `make formal` 13 of 13 (189 s), `make mutants` 52 of 52 (811 s); 4,603 s in all | `.ci/run` |
 | Line and branch coverage per unit, both builds, every test of `make test` (target 90%) | at least 97.2% of the lines and 97.4% of the branches of every unit (trace lowest), after 51 points excluded as unreachable with reasons; all 125 cover points reached; 12 code points not reached, each listed with its reason; measured by `.ci/run` on commit 9567890 | `make test`, `make coverage` |
-| Full-size synthesis at 3.0 ns, slow corner, data pins, commit a5bde6c (the RTL of a55b7e4) | 725,927 cells, every endpoint met, worst slack 89.3 ps, from the ingress configuration flops through the I2 allocation and the CAM's chain link to the tracker's lookup order, which now takes the allocation valid last; 2 h 39 min, 2.2 GB | `make synth` |
-| Reduced build after synthesis, commit 60de895 (the current RTL) | 476,990 cells, every endpoint met, worst slack 347.5 ps (data buffer free-line count after the DAT in match), 494.9 ps in the tracker table; commit a55b7e4 had failed one endpoint by 5.7 ps on the path that the lookup order now restructures | `make synth-small` |
+| Full-size synthesis at 3.0 ns, slow corner, data pins, commit 51ab3be (the current RTL) | 729,000 cells, every endpoint met, worst slack 338.8 ps (data buffer free-line count after the DAT in match), 471.5 ps in the tracker table (ingress configuration through the I2 allocation to an entry's lookup state); 2 h 52 min, 2.2 GB | `make synth` |
+| Reduced build after synthesis, commit 60de895 (the current RTL) | 476,990 cells, every endpoint met, worst slack 347.5 ps (data buffer free-line count after the DAT in match), 494.9 ps in the tracker table | `make synth-small` |
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
 | Netlist of `make synth-small` of commit 60de895 in Icarus 13 with the ASAP7 cell models, the same test | pass, every control output known in all 293 cycles from reset release; 353 s to compile and 489 s to simulate on the shared machine, 4.9 GB | `make gls` |
 | Layout of the reduced build, module by module, slow and fast corners, with the SDC's minimum port delays | `mhn_regs`, `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_trace_info`, `mhn_trace_regs`, `mhn_trace_snapshot`, `mhn_db_read` and `mhn_db_dat_out` routed with no DRC or antenna violation, setup and hold met at both corners (worst setup 476.8 ps, worst hold 2.8 ps); `mhn_trace_control` missed in both attempts (hold); the other modules not laid out on the current RTL (`doc/microarchitecture.rst`, Layout) | `make pnr-<module>`, `make pnr-table` |
 | Synthesis for layout of the modules not yet laid out, reduced build, slow corner, commit 51ab3be | `mhn_snoop`, `mhn_ingress`, `mhn_trk_progress`, `mhn_sf_read`, `mhn_sf_write`, `mhn_trace_capture`, `mhn_trace_stage` and `mhn_db_lines` meet every endpoint, worst slack 338.6 ps (`mhn_ingress`, configuration flops to `ing_io_admit`), none under 150 ps; `mhn_io_slave` and `mhn_mem_master` not run (`doc/microarchitecture.rst`, Layout) | `make pnr-synth-<module>` |
 
 The figures of the performance tests are also written to `build/results/`.
-`make synth-small` and `make gls` ran on the current RTL (commit 60de895).
-`make synth` ran on the RTL of commit a55b7e4, before the tracker and filter
-splits, the lookup order that takes the allocation valid last, the trace
-record buffer registers and the data buffer submodules.
+`make synth`, `make synth-small` and `make gls` ran on the current RTL
+(commits 51ab3be and 60de895, whose RTL is the same).
 
 ## Known issues
 
