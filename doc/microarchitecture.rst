@@ -2246,6 +2246,17 @@ hold are met at both corners, and total negative slack is 0 in each.
      - 41.6
      - 0
      - 8.67
+   * - ``mhn_snoop``
+     - 668c14e
+     - 4,852
+     - 4,564
+     - 42.7
+     - 156.9
+     - 31.5
+     - 636.5
+     - 35.3
+     - 0
+     - 3.95
    * - ``mhn_trk_search``
      - c90e3d2
      - 9,092
@@ -2303,11 +2314,6 @@ the one that recorded the result where the run's own commit is not stated.
        edge). In the current RTL the line masks and read data cross the data
        buffer's submodules as one selected line (Layout by submodule), and
        the layout of commit 745986c above routes clean at 40%.
-   * - ``mhn_snoop``
-     - recorded at e362dcc
-     - Laid out whole with 50 ps minimum port delays, 200.1 ps worst setup
-       and 23.9 ps worst hold, no DRC violation. Not rerun on the current
-       RTL.
    * - ``mhn_ingress``
      - recorded at fe5c70b
      - 50 ps minimum delays, on ingress RTL older than commit 6b9b622.
@@ -2331,12 +2337,13 @@ the one that recorded the result where the run's own commit is not stated.
        floorplanned at 18% for its 3,420 port bits and at 25.4% after hold
        repair.
 
-``mhn_io_slave``, ``mhn_mem_master``, ``mhn_trk_progress``, the two parts of
-the filter pipeline, ``mhn_trace_capture``, ``mhn_trace_stage`` and
-``mhn_db_lines`` are not laid out. Together with ``mhn_snoop`` and ``mhn_ingress`` they hold about 372,000
-cells (the synthesis for layout above, and the whole-slice counts of the
-reduced build for the I/O slave and the memory master). At about 30,000
-cells routed an hour on an idle machine they need about 12 hours in all.
+``mhn_ingress``, ``mhn_io_slave``, ``mhn_mem_master``, ``mhn_trk_progress``,
+the two parts of the filter pipeline, ``mhn_trace_capture``,
+``mhn_trace_stage`` and ``mhn_db_lines`` are not laid out on the current
+RTL. They hold about 358,000 cells (the synthesis for layout above, and the
+whole-slice counts of the reduced build for the I/O slave and the memory
+master). At about 30,000 cells routed an hour on an idle machine they need
+about 12 hours in all.
 
 Layout by submodule
 ~~~~~~~~~~~~~~~~~~~
