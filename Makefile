@@ -49,14 +49,16 @@ lint-format:
 	echo "lint-format: $(words $(FORMAT_FILES)) files formatted"
 
 # CI runs the first fixed seed of every test on the default build, except
-# the probe modules and the four long trace runs of CI_LONG, which measure no
-# target. On the reduced build it runs the tracker table's unit tests, whose
-# small pools reach two demotion branches that no other test reaches, and
-# test_smoke and test_registers (the build register of its own sizes). make
-# regress runs every seed of every test on both builds.
-CI_SMALL := test_smoke test_registers
+# the probe modules and the long runs of CI_LONG, which measure no target of
+# their own (test_perf_admission.Flood cannot exercise its bound on this
+# build, so FloodBurst measures it). On the reduced build it runs only the
+# tracker table's unit tests, whose small pools reach two demotion branches
+# that no other test reaches. make regress runs every seed of every test on
+# both builds.
+CI_SMALL :=
 CI_LONG := test_trace_drops.PerfTraceHotLine test_trace_drops.TraceOverflowFilterChange \
-	test_trace_controls.TraceFilters test_trace.TraceMixed
+	test_trace_controls.TraceFilters test_trace.TraceMixed test_perf_admission.Flood \
+	filter/test_filter.random_traffic
 CI_SMALL_OUT := $(filter-out $(CI_SMALL),$(basename $(notdir $(wildcard dv/tests/test_*.py))))
 comma := ,
 empty :=

@@ -74,19 +74,20 @@ their line leaves unchanged.
 `make test` runs the first fixed seed of every unit and top-level test on
 the default build, found from the test modules, so a new test joins CI
 without a list. It leaves out the probe modules (`test_probe_coherence`,
-`test_probe_io`) and four long trace runs that measure no target (`CI_LONG`
-in the `Makefile`). On the reduced build it runs `test_smoke`,
-`test_registers` (the build register of its own sizes) and the tracker
-table's unit tests, which alone reach two of its demotion branches.
+`test_probe_io`) and the long runs of `CI_LONG` in the `Makefile`, none of
+which measures a target of its own (`test_perf_admission.Flood` cannot
+exercise its bound on the default build, so `FloodBurst` measures it). On
+the reduced build it runs only the tracker table's unit tests, which alone
+reach two of its demotion branches.
 
 The full regression is `make regress`, which must pass before a change to
 the RTL lands. It adds what CI leaves out:
 
-- every other test on the reduced build, including its runs of the four
-  target tests (`test_perf_throughput.Throughput`,
+- every top-level test on the reduced build, including its runs of the
+  four target tests (`test_perf_throughput.Throughput`,
   `test_perf_admission.Flood`, `test_second_review.SharesUnderWeights` and
-  `test_trace_drops.TraceZeroDropHotLine`) and the filter pipeline's unit
-  tests,
+  `test_trace_drops.TraceZeroDropHotLine`), and the filter pipeline's unit
+  tests on that build,
 - the probe modules and the runs of `CI_LONG` on both builds,
 - the further seeds of `test_random` (3917, 5641 and 7723 of every test, on
   both builds) and its `EXTRA_SEEDS` (1000007 of `RandomHotLines`),
@@ -96,7 +97,7 @@ the RTL lands. It adds what CI leaves out:
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint_waivers.vlt` with reasons |
-| `make test` | the first fixed seed of every unit and top-level test on the default build except the probes and `CI_LONG`, and of `CI_SMALL` and the tracker unit tests on the reduced build, from random initial state with assertions on and line and cover-point coverage collected under `build/cov`, ending with `N passed, N failed` |
+| `make test` | the first fixed seed of every unit and top-level test on the default build except the probes and `CI_LONG`, and of the tracker unit tests on the reduced build, from random initial state with assertions on and line and cover-point coverage collected under `build/cov`, ending with `N passed, N failed` |
 | `make regress` | every fixed seed of every test on every build it names, outside CI, before a change to the RTL lands |
 | `make elab` | Yosys read_slang of both builds, failing on a latch, a loop, an undriven or a multiply driven net |
 | `make formal` | SymbiYosys proofs of the FIFO, the arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains (`formal/`), one line per proof, ending with `N passed, N failed` (kinds, depths and times in `doc/microarchitecture.rst`) |
@@ -151,7 +152,7 @@ What is measured:
 | Trace filters, trigger and freeze, snapshot, markers and drops, and each line's serialization rebuilt by the three passes against the model | pass on both builds | `make test` (default build), `make regress` (both builds), `test_trace`, `test_trace_controls`, `test_trace_drops`, `test_probe_io` |
 | Throughput, 16 clusters, 50-cycle memory, each request type within two points of the mix (target 0.9) | 0.957 accepted requests per cycle on the default build with no refusal (ReadShared 49.8%, ReadExclusive 20.3%, Upgrade 10.1%, WriteBack 9.9%, CleanEvict 9.9%), 0.450 on the reduced build | `make test` (default build), `make regress` (reduced build), `test_perf_throughput.Throughput` |
 | Partition 0 beside clusters 8 to 15 in partition 1 capped at 4 shared trackers and at full load, against partition 0 alone (target at least 95% of it, and no refusal of partition 0 for running ahead) | 0.552 against 0.944 accepted requests per cycle (58.5%) on the default build with no refusal of partition 0, 0.271 against 0.391 (69.4%) on the reduced build with none for running ahead | `make test`, `test_perf_throughput.ThroughputCappedPartition` |
-| Flood, worst victim request from its first Retry to its acceptance (target 64 cycles) | on the default build no victim request is refused in the stated traffic (0 of 1,871), and with victims sending bursts of four the worst is 38 cycles over 375 refused victim requests in ten seeds; 109 cycles in the stated traffic and 425 with bursts on the reduced build | `make test` (default build), `make regress` (ten seeds and the reduced build), `test_perf_admission.Flood`, `test_perf_admission.FloodBurst` |
+| Flood, worst victim request from its first Retry to its acceptance (target 64 cycles) | on the default build no victim request is refused in the stated traffic (0 of 1,871), and with victims sending bursts of four the worst is 38 cycles over 375 refused victim requests in ten seeds; 109 cycles in the stated traffic and 425 with bursts on the reduced build | `make test` (`FloodBurst`, default build), `make regress` (`Flood`, ten seeds of `FloodBurst`, and the reduced build), `test_perf_admission.Flood`, `test_perf_admission.FloodBurst` |
 | Shares under weights 8, 4, 2 and 1 (target within 10%) | within 10% on the default build (worst cluster 2.2% over its share) at 0.688 accepted requests per cycle, a weight-1 cluster at 1.87/60 against 1/60 on the reduced build | `make test` (default build), `make regress` (reduced build), `test_second_review.SharesUnderWeights` |
 | Dropped trace records, single-line filter on a hot line at full load, 20,000 cycles (target 0) | 0 on both builds | `make test` (default build), `make regress` (reduced build), `test_trace_drops.TraceZeroDropHotLine` |
 | Protocol models, the pipeline model with the filter's direct S3 write | no error in the three configurations, each within five minutes, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
