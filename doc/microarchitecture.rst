@@ -2257,6 +2257,17 @@ hold are met at both corners, and total negative slack is 0 in each.
      - 35.3
      - 0
      - 3.95
+   * - ``mhn_sf_write``
+     - 668c14e
+     - 7,419
+     - 7,060
+     - 47.1
+     - 107.0
+     - 28.6
+     - 813.6
+     - 24.2
+     - 0
+     - 7.64
    * - ``mhn_trk_search``
      - c90e3d2
      - 9,092
@@ -2338,12 +2349,12 @@ the one that recorded the result where the run's own commit is not stated.
        repair.
 
 ``mhn_ingress``, ``mhn_io_slave``, ``mhn_mem_master``, ``mhn_trk_progress``,
-the two parts of the filter pipeline, ``mhn_trace_capture``,
-``mhn_trace_stage`` and ``mhn_db_lines`` are not laid out on the current
-RTL. They hold about 358,000 cells (the synthesis for layout above, and the
+``mhn_sf_read``, ``mhn_trace_capture``, ``mhn_trace_stage`` and
+``mhn_db_lines`` are not laid out on the current RTL. Each is over 30,000
+cells and so is laid out alone. They hold about 337,000 cells (the synthesis for layout above, and the
 whole-slice counts of the reduced build for the I/O slave and the memory
 master). At about 30,000 cells routed an hour on an idle machine they need
-about 12 hours in all.
+about 11 hours in all.
 
 Layout by submodule
 ~~~~~~~~~~~~~~~~~~~

@@ -135,7 +135,7 @@ registers run at the top level. The ID register reads version 0.9, because
 release 1.0 still lacks:
 
 - a clean `make pnr-table` row for every unit or submodule of the reduced
-  build on the current RTL, at both corners (11 of 21 are clean);
+  build on the current RTL, at both corners (12 of 21 are clean);
 - a `.ci/run` that stays well inside CI's 120 minutes on two cores (Known
   issues).
 
@@ -164,7 +164,7 @@ What is measured:
 | Reduced build after synthesis, commit 60de895 (the current RTL) | 476,990 cells, every endpoint met, worst slack 347.5 ps (data buffer free-line count after the DAT in match), 494.9 ps in the tracker table | `make synth-small` |
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
 | Netlist of `make synth-small` of commit 60de895 in Icarus 13 with the ASAP7 cell models, the same test | pass, every control output known in all 293 cycles from reset release; 353 s to compile and 489 s to simulate on the shared machine, 4.9 GB | `make gls` |
-| Layout of the reduced build, module by module, slow and fast corners, with the SDC's minimum port delays | `mhn_regs`, `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_snoop`, `mhn_trk_search`, `mhn_trace_info`, `mhn_trace_regs`, `mhn_trace_snapshot`, `mhn_db_write`, `mhn_db_read` and `mhn_db_dat_out` routed with no DRC or antenna violation, setup and hold met at both corners (worst setup 14.3 ps in `mhn_trk_search`, worst hold 2.8 ps); `mhn_trace_control` missed in both attempts (hold); the other nine modules not laid out on the current RTL (`doc/microarchitecture.rst`, Layout) | `make pnr-<module>`, `make pnr-table` |
+| Layout of the reduced build, module by module, slow and fast corners, with the SDC's minimum port delays | `mhn_regs`, `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_snoop`, `mhn_trk_search`, `mhn_sf_write`, `mhn_trace_info`, `mhn_trace_regs`, `mhn_trace_snapshot`, `mhn_db_write`, `mhn_db_read` and `mhn_db_dat_out` routed with no DRC or antenna violation, setup and hold met at both corners (worst setup 14.3 ps in `mhn_trk_search`, worst hold 2.8 ps); `mhn_trace_control` missed in both attempts (hold); the other eight modules not laid out on the current RTL (`doc/microarchitecture.rst`, Layout) | `make pnr-<module>`, `make pnr-table` |
 | Synthesis for layout of the modules not yet laid out, reduced build, slow corner, commit 51ab3be | `mhn_snoop`, `mhn_ingress`, `mhn_trk_progress`, `mhn_sf_read`, `mhn_sf_write`, `mhn_trace_capture`, `mhn_trace_stage` and `mhn_db_lines` meet every endpoint, worst slack 338.6 ps (`mhn_ingress`, configuration flops to `ing_io_admit`), none under 150 ps; `mhn_io_slave` and `mhn_mem_master` not run (`doc/microarchitecture.rst`, Layout) | `make pnr-synth-<module>` |
 
 The figures of the performance tests are also written to `build/results/`.
@@ -188,19 +188,19 @@ the reason. Beyond those tests:
   table above is of the same tree's predecessor under load.
 - Layout: of the reduced build on the current RTL, `mhn_regs`,
   `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_snoop`, `mhn_trk_search`,
-  `mhn_trace_info`, `mhn_trace_regs`, `mhn_trace_snapshot`, `mhn_db_write`,
-  `mhn_db_read` and `mhn_db_dat_out` are laid out, each clean at both
-  corners. `mhn_trace_control` failed both attempts and is a miss: the
+  `mhn_sf_write`, `mhn_trace_info`, `mhn_trace_regs`, `mhn_trace_snapshot`,
+  `mhn_db_write`, `mhn_db_read` and `mhn_db_dat_out` are laid out, each
+  clean at both corners. `mhn_trace_control` failed both attempts and is a miss: the
   second, with every record buffer macro pin driven from a flop, met setup
   but stopped in hold repair at the flow's buffer limit with -200.0 ps left
   (from -406.7 ps) at the buffer registers that its inputs load. Its eight
   macros make its clock tree far deeper than that of `mhn_bi_engine`, from
   which the SDC's one minimum input delay is taken
   (`doc/microarchitecture.rst`, Layout). `mhn_ingress`, `mhn_io_slave`,
-  `mhn_mem_master`, `mhn_trk_progress`, the two parts of the filter
-  pipeline, `mhn_trace_capture`, `mhn_trace_stage` and `mhn_db_lines` are
-  not laid out on the current RTL (about 358,000 cells, about 12 hours of
-  layout). `mhn_trace_capture` (6,761 port bits) and `mhn_db_write` (3,420)
+  `mhn_mem_master`, `mhn_trk_progress`, `mhn_sf_read`, `mhn_trace_capture`,
+  `mhn_trace_stage` and `mhn_db_lines` are not laid out on the current RTL.
+  Each is over 30,000 cells and runs alone, about 337,000 cells and 11 hours
+  of layout in all. `mhn_trace_capture` (6,761 port bits) and `mhn_db_write` (3,420)
   are pin-limited and are floorplanned at 10% and 18% utilization. At 10%
   `mhn_trace_capture` is close to the attempt at `mhn_db_read` with 6,988
   port bits at 9%, which did not converge in global placement.
