@@ -2351,10 +2351,10 @@ the one that recorded the result where the run's own commit is not stated.
 ``mhn_ingress``, ``mhn_io_slave``, ``mhn_mem_master``, ``mhn_trk_progress``,
 ``mhn_sf_read``, ``mhn_trace_capture``, ``mhn_trace_stage`` and
 ``mhn_db_lines`` are not laid out on the current RTL. Each is over 30,000
-cells and so is laid out alone. They hold about 337,000 cells (the synthesis for layout above, and the
-whole-slice counts of the reduced build for the I/O slave and the memory
-master). At about 30,000 cells routed an hour on an idle machine they need
-about 11 hours in all.
+cells and so is laid out alone. They hold about 337,000 cells (the
+synthesis for layout above, and the whole-slice counts of the reduced build
+for the I/O slave and the memory master). At about 30,000 cells routed an
+hour on an idle machine they need about 11 hours in all.
 
 Layout by submodule
 ~~~~~~~~~~~~~~~~~~~
