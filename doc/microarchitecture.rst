@@ -2891,15 +2891,15 @@ not yet tested stay in the figures.
 Results
 ^^^^^^^
 
-The figures below were measured by ``.ci/run`` (``make test`` and then
-``make coverage``) on commit 3472dff with 553 tests on both builds, of which
-547 passed and 6 failed as listed in ``dv/known_issues.txt``. They are not
-rerun on the current RTL and tests. ``make coverage`` with the list of
-blocks of commit 0b98028, keyed to the line numbers of that RTL, passed on
-the coverage files of the same run. The README gives the figures of a later
-``.ci/run`` on commit 9567890. Lines and branches are given after the exclusion of the blocks listed as
-unreachable, most of them in ``rtl/common`` functions that run only during
-elaboration. All 125 cover points were reached.
+The figures below were measured by the two-core ``.ci/run`` of commit
+c99ca47 (``make test`` and then ``make coverage``), whose RTL is the current
+RTL, with 426 tests, of which 423 passed and 3 failed as listed in
+``dv/known_issues.txt``. The current test list of ``make test`` leaves out
+91 of those runs. ``make coverage`` with that list, on the coverage files of
+the eight-core ``.ci/run`` of commit 9567890 (same RTL), gives the same
+figures. Lines and branches are given after the exclusion of the blocks
+listed as unreachable, most of them in ``rtl/common`` functions that run
+only during elaboration. All 125 cover points were reached.
 
 .. list-table::
    :header-rows: 1
@@ -2922,15 +2922,15 @@ elaboration. All 125 cover points were reached.
      - 29 of 29 (100.0%)
      - 49
    * - ``databuf``
-     - 341 of 341 (100.0%)
-     - 92 of 92 (100.0%)
+     - 343 of 343 (100.0%)
+     - 94 of 94 (100.0%)
      - 0
    * - ``filter``
      - 347 of 347 (100.0%)
      - 131 of 131 (100.0%)
      - 0
    * - ``ingress``
-     - 445 of 445 (100.0%)
+     - 461 of 461 (100.0%)
      - 147 of 147 (100.0%)
      - 0
    * - ``io``
@@ -2950,12 +2950,12 @@ elaboration. All 125 cover points were reached.
      - 49 of 49 (100.0%)
      - 0
    * - ``trace``
-     - 569 of 586 (97.1%)
-     - 253 of 260 (97.3%)
+     - 585 of 602 (97.2%)
+     - 264 of 271 (97.4%)
      - 1
    * - ``tracker``
-     - 819 of 827 (99.0%)
-     - 284 of 289 (98.3%)
+     - 794 of 803 (98.9%)
+     - 290 of 295 (98.3%)
      - 0
    * - ``top``
      - no point
@@ -2976,17 +2976,12 @@ two compare only roughly. Six tests of the default build (``RandomMixed``,
 coverage, used 140.6 s and 113.1 s of CPU time, 1.24 times as much with
 coverage. ``make coverage`` took 172 s.
 
-``make test`` with coverage took 8,058 s at ``JOBS=3`` with 11,290 s of CPU
-time, on the shared 8-core machine at a load average near 28, which is not a
-figure for CI. No complete two-core run of ``make test`` with coverage is
-recorded (README, Known issues, gives a partial one). From the two-core
-``.ci/run`` in the README, whose ``make test`` took 1,731 s without
-coverage, it is estimated at about 2,150 s, and ``.ci/run`` at about 3,600 s
-before the cost to ``make mutants`` below.
-
-``make mutants`` builds its models without coverage, so it does not find
-the objects of ``make test`` in ccache and compiles its first copy of each
-model in full. That cost is not measured on two cores.
+On two cores (``taskset -c 0,1``, JOBS=2) the ``.ci/run`` of commit c99ca47
+took 4,104 s in ``make test``, of which 1,048 s were the builds of its 14
+coverage models and the rest 6,106 s of test time over the two cores.
+``make mutants`` took 1,366 s. It builds its models without coverage, so it
+does not find the objects of ``make test`` in ccache and compiles its first
+copy of each model in full.
 
 Blocks not reached
 ^^^^^^^^^^^^^^^^^^
