@@ -157,6 +157,7 @@ What is measured:
 | Protocol models, the pipeline model with the filter's direct S3 write | no error in the three configurations, each within five minutes, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
 | Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains | 13 of 13 pass, the tracker chains bounded to depth 10 with their cover task reached, the others unbounded; 11 min 19 s on the shared machine at a load average near 30 | `make formal` |
 | Mutants of all twelve units, each against the test that kills it soonest | 51 of 52 killed, M18 waived as equivalent | `make mutants` |
+| Reduced build, first fixed seed of every test (the runs that CI leaves out on that build), commit 3cd85d2 (the current RTL, tests and model) | 264 passed, 7 failed as listed in `dv/known_issues.txt` (the four target misses of the reduced build, `ThroughputCappedPartition`, `Dr5WbpullOvertakesInvalidate` and one `SetStorm` seed), 0 unexpected; 787 s at JOBS=5 | `make regress BUILDS=small FIRST_SEED=1` |
 | CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, the other six cores running layouts, commit c99ca47 (the current RTL, a longer test list than the current one) | passed, 5,911 s in all: `make test` 4,104 s (426 tests with coverage, 423 passed, 3 failed as listed), `make mutants` 1,366 s (52 of 52), `make formal` 149 s (13 of 13), `make coverage` 134 s (passed), `make elab` 75 s, `make lint` 69 s | `.ci/run` |
 | CI on eight cores, fresh clone, empty HOME, commit 9567890 (the current RTL, the test list before the two-core trims), while a layout, synthesis and a netlist simulation shared the machine | `make lint` passed, `make test` 3,232 s (553 tests with coverage, 547 passed, 6 failed as listed), `make coverage` 146 s, `make elab` 82 s, `make formal` 13 of 13 (189 s), `make mutants` 52 of 52 (811 s); 4,603 s in all. Not rerun on the current test list | `.ci/run` |
 | Line and branch coverage per unit, every test of `make test` (target 90%) | at least 97.2% of the lines and 97.4% of the branches of every unit (trace lowest), after 51 points excluded as unreachable with reasons; all 125 cover points reached; 12 code points not reached, each listed with its reason; measured by the two-core `.ci/run` of commit c99ca47, and the same figures from the current list's tests on the coverage files of commit 9567890 | `make test`, `make coverage` |
