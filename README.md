@@ -136,8 +136,8 @@ release 1.0 still lacks:
 
 - a clean `make pnr-table` row for every unit or submodule of the reduced
   build on the current RTL, at both corners (12 of 21 are clean);
-- a `.ci/run` that stays well inside CI's 120 minutes on two cores (Known
-  issues).
+- a `.ci/run` on eight cores of the current test list (the two-core run of
+  commit 5cf620c took 4,166 s, Known issues).
 
 What is measured:
 
@@ -159,6 +159,7 @@ What is measured:
 | Mutants of all twelve units, each against the test that kills it soonest | 51 of 52 killed, M18 waived as equivalent | `make mutants` |
 | Reduced build, first fixed seed of every test (the runs that CI leaves out on that build), commit 3cd85d2 (the current RTL, tests and model) | 264 passed, 7 failed as listed in `dv/known_issues.txt` (the four target misses of the reduced build, `ThroughputCappedPartition`, `Dr5WbpullOvertakesInvalidate` and one `SetStorm` seed), 0 unexpected; 787 s at JOBS=5 | `make regress BUILDS=small FIRST_SEED=1` |
 | CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, the other six cores running layouts, commit c99ca47 (the current RTL, a longer test list than the current one) | passed, 5,911 s in all: `make test` 4,104 s (426 tests with coverage, 423 passed, 3 failed as listed), `make mutants` 1,366 s (52 of 52), `make formal` 149 s (13 of 13), `make coverage` 134 s (passed), `make elab` 75 s, `make lint` 69 s | `.ci/run` |
+| CI on two cores as above, commit 5cf620c (the current RTL and test list), the other six cores idle for most of the run | passed, 4,166 s in all: `make test` 2,576 s (335 tests with coverage, 333 passed, 2 failed as listed), `make mutants` 1,231 s (52 of 52), `make formal` 123 s (13 of 13), `make coverage` 87 s (passed), `make lint` 76 s, `make elab` 59 s | `.ci/run` |
 | CI on eight cores, fresh clone, empty HOME, commit 9567890 (the current RTL, the test list before the two-core trims), while a layout, synthesis and a netlist simulation shared the machine | `make lint` passed, `make test` 3,232 s (553 tests with coverage, 547 passed, 6 failed as listed), `make coverage` 146 s, `make elab` 82 s, `make formal` 13 of 13 (189 s), `make mutants` 52 of 52 (811 s); 4,603 s in all. Not rerun on the current test list | `.ci/run` |
 | Line and branch coverage per unit, every test of `make test` (target 90%) | at least 97.2% of the lines and 97.4% of the branches of every unit (trace lowest), after 51 points excluded as unreachable with reasons; all 125 cover points reached; 12 code points not reached, each listed with its reason; measured by the two-core `.ci/run` of commit c99ca47, and the same figures from the current list's tests on the coverage files of commit 9567890 | `make test`, `make coverage` |
 | Full-size synthesis at 3.0 ns, slow corner, data pins, commit 51ab3be (the current RTL) | 729,000 cells, every endpoint met, worst slack 338.8 ps (data buffer free-line count after the DAT in match), 471.5 ps in the tracker table (ingress configuration through the I2 allocation to an entry's lookup state); 2 h 52 min, 2.2 GB | `make synth` |
@@ -178,14 +179,13 @@ Tests listed in `dv/known_issues.txt` run in `make test` or `make regress`
 and are reported as `KNOWN FAIL` without failing it. Each line there gives
 the reason. Beyond those tests:
 
-- CI misses its 30-minute target, and on two cores it is inside the
-  120-minute limit but not well inside it. The two-core `.ci/run` of commit
-  c99ca47 passed in 5,911 s (98.5 minutes) with 426 tests in `make test`.
-  The current list leaves out a further 91 runs (the reduced build's
-  top-level tests, the probe modules and `CI_LONG`), which took 1,665 s of
-  test time on the two cores and 209 s of model build in that run, so it is
-  expected near 4,900 s. `make mutants` took 1,366 s of that run, and each
-  of its four rows of `rtl/top` builds the whole slice.
+- CI misses its 30-minute target. On two cores the current list took
+  4,166 s (69 minutes) in the `.ci/run` of commit 5cf620c, with the other six
+  cores idle for most of the run. The same RTL with 91 more runs in
+  `make test` took 5,911 s on commit c99ca47 while layouts ran on the
+  other cores. `make test` builds 13 coverage models (about 840 s of the
+  two cores), and `make mutants` builds a whole slice for each of its four
+  rows of `rtl/top`.
 - Layout: of the reduced build on the current RTL, `mhn_regs`,
   `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_snoop`, `mhn_trk_search`,
   `mhn_sf_write`, `mhn_trace_info`, `mhn_trace_regs`, `mhn_trace_snapshot`,
