@@ -183,7 +183,7 @@ the reason. Beyond those tests:
   4,166 s (69 minutes) in the `.ci/run` of commit 5cf620c, with the other six
   cores idle for most of the run. The same RTL with 91 more runs in
   `make test` took 5,911 s on commit c99ca47 while layouts ran on the
-  other cores. `make test` builds 13 coverage models (about 840 s of the
+  other cores. `make test` builds 13 coverage models (713 s of the
   two cores), and `make mutants` builds a whole slice for each of its four
   rows of `rtl/top`.
 - Layout: of the reduced build on the current RTL, `mhn_regs`,
