@@ -2979,7 +2979,10 @@ coverage. ``make coverage`` took 172 s.
 On two cores (``taskset -c 0,1``, JOBS=2) the ``.ci/run`` of commit c99ca47
 took 4,104 s in ``make test``, of which 1,048 s were the builds of its 14
 coverage models and the rest 6,106 s of test time over the two cores.
-``make mutants`` took 1,366 s. It builds its models without coverage, so it
+``make mutants`` took 1,366 s. With the current list, on commit 5cf620c and
+with the other cores idle for most of the run, ``make test`` took 2,576 s
+(713 s of it the 13 builds) and ``make mutants`` 1,231 s, and the whole
+``.ci/run`` 4,166 s. ``make mutants`` builds its models without coverage, so it
 does not find the objects of ``make test`` in ccache and compiles its first
 copy of each model in full.
 
