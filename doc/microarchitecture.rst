@@ -168,9 +168,9 @@ the spare flag of the pool and, for a choice in the same partition, of the
 partition.
 
 The partitions, classes, weights and caps of ``reg_ing_cfg`` enter ingress
-through one flop stage, which loads when the register outputs differ from it,
-and BURST_ALLOWANCE enters through the threshold register of virtual time,
-whose ahead flags are registered again. A write therefore reaches admission,
+through one flop stage, loaded in every cycle, and BURST_ALLOWANCE enters
+through the threshold register of virtual time, whose ahead flags are
+registered again. A write therefore reaches admission,
 the credit arbiter and virtual time one cycle after the register changes, and
 a BURST_ALLOWANCE write two cycles after it. The free and spare flags are
 compared against the cap that the flop stage takes next, so in every cycle
@@ -574,7 +574,8 @@ they were read.
 
 ``mhn_sf_pipeline`` contains only the wiring of two parts. ``mhn_sf_read``
 holds the init walk, S0, the banks, the write queue and the S1 row register
-and decode. ``mhn_sf_write`` holds the way masks, the S2 and S3 registers,
+and decode. ``mhn_sf_write`` holds the way masks (a copy of the register outputs,
+loaded in every cycle), the S2 and S3 registers,
 the decision of ``mhn_sf_update`` and the error log. The decoded S1 row goes
 straight into the S2 registers, and the S2 and S3 ops, the S3 row and the
 error log count come back from flops. The S3 row is encoded on the read side,

@@ -41,14 +41,11 @@ module mhn_sf_write
   localparam way_masks_t WAY_MASKS_RESET = '1;
 
   way_masks_t way_masks_q;
-  logic way_masks_load;
-
-  assign way_masks_load = reg_sf_way_masks != way_masks_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       way_masks_q <= WAY_MASKS_RESET;
-    end else if (way_masks_load) begin
+    end else begin
       way_masks_q <= reg_sf_way_masks;
     end
   end

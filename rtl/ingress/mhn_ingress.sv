@@ -56,7 +56,6 @@ module mhn_ingress
   // configuration registered at entry
   ingress_cfg_t cfg_next;
   ingress_cfg_t cfg_q;
-  logic cfg_load;
 
   // pipeline registers
   logic i0_valid_q;
@@ -138,12 +137,11 @@ module mhn_ingress
   assign cfg_next.qos_class = reg_ing_cfg.qos_class;
   assign cfg_next.weight = reg_ing_cfg.weight;
   assign cfg_next.cap = reg_ing_cfg.cap;
-  assign cfg_load = cfg_next != cfg_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_q <= INGRESS_CFG_RESET;
-    end else if (cfg_load) begin
+    end else begin
       cfg_q <= cfg_next;
     end
   end
