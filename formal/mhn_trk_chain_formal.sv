@@ -509,12 +509,14 @@ module mhn_trk_chain_formal
 
   // walk every chain from its head
   logic [NODES-1:0][NODE_W-1:0] visits;
+  logic [NODES-1:0][NODE_W-1:0] position;
   logic walk_too_long;
 
   always_comb begin
     logic [NODE_W-1:0] node;
     logic alive;
     visits = '0;
+    position = '0;
     walk_too_long = 1'b0;
     for (int unsigned h = 0; h < NODES; h++) begin
       node  = NODE_W'(h);
@@ -522,6 +524,7 @@ module mhn_trk_chain_formal
       for (int unsigned step = 0; step < NODES; step++) begin
         if (alive) begin
           visits[node] = visits[node] + 1'b1;
+          position[node] = NODE_W'(step);
           alive = node_next_valid[node];
           node = node_next[node];
         end
@@ -651,6 +654,216 @@ module mhn_trk_chain_formal
       // a ready tracker is issued within USED free output cycles
       for (int unsigned t = 0; t < USED; t++) begin
         assert (ready_wait_q[t] < WAIT_W'(USED));
+      end
+    end
+  end
+
+  // unit state that the properties rest on
+  logic [ENTRIES-1:0] tail;
+  logic [ENTRIES-1:0] insert_match;
+  logic [TRACKERS-1:0][TRACKER_W-1:0] order;
+  logic [TRACKER_W-1:0] order_head;
+  logic [TRACKER_W-1:0] order_tail;
+  logic [TRACKER_W:0] order_count;
+  logic [TRACKERS-1:0] queued;
+  logic retiring;
+  logic [TRACKER_W-1:0] retiring_index;
+  logic slot_removing;
+  logic [BI_SLOT_W-1:0] slot_removing_index;
+  logic retire_saw_create;
+
+  assign tail = u_cam.tail_q;
+  assign insert_match = u_cam.insert_match_q;
+  assign order = u_lookup.order_q;
+  assign order_head = u_lookup.head_q;
+  assign order_tail = u_lookup.tail_q;
+  assign order_count = u_lookup.count_q;
+  assign queued = u_lookup.queued_q;
+  assign retiring = u_retire.retire_q;
+  assign retiring_index = u_retire.retire_index_q;
+  assign slot_removing = u_retire.done_q.valid;
+  assign slot_removing_index = u_retire.done_q.slot;
+  assign retire_saw_create = u_retire.create_q;
+
+  // place of each tracker in the lookup order
+  logic [USED-1:0] order_holds;
+  logic [USED-1:0][TRACKER_W-1:0] order_place;
+
+  always_comb begin
+    order_holds = '0;
+    order_place = '0;
+    for (int unsigned i = 0; i < USED; i++) begin
+      for (int unsigned t = 0; t < USED; t++) begin
+        if (((TRACKER_W + 1)'(i) < order_count) &&
+            (order[order_head+TRACKER_W'(i)] == TRACKER_W'(t))) begin
+          order_holds[t] = 1'b1;
+          order_place[t] = TRACKER_W'(i);
+        end
+      end
+    end
+  end
+
+  // tail of the i2 result and the free tracker it offers
+  logic tail_known;
+  logic [NODE_W-1:0] tail_node;
+  logic [TRACKER_W-1:0] lowest_free;
+
+  assign tail_known = (result_i2.tail_hid < TXN_W'(USED)) || (result_i2.tail_hid == HID_SLOT_BASE);
+  assign tail_node = (result_i2.tail_hid == HID_SLOT_BASE) ? NODE_W'(SLOT_NODE) :
+      NODE_W'(result_i2.tail_hid);
+  assign lowest_free = tracker_index(lowest_tracker(~entry_valid[TRACKERS-1:0]));
+
+  // invariants that make the properties inductive
+  always_comb begin
+    if (rst_n && !first_q) begin
+      // tracker flags and chain flags agree
+      for (int unsigned t = 0; t < USED; t++) begin
+        assert (view[t].valid == entry_valid[t]);
+        assert (view[t].lk_state <= LK_ACTIVE);
+      end
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        if (!entry_used(ENTRY_W'(e))) begin
+          assert (!tail[e]);
+        end
+      end
+
+      // a tail flag marks the end of each chain
+      for (int unsigned n = 0; n < NODES; n++) begin
+        if ((n == SLOT_NODE) && slot_unlinked) begin
+          assert (!node_head[n] && !tail[node_entry(NODE_W'(n))] && !node_next_valid[n]);
+        end else if (node_valid[n]) begin
+          assert (tail[node_entry(NODE_W'(n))] == !node_next_valid[n]);
+        end else begin
+          assert (!tail[node_entry(NODE_W'(n))]);
+        end
+      end
+
+      // i2 result against the chains
+      assert (result_i2.free_valid && (result_i2.free_index == lowest_free));
+      if (result_i2.hit) begin
+        assert (search_valid_q && tail_known);
+        assert (node_valid[tail_node] && tail[node_entry(tail_node)]);
+        assert (node_line[tail_node] == search_line_q);
+      end else if (search_valid_q) begin
+        for (int unsigned n = 0; n < NODES; n++) begin
+          if (!((n == SLOT_NODE) && slot_unlinked)) begin
+            assert (!(node_valid[n] && (node_line[n] == search_line_q)));
+          end
+        end
+      end
+
+      // slot 0 from creation to removal
+      assert (insert_valid == retire_saw_create);
+      assert (insert_slot == '0);
+      assert (node_valid[SLOT_NODE] == (slot_live_q || slot_freed_q));
+      assert (slot_removing == slot_freed_q);
+      if (slot_live_q || slot_freed_q) begin
+        assert (node_line[SLOT_NODE] == slot_line_q);
+      end
+      if (insert_valid) begin
+        assert (slot_live_q && !slot_started_q && !slot_start.valid && (slot_starts_q == '0));
+        assert (insert_line == line_of(slot_line_q));
+        assert (!insert_match[node_entry(NODE_W'(SLOT_NODE))]);
+        for (int unsigned t = 0; t < USED; t++) begin
+          if (node_valid[t]) begin
+            assert (insert_match[t] == (node_line[t] == slot_line_q));
+          end
+        end
+      end
+      if (slot_start.valid) begin
+        assert ((slot_start.slot == '0) && slot_live_q && !slot_started_q);
+        assert (slot_starts_q == '0);
+      end
+      if (slot_live_q && !insert_valid) begin
+        assert (node_head[SLOT_NODE] == (slot_start.valid || slot_started_q));
+        assert ((slot_starts_q == 2'd1) == slot_started_q);
+      end
+      if (slot_removing) begin
+        assert ((slot_removing_index == '0) && !slot_live_q && slot_started_q);
+        assert (node_head[SLOT_NODE]);
+      end
+
+      // a removal in flight
+      assert (!(retiring && slot_removing));
+      assert (!(retiring && insert_valid));
+      for (int unsigned t = 0; t < USED; t++) begin
+        if (node_valid[t]) begin
+          assert (picked_q[t] == (retiring && (retiring_index == TRACKER_W'(t))));
+        end
+      end
+      if (retiring) begin
+        assert (retiring_index < TRACKER_W'(USED));
+        assert (node_valid[retiring_index] && node_head[retiring_index]);
+        assert (view[retiring_index].pulled ? (view[retiring_index].lk_state == LK_WAIT) :
+                                              (view[retiring_index].lk_state == LK_ACTIVE));
+      end
+
+      // lookup states against the chains
+      for (int unsigned t = 0; t < USED; t++) begin
+        if (node_valid[t]) begin
+          if ((view[t].lk_state == LK_WAIT) && node_head[t]) begin
+            assert (view[t].pulled);
+          end
+          if ((view[t].lk_state == LK_WAKE) || (view[t].lk_state == LK_READY) ||
+              (view[t].lk_state == LK_REPLAY) || (view[t].lk_state == LK_ACTIVE)) begin
+            assert (node_head[t]);
+          end
+          if (view[t].lk_state == LK_READY) begin
+            assert (order_holds[t]);
+          end
+          if (view[t].lk_state == LK_LOOKUP) begin
+            assert (node_head[t] || (node_head[SLOT_NODE] && node_next_valid[SLOT_NODE] &&
+                                     (node_next[SLOT_NODE] == NODE_W'(t))));
+            assert (taken_q[t] != (lookup_valid && (lookup.hid == TXN_W'(t))));
+          end
+        end
+        if (taken_q[t]) begin
+          assert (node_valid[t] && (view[t].lk_state == LK_LOOKUP));
+        end
+      end
+      if (lookup_valid) begin
+        assert (lookup.hid < TXN_W'(USED));
+        assert (node_valid[lookup.hid[USED_W-1:0]]);
+        assert (view[lookup.hid[USED_W-1:0]].lk_state == LK_LOOKUP);
+      end
+
+      // lookup order holds distinct trackers in use, each flagged
+      assert (order_count <= (TRACKER_W + 1)'(USED));
+      assert (order_tail == order_head + order_count[TRACKER_W-1:0]);
+      for (int unsigned i = 0; i < USED; i++) begin
+        if ((TRACKER_W + 1)'(i) < order_count) begin
+          assert (order[order_head+TRACKER_W'(i)] < TRACKER_W'(USED));
+          for (int unsigned j = i + 1; j < USED; j++) begin
+            if ((TRACKER_W + 1)'(j) < order_count) begin
+              assert (order[order_head+TRACKER_W'(i)] != order[order_head+TRACKER_W'(j)]);
+            end
+          end
+        end
+      end
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        if (t < USED) begin
+          assert (queued[t] == order_holds[t]);
+        end else begin
+          assert (!queued[t]);
+        end
+      end
+
+      // a ready tracker's wait and its place in the order stay below the bound
+      for (int unsigned t = 0; t < USED; t++) begin
+        if (node_valid[t] && (view[t].lk_state == LK_READY)) begin
+          assert ((WAIT_W + 1)'(order_place[t]) + (WAIT_W + 1)'(ready_wait_q[t]) <
+                  (WAIT_W + 1)'(USED));
+        end
+      end
+
+      // accept order is chain order on each line
+      for (int unsigned a = 0; a < USED; a++) begin
+        assert (!older_q[a][a]);
+        for (int unsigned b = 0; b < USED; b++) begin
+          if ((a != b) && node_valid[a] && node_valid[b] && (node_line[a] == node_line[b])) begin
+            assert (older_q[a][b] == (position[a] < position[b]));
+          end
+        end
       end
     end
   end

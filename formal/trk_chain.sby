@@ -1,15 +1,15 @@
 [tasks]
-bounded
+prove
 cover
 
 [options]
-bounded: mode bmc
-bounded: depth 10
+prove: mode prove
+prove: depth 1
 cover: mode cover
 cover: depth 9
 
 [engines]
-bounded: abc bmc3
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
