@@ -52,14 +52,22 @@ module mhn_tracker_table_chk
     input logic [ENTRIES-1:0] next_valid,
     input logic [ENTRIES-1:0][ENTRY_W-1:0] next,
     input logic [ENTRIES-1:0][LINE_ADDR_W-1:0] lines,
+    input logic [ENTRIES-1:0] tail,
+    input logic [ENTRIES-1:0] insert_match,
+    input logic [LINE_ADDR_W-1:0] insert_line,
     input logic remove_valid,
     input logic [ENTRY_W-1:0] remove_entry,
     input logic retire_q,
     input logic [TRACKER_W-1:0] retire_index_q,
     input logic slot_done_q,
+    input logic retire_create_q,
     input logic insert_q,
     input logic [BI_SLOT_W-1:0] insert_slot_q,
     input logic [TRACKER_W:0] order_count,
+    input logic [TRACKERS-1:0][TRACKER_W-1:0] order,
+    input logic [TRACKER_W-1:0] order_head,
+    input logic [TRACKER_W-1:0] order_tail,
+    input logic [TRACKERS-1:0] order_queued,
     input logic [TRACKERS-1:0] issue,
     input logic atomic_result_push,
     input logic atomic_result_ready,
@@ -351,6 +359,147 @@ module mhn_tracker_table_chk
     end
   end
 
+  // state the chain properties rest on
+  logic unlinked_valid;
+  logic [ENTRY_W-1:0] unlinked_entry;
+  logic tail_flag_wrong;
+  logic [TRACKERS-1:0] lowest_free;
+  logic free_offer_wrong;
+  logic [ENTRY_W-1:0] i2_tail_entry;
+  logic i2_tail_in_range;
+  logic i2_view_wrong;
+  logic insert_match_wrong;
+  logic slot_head_wrong;
+  logic retire_wrong;
+  logic [TRACKERS-1:0] lookup_state_wrong;
+  logic [TRACKERS-1:0] lookup_off_head;
+  logic [TRACKERS-1:0][TRACKER_W-1:0] order_place;
+  logic [TRACKERS-1:0] order_member;
+  logic order_repeat;
+  logic [TRACKERS-1:0] ready_late;
+
+  assign unlinked_valid = insert_q;
+  assign unlinked_entry = slot_entry(insert_slot_q);
+  assign lowest_free = lowest_tracker(~entry_valid[TRACKERS-1:0]);
+  assign i2_tail_in_range = (trk_ing_cam_i2.tail_hid < TXN_W'(TRACKERS)) ||
+      ((trk_ing_cam_i2.tail_hid >= HID_SLOT_BASE) &&
+       (trk_ing_cam_i2.tail_hid < HID_SLOT_BASE + TXN_W'(BI_SLOTS)));
+  assign i2_tail_entry = (trk_ing_cam_i2.tail_hid >= HID_SLOT_BASE) ? slot_entry(
+      trk_ing_cam_i2.tail_hid[BI_SLOT_W-1:0]
+  ) : ENTRY_W'(trk_ing_cam_i2.tail_hid[TRACKER_W-1:0]);
+
+  always_comb begin
+    // tail flags end the chains, and a slot being inserted has no flags
+    tail_flag_wrong = 1'b0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (unlinked_valid && (ENTRY_W'(e) == unlinked_entry)) begin
+        if (!entry_valid[e] || head[e] || tail[e] || next_valid[e]) begin
+          tail_flag_wrong = 1'b1;
+        end
+      end else if (tail[e] != (entry_valid[e] && !next_valid[e])) begin
+        tail_flag_wrong = 1'b1;
+      end
+    end
+
+    // free tracker offered to i2
+    free_offer_wrong = (trk_ing_cam_i2.free_valid != (lowest_free != '0)) ||
+        (trk_ing_cam_i2.free_valid && (lowest_free != (TRACKERS'(1) << trk_ing_cam_i2.free_index)));
+
+    // the i2 tail is the current tail of the searched line, and a miss
+    // leaves nothing on the line but a slot being inserted
+    i2_view_wrong = 1'b0;
+    if (trk_ing_cam_i2.hit) begin
+      if (!search_valid_q || !i2_tail_in_range || !entry_valid[i2_tail_entry] ||
+          !tail[i2_tail_entry] || (lines[i2_tail_entry] != search_line_q)) begin
+        i2_view_wrong = 1'b1;
+      end
+    end else if (search_valid_q) begin
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        if (entry_valid[e] && (lines[e] == search_line_q) &&
+            !(unlinked_valid && (ENTRY_W'(e) == unlinked_entry))) begin
+          i2_view_wrong = 1'b1;
+        end
+      end
+    end
+
+    // the match stored at a slot creation is exactly its line
+    insert_match_wrong = 1'b0;
+    if (insert_q) begin
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        if (ENTRY_W'(e) == unlinked_entry) begin
+          if (insert_match[e] || (lines[e] != insert_line)) begin
+            insert_match_wrong = 1'b1;
+          end
+        end else if (entry_valid[e] && (insert_match[e] != (lines[e] == insert_line))) begin
+          insert_match_wrong = 1'b1;
+        end
+      end
+    end
+
+    // a started slot is a head, and a linked slot at the head has started,
+    // starts now or leaves now
+    slot_head_wrong = 1'b0;
+    for (int unsigned s = 0; s < BI_SLOTS; s++) begin
+      if (slot_started_q[s] && !(entry_valid[TRACKERS+s] && head[TRACKERS+s])) begin
+        slot_head_wrong = 1'b1;
+      end
+      if (entry_valid[TRACKERS+s] && head[TRACKERS+s] && !slot_started_q[s] &&
+          !(trk_bi_slot_start.valid && (trk_bi_slot_start.slot == BI_SLOT_W'(s))) &&
+          !(remove_valid && (remove_entry == slot_entry(
+              BI_SLOT_W'(s)
+          )))) begin
+        slot_head_wrong = 1'b1;
+      end
+    end
+
+    // a picked tracker leaves from the head in the state it was picked in
+    retire_wrong = retire_q && (!head[ENTRY_W'(retire_index_q)] ||
+                                (view[retire_index_q].pulled ?
+                                     (view[retire_index_q].lk_state != LK_WAIT) :
+                                     (view[retire_index_q].lk_state != LK_ACTIVE)));
+
+    // lookup order as a set, with the place of each tracker
+    order_member = '0;
+    order_place = '0;
+    order_repeat = 1'b0;
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      if ((TRACKER_W + 1)'(i) < order_count) begin
+        if (order_member[order[order_head+TRACKER_W'(i)]]) begin
+          order_repeat = 1'b1;
+        end
+        order_member[order[order_head+TRACKER_W'(i)]] = 1'b1;
+        order_place[order[order_head+TRACKER_W'(i)]]  = TRACKER_W'(i);
+      end
+    end
+
+    // lookup states against the chains
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      lookup_off_head[t] = 1'b1;
+      for (int unsigned s = 0; s < BI_SLOTS; s++) begin
+        if (entry_valid[TRACKERS+s] && head[TRACKERS+s] && next_valid[TRACKERS+s] &&
+            (next[TRACKERS+s] == ENTRY_W'(t))) begin
+          lookup_off_head[t] = 1'b0;
+        end
+      end
+      lookup_state_wrong[t] = (view[t].valid != entry_valid[t]) || (view[t].lk_state > LK_ACTIVE);
+      ready_late[t] = 1'b0;
+      if (view[t].valid) begin
+        unique case (view[t].lk_state)
+          LK_WAKE, LK_REPLAY, LK_ACTIVE: lookup_state_wrong[t] = lookup_state_wrong[t] || !head[t];
+          LK_READY: begin
+            lookup_state_wrong[t] = lookup_state_wrong[t] || !head[t] || !order_member[t];
+            ready_late[t] = (int'(order_place[t]) + int'(ready_wait_q[t]) >= TRACKERS);
+          end
+          LK_LOOKUP: begin
+            lookup_state_wrong[t] = lookup_state_wrong[t] || (!head[t] && lookup_off_head[t]);
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
   // grants and the status of the granting tracker
   logic data_grant;
   logic direct_grant;
@@ -508,6 +657,45 @@ module mhn_tracker_table_chk
   ready_issued_in_bound :
   assert property (@(posedge clk) disable iff (off) !ready_overdue);
 
+  // invariants under the chain properties
+  tail_flags_end_chains :
+  assert property (@(posedge clk) disable iff (off) !tail_flag_wrong);
+
+  free_offer_lowest :
+  assert property (@(posedge clk) disable iff (off) !free_offer_wrong);
+
+  i2_sees_current_tail :
+  assert property (@(posedge clk) disable iff (off) !i2_view_wrong);
+
+  insert_match_exact :
+  assert property (@(posedge clk) disable iff (off) !insert_match_wrong);
+
+  insert_follows_create :
+  assert property (@(posedge clk) disable iff (off) insert_q == retire_create_q);
+
+  slot_head_started :
+  assert property (@(posedge clk) disable iff (off) !slot_head_wrong);
+
+  retire_from_head :
+  assert property (@(posedge clk) disable iff (off) !retire_wrong);
+
+  lookup_state_on_chain :
+  assert property (@(posedge clk) disable iff (off) lookup_state_wrong == '0);
+
+  lookup_output_in_lookup :
+  assert property (@(posedge clk) disable iff (off)
+    trk_sf_lookup_valid |-> (trk_sf_lookup.hid < TXN_W'(TRACKERS)) &&
+        view[trk_sf_lookup.hid[TRACKER_W-1:0]].valid &&
+        (view[trk_sf_lookup.hid[TRACKER_W-1:0]].lk_state == LK_LOOKUP));
+
+  lookup_order_consistent :
+  assert property (@(posedge clk) disable iff (off)
+    !order_repeat && (order_member == order_queued) &&
+        (order_tail == order_head + order_count[TRACKER_W-1:0]));
+
+  ready_place_in_bound :
+  assert property (@(posedge clk) disable iff (off) ready_late == '0);
+
   one_removal :
   assert property (@(posedge clk) disable iff (off) !(retire_q && slot_done_q));
 
@@ -662,14 +850,22 @@ bind mhn_tracker_table mhn_tracker_table_chk u_tracker_table_chk (
     .next_valid(u_search.next_valid),
     .next(u_search.next),
     .lines(u_search.lines),
+    .tail(u_search.u_cam.tail_q),
+    .insert_match(u_search.u_cam.insert_match_q),
+    .insert_line(u_search.u_cam.insert_line_q),
     .remove_valid(remove_valid),
     .remove_entry(remove_entry),
     .retire_q(u_progress.u_retire.retire_q),
     .retire_index_q(u_progress.u_retire.retire_index_q),
     .slot_done_q(u_progress.u_retire.done_q.valid),
+    .retire_create_q(u_progress.u_retire.create_q),
     .insert_q(u_search.u_cam.insert_q),
     .insert_slot_q(u_search.u_cam.insert_slot_q),
     .order_count(u_search.u_lookup.count_q),
+    .order(u_search.u_lookup.order_q),
+    .order_head(u_search.u_lookup.head_q),
+    .order_tail(u_search.u_lookup.tail_q),
+    .order_queued(u_search.u_lookup.queued_q),
     .issue(issue),
     .atomic_result_push(u_progress.u_atomic.result_push),
     .atomic_result_ready(u_progress.u_atomic.result_ready),
