@@ -573,6 +573,6 @@ does not exist yet.
      - The retirement arbiter picks no tracker in the linking cycle either,
        so the WriteBack is no longer at the head when picks resume and
        retires only after the slot completes.
-     - ``make formal`` trk_chain_bounded (removal_from_head, one head per
+     - ``make formal`` trk_chain_prove (removal_from_head, one head per
        line, each entry reached once), ``test_cases``
        PulledWritebackEvictedAtHead on both builds.

@@ -2676,7 +2676,7 @@ last block of ``mhn_ingress_chk`` and the chain block of
        finds a free tracker. A requester's shared credits are all counted in
        one partition, and every count and flag of the pool matches the
        table and credits tracker by tracker.
-   * - ``trk_chain_bounded``, ``trk_chain_cover``
+   * - ``trk_chain_prove``, ``trk_chain_cover``
      - ``mhn_trk_cam``, ``mhn_trk_lookup_arb``, ``mhn_trk_retire`` and four
        ``mhn_trk_entry``
      - Reduced build (32 trackers, 8 slots), with allocation held to
@@ -2688,7 +2688,7 @@ last block of ``mhn_ingress_chk`` and the chain block of
        looked its line up, and starts once. At most one tracker of a line is
        in lookup or active, an active tracker is a head, and none is active
        under a started slot. A ready tracker is issued within 4 cycles in
-       which the lookup output is free.
+       which the lookup output is free. The invariants below hold as well.
 
 The weighted round-robin of the credit arbiter is proved against this rule.
 The class that holds the turn keeps it while it has a candidate and has had
@@ -2741,20 +2741,50 @@ linked on its line goes to the head in front of it. The retirement arbiter
 picks no tracker in the cycle of ``bi_trk_slot_create`` nor in the linking
 cycle that follows, because the WriteBack's head flag only clears at the end
 of the linking cycle. A pick in that cycle would remove the WriteBack from
-behind the slot and leave two heads on the line. The proof found this case
-(``removal_from_head`` at depth 9), and ``test_cases``
+behind the slot and leave two heads on the line. The proof, then bounded,
+found this case (``removal_from_head`` at depth 9), and ``test_cases``
 PulledWritebackEvictedAtHead makes it at the ports.
 
-The proof (task ``bounded``) is bounded to depth 10, reset and nine cycles.
-The ``cover`` task of the same file checks that the bound is deep enough. It
-reaches all four trackers and the slot valid at step 6, a waiter released
-into the lookup order at step 5, a slot behind an active tracker with a
-waiter behind it at step 8, and a ready tracker passed over for one free
-lookup cycle at step 8. Depth 12 also passes but takes about 10 minutes,
-past the budget of ``make formal`` (recorded at commit 7016218). abc pdr
-does not converge within 15 minutes (recorded at commit 35b0a14), and
-k-induction would need the lookup order and the chains tied together entry
-by entry. Neither run is repeated on the current RTL.
+The ``prove`` task is unbounded. It runs k-induction of depth 1 on
+bitwuzla, so every assertion of the harness holds in each state that follows
+one in which they all hold, and they hold after reset. The chain properties
+alone are not inductive, because a state that breaks none of them can still
+break one a cycle later. The harness therefore also asserts the state they
+rest on, and each of these invariants is proved with the rest:
+
+- A tracker's valid flag equals that of its chain entry, and its lookup state
+  is one of the six encodings.
+- The tail flag is set exactly on a valid entry without a successor. A slot in
+  the cycle after its creation has no head, tail or link flag.
+- The I2 result offers the lowest free tracker. On a hit its tail is the
+  current tail of the searched line, and on a miss no valid entry holds that
+  line except a slot in the cycle after its creation.
+- The match stored at a slot creation is exactly the set of valid entries of
+  its line. A linked slot is at the head exactly when it has started or starts
+  in that cycle.
+- A tracker picked for retirement is a head. It is active, or a pulled
+  WriteBack in the wait state.
+- A ready, waking, replaying or active tracker is a head. A tracker in lookup
+  is a head or directly behind a slot at the head, and it is either held in
+  the lookup output or taken by the filter pipeline.
+- The lookup order holds distinct trackers, exactly those flagged as queued.
+  For a ready tracker, its place in the order plus the free output cycles it
+  has waited is below 4.
+- On each line, a tracker accepted earlier is nearer the head of the chain.
+
+The same invariants run as assertions of ``mhn_tracker_table_chk``, except
+those on the wrapper's own bookkeeping (the pipeline model, slot 0's life and
+the accept flags). The checker keeps accept order in its neighbour form
+(``chain_in_accept_order``), which together with one head per line and each
+entry reached once gives the same order.
+
+The ``cover`` task of the same file shows that the environment reaches the
+states the proof is about. It reaches all four trackers and the slot valid at
+step 6, a waiter released into the lookup order at step 5, a slot behind an
+active tracker with a waiter behind it at step 8, and a ready tracker passed
+over for one free lookup cycle at step 8. With the retirement fix above
+reverted in a copy of ``mhn_trk_retire``, the induction step fails at
+``removal_from_head``.
 
 .. list-table::
    :header-rows: 1
@@ -2768,76 +2798,73 @@ by entry. Neither run is repeated on the current RTL.
    * - ``fifo_depth3``
      - Unbounded (PDR)
      - abc pdr
-     - 3
-     - 3
+     - 1
+     - 1
    * - ``fifo_depth4``
      - Unbounded (PDR)
      - abc pdr
-     - 6
-     - 8
+     - 1
+     - 0
    * - ``rr_arbiter_n3``
      - Unbounded (PDR)
      - abc pdr
+     - 0
      - 1
-     - 3
    * - ``rr_arbiter_n8``
      - Unbounded (PDR)
      - abc pdr
-     - 4
-     - 3
+     - 1
+     - 1
    * - ``trk_lowest_default``
      - Combinational, k-induction at depth 1
      - smtbmc, yices
-     - 5
-     - 5
+     - 1
+     - 1
    * - ``trk_lowest_small``
      - Combinational, k-induction at depth 1
      - smtbmc, yices
-     - 2
-     - 3
+     - 1
+     - 0
    * - ``secded_data48``
      - Combinational, k-induction at depth 1
      - smtbmc, bitwuzla
-     - 99
-     - 69
+     - 9
+     - 8
    * - ``secded_data52``
      - Combinational, k-induction at depth 1
      - smtbmc, bitwuzla
-     - 112
-     - 65
+     - 12
+     - 11
    * - ``credit_arb``
      - k-induction at depth 2
      - smtbmc, bitwuzla
-     - 165
-     - 138
+     - 20
+     - 18
    * - ``age``
      - k-induction at depth 2
      - smtbmc, yices
-     - 71
-     - 55
+     - 9
+     - 8
    * - ``pool``
      - k-induction at depth 3
      - smtbmc, bitwuzla
-     - 27
-     - 24
-   * - ``trk_chain_bounded``
-     - Bounded to depth 10 (reset and nine cycles)
-     - abc bmc3
-     - 130
-     - 122
+     - 3
+     - 2
+   * - ``trk_chain_prove``
+     - k-induction at depth 1
+     - smtbmc, bitwuzla
+     - 16
+     - 14
    * - ``trk_chain_cover``
      - Every cover reached within depth 9
      - smtbmc, yices
-     - 30
-     - 22
+     - 10
+     - 7
 
 The times are those printed by ``make formal`` on the 8-core development
-machine while other builds and simulations kept its load average near 30.
-They were recorded at commit a0d4601 for the first eleven proofs and at
-commit 35b0a14 for the tracker chain proofs, and are not rerun on the
-current RTL. The proofs run one after another, so ``make formal`` takes
-about their sum, 495 s there, and 381 s under ``taskset -c 0,1``. The README
-gives the time of a later whole run.
+machine at commit 0db8d97, while other jobs kept its load
+average near 20. The proofs run one after another, so ``make formal`` takes
+about their sum, 84 s there, and 73 s under ``taskset -c 0,1``.
 
 Coverage
 ~~~~~~~~

@@ -155,7 +155,7 @@ What is measured:
 | Shares under weights 8, 4, 2 and 1 (target within 10%) | within 10% on the default build (worst cluster 2.2% over its share) at 0.688 accepted requests per cycle, a weight-1 cluster at 1.87/60 against 1/60 on the reduced build | `make test` (default build), `make regress` (reduced build), `test_second_review.SharesUnderWeights` |
 | Dropped trace records, single-line filter on a hot line at full load, 20,000 cycles (target 0) | 0 on both builds | `make test` (default build), `make regress` (reduced build), `test_trace_drops.TraceZeroDropHotLine` |
 | Protocol models, the pipeline model with the filter's direct S3 write | no error in the three configurations, each within five minutes, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
-| Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains | 13 of 13 pass, the tracker chains bounded to depth 10 with their cover task reached, the others unbounded; 11 min 19 s on the shared machine at a load average near 30 | `make formal` |
+| Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains | 13 of 13 pass, all unbounded, the tracker chains by k-induction of depth 1 with their cover task reached; 84 s on the shared machine at a load average near 20, 73 s under `taskset -c 0,1` | `make formal` |
 | Mutants of all twelve units, each against the test that kills it soonest | 51 of 52 killed, M18 waived as equivalent | `make mutants` |
 | Reduced build, first fixed seed of every test (the runs that CI leaves out on that build), commit 3cd85d2 (the current RTL, tests and model) | 264 passed, 7 failed as listed in `dv/known_issues.txt` (the four target misses of the reduced build, `ThroughputCappedPartition`, `Dr5WbpullOvertakesInvalidate` and one `SetStorm` seed), 0 unexpected; 787 s at JOBS=5 | `make regress BUILDS=small FIRST_SEED=1` |
 | CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, the other six cores running layouts, commit c99ca47 (the current RTL, a longer test list than the current one) | passed, 5,911 s in all: `make test` 4,104 s (426 tests with coverage, 423 passed, 3 failed as listed), `make mutants` 1,366 s (52 of 52), `make formal` 149 s (13 of 13), `make coverage` 134 s (passed), `make elab` 75 s, `make lint` 69 s | `.ci/run` |
@@ -252,9 +252,9 @@ the reason. Beyond those tests:
 - The pool proof of `make formal` runs at 6 trackers, 3 requesters and 2
   partitions, so the package sizes are checked only by the ingress checker
   in simulation.
-- The tracker chain proof of `make formal` is bounded to reset and nine
-  cycles at four trackers, one slot and two lines. The abc pdr engine did
-  not converge within 900 s, so it is not unbounded.
+- The tracker chain proof of `make formal` is unbounded only at four
+  trackers, one slot and two lines, so longer chains and the other seven
+  slots are checked only by the tracker table checker in simulation.
 - The tracker table's sizes are package constants, so the tracker chain
   proof carries the reduced build's 40 entries and keeps 35 of them empty.
 - The reference model leaves the pool of a credit unknown, so a partition's
