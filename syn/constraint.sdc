@@ -10,6 +10,21 @@ set io_max_delay [expr {$clock_period * 0.3}]
 set io_min_input_delay 112
 set io_min_output_delay -107
 
+# A module laid out alone may take its own smallest insertion delay at the
+# fast corner, from its own tree after clock tree synthesis, in place of the
+# 80 ps, because in the slice its inputs come from flops at about the same
+# depth. The flow reads a copy of this file from its results folder, so the
+# table beside it is found through SDC_FILE.
+set constraint_file [expr {[info exists ::env(SDC_FILE)] ? $::env(SDC_FILE) : [info script]}]
+set insertion_table [open [file join [file dirname $constraint_file] insertion_delay.tsv]]
+foreach line [lrange [split [read $insertion_table] "\n"] 1 end] {
+  lassign $line module insertion_delay
+  if {$module eq $::env(DESIGN_NAME)} {
+    set io_min_input_delay [expr {$insertion_delay + 32}]
+  }
+}
+close $insertion_table
+
 create_clock -name clk -period $clock_period [get_ports clk]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
