@@ -214,13 +214,25 @@ PNR_DATA_BUFFER = mhn_db_lines mhn_db_write mhn_db_read mhn_db_dat_out
 PNR_UNITS = mhn_ingress $(PNR_TRACKER) $(PNR_FILTER) mhn_snoop mhn_bi_engine \
 	$(PNR_DATA_BUFFER) mhn_mem_master mhn_atomic_alu mhn_io_slave $(PNR_TRACE) mhn_regs
 
-.PHONY: $(addprefix pnr-,$(PNR_UNITS)) pnr-table
+.PHONY: $(addprefix pnr-,$(PNR_UNITS)) pnr-table pnr-record
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	$(MAKE) pnr-table
 
-# area, slack of both corners after routing, DRC and power of each laid-out module
+# Each layout goes into PNR_BUILD/<module>. make pnr-table prints a row per
+# module from there or, where the layout is not there, from syn/pnr_rows.tsv,
+# and fails unless every row is clean, current, and its routed tree's
+# smallest fast-corner insertion delay plus 32 ps reaches the minimum input
+# delay it was laid out with. make pnr-record MODULES="..." writes the rows of
+# finished layouts into syn/pnr_rows.tsv, and make pnr-insertion-<module>
+# prints a module's own line of syn/insertion_delay.tsv from its 4_1_cts.odb.
+PNR_BUILD ?= $(CURDIR)/build/pnr
+PNR_TABLE = python3 syn/pnr_table.py --build $(PNR_BUILD)
+
 pnr-table:
-	python3 syn/pnr_table.py $(PNR_UNITS)
+	$(PNR_TABLE) $(PNR_UNITS)
+
+pnr-record:
+	$(PNR_TABLE) --record $(MODULES)
 
 # A module with more ports than the die edge holds at 40% is pin-limited, so
 # its floorplan utilization is lowered until the edge holds every port at the
@@ -228,18 +240,35 @@ pnr-table:
 PNR_UTILIZATION_mhn_db_write = 18
 PNR_UTILIZATION_mhn_trace_capture = 10
 
-PNR_FLOW = $(FLOW_MAKE) BUILD=small WORK_HOME=$(CURDIR)/build/pnr/$* DESIGN_NAME=$* DESIGN_NICKNAME=$* \
+PNR_FLOW = $(FLOW_MAKE) BUILD=small WORK_HOME=$(PNR_BUILD)/$* DESIGN_NAME=$* DESIGN_NICKNAME=$* \
 	SYNTH_HIERARCHICAL=0 $(if $(PNR_UTILIZATION_$*),CORE_UTILIZATION=$(PNR_UTILIZATION_$*))
 
+# The flow reruns a step only when its RTL or SDC file is newer, so a layout
+# is refused on uncommitted changes or over a run of another commit, to keep
+# the commit written into commit.txt true of every step.
+define PNR_COMMIT
+	@git diff --quiet HEAD || { echo "pnr-$*: the tracked tree has uncommitted changes" >&2; exit 1; }
+	@if [ -d $(PNR_BUILD)/$*/results ] && [ "$$(cat $(PNR_BUILD)/$*/commit.txt 2>/dev/null)" != "$$(git rev-parse HEAD)" ]; then \
+		echo "pnr-$*: $(PNR_BUILD)/$* holds a run of another commit, remove it first" >&2; exit 1; fi
+	mkdir -p $(PNR_BUILD)/$*
+	git rev-parse HEAD > $(PNR_BUILD)/$*/commit.txt
+endef
+
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	$(PNR_COMMIT)
 	$(PNR_FLOW) finish
+
+.PHONY: $(addprefix pnr-insertion-,$(PNR_UNITS))
+$(addprefix pnr-insertion-,$(PNR_UNITS)): pnr-insertion-%:
+	$(PNR_TABLE) --insertion $*
 
 # only the synthesis step of a layout, which the layout then reuses, timed
 # like synth-unit, for the cells it will place and the paths through it
-PNR_BASE = $(CURDIR)/build/pnr/$*/%s/asap7/$*/base
+PNR_BASE = $(PNR_BUILD)/$*/%s/asap7/$*/base
 
 .PHONY: $(addprefix pnr-synth-,$(PNR_UNITS))
 $(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
+	$(PNR_COMMIT)
 	$(PNR_FLOW) synth
 	rm -f $(subst %s,reports,$(PNR_BASE))/endpoints.txt
 	env LIB_FILES="$$($(PNR_FLOW) -s --no-print-directory print-LIB_FILES | sed 's/^LIB_FILES: //')" \
