@@ -1747,10 +1747,42 @@ Layout
 ``make pnr-<module>`` takes one unit of the reduced build through the whole
 OpenROAD flow (floorplan at 40% utilization, placement, clock tree, global
 and detailed routing, fill), with the unit's ports under the same SDC as the
-slice's ports. ``make pnr-table`` (``syn/pnr_table.py``) reads the flow's
-reports of each unit, times the routed netlist with its parasitics at the
-slow (WC) and fast (BC) corners with OpenSTA (``syn/pnr_timing.tcl``), and
-prints the table below. It fails on a missing report or an unparsed line.
+slice's ports. The commit it runs on is written into
+``build/pnr/<module>/commit.txt`` before the flow starts, and the layout is
+refused when the tracked tree has uncommitted changes or the folder holds a
+run of another commit. ``make pnr-table`` (``syn/pnr_table.py``) reads the
+flow's reports of each unit, times the routed netlist with its parasitics at
+the slow (WC) and fast (BC) corners with OpenSTA (``syn/pnr_timing.tcl``),
+measures the routed clock tree with OpenROAD (``syn/pnr_insertion.tcl``),
+and prints the table below. A missing report, an unparsed line or a tool
+error fails the row.
+
+A row is clean when every net is routed, no DRC or antenna violation is
+left, and setup and hold slack are not negative at either corner. It also
+passes the insertion check when the smallest clock insertion delay of the
+routed tree at the fast corner, plus 32 ps, is at least the minimum input
+delay the module was laid out with (read from ``6_final.sdc``). That
+insertion delay is the smallest propagated clock arrival at a clock pin of
+any register or macro of the module, on ``6_final.odb`` with
+``6_final.spef`` and the BC libraries. A row without it fails as not
+measured.
+
+The flow's reports stay in ``build/pnr``, so the figures of each finished
+layout are kept in ``syn/pnr_rows.tsv``, which ``make pnr-record
+MODULES="..."`` writes from the reports. ``make pnr-table`` prints a module
+from its reports where they are present and from that file otherwise. A row
+is current when nothing its layout read has changed since its commit. That
+is the files of the module's hierarchy with the packages and macro models
+it uses (slang's dependency list of the reduced build), ``syn/config.mk``,
+``syn/hold_repair.tcl``, the module's ``PNR_UTILIZATION_<module>`` in the
+``Makefile``, and the constraints the SDC gives the module. The constraints
+are compared by running the SDC of both versions under ``tclsh`` with every
+constraint command recorded with its values, so an edit of the SDC or of
+its table that leaves a module's constraints as they were keeps the row
+current. The files are compared with ``git diff`` against the row's commit,
+uncommitted changes included. ``make pnr-table`` fails unless every module
+of ``PNR_UNITS`` has a row that is clean, current and passes the insertion
+check.
 
 The minimum port delays stand for the neighbouring unit on the same clock
 tree. An input is launched no earlier than the fast corner's smallest clock
@@ -1786,6 +1818,19 @@ the BC library of the ASAP7 flops.
    * - Minimum output delay
      - -107
      - -(94.3 + 12.3), rounded up in size
+
+A module laid out alone can have a clock tree much deeper than the tree of
+``mhn_bi_engine``, while in the slice its inputs are launched by flops at
+about its own insertion delay. Such a module may take its own smallest
+clock insertion delay at the fast corner, plus 32 ps, as its minimum input
+delay. The figure is taken after clock tree synthesis of the module's
+layout by ``make pnr-insertion-<module>`` (``4_1_cts.odb`` with placement
+parasitics, BC libraries, propagated clock), rounded down to 0.1 ps, and
+entered in ``syn/insertion_delay.tsv`` as a line of the module name and the
+figure in picoseconds, separated by a tab. The SDC reads the line whose
+module is the flow's ``DESIGN_NAME``. A module without a line, and the
+whole slice, keep 112 ps. The minimum output delay, the maximum delays and
+the clock are the same for every module.
 
 A unit laid out alone registers many inputs straight from its ports. Its
 own clock tree can be much deeper than the tree of ``mhn_bi_engine`` that

@@ -111,9 +111,11 @@ the RTL lands. It adds what CI leaves out:
 | `make generic-stat UNIT=<module>` | Yosys generic gates and flops of one module of the full size (or of the reduced build with `GENERIC_BUILD=small`), flat, macros as black boxes, for comparing two versions of a unit |
 | `make gls` | the reduced build's netlist from `make synth-small` in Icarus with the ASAP7 cell models and `rtl/macros`, started from X, running one top-level test of a memory fill, a forward, a WriteBack and an I/O read with every control output checked for unknown bits in each cycle after reset release, outside CI (`dv/README.rst`) |
 | `make gls-elab` | the same test on the reduced build elaborated by Yosys without synthesis, a check of the test itself in minutes, outside CI |
-| `make pnr` | layout of the reduced build module by module (`make pnr-<module>`), because it is past 40,000 cells, outside CI |
+| `make pnr` | layout of the reduced build module by module (`make pnr-<module>`, into `build/pnr/<module>`), because it is past 40,000 cells, outside CI. A layout is refused on uncommitted changes, and its commit is written beside it |
 | `make pnr-synth-<module>` | only the synthesis step of that layout, for the cells it will place |
-| `make pnr-table` | die and core area, utilization, setup and hold slack at the slow and fast corners, total negative slack, DRC and antenna counts and power of each laid-out module (`syn/pnr_table.py`) |
+| `make pnr-table` | commit, minimum input delay, smallest routed clock insertion delay at the fast corner, die and core area, utilization, setup and hold slack at the slow and fast corners, total negative slack, DRC and antenna counts and power of each module, from `build/pnr` or else from `syn/pnr_rows.tsv`, and whether the row is still current (`syn/pnr_table.py`). It fails unless every row is clean, current and passes the insertion check |
+| `make pnr-record MODULES="..."` | writes the rows of finished layouts into `syn/pnr_rows.tsv` |
+| `make pnr-insertion-<module>` | the smallest clock insertion delay at the fast corner of a layout after clock tree synthesis, as a line of `syn/insertion_delay.tsv` |
 
 `make pnr` lays out every unit whole except the four below, which are past
 about 55,000 cells after synthesis of the reduced build and are laid out as
