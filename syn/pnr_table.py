@@ -42,6 +42,8 @@ def run(command, environment=None, **options):
 
 
 def flow_settings():
+    if "FLOW_HOME" not in os.environ:
+        raise LayoutError("FLOW_HOME is not set")
     command = ["make", "-s", "--no-print-directory", "-f", f"{os.environ['FLOW_HOME']}/Makefile",
                f"DESIGN_CONFIG={ROOT}/syn/config.mk", "BUILD=small", "print-WC_LIB_FILES",
                "print-BC_LIB_FILES", "print-PLATFORM_DIR"]
