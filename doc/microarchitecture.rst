@@ -1825,12 +1825,30 @@ about its own insertion delay. Such a module may take its own smallest
 clock insertion delay at the fast corner, plus 32 ps, as its minimum input
 delay. The figure is taken after clock tree synthesis of the module's
 layout by ``make pnr-insertion-<module>`` (``4_1_cts.odb`` with placement
-parasitics, BC libraries, propagated clock), rounded down to 0.1 ps, and
-entered in ``syn/insertion_delay.tsv`` as a line of the module name and the
-figure in picoseconds, separated by a tab. The SDC reads the line whose
+parasitics, BC libraries, propagated clock), less 10 ps because the routed
+tree that the table checks can come out a little shallower, and entered in
+``syn/insertion_delay.tsv`` as a line of the module name and the figure in
+picoseconds, separated by a tab. The SDC reads the line whose
 module is the flow's ``DESIGN_NAME``. A module without a line, and the
 whole slice, keep 112 ps. The minimum output delay, the maximum delays and
 the clock are the same for every module.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 14 14 20
+
+   * - Module
+     - Smallest insertion delay after clock tree synthesis, BC (ps)
+     - Table figure (ps)
+     - Minimum input delay (ps)
+     - Run
+   * - ``mhn_trace_control``
+     - 210.0, at a clock pin of a record buffer macro (the largest, 402.1,
+       at a buffer register)
+     - 200.0
+     - 232
+     - Commit 982cb58, the flow to ``cts`` with
+       ``SKIP_CTS_REPAIR_TIMING=1``
 
 A unit laid out alone registers many inputs straight from its ports. Its
 own clock tree can be much deeper than the tree of ``mhn_bi_engine`` that
