@@ -115,7 +115,7 @@ def layout_row(module, build, settings):
     tns = sum(t["setup_tns"] + t["hold_tns"] for t in timing.values())
     insertion, routed, _ = insertion_delay(settings, results / "6_final.odb", results / "6_final.sdc",
                                            results / "6_final.spef")
-    values = [module, commit, f"{min(map(float, min_inputs)):g}", f"{insertion:.1f}", "yes" if routed else "no",
+    values = [module, commit[:7], f"{min(map(float, min_inputs)):g}", f"{insertion:.1f}", "yes" if routed else "no",
               f"{die:.0f}", f"{core:.0f}", f"{100 * utilization:.1f}",
               *(f"{timing[corner][kind]:.1f}" for corner in CORNERS for kind in ("setup", "hold")),
               f"{tns:.1f}", str(drc), str(antenna), f"{1000 * power:.2f}"]
