@@ -99,6 +99,10 @@ class FilterSet:
     ways: list = field(default_factory=lambda: [None] * WAYS)
     plru: int = 0
 
+    def copy(self):
+        # ways are replaced, never changed, so the list can be shared out
+        return FilterSet(list(self.ways), self.plru)
+
     def find(self, line):
         for index, way in enumerate(self.ways):
             if way is not None and way.line == line:
@@ -125,7 +129,7 @@ class FilterSet:
             if new_entry.state == DirState.I:
                 self.ways[way] = None
             else:
-                self.ways[way].entry = new_entry.copy()
+                self.ways[way] = Way(line, new_entry.copy())
             return way, None
         if not allocate or new_entry.state == DirState.I:
             return None, None
