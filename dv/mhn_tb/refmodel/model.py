@@ -26,9 +26,6 @@ CROSSING = 4
 # moves on REQ (interface, WriteBack classification)
 ACCEPT_DELAY = 3
 
-# lookups of one set that the model may still apply in another order
-LOOKUP_WINDOW = 12
-
 # cycles after which a line whose next transaction still has more than one
 # fitting candidate takes the first
 AMBIGUITY_LIMIT = 400
@@ -96,6 +93,7 @@ class SliceModel:
         self.filter.reset()
         self.admission.reset()
         self.lines = {}
+        self.set_lines = collections.defaultdict(set)
         self.by_key = collections.defaultdict(list)
         self.sightings = {}
         self.hid_users = {}
@@ -147,6 +145,7 @@ class SliceModel:
         record = self.lines.get(line)
         if record is None:
             record = self.lines[line] = Line(line)
+            self.set_lines[self.filter.set_index(line)].add(line)
             if line not in self.memory:
                 self.memory[line] = self.memory_reader(line << 6) & LINE_MASK
         return record
@@ -620,6 +619,7 @@ class SliceModel:
 
     def _io_request(self, cycle, request):
         record = self._line(request.line)
+        request.arrived = cycle
         record.io_pending.append(request)
         self.admission.io_outstanding += 1
         self._run(record)
@@ -851,21 +851,11 @@ class SliceModel:
         """The transaction an event of this line belongs to, or None to hold it."""
         self._advance(record, self.cycle)
         txn = record.active
-        # a slot made behind a transaction that had looked the line up is
-        # settled there, unless that transaction retired before the evicting
-        # lookup's first message, which can then come after the next waiter's
-        settled = txn is not None and txn.is_slot and txn.follows is not None and txn.ambiguous_with is None
-        if settled and txn.follows.retired and txn.slot_for is not None:
-            ceiling = txn.slot_for.first_output
-            settled = ceiling is not None and txn.follows.retire_cycle >= ceiling
-        if txn is not None and txn.is_slot and txn.outputs == 0 and getattr(txn, "swappable", False) \
-                and not settled:
+        if txn is not None and txn.is_slot and not self._slot_acted(txn) and not self._names_slot(event):
             head = next((t for t in record.chain if not t.is_slot), None)
-            evicting = txn.slot_for
-            limit = evicting.first_output if evicting.first_output is not None else self.cycle
-            if head is not None and head.fate != "refused" and head.cycle <= limit and \
-                    not self._names_slot(event) and self._explains(head, record, event, txn.victim_entry):
-                self._lookup_before_slot(record, txn, head)
+            if head is not None and head.fate != "refused" and \
+                    self._explains(head, record, event, txn.victim_entry) and \
+                    self._place_before_eviction(record, txn, head, event[1]):
                 return head
         if txn is not None and txn.is_slot and not txn.retired and not self._slot_acted(txn) \
                 and event[0] != "write" and not self._names_slot(event) \
@@ -922,8 +912,7 @@ class SliceModel:
                     return
             txn.before = before
             if getattr(txn, "lookup_floor", None) is None:
-                txn.lookup_floor = max(self.last_grant.get(record.line, 0),
-                                       0 if txn.is_io else txn.cycle + ACCEPT_DELAY)
+                txn.lookup_floor = self._earliest_lookup(record, txn)
             self._filter_lookup(record, txn, decision, cycle)
         txn.decision = decision
         if decision.snoop is not None:
@@ -933,6 +922,13 @@ class SliceModel:
         self.note(f"active {txn.describe()}: {decision.describe()}")
         self._emit("active", cycle, txn)
         self._try_retire(record, txn, cycle)
+
+    def _earliest_lookup(self, record, txn):
+        """A lookup comes after its request is accepted (an I/O line request
+        after its address or data arrived) and after the line's previous
+        transaction received its last message."""
+        accepted = txn.io.arrived if txn.is_io else txn.cycle + ACCEPT_DELAY
+        return max(self.last_grant.get(record.line, 0), accepted)
 
     def _evict(self, txn, evicted, cycle, run=True):
         victim_line, victim_entry = evicted
@@ -993,18 +989,23 @@ class SliceModel:
         index = self.filter.set_index(record.line)
         row = self.filter.row(record.line)
         masks = self._masks_for(txn) if decision.allocate else [None]
-        outcomes = [copy.deepcopy(row).apply(record.line, decision.after, decision.allocate, mask)[1]
+        outcomes = [row.copy().apply(record.line, decision.after, decision.allocate, mask)[1]
                     for mask in masks if mask is not None]
         hit = row.find(record.line) is not None
         pending = self.unsettled.get(index)
         if pending is None:
-            pending = self.unsettled[index] = {"row": copy.deepcopy(row), "steps": []}
+            pending = self.unsettled[index] = {"rows": [row.copy()], "steps": []}
         # no eviction first, because a slot that the slice made shows itself on SNP
         choice = next((k for k, victim in enumerate(outcomes) if victim is None), 0)
+        # a lookup made again behind a slot comes after the slot completed
+        floor = getattr(txn, "lookup_floor", None)
+        if getattr(txn, "looked_up", False) and floor is not None:
+            floor = max(floor, cycle)
+        txn.looked_up = True
         step = {"txn": txn, "line": record.line, "after": decision.after, "allocate": decision.allocate,
-                "masks": masks, "choice": choice, "slot": None, "hit": hit}
+                "masks": masks, "choice": choice, "slot": None, "hit": hit, "floor": floor}
         if (hit or decision.allocate) and self._insert_in_accept_order(pending, step, record.line, cycle):
-            self._fold_lookups(pending)
+            self._fold_lookups(pending, index)
             return
         mask = masks[choice] if masks[choice] is not None else self.filter.mask(txn.partition)
         _, evicted = row.apply(record.line, decision.after, decision.allocate, mask)
@@ -1015,7 +1016,7 @@ class SliceModel:
         if evicted is not None:
             step["slot"] = self._evict(txn, evicted, cycle, run=False)
             self._run_victim(self._line(evicted[0]))
-        self._fold_lookups(pending)
+        self._fold_lookups(pending, index)
 
     def _insert_in_accept_order(self, pending, step, line, cycle):
         """The model activates a transaction when the ports show it, which
@@ -1024,20 +1025,20 @@ class SliceModel:
         free lines in accept order, when every kept lookup then keeps its hit
         or miss and every slot that has acted is still made."""
         steps = pending["steps"]
-        floor = getattr(step["txn"], "lookup_floor", None)
+        floor = self._floor(step)
         if floor is None:
             return False
         position = len(steps)
         while position > 0:
             before = steps[position - 1]
-            other = getattr(before["txn"], "lookup_floor", None)
+            other = self._floor(before)
             if before["line"] == line or other is None or other <= floor:
                 break
             position -= 1
         if position == len(steps):
             return False
         order = steps[:position] + [step] + steps[position:]
-        row = copy.deepcopy(pending["row"])
+        row = pending["rows"][0].copy()
         victims = []
         for item in order:
             if (row.find(item["line"]) is not None) != item["hit"]:
@@ -1050,21 +1051,108 @@ class SliceModel:
         self._adopt_order(pending, row, [(item, item["choice"]) for item in order], victims, line, cycle)
         return True
 
-    def _fold_lookups(self, pending):
-        """Fold the oldest lookup into the kept row once every other kept
-        lookup was accepted after its first port message, or when the set
-        keeps too many."""
+    def _fold_lookups(self, pending, index):
+        """Fold the oldest kept lookups into the rows they can leave, once
+        no other lookup of the set, kept or still to be made, can have
+        entered the pipeline ahead of any of them and each slot they made
+        has acted. Every lookup that can still move belongs to a tracker or
+        slot in flight, so the kept lookups are bounded by those. Each order
+        of the folded lookups that makes the same slots leaves a row that
+        stays a candidate until a later search finds no order from it."""
         steps = pending["steps"]
+        unplaced = self._unplaced_floors(index)
         while steps:
-            oldest = steps[0]
-            ceiling = oldest["txn"].first_output
-            ordered = ceiling is not None and all(
-                getattr(step["txn"], "lookup_floor", None) is not None and step["txn"].lookup_floor > ceiling
-                for step in steps[1:])
-            if not ordered and len(steps) <= LOOKUP_WINDOW:
+            for size in range(1, len(steps) + 1):
+                ceilings = [self._ceiling(step) for step in steps[:size]]
+                if None in ceilings:
+                    return
+                later = [self._floor(step) for step in steps[size:]] + unplaced
+                if all(floor is not None and floor > max(ceilings) for floor in later):
+                    break
+            else:
                 return
-            steps.pop(0)
-            self._apply_step(pending["row"], oldest, oldest["choice"])
+            group = steps[:size]
+            if any(step["slot"] is not None and not step["slot"].retired and not self._slot_acted(step["slot"])
+                   for step in group):
+                return
+            rows = self._group_outcomes(pending["rows"], group)
+            if not rows:
+                return
+            pending["rows"] = rows
+            del steps[:size]
+
+    def _group_outcomes(self, rows, group):
+        """Rows left by every order of a group of lookups, from every
+        candidate row, that makes the slots the group has made; the row of
+        the current order comes first."""
+        wanted = collections.Counter(step["slot"].line for step in group if step["slot"] is not None)
+        rank = {id(step): position for position, step in enumerate(group)}
+        current = rows[0].copy()
+        for step in group:
+            self._apply_step(current, step, step["choice"])
+        outcomes = {self._row_key(current): current}
+
+        def goal(row, victims):
+            if collections.Counter(victim[0] for victim in victims if victim is not None) == wanted:
+                outcomes.setdefault(self._row_key(row), row.copy())
+            return False
+
+        for base in rows:
+            self._search_order(group, rank, base.copy(), set(), [], [], goal, set())
+        return list(outcomes.values())
+
+    def _search_rows(self, pending, steps, goal):
+        """Search every candidate row for an order of the steps that meets
+        the goal. The row it starts from becomes the first candidate."""
+        rank = {id(step): position for position, step in enumerate(steps)}
+        for position, base in enumerate(pending["rows"]):
+            row = base.copy()
+            trial, victims = [], []
+            if self._search_order(steps, rank, row, set(), trial, victims, goal, set()):
+                pending["rows"].insert(0, pending["rows"].pop(position))
+                return row, trial, victims
+        return None
+
+    @staticmethod
+    def _floor(step):
+        return step.get("floor", getattr(step["txn"], "lookup_floor", None))
+
+    @staticmethod
+    def _ceiling(step):
+        """The cycle before which the lookup has certainly been made: its
+        transaction's first output, the event that proved it, or the
+        transaction's retirement."""
+        txn = step["txn"]
+        if txn.first_output is not None:
+            return txn.first_output
+        if step.get("ceiling") is not None:
+            return step["ceiling"]
+        return txn.retire_cycle if txn.retired else None
+
+    def _unplaced_floors(self, index):
+        """Earliest cycles of the lookups of a set that the model has not
+        placed yet: waiters, replays and I/O line requests of its lines.
+        Only the next transaction of a line can look it up before the
+        current one retires, so once every event of a line is placed, a
+        waiter behind an active transaction or behind another waiter can
+        look the line up from the current cycle on."""
+        floors = []
+        for line in self.set_lines.get(index, ()):
+            record = self.lines[line]
+            active = record.active
+            blocked = not record.queue and active is not None and not active.retired and \
+                active.state == "active"
+            waiters = [txn for txn in [active] + list(record.chain)
+                       if txn is not None and not txn.is_slot and not txn.retired and txn.decision is None
+                       and txn.fate not in ("refused", "forced") and txn.pulled_by is None]
+            for position, txn in enumerate(waiters):
+                accepted = txn.cycle + ACCEPT_DELAY
+                floors.append(max(accepted, self.cycle) if blocked or position > 0 else accepted)
+            floors += [request.arrived if not blocked else max(request.arrived, self.cycle)
+                       for request in record.io_pending]
+        floors += [txn.cycle + ACCEPT_DELAY for txn in self.replays
+                   if self.filter.set_index(txn.line) == index]
+        return floors
 
     def _apply_step(self, row, step, choice):
         mask = step["masks"][choice]
@@ -1074,7 +1162,8 @@ class SliceModel:
 
     @staticmethod
     def _row_key(row):
-        return row.plru, tuple(None if way is None else (way.line, str(way.entry)) for way in row.ways)
+        return row.plru, tuple(None if way is None else (way.line, way.entry.state, way.entry.presence)
+                               for way in row.ways)
 
     def _search_order(self, steps, rank, row, placed, trial, victims, goal, failed):
         """Depth-first search for an order and mask choices of the kept
@@ -1089,7 +1178,7 @@ class SliceModel:
         for step in steps:
             if id(step) in placed:
                 continue
-            floor = getattr(step["txn"], "lookup_floor", None)
+            floor = self._floor(step)
             blocked = False
             for other in steps:
                 if other is step or id(other) in placed:
@@ -1097,7 +1186,7 @@ class SliceModel:
                 if other["line"] == step["line"] and rank[id(other)] < rank[id(step)]:
                     blocked = True
                     break
-                ceiling = other["txn"].first_output
+                ceiling = self._ceiling(other)
                 if floor is not None and ceiling is not None and floor > ceiling:
                     blocked = True
                     break
@@ -1105,7 +1194,7 @@ class SliceModel:
                 continue
             choices = [step["choice"]] + [k for k in range(len(step["masks"])) if k != step["choice"]]
             for choice in choices:
-                trial_row = copy.deepcopy(row)
+                trial_row = row.copy()
                 victim = self._apply_step(trial_row, step, choice)
                 placed.add(id(step))
                 trial.append((step, choice))
@@ -1131,7 +1220,6 @@ class SliceModel:
         if pending is None or not pending["steps"]:
             return False
         steps = pending["steps"]
-        rank = {id(step): position for position, step in enumerate(steps)}
         acted = self._acted_slots(steps)
 
         def goal(row, victims):
@@ -1142,10 +1230,10 @@ class SliceModel:
                 return evictions[line] > acted[line]
             return evictions[line] == acted[line] and row.find(line) is not None
 
-        row = copy.deepcopy(pending["row"])
-        trial, victims = [], []
-        if not self._search_order(steps, rank, row, set(), trial, victims, goal, set()):
+        found = self._search_rows(pending, steps, goal)
+        if found is None:
             return False
+        row, trial, victims = found
         self.note(f"lookups of set {index:#x} taken in another order or under another way mask")
         self._adopt_order(pending, row, trial, victims, line, cycle)
         return True
@@ -1169,6 +1257,8 @@ class SliceModel:
             if kept is not None:
                 kept.slot_for = step["txn"]
                 kept.partition = step["txn"].partition
+                if not self._slot_acted(kept):
+                    kept.victim_entry = victim[1].copy()
                 step["slot"] = kept
             else:
                 step["slot"] = self._evict(step["txn"], victim, cycle, run=False)
@@ -1230,34 +1320,71 @@ class SliceModel:
             self.fail(f"slot {hid:#04x} acts on line {record.line:#x} before {active.describe()} retired")
         return None
 
-    def _lookup_before_slot(self, record, slot, head):
-        """The waiter at the head looked the line up before the eviction, so
-        the slot follows it and takes the entry it leaves behind."""
-        self.note(f"{head.describe()} looked the line up before its eviction")
-        slot.swappable = False
+    def _place_before_eviction(self, record, slot, head, cycle):
+        """The waiter at the head of the chain has acted while the line's
+        slot has sent nothing, so the waiter looked the line up ahead of the
+        eviction, or the eviction took another line. Its lookup joins the
+        set's kept lookups, and an order of them is taken in which it finds
+        the line, keeping every slot that has acted and every other lookup's
+        hit or miss. The slot then follows the waiter, or is not made."""
+        index = self.filter.set_index(record.line)
+        pending = self.unsettled.get(index)
+        if pending is None:
+            return False
+        entry = slot.victim_entry
+        decision = decide(head.kind, head.requester, entry)
+        floor = self._earliest_lookup(record, head)
+        previous = slot.follows
+        if previous is not None and previous.retired and not previous.is_io:
+            floor = max(floor, previous.retire_cycle + 1)
+        masks = self._masks_for(head) if decision.allocate else [None]
+        step = {"txn": head, "line": record.line, "after": decision.after, "allocate": decision.allocate,
+                "masks": masks, "choice": 0, "slot": None, "hit": True, "ceiling": cycle, "floor": floor}
+        head.looked_up = True
+        kept_floor = getattr(head, "lookup_floor", None)
+        head.lookup_floor = floor
+        steps = pending["steps"] + [step]
+        acted = self._acted_slots(pending["steps"])
+
+        def goal(row, victims):
+            evictions = collections.Counter(victim[0] for victim in victims if victim is not None)
+            return all(evictions[victim_line] >= count for victim_line, count in acted.items())
+
+        found = self._search_rows(pending, steps, goal)
+        if found is None:
+            head.lookup_floor = kept_floor
+            return False
+        row, trial, victims = found
+        self.note(f"{head.describe()} looked the line up ahead of its eviction")
+
+        # the waiter takes the line ahead of the slot
         record.active = None
         slot.state = "waiting"
-        self.serial[record.line].remove(slot)
+        slot.follows = head
+        slot.ambiguous_with = None
+        slot.alternative_victim = None
+        if slot in self.serial[record.line]:
+            self.serial[record.line].remove(slot)
         record.chain.remove(head)
         if slot in record.chain:
             record.chain.remove(slot)
         record.chain.appendleft(slot)
         if head.fate is None:
             head.fate = "accepted"
+            self._run_order()
         record.active = head
         head.state = "active"
-        decision = decide(head.kind, head.requester, slot.victim_entry)
-        head.before = slot.victim_entry.copy()
+        head.before = entry.copy()
         head.decision = decision
         if decision.snoop is not None:
             head.answers = {c: PENDING for c in bits(decision.targets)}
         head.memory_wanted = decision.memory_read == MEM_NOW
-        slot.victim_entry = decision.after.copy()
-        slot.follows = head
         self.serial[record.line].append(head)
         self._emit("active", self.cycle, head)
-        if slot.victim_entry.state == DirState.I:
-            self.fail(f"{head.describe()} left line {record.line:#x} empty before its eviction")
+
+        self._adopt_order(pending, row, trial, victims, record.line, self.cycle)
+        self._fold_lookups(pending, index)
+        return True
 
     def _replay_behind(self, record, slot):
         """The lookup of the active transaction came after the eviction, so it
