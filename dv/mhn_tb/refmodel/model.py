@@ -1231,12 +1231,41 @@ class SliceModel:
             return evictions[line] == acted[line] and row.find(line) is not None
 
         found = self._search_rows(pending, steps, goal)
+        unsent = self._unsent_lookup(line, steps) if evicted and found is None else None
+        if unsent is not None:
+            found = self._search_rows(pending, [step for step in steps if step is not unsent], goal)
+            if found is None:
+                return False
+            self._lookup_again(self._line(line), unsent["txn"])
         if found is None:
             return False
         row, trial, victims = found
         self.note(f"lookups of set {index:#x} taken in another order or under another way mask")
         self._adopt_order(pending, row, trial, victims, line, cycle)
         return True
+
+    def _unsent_lookup(self, line, steps):
+        """The kept lookup of the line's active transaction while it has sent
+        nothing, which may still have been behind the eviction."""
+        active = self._line(line).active
+        if active is None or active.is_slot or active.retired or active.state != "active" or \
+                active.outputs or active.granted or active.hid is not None:
+            return None
+        own = [step for step in steps if step["line"] == line]
+        return own[-1] if own and own[-1]["txn"] is active else None
+
+    def _lookup_again(self, record, txn):
+        """The active transaction's lookup came behind an eviction of its
+        line, so it wrote nothing and is made again behind the slot."""
+        self.note(f"{txn.describe()} looks the line up again behind its eviction")
+        if txn in self.serial[record.line]:
+            self.serial[record.line].remove(txn)
+        txn.state = "waiting"
+        txn.decision = None
+        txn.answers = {}
+        txn.memory_wanted = False
+        record.active = None
+        record.chain.appendleft(txn)
 
     def _adopt_order(self, pending, row, trial, victims, line, cycle):
         """Take a new order of a set's kept lookups: its row, and a slot for
