@@ -236,15 +236,16 @@ the reason. Beyond those tests:
   bounded by the 16 data buffer lines that its line requests hold.
 - A WriteUnique holds its I/O entry until its memory B, so I/O write
   throughput is at most 16 lines per memory write latency.
-- The reference model reorders only the last twelve lookups of a filter set,
-  so a seed whose slice order differs further back can stop in the model.
-  It also places a lookup only when its transaction activates, so with many
-  overlapping lookups of one set a waiter that has already acted on the
-  ports can be missing from the order it searches.
+- The reference model keeps every order of a filter set's lookups that the
+  ports leave open, bounded by the trackers and slots in flight, and places a
+  waiter's lookup as soon as its output shows it. Its search still keeps the
+  hit or miss of every active lookup, and a slot that it made in one order and
+  that never acts keeps older lookups open.
   `test_probe_coherence.SetStorm` (sixteen clusters on ten lines of one
-  two-way set) stops in the model on one of its three seeds on the default
-  build and on all three on the reduced build, with no other check failing
-  first (`dv/known_issues.txt`). Other tests that evict keep one operation
+  two-way set) passes on all three seeds of the default build and on seed
+  8117 of the reduced build, and stops in the model on seeds 8118 and 8119 of
+  the reduced build with every cluster request answered and no other check
+  failing (`dv/known_issues.txt`). Other tests that evict keep one operation
   per set at a time.
 - An I/O read whose line waits for a slow owner holds the R data of every
   ARID behind it, not only its own (`test_probe_io.IoSameIdReadsInOrder`: a
