@@ -258,15 +258,16 @@ class Bench:
 
     async def write_register(self, offset, value):
         await self.env.apb.write(offset, value)
-        self._apply_register(offset, value)
+        self.apply_register(offset, value)
 
-    def _apply_register(self, offset, value):
+    def apply_register(self, offset, value):
+        """Tells the model of a register write whose access phase ends in the current cycle."""
         if 0x100 <= offset < 0x100 + 4 * 17:
             self.model.set_requester((offset - 0x100) // 4, value & 7, value >> 4 & 3, self.clock_reset.cycle)
         elif offset == 0x180:
-            self.model.set_weights([value >> (4 * k) & 0xF for k in range(4)])
+            self.model.set_weights([value >> (4 * k) & 0xF for k in range(4)], self.clock_reset.cycle)
         elif offset == 0x184:
-            self.model.set_allowance(value & 0xFFFF)
+            self.model.set_allowance(value & 0xFFFF, self.clock_reset.cycle)
         elif 0x200 <= offset < 0x220:
             self.model.set_way_mask((offset - 0x200) // 4, value & 0xFFFF, self.clock_reset.cycle)
         elif 0x220 <= offset < 0x240:

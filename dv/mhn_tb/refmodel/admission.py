@@ -25,6 +25,10 @@ RETIRE_SLACK = 64
 DECISION_DELAY = 3
 REGISTER_LAG = 2
 
+# BURST_ALLOWANCE reaches the ahead flags one cycle after the other
+# admission registers
+ALLOWANCE_LAG = 3
+
 
 def vt_diff(a, b):
     value = (a - b) & VT_MASK
@@ -70,6 +74,7 @@ class Admission:
     def __init__(self, build, fail):
         self.build = build
         self.fail = fail
+        self.register_lag = REGISTER_LAG
         self.reserved = build.reserved_per_requester
         self.shared = build.trackers - REQUESTERS * build.reserved_per_requester
         self.reset()
@@ -83,6 +88,9 @@ class Admission:
         # (cycle the write takes effect, index, value before, value after)
         self.cap_writes = []
         self.partition_writes = []
+        self.class_writes = []
+        self.weight_writes = []
+        self.allowance_writes = []
         self.vt = [0] * REQUESTERS
         self.vt_sys = 0
         self.vt_high = [0] * REQUESTERS
@@ -114,6 +122,19 @@ class Admission:
         self.cap_writes.append((cycle, partition, self.caps[partition], cap))
         self.caps[partition] = cap
 
+    def set_class(self, requester, klass, cycle):
+        self.class_writes.append((cycle, requester, self.klass[requester], klass))
+        self.klass[requester] = klass
+
+    def set_weights(self, weights, cycle):
+        for index, weight in enumerate(weights):
+            self.weight_writes.append((cycle, index, self.weights[index], weight))
+        self.weights = list(weights)
+
+    def set_allowance(self, allowance, cycle):
+        self.allowance_writes.append((cycle, 0, self.allowance, allowance))
+        self.allowance = allowance
+
     @staticmethod
     def _values(writes, index, now, first, last):
         """Values of one register in effect at some cycle of [first, last]."""
@@ -132,6 +153,15 @@ class Admission:
         """Cycles whose register writes may decide an admission or grant made in the cycle."""
         return cycle - REGISTER_LAG - 1, cycle + 1
 
+    def partition_seen(self, requester, cycle):
+        """The partition that admission uses in the cycle, taking each write
+        to act REGISTER_LAG cycles after the testbench's stamp."""
+        value = self.partition[requester]
+        for stamp, which, old, _ in reversed(self.partition_writes):
+            if which == requester and stamp + REGISTER_LAG > cycle:
+                value = old
+        return value
+
     def partitions_at(self, requester, first, last=None):
         return self._values(self.partition_writes, requester, self.partition[requester], first,
                             first if last is None else last)
@@ -142,13 +172,27 @@ class Admission:
     def step(self, requester):
         return STEP[self.weights[self.klass[requester]] or 1]
 
+    def steps_at(self, requester, cycle):
+        """Steps that the class and weight registers give the requester's
+        acceptance in the cycle, under the register writes close to it."""
+        first, last = self.register_window(cycle)
+        return {STEP[weight or 1]
+                for klass in self._values(self.class_writes, requester, self.klass[requester], first, last)
+                for weight in self._values(self.weight_writes, klass, self.weights[klass], first, last)}
+
+    def allowances_at(self, cycle):
+        return self._values(self.allowance_writes, 0, self.allowance, cycle - ALLOWANCE_LAG - 1, cycle + 1)
+
     def ahead(self, requester):
         return vt_diff(self.vt[requester], self.vt_sys) > self.allowance
 
-    def accept_time(self, requester):
-        for vt, vt_sys in ((self.vt, self.vt_sys), (self.vt_high, self.vt_sys_high)):
+    def accept_time(self, requester, cycle=None):
+        """The acceptance's step moves the low pair by the smallest step that
+        the registers allow and the high pair by the largest."""
+        steps = {self.step(requester)} if cycle is None else self.steps_at(requester, cycle)
+        for vt, vt_sys, step in ((self.vt, self.vt_sys, min(steps)), (self.vt_high, self.vt_sys_high, max(steps))):
             start = vt[requester] if vt_diff(vt[requester], vt_sys) > 0 else vt_sys
-            vt[requester] = (start + self.step(requester)) & VT_MASK
+            vt[requester] = (start + step) & VT_MASK
 
     def message(self, requester, cycle):
         """A REQ message from the requester, accepted or not, makes it active."""
@@ -225,15 +269,16 @@ class Admission:
         """True or False when the lead over vt_sys decides it over the whole
         decision window, None when the decision cycle matters."""
         low, high = self.lead_bounds(requester)
+        allowances = self.allowances_at(cycle + DECISION_DELAY)
         # a requester may be accepted in every cycle of the decision window
-        margin = (SLACK + 2) * self.step(requester)
+        margin = (SLACK + 2) * max(self.steps_at(requester, cycle + DECISION_DELAY))
         if self.vt_jump is not None and cycle - self.vt_jump <= 2 * SLACK:
             return None
         if self._activity_moves(requester, cycle):
             return None
-        if low - self.allowance > margin:
+        if low - max(allowances) > margin:
             return True
-        if high - self.allowance <= -margin:
+        if high - min(allowances) <= -margin:
             return False
         return None
 
@@ -323,7 +368,7 @@ class Admission:
                                          "?", cycle, cycle)
                         self.uses.append(use)
                     use.owner = txn
-                    self.accept_time(r)
+                    self.accept_time(r, cycle + DECISION_DELAY)
                     self.acceptances.append((cycle, r, txn.kind))
                     self.decisions.append((cycle, r, txn.txn_id, None))
                 elif use is not None:
@@ -356,7 +401,7 @@ class Admission:
             pool = "?"
         partitions = self.partitions_at(r, *self.register_window(cycle + DECISION_DELAY))
         self.uses.append(TrackerUse(r, partitions, pool, cycle, cycle, owner=txn))
-        self.accept_time(r)
+        self.accept_time(r, cycle + DECISION_DELAY)
         self.acceptances.append((cycle, r, txn.kind))
         self.decisions.append((cycle, r, txn.txn_id, None))
 
@@ -424,7 +469,8 @@ class Admission:
             if not self._available(w, cycle, cycle + DECISION_DELAY):
                 continue
             low, _ = self.lead_bounds(w)
-            if low - self.allowance > (SLACK + 2) * self.step(w):
+            if low - max(self.allowances_at(cycle + DECISION_DELAY)) > \
+                    (SLACK + 2) * max(self.steps_at(w, cycle + DECISION_DELAY)):
                 continue
             waiters.append(w)
         return waiters

@@ -33,6 +33,10 @@ AMBIGUITY_LIMIT = 400
 # nested choices that a trial of one choice may make in turn
 TRIAL_DEPTH = 3
 
+# cycles after its REQ handshake in which a request's lookup may still meet a
+# register write that the model learns after placing the lookup
+OPEN_LOOKUP = 8
+
 TRIAL_LOG = logging.getLogger("refmodel.trial")
 TRIAL_LOG.propagate = False
 TRIAL_LOG.setLevel(logging.CRITICAL + 1)
@@ -156,18 +160,46 @@ class SliceModel:
     # configuration, applied in the cycle a register write takes effect
 
     def set_requester(self, requester, partition, klass, cycle=None):
-        self.admission.set_partition(requester, partition, self.cycle if cycle is None else cycle)
-        self.admission.klass[requester] = klass
+        cycle = self.cycle if cycle is None else cycle
+        self.admission.set_partition(requester, partition, cycle)
+        self.admission.set_class(requester, klass, cycle)
+        # a lookup placed before the write can belong to a request that admission takes after it
+        for step in self._open_lookups():
+            txn = step["txn"]
+            if txn.requester != requester or txn.is_io:
+                continue
+            if cycle <= txn.cycle + ACCEPT_DELAY - self.admission.register_lag:
+                txn.partition = partition
+            if txn.cycle + ACCEPT_DELAY >= cycle and step["allocate"]:
+                self._add_mask(step, self.filter.mask(partition))
 
-    def set_weights(self, weights):
-        self.admission.weights = list(weights)
+    def _open_lookups(self):
+        """Kept lookups of requests accepted in the last few cycles that
+        have sent nothing yet, so that a register write can still meet the
+        lookup. The model takes a credited request as looked up at its REQ
+        handshake, ahead of the acceptance, and only such a lookup needs the
+        later write. Older ones are left out because each added mask
+        multiplies the orders that a settling search tries."""
+        return [step for pending in self.unsettled.values() for step in pending["steps"]
+                if step["txn"].first_output is None and step["txn"].cycle + OPEN_LOOKUP >= self.cycle]
 
-    def set_allowance(self, allowance):
-        self.admission.allowance = allowance
+    @staticmethod
+    def _add_mask(step, mask):
+        if mask not in step["masks"]:
+            step["masks"].append(mask)
+
+    def set_weights(self, weights, cycle=None):
+        self.admission.set_weights(weights, self.cycle if cycle is None else cycle)
+
+    def set_allowance(self, allowance, cycle=None):
+        self.admission.set_allowance(allowance, self.cycle if cycle is None else cycle)
 
     def set_way_mask(self, partition, mask, cycle=None):
         self.mask_changes.append((self.cycle if cycle is None else cycle, partition, self.filter.way_masks[partition]))
         self.filter.way_masks[partition] = mask
+        for step in self._open_lookups():
+            if step["allocate"] and partition in self._partitions_of(step["txn"]):
+                self._add_mask(step, mask or ALL_WAYS)
 
     def set_cap(self, partition, cap, cycle=None):
         self.admission.set_cap(partition, cap, self.cycle if cycle is None else cycle)
@@ -902,6 +934,8 @@ class SliceModel:
             decision = back_invalidation(txn.victim_entry)
             txn.before = txn.victim_entry.copy()
         else:
+            if not txn.is_io:
+                txn.partition = self.admission.partition_seen(txn.requester, txn.cycle + ACCEPT_DELAY)
             before = self.filter.entry(record.line)
             decision = decide(txn.kind, txn.requester, before)
             if decision.allocate:
@@ -974,13 +1008,24 @@ class SliceModel:
         the one in effect now and the one before every write of its
         partition's mask since the request moved on REQ (interface, Other
         shared resources, a WAY_MASK write and an allocation)."""
+        partitions = self._partitions_of(txn)
         masks = [self.filter.mask(txn.partition)]
+        masks += [self.filter.mask(partition) for partition in sorted(partitions)
+                  if self.filter.mask(partition) not in masks]
         for cycle, partition, old in reversed(self.mask_changes):
             if cycle <= txn.cycle:
                 break
-            if partition == txn.partition and (old or ALL_WAYS) not in masks:
+            if partition in partitions and (old or ALL_WAYS) not in masks:
                 masks.append(old or ALL_WAYS)
         return masks
+
+    def _partitions_of(self, txn):
+        """Partitions that admission may have given the request, when a
+        REQUESTER_CFG write came close to its acceptance."""
+        if txn.is_io or txn.is_slot:
+            return {txn.partition}
+        window = self.admission.register_window(txn.cycle + ACCEPT_DELAY)
+        return self.admission.partitions_at(txn.requester, *window) | {txn.partition}
 
     def _filter_lookup(self, record, txn, decision, cycle):
         """Apply the lookup to the filter. The set keeps its row from before
