@@ -170,13 +170,12 @@ partition.
 The partitions, classes, weights and caps of ``reg_ing_cfg`` enter ingress
 through one flop stage, loaded in every cycle, and BURST_ALLOWANCE enters
 through the threshold register of virtual time, whose ahead flags are
-registered again. A write therefore reaches admission,
-the credit arbiter and virtual time one cycle after the register changes, and
-a BURST_ALLOWANCE write two cycles after it. The free and spare flags are
-compared against the cap that the flop stage takes next, so in every cycle
-they match the registered caps. The REQ and RSP out taps read the partition
-from ``reg_ing_cfg`` directly, because their records carry the register of the
-handshake cycle.
+registered again. A write therefore reaches admission, the credit arbiter and
+virtual time one cycle after the register changes, and a BURST_ALLOWANCE write
+two cycles after it. The free and spare flags are compared against the cap
+that the flop stage takes next, so in every cycle they match the registered
+caps. The REQ and RSP out taps read the partition from ``reg_ing_cfg``
+directly, because their records carry the register of the handshake cycle.
 
 A cluster is active for 32 cycles after a request of its own enters I0 from
 REQ, while it has unanswered Retries, and while a credit granted to it waits
@@ -574,12 +573,12 @@ they were read.
 
 ``mhn_sf_pipeline`` contains only the wiring of two parts. ``mhn_sf_read``
 holds the init walk, S0, the banks, the write queue and the S1 row register
-and decode. ``mhn_sf_write`` holds the way masks (a copy of the register outputs,
-loaded in every cycle), the S2 and S3 registers,
-the decision of ``mhn_sf_update`` and the error log. The decoded S1 row goes
-straight into the S2 registers, and the S2 and S3 ops, the S3 row and the
-error log count come back from flops. The S3 row is encoded on the read side,
-where the codes are used.
+and decode. ``mhn_sf_write`` holds the way masks (a copy of the register
+outputs, loaded in every cycle), the S2 and S3 registers, the decision of
+``mhn_sf_update`` and the error log. The decoded S1 row goes straight into the
+S2 registers, and the S2 and S3 ops, the S3 row and the error log count come
+back from flops. The S3 row is encoded on the read side, where the codes are
+used.
 
 Data buffer
 -----------
