@@ -264,9 +264,6 @@ the reason. Beyond those tests:
   use beyond its cap through credits is caught only by the checker
   assertions and the directed port checks of `test_partitions`, and grants
   are not checked against tracker availability.
-- `test_io_race.IoRacesClusters` meets its goal of a ReadOnce on a clean E
-  line in only 16 of 20 soak seeds of the default build (`make soak`), so
-  its stimulus needs more such cases.
 - An atomic writes back only its word, which the data buffer merges with a
   read of the line on its one read port. No throughput test has measured
   traffic heavy in atomics.
