@@ -230,7 +230,12 @@ the reason. Beyond those tests:
 - The reduced build misses the throughput, flood and share targets. Its 32
   trackers are each held about 70 cycles with 50-cycle memory, so it can
   accept at most about 0.46 requests per cycle, and its flood victims wait up
-  to 425 cycles because the flooder holds all 15 shared trackers.
+  to 425 cycles because the flooder holds all 15 shared trackers. Under
+  weights its weight-1 and weight-2 clusters exceed their shares, because
+  with every tracker busy REQ is often idle, and the credit arbiter then
+  grants a cluster that is ahead of the system virtual time on its own
+  reserved tracker, so each cluster keeps about one tracker's turnover
+  whatever its weight.
 - The I/O port takes no part in virtual time and is granted ahead of the
   clusters, so its share of the acceptances is not weighted. Its demand is
   bounded by the 16 data buffer lines that its line requests hold.
