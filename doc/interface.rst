@@ -1340,10 +1340,15 @@ cycle, so that it banks no credit while its partition keeps it out. An idle
 requester is brought up to vt_sys by its next acceptance, so it banks no
 credit while idle, and it leaves the minimum 32 cycles after its last request,
 so it holds back no one for longer. A requester r is ahead when vt[r] minus
-vt_sys is greater than BURST_ALLOWANCE. With every requester busy, a requester
-of weight w can therefore lead the slowest one by at most BURST_ALLOWANCE plus
-one step, and the acceptances of busy requesters settle in proportion to their
-weights.
+vt_sys is greater than BURST_ALLOWANCE. With every requester busy and a
+request on REQ in every cycle, a requester of weight w can therefore lead the
+slowest one by at most BURST_ALLOWANCE plus one step, and the acceptances of
+busy requesters settle in proportion to their weights. A credit granted after
+a cycle with no REQ message can go to a requester that is ahead (Credit
+arbiter), which takes it further ahead. When the tracker pool rather than REQ
+limits the rate, REQ is often idle and every waiting cluster keeps its
+reserved trackers in use whatever its lead, so a cluster of a small weight
+gets more than its weighted share.
 
 Admission of a request
 ~~~~~~~~~~~~~~~~~~~~~~
