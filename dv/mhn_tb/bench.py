@@ -305,6 +305,14 @@ class Bench:
         self.clusters[cluster].submit(op)
         return done
 
+    async def io_read_placed(self, addr, returned, limit=4000):
+        """Wait until the model has placed every I/O read whose data returned by the cycle."""
+        for _ in range(limit):
+            if not any(kind == "r" and cycle <= returned for kind, cycle, _ in self.model.io_checks):
+                return
+            await RisingEdge(self.dut.clk)
+        raise AssertionError(f"I/O read of {addr:#x} not placed by the model {limit} cycles after its data")
+
     async def quiesce(self, limit=20000):
         """Wait until no cluster has work and the model has placed every event."""
         idle = 0

@@ -19,7 +19,6 @@ LINE_BYTES = 64
 IO_IDS = 4
 CLUSTERS_USED = 8
 STEER_IDS = 4
-PLACE_LIMIT = 4000
 
 
 class LineHold:
@@ -100,13 +99,7 @@ class IoRaceTest(BenchTest):
         # the read is checked once the model has placed it, so that every
         # I/O write served before it is in the golden history
         returned = self.env.clock_reset.cycle
-        model = self.bench.model
-        for _ in range(PLACE_LIMIT):
-            if not any(kind == "r" and cycle <= returned for kind, cycle, _ in model.io_checks):
-                break
-            await RisingEdge(self.env.dut.clk)
-        else:
-            raise AssertionError(f"I/O read of {addr:#x} not placed by the model {PLACE_LIMIT} cycles after its data")
+        await self.bench.io_read_placed(addr, returned)
         complete = golden.now()
         data = bytes(response.data)
         for line in range(addr // LINE_BYTES, (addr + length - 1) // LINE_BYTES + 1):

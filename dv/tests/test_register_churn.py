@@ -38,8 +38,6 @@ SNAPSHOT_BOUND = 80
 # grants are checked once the model has placed the acceptances around them
 GRANT_CHECK_DELAY = 96
 
-PLACE_LIMIT = 4000
-
 
 def high(signal):
     value = signal.value
@@ -383,13 +381,7 @@ class RegisterChurn(BenchTest):
         response = await self.env.io.read(addr, length, arid=arid)
         assert response.resp == AxiResp.OKAY, f"I/O read of {addr:#x} answered {response.resp}"
         returned = self.cycle
-        model = self.bench.model
-        for _ in range(PLACE_LIMIT):
-            if not any(kind == "r" and cycle <= returned for kind, cycle, _ in model.io_checks):
-                break
-            await RisingEdge(self.env.dut.clk)
-        else:
-            raise AssertionError(f"I/O read of {addr:#x} not placed by the model {PLACE_LIMIT} cycles after its data")
+        await self.bench.io_read_placed(addr, returned)
         complete = golden.now()
         data = bytes(response.data)
         line = addr // LINE_BYTES
