@@ -224,7 +224,8 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 # smallest fast-corner insertion delay plus 32 ps reaches the minimum input
 # delay it was laid out with. make pnr-record MODULES="..." writes the rows of
 # finished layouts into syn/pnr_rows.tsv, and make pnr-insertion-<module>
-# prints a module's own line of syn/insertion_delay.tsv from its 4_1_cts.odb.
+# prints a module's own line of syn/insertion_delay.tsv from its routed tree, or
+# from its 4_1_cts.odb before it is routed.
 PNR_BUILD ?= $(CURDIR)/build/pnr
 PNR_TABLE = python3 syn/pnr_table.py --build $(PNR_BUILD)
 

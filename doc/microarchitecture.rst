@@ -1818,36 +1818,69 @@ the BC library of the ASAP7 flops.
      - -107
      - -(94.3 + 12.3), rounded up in size
 
-A module laid out alone can have a clock tree much deeper than the tree of
-``mhn_bi_engine``, while in the slice its inputs are launched by flops at
-about its own insertion delay. Such a module may take its own smallest
-clock insertion delay at the fast corner, plus 32 ps, as its minimum input
-delay. The figure is taken after clock tree synthesis of the module's
-layout by ``make pnr-insertion-<module>`` (``4_1_cts.odb`` with placement
-parasitics, BC libraries, propagated clock), less 10 ps because the routed
-tree that the table checks can come out a little shallower, and entered in
-``syn/insertion_delay.tsv`` as a line of the module name and the figure in
-picoseconds, separated by a tab. The SDC reads the line whose
-module is the flow's ``DESIGN_NAME``. A module without a line, and the
-whole slice, keep 112 ps. The minimum output delay, the maximum delays and
-the clock are the same for every module.
+A module laid out alone can have a clock tree much deeper or shallower than
+the tree of ``mhn_bi_engine``, while in the slice its inputs are launched by
+flops at about its own insertion delay. Such a module may take its own
+smallest clock insertion delay at the fast corner, plus 32 ps, as its minimum
+input delay. ``make pnr-insertion-<module>`` prints the figure as a line of
+``syn/insertion_delay.tsv`` (the module name and the figure in picoseconds,
+separated by a tab). It measures the routed tree of an earlier layout of the
+module (``6_final.odb`` with its extracted parasitics, BC libraries,
+propagated clock) where there is one, and otherwise the tree after clock
+tree synthesis with placement parasitics. The entered figure is 5 ps less
+than a routed one, for the small changes that hold repair makes to the tree,
+and 10 ps less than one after clock tree synthesis. The placement estimate
+comes out deeper than the routed tree (below), so a figure taken from it can
+still fail the routed check. The SDC reads the line whose module is the
+flow's ``DESIGN_NAME``. A module without a line, and the whole slice, keep
+112 ps. The minimum output delay, the maximum delays and the clock are the
+same for every module.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 30 14 14 20
+   :widths: 22 18 18 42
 
    * - Module
-     - Smallest insertion delay after clock tree synthesis, BC (ps)
+     - After clock tree synthesis, BC (ps)
+     - Routed, BC (ps)
+     - Layout measured
+   * - ``mhn_regs``
+     - 74.6
+     - 63.7
+     - Commit f4cd9f4, minimum input delay 112
+   * - ``mhn_snoop``
+     - 111.7
+     - 89.7
+     - Commit 982cb58, minimum input delay 112
+   * - ``mhn_sf_write``
+     - 133.6
+     - 100.7
+     - Commit c130460, minimum input delay 112
+   * - ``mhn_trace_control``
+     - 210.0
+     - 155.8
+     - Commit f4cd9f4, minimum input delay 232
+
+The modules with their own line are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 16 44
+
+   * - Module
      - Table figure (ps)
      - Minimum input delay (ps)
-     - Run
+     - Source
    * - ``mhn_trace_control``
-     - 210.0, at a clock pin of a record buffer macro (the largest, 402.1,
-       at a buffer register)
      - 200.0
      - 232
-     - Commit 982cb58, the flow to ``cts`` with
+     - 210.0 after clock tree synthesis (a clock pin of a record buffer
+       macro), commit 982cb58, the flow to ``cts`` with
        ``SKIP_CTS_REPAIR_TIMING=1``
+   * - ``mhn_regs``
+     - 58.7
+     - 90.7
+     - 63.7 on the routed tree of commit f4cd9f4
 
 A unit laid out alone registers many inputs straight from its ports. Its
 own clock tree can be much deeper than the tree of ``mhn_bi_engine`` that

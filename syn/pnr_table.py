@@ -236,16 +236,24 @@ def record_rows(units, build):
     return status
 
 
-# the figure of a module's own table row, taken after clock tree synthesis
-# with placement parasitics
+# The figure of a module's own table row comes from the routed tree of an
+# earlier layout where there is one, because the placement estimate after
+# clock tree synthesis came out 11 to 54 ps deeper than the routed tree that
+# the table checks. Without a routed layout it is taken after clock tree
+# synthesis with placement parasitics.
 def clock_tree_insertion(module, build):
     work, _, _, results = stage_paths(build, module)
-    require(results / "4_1_cts.odb", results / "3_place.sdc")
     commit_file = work / "commit.txt"
     commit = commit_file.read_text().strip() if commit_file.is_file() else "not recorded"
-    insertion, _, pins = insertion_delay(flow_settings(), results / "4_1_cts.odb", results / "3_place.sdc")
-    print(f"{results / '4_1_cts.odb'}, commit {commit}, BC, placement parasitics, {pins} clock pins",
-          file=sys.stderr)
+    if (results / "6_final.odb").is_file():
+        require(results / "6_final.sdc", results / "6_final.spef")
+        stage, odb, sdc, spef = "routed, extracted parasitics", "6_final.odb", "6_final.sdc", "6_final.spef"
+    else:
+        require(results / "4_1_cts.odb", results / "3_place.sdc")
+        stage, odb, sdc, spef = "after clock tree synthesis, placement parasitics", "4_1_cts.odb", "3_place.sdc", None
+    insertion, _, pins = insertion_delay(flow_settings(), results / odb, results / sdc,
+                                         results / spef if spef else None)
+    print(f"{results / odb}, commit {commit}, BC, {stage}, {pins} clock pins", file=sys.stderr)
     print(f"{module}\t{insertion:.1f}")
     return 0
 
