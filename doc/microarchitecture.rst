@@ -1259,9 +1259,10 @@ Only data pins are timed. Paths from the reset synchronizer are left out
 because the reset net is not buffered before placement. ``syn/units.sh``
 prints the tables below from the flow's reports, which stay in ``build/``.
 
-The figures below are of commit 51ab3be, whose RTL is the current RTL.
-Synthesis took 2 h 52 min on the shared machine and 2.2 GB of memory, and
-every endpoint meets 3.0 ns.
+The figures below are of commit c130460, whose synthesized RTL is the
+current RTL (later commits change only bound checkers, tests and documents).
+Synthesis took 2 h 33 min on the shared machine, and every endpoint meets
+3.0 ns.
 
 .. list-table::
    :header-rows: 1
@@ -1272,56 +1273,56 @@ every endpoint meets 3.0 ns.
      - Worst setup slack (ps)
      - Failing endpoints
    * - ``u_tracker_table``
-     - 236,766
-     - 471.5
+     - 236,286
+     - 514.0
      - 0
    * - ``u_trace``
-     - 124,964
-     - 754.6
+     - 124,912
+     - 850.2
      - 0
    * - ``u_sf_pipeline``
-     - 88,598
-     - 785.6
+     - 87,726
+     - 215.2
      - 0
    * - ``u_data_buffer``
-     - 69,254
+     - 69,276
      - 338.8
      - 0
    * - ``u_mem_master``
-     - 51,365
-     - 1,203.2
+     - 51,487
+     - 1,176.7
      - 0
    * - ``u_io_slave``
-     - 47,216
-     - 633.4
+     - 47,301
+     - 664.7
      - 0
    * - ``u_ingress``
-     - 43,252
-     - 497.6
+     - 43,104
+     - 496.0
      - 0
    * - ``u_snoop``
-     - 37,128
-     - 1,615.3
+     - 38,207
+     - 1,521.0
      - 0
    * - ``u_atomic_alu``
-     - 16,437
-     - 1,169.2
+     - 16,466
+     - 1,162.6
      - 0
    * - ``u_regs``
-     - 6,664
-     - 1,265.8
+     - 6,708
+     - 1,249.6
      - 0
    * - ``u_bi_engine``
-     - 4,685
-     - 1,301.1
+     - 4,760
+     - 1,308.8
      - 0
    * - Output ports
      -
      - 1,132.5
      - 0
    * - Whole slice
-     - 729,000
-     - 338.8
+     - 728,904
+     - 215.2
      - 0
 
 The macros are 64 ``fakeram7_256x256`` (filter rows), 8
@@ -1329,15 +1330,18 @@ The macros are 64 ``fakeram7_256x256`` (filter rows), 8
 and 15 ``fakeregfile_128x64`` (the register files of the other units, as
 given under RAM mapping).
 
-Of the 20 worst paths, five start at the DAT in match flops of the data
-buffer (``u_data_buffer.u_lines/match_hid_q``) and end at its free-line
-count (``free_count_q``), the worst with 338.8 ps of slack. The other 15
-start at bit 162 of the ingress configuration flops (``u_ingress/cfg_q``)
-and run through the admission decision of I2 to the allocation. Twelve of them
-end in the tracker table, at the lookup state of an entry
-(``u_progress/g_entry[*].u_entry.lk_q``, 471.5 ps at the worst) or at the
-chain link flops of the CAM (``u_search/u_cam/next``), and three at the
-credit arbiter's age flops (``u_credit_arb/first_older_q``, 497.6 ps).
+The 20 worst paths are one path family of the filter pipeline. Each starts
+at bit 63 of the S2 op register (``u_sf_pipeline.u_write/s2_op_q``), runs
+through the write queue's match and the S0 source choice of
+``mhn_sf_read``, and ends at an address pin of one of the 16 macros of bank 1
+(215.2 ps of slack at the worst). Two gates on it each drive all 16 macros
+and take 540 ps apiece before placement, when the netlist is not yet
+buffered. The next units are the data buffer, whose worst endpoint is its
+free-line count (``u_data_buffer.u_lines/free_count_q``, 338.8 ps), ingress,
+at the credit arbiter's age flops (``u_credit_arb/first_older_q``,
+496.0 ps), and the tracker table, at the lookup state of an entry
+(``u_progress/g_entry[*].u_entry.lk_q``, 514.0 ps). Only the 20 worst paths
+were reported in full on this run.
 
 The memory master alone (``make synth-unit UNIT=mhn_mem_master``, flat,
 with the port delays of the SDC on every port of the unit, recorded at
