@@ -1852,6 +1852,14 @@ same for every module.
      - 74.6
      - 63.7
      - Commit f4cd9f4, minimum input delay 112
+   * - ``mhn_bi_engine``
+     -
+     - 70.4
+     - Commit f4cd9f4, minimum input delay 112
+   * - ``mhn_trace_snapshot``
+     -
+     - 67.5
+     - Commit f4cd9f4, minimum input delay 112
    * - ``mhn_snoop``
      - 111.7
      - 89.7
@@ -1885,6 +1893,14 @@ The modules with their own line are these.
      - 58.7
      - 90.7
      - 63.7 on the routed tree of commit f4cd9f4
+   * - ``mhn_bi_engine``
+     - 65.4
+     - 97.4
+     - 70.4 on the routed tree of commit f4cd9f4
+   * - ``mhn_trace_snapshot``
+     - 62.5
+     - 94.5
+     - 67.5 on the routed tree of commit f4cd9f4
 
 A unit laid out alone registers many inputs straight from its ports. Its
 own clock tree can be much deeper than the tree of ``mhn_bi_engine`` that
