@@ -1860,6 +1860,10 @@ same for every module.
      -
      - 67.5
      - Commit f4cd9f4, minimum input delay 112
+   * - ``mhn_trace_regs``
+     -
+     - 69.7
+     - Commit 7a4f7e8, minimum input delay 112
    * - ``mhn_snoop``
      - 111.7
      - 89.7
@@ -1901,6 +1905,10 @@ The modules with their own line are these.
      - 62.5
      - 94.5
      - 67.5 on the routed tree of commit f4cd9f4
+   * - ``mhn_trace_regs``
+     - 64.7
+     - 96.7
+     - 69.7 on the routed tree of commit 7a4f7e8
 
 A unit laid out alone registers many inputs straight from its ports. Its
 own clock tree can be much deeper than the tree of ``mhn_bi_engine`` that
