@@ -136,10 +136,11 @@ Every unit is written in its final microarchitecture and connected in
 registers run at the top level. The ID register reads version 0.9, because
 release 1.0 still lacks:
 
-- a clean `make pnr-table` row for every unit or submodule of the reduced
-  build on the current RTL, at both corners (12 of 21 are clean);
+- a `make pnr-table` row for every unit or submodule of the reduced build
+  that is clean at both corners, current, and passes the insertion check
+  (Layout below and Known issues);
 - a `.ci/run` on eight cores of the current test list (the two-core run of
-  commit 5cf620c took 4,166 s, Known issues).
+  commit 56bc5a7 took 3,197 s).
 
 What is measured:
 
@@ -150,6 +151,7 @@ What is measured:
 | Cycle counts the interface states (reset release and assertion, APB wait states, irq, RAS COUNT saturation and clearing, W beats without strobes, REQ hold for I/O, Retry queue, acceptance and trace timestamps, activity window, credit for a requester ahead, RSP out shares, trace markers, drops, wrap-around and snapshot, memory ID limits, Retry, WbPull and CreditGrant latencies alone and under load, the Retry and WbPull queue depths, error to irq, RUNNING after a stop, retirement after the last CompAck) | pass on both builds | `make test` (default build), `make regress` (both builds), `test_cycles` |
 | Partitions, memory errors and the poison table, SECDED single and double errors | pass on both builds | `make test` (default build), `make regress` (both builds), `test_partitions`, `test_memory`, `test_secded` |
 | I/O port (WriteUnique merges, bursts, per-ID order, B after the memory B, errors, backpressure, I/O and cluster requests on the same lines, line request latency under full load), registers and header, RAS log and interrupt, reset on every port | pass on both builds except the tests listed in `dv/known_issues.txt` | `make test` (default build), `make regress` (both builds), `test_io_port`, `test_io_race`, `test_probe_io`, `test_registers`, `test_ras`, `test_ras_filter`, `test_reset`, `test_review_directed` |
+| Admission and way-mask register writes at random times (back to earlier values, in consecutive transfers, a cap below use, a partition moved between a Retry and its CreditGrant, a way mask shrunk while lines are cached) under random cluster and I/O traffic | pass on the default build (two tests, two seeds each); on the reduced build `ChurnTightCaps` misses only its cap-below-use stimulus goal on both seeds (listed) | `make test` (default build), `make regress` (both builds), `test_register_churn` |
 | Trace filters, trigger and freeze, snapshot, markers and drops, and each line's serialization rebuilt by the three passes against the model | pass on both builds | `make test` (default build), `make regress` (both builds), `test_trace`, `test_trace_controls`, `test_trace_drops`, `test_probe_io` |
 | Throughput, 16 clusters, 50-cycle memory, each request type within two points of the mix (target 0.9) | 0.957 accepted requests per cycle on the default build with no refusal (ReadShared 49.8%, ReadExclusive 20.3%, Upgrade 10.1%, WriteBack 9.9%, CleanEvict 9.9%), 0.450 on the reduced build | `make test` (default build), `make regress` (reduced build), `test_perf_throughput.Throughput` |
 | Partition 0 beside clusters 8 to 15 in partition 1 capped at 4 shared trackers and at full load, against partition 0 alone (target at least 95% of it, and no refusal of partition 0 for running ahead) | 0.552 against 0.944 accepted requests per cycle (58.5%) on the default build with no refusal of partition 0, 0.271 against 0.391 (69.4%) on the reduced build with none for running ahead | `make test`, `test_perf_throughput.ThroughputCappedPartition` |
@@ -159,21 +161,24 @@ What is measured:
 | Protocol models, the pipeline model with the filter's direct S3 write | no error in the three configurations, each within five minutes, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
 | Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains | 13 of 13 pass, all unbounded, the tracker chains by k-induction of depth 1 with their cover task reached; 84 s on the shared machine at a load average near 20, 73 s under `taskset -c 0,1` | `make formal` |
 | Mutants of all twelve units, each against the test that kills it soonest | 51 of 52 killed, M18 waived as equivalent | `make mutants` |
-| Reduced build, first fixed seed of every test (the runs that CI leaves out on that build), commit 3cd85d2 (the current RTL, tests and model) | 264 passed, 7 failed as listed in `dv/known_issues.txt` (the four target misses of the reduced build, `ThroughputCappedPartition`, `Dr5WbpullOvertakesInvalidate` and one `SetStorm` seed), 0 unexpected; 787 s at JOBS=5 | `make regress BUILDS=small FIRST_SEED=1` |
-| CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, the other six cores running layouts, commit c99ca47 (the current RTL, a longer test list than the current one) | passed, 5,911 s in all: `make test` 4,104 s (426 tests with coverage, 423 passed, 3 failed as listed), `make mutants` 1,366 s (52 of 52), `make formal` 149 s (13 of 13), `make coverage` 134 s (passed), `make elab` 75 s, `make lint` 69 s | `.ci/run` |
-| CI on two cores as above, commit 5cf620c (the current RTL and test list), the other six cores idle for most of the run | passed, 4,166 s in all: `make test` 2,576 s (335 tests with coverage, 333 passed, 2 failed as listed), `make mutants` 1,231 s (52 of 52), `make formal` 123 s (13 of 13), `make coverage` 87 s (passed), `make lint` 76 s, `make elab` 59 s | `.ci/run` |
+| Every fixed seed of every test on both builds, commit c130460 (the current RTL, the reference model before its two changes below) | 709 runs, 687 passed, 22 failed as listed in `dv/known_issues.txt`, 0 unexpected; 42 min 43 s at JOBS=3 | `make regress` |
+| Every fixed seed of every test on both builds except `test_io_race`, commit 3448a1e (the current RTL and reference model) | 691 runs, 669 passed, 22 failed as listed, 0 unexpected; 44 min at JOBS=3 | `make regress` less `test_io_race` |
+| `test_io_race`, every fixed seed and the 20 soak seeds of each test, both builds, commit b2f2479 (the current RTL, model and test) | 26 of 26 fixed-seed runs passed; soak SOAKFIG | `make regress TESTS=test_io_race`, `make soak SOAK_TESTS=` |
+| CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, commit 56bc5a7 (the current RTL, tests and test list), while layouts and simulations ran on the other six cores and compiles were paused for a few minutes while memory was short | passed, 3,197 s in all: `make test` 2,298 s (337 tests with coverage, 335 passed, 2 failed as listed), `make mutants` 633 s (52 of 52), `make formal` 91 s (13 of 13), `make coverage` 65 s (passed), `make lint` 54 s, `make elab` 43 s | `.ci/run` |
 | CI on eight cores, fresh clone, empty HOME, commit 9567890 (the current RTL, the test list before the two-core trims), while a layout, synthesis and a netlist simulation shared the machine | `make lint` passed, `make test` 3,232 s (553 tests with coverage, 547 passed, 6 failed as listed), `make coverage` 146 s, `make elab` 82 s, `make formal` 13 of 13 (189 s), `make mutants` 52 of 52 (811 s); 4,603 s in all. Not rerun on the current test list | `.ci/run` |
-| Line and branch coverage per unit, every test of `make test` (target 90%) | at least 97.2% of the lines and 97.4% of the branches of every unit (trace lowest), after 51 points excluded as unreachable with reasons; all 125 cover points reached; 12 code points not reached, each listed with its reason; measured by the two-core `.ci/run` of commit c99ca47, and the same figures from the current list's tests on the coverage files of commit 9567890 | `make test`, `make coverage` |
-| Full-size synthesis at 3.0 ns, slow corner, data pins, commit 51ab3be (the current RTL) | 729,000 cells, every endpoint met, worst slack 338.8 ps (data buffer free-line count after the DAT in match), 471.5 ps in the tracker table (ingress configuration through the I2 allocation to an entry's lookup state); 2 h 52 min, 2.2 GB | `make synth` |
-| Reduced build after synthesis, commit 60de895 (the current RTL) | 476,990 cells, every endpoint met, worst slack 347.5 ps (data buffer free-line count after the DAT in match), 494.9 ps in the tracker table | `make synth-small` |
+| Line and branch coverage per unit, every test of `make test` (target 90%) | at least 97.2% of the lines and 97.4% of the branches of every unit (trace lowest), after 51 points excluded as unreachable with reasons; all 125 cover points reached; 12 code points not reached, each listed with its reason; measured by the two-core `.ci/run` of commit 56bc5a7 | `make test`, `make coverage` |
+| Full-size synthesis at 3.0 ns, slow corner, data pins, commit c130460 (the current RTL) | 728,904 cells, every endpoint met, worst slack 215.2 ps (filter S2 op through the write queue match to the bank macro addresses), 338.8 ps in the data buffer, 496.0 ps in ingress, 514.0 ps in the tracker table; 2 h 33 min | `make synth` |
+| Reduced build after synthesis, commit 60de895 (the RTL before the ingress and way-mask copies lost their load comparators) | 476,990 cells, every endpoint met, worst slack 347.5 ps (data buffer free-line count after the DAT in match), 494.9 ps in the tracker table | `make synth-small` |
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
-| Netlist of `make synth-small` of commit 60de895 in Icarus 13 with the ASAP7 cell models, the same test | pass, every control output known in all 293 cycles from reset release; 353 s to compile and 489 s to simulate on the shared machine, 4.9 GB | `make gls` |
+| Netlist of `make synth-small` of commit 60de895 (as above) in Icarus 13 with the ASAP7 cell models, the same test | pass, every control output known in all 293 cycles from reset release; 353 s to compile and 489 s to simulate on the shared machine, 4.9 GB | `make gls` |
 | Layout of the reduced build, module by module, slow and fast corners, with the SDC's minimum port delays | `mhn_regs`, `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_snoop`, `mhn_trk_search`, `mhn_sf_write`, `mhn_trace_info`, `mhn_trace_regs`, `mhn_trace_snapshot`, `mhn_db_write`, `mhn_db_read` and `mhn_db_dat_out` routed with no DRC or antenna violation, setup and hold met at both corners (worst setup 14.3 ps in `mhn_trk_search`, worst hold 2.8 ps); `mhn_trace_control` missed in both attempts (hold); the other eight modules not laid out on the current RTL (`doc/microarchitecture.rst`, Layout) | `make pnr-<module>`, `make pnr-table` |
 | Synthesis for layout of the modules not yet laid out, reduced build, slow corner, commit 51ab3be | `mhn_snoop`, `mhn_ingress`, `mhn_trk_progress`, `mhn_sf_read`, `mhn_sf_write`, `mhn_trace_capture`, `mhn_trace_stage` and `mhn_db_lines` meet every endpoint, worst slack 338.6 ps (`mhn_ingress`, configuration flops to `ing_io_admit`), none under 150 ps; `mhn_io_slave` and `mhn_mem_master` not run (`doc/microarchitecture.rst`, Layout) | `make pnr-synth-<module>` |
 
 The figures of the performance tests are also written to `build/results/`.
-`make synth`, `make synth-small` and `make gls` ran on the current RTL
-(commits 51ab3be and 60de895, whose RTL is the same).
+`make synth` ran on the current RTL (commit c130460). `make synth-small` and
+`make gls` ran on commit 60de895, whose RTL differs from the current RTL only
+in the two configuration copies of ingress and the filter, which were loaded
+through a comparator and are now loaded in every cycle, and were not rerun.
 
 ## Known issues
 
@@ -182,12 +187,10 @@ and are reported as `KNOWN FAIL` without failing it. Each line there gives
 the reason. Beyond those tests:
 
 - CI misses its 30-minute target. On two cores the current list took
-  4,166 s (69 minutes) in the `.ci/run` of commit 5cf620c, with the other six
-  cores idle for most of the run. The same RTL with 91 more runs in
-  `make test` took 5,911 s on commit c99ca47 while layouts ran on the
-  other cores. `make test` builds 13 coverage models (713 s of the
-  two cores), and `make mutants` builds a whole slice for each of its four
-  rows of `rtl/top`.
+  3,197 s (53 minutes) in the `.ci/run` of commit 56bc5a7, with layouts and
+  simulations on the other six cores. `make test` builds 13 coverage models,
+  and `make mutants` builds a whole slice for each of its four rows of
+  `rtl/top`.
 - Layout: of the reduced build on the current RTL, `mhn_regs`,
   `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_snoop`, `mhn_trk_search`,
   `mhn_sf_write`, `mhn_trace_info`, `mhn_trace_regs`, `mhn_trace_snapshot`,
