@@ -139,8 +139,6 @@ release 1.0 still lacks:
 - a `make pnr-table` row for every unit or submodule of the reduced build
   that is clean at both corners, current, and passes the insertion check
   (Layout below and Known issues);
-- a `.ci/run` on eight cores of the current test list (the two-core run of
-  commit 56bc5a7 took 3,197 s).
 
 What is measured:
 
@@ -165,7 +163,7 @@ What is measured:
 | Every fixed seed of every test on both builds except `test_io_race`, commit 3448a1e (the current RTL and reference model) | 691 runs, 669 passed, 22 failed as listed, 0 unexpected; 44 min at JOBS=3 | `make regress` less `test_io_race` |
 | `test_io_race`, every fixed seed and the 20 soak seeds of each test, both builds, commit b2f2479 (the current RTL, model and test) | 26 of 26 fixed-seed runs passed; soak SOAKFIG | `make regress TESTS=test_io_race`, `make soak SOAK_TESTS=` |
 | CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, commit 56bc5a7 (the current RTL, tests and test list), while layouts and simulations ran on the other six cores and compiles were paused for a few minutes while memory was short | passed, 3,197 s in all: `make test` 2,298 s (337 tests with coverage, 335 passed, 2 failed as listed), `make mutants` 633 s (52 of 52), `make formal` 91 s (13 of 13), `make coverage` 65 s (passed), `make lint` 54 s, `make elab` 43 s | `.ci/run` |
-| CI on eight cores, fresh clone, empty HOME, commit 9567890 (the current RTL, the test list before the two-core trims), while a layout, synthesis and a netlist simulation shared the machine | `make lint` passed, `make test` 3,232 s (553 tests with coverage, 547 passed, 6 failed as listed), `make coverage` 146 s, `make elab` 82 s, `make formal` 13 of 13 (189 s), `make mutants` 52 of 52 (811 s); 4,603 s in all. Not rerun on the current test list | `.ci/run` |
+| CI on eight cores, fresh clone, empty HOME, commit f398b2a (the current RTL, tests and test list), while two layouts ran | passed, 1,379 s in all: `make test` 804 s (337 tests with coverage, 335 passed, 2 failed as listed), `make mutants` 351 s (52 of 52), `make formal` 76 s (13 of 13), `make coverage` 52 s (passed), `make lint` 48 s, `make elab` 40 s | `.ci/run` |
 | Line and branch coverage per unit, every test of `make test` (target 90%) | at least 97.2% of the lines and 97.4% of the branches of every unit (trace lowest), after 51 points excluded as unreachable with reasons; all 125 cover points reached; 12 code points not reached, each listed with its reason; measured by the two-core `.ci/run` of commit 56bc5a7 | `make test`, `make coverage` |
 | Full-size synthesis at 3.0 ns, slow corner, data pins, commit c130460 (the current RTL) | 728,904 cells, every endpoint met, worst slack 215.2 ps (filter S2 op through the write queue match to the bank macro addresses), 338.8 ps in the data buffer, 496.0 ps in ingress, 514.0 ps in the tracker table; 2 h 33 min | `make synth` |
 | Reduced build after synthesis, commit 60de895 (the RTL before the ingress and way-mask copies lost their load comparators) | 476,990 cells, every endpoint met, worst slack 347.5 ps (data buffer free-line count after the DAT in match), 494.9 ps in the tracker table | `make synth-small` |
@@ -186,11 +184,11 @@ Tests listed in `dv/known_issues.txt` run in `make test` or `make regress`
 and are reported as `KNOWN FAIL` without failing it. Each line there gives
 the reason. Beyond those tests:
 
-- CI misses its 30-minute target. On two cores the current list took
-  3,197 s (53 minutes) in the `.ci/run` of commit 56bc5a7, with layouts and
-  simulations on the other six cores. `make test` builds 13 coverage models,
-  and `make mutants` builds a whole slice for each of its four rows of
-  `rtl/top`.
+- CI misses its 30-minute target on two cores. The current list took
+  3,197 s (53 minutes) in the `.ci/run` of commit 56bc5a7 on two cores, with
+  layouts and simulations on the other six, and 1,379 s (23 minutes) on eight
+  cores. `make test` builds 13 coverage models, and `make mutants` builds a
+  whole slice for each of its four rows of `rtl/top`.
 - Layout: of the reduced build on the current RTL, `mhn_regs`,
   `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_snoop`, `mhn_trk_search`,
   `mhn_sf_write`, `mhn_trace_info`, `mhn_trace_regs`, `mhn_trace_snapshot`,
