@@ -1864,6 +1864,10 @@ same for every module.
      -
      - 69.7
      - Commit 7a4f7e8, minimum input delay 112
+   * - ``mhn_trace_info``
+     -
+     - 75.9
+     - Commit a52b8fe, minimum input delay 112
    * - ``mhn_snoop``
      - 111.7
      - 89.7
@@ -1909,6 +1913,10 @@ The modules with their own line are these.
      - 64.7
      - 96.7
      - 69.7 on the routed tree of commit 7a4f7e8
+   * - ``mhn_trace_info``
+     - 70.9
+     - 102.9
+     - 75.9 on the routed tree of commit a52b8fe, not yet laid out with it
 
 A unit laid out alone registers many inputs straight from its ports. Its
 own clock tree can be much deeper than the tree of ``mhn_bi_engine`` that
@@ -2260,177 +2268,180 @@ delays leave.
      - 150.1
      - 1,049.9
 
-The modules below were laid out one at a time or, below 30,000 cells, two
-to four at once, by ``make pnr-<module>`` with the minimum port delays
-above, and ``make pnr-table`` printed each row. The logic of each module on
-its commit is that of the current RTL, which differs there only in
-comments. Every net is routed with no DRC or antenna violation, setup and
-hold are met at both corners, and total negative slack is 0 in each.
+The rows below are those of ``make pnr-table`` on the current tree, from
+the build folders of this tree's layouts or from ``syn/pnr_rows.tsv``. Each
+module was laid out by ``make pnr-<module>`` on the commit given, one at a
+time or, below 30,000 cells, two at once. A row passes when every net is
+routed with no DRC or antenna violation, setup and hold are met at both
+corners, the routed insertion check holds and nothing the layout read has
+changed since its commit. The rows with no routed insertion delay are of
+layouts made before the check, whose reports were not kept, and they fail
+until they are laid out again.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 9 9 9 7 9 9 9 9 6 8
+   :widths: 18 8 8 8 8 8 8 8 5 21
 
    * - Module
      - Commit
-     - Die (µm²)
-     - Core (µm²)
-     - Util. (%)
+     - Min. input (ps)
+     - Routed insertion, BC (ps)
      - WC setup (ps)
      - WC hold (ps)
      - BC setup (ps)
      - BC hold (ps)
      - DRC
-     - Power (mW)
-   * - ``mhn_regs``
-     - aeefce4
-     - 2,060
-     - 1,871
-     - 46.2
-     - 858.6
-     - 16.7
-     - 1,134.8
-     - 13.2
-     - 0
-     - 0.94
-   * - ``mhn_bi_engine``
-     - aeefce4
-     - 1,677
-     - 1,501
-     - 43.9
-     - 703.4
-     - 15.4
-     - 1,417.1
-     - 20.2
-     - 0
-     - 2.71
-   * - ``mhn_trace_snapshot``
-     - b850fe6
-     - 1,006
-     - 872
-     - 47.8
-     - 1,541.7
-     - 2.8
-     - 1,779.2
-     - 17.8
-     - 0
-     - 4.36
-   * - ``mhn_trace_regs``
-     - 2cc8d35
-     - 1,261
-     - 1,112
-     - 49.1
-     - 704.0
-     - 7.4
-     - 963.0
-     - 22.3
-     - 0
-     - 0.78
-   * - ``mhn_atomic_alu``
-     - 21fed7a
-     - 5,379
-     - 5,062
-     - 42.4
-     - 1,040.4
-     - 36.1
-     - 1,532.8
-     - 43.3
-     - 0
-     - 9.48
-   * - ``mhn_trace_info``
-     - a55b7e4
-     - 5,900
-     - 5,569
-     - 41.2
-     - 476.8
-     - 29.9
-     - 796.5
-     - 31.7
-     - 0
-     - 11.77
-   * - ``mhn_db_read``
-     - 745986c
-     - 5,346
-     - 5,046
-     - 43.3
-     - 587.6
-     - 13.2
-     - 899.4
-     - 18.6
-     - 0
-     - 15.80
-   * - ``mhn_db_dat_out``
-     - a55b7e4
-     - 4,761
-     - 4,466
-     - 43.7
-     - 721.8
-     - 26.6
-     - 981.0
-     - 41.6
-     - 0
-     - 8.67
-   * - ``mhn_snoop``
-     - 668c14e
-     - 4,852
-     - 4,564
-     - 42.7
-     - 156.9
-     - 31.5
-     - 636.5
-     - 35.3
-     - 0
-     - 3.95
-   * - ``mhn_sf_write``
-     - 668c14e
-     - 7,419
-     - 7,060
-     - 47.1
-     - 107.0
-     - 28.6
-     - 813.6
-     - 24.2
-     - 0
-     - 7.64
+     - Result
    * - ``mhn_trk_search``
-     - c90e3d2
-     - 9,092
-     - 8,692
-     - 43.5
+     - a52b8fe
+     - 112
+     - 123.8
      - 14.3
      - 22.9
      - 610.7
      - 19.5
      - 0
-     - 13.14
+     - clean, current, insertion check passed
+   * - ``mhn_sf_write``
+     - c130460
+     - 112
+     - 100.7
+     - 128.6
+     - 27.6
+     - 843.5
+     - 19.6
+     - 0
+     - clean, current, insertion check passed
+   * - ``mhn_snoop``
+     - 982cb58
+     - 112
+     - 89.7
+     - 156.9
+     - 31.5
+     - 636.5
+     - 35.3
+     - 0
+     - clean, current, insertion check passed
+   * - ``mhn_bi_engine``
+     - 3f93cae
+     - 97.4
+     - 70.4
+     - 704.5
+     - 12.0
+     - 1420.1
+     - 21.1
+     - 0
+     - clean, current, insertion check passed
    * - ``mhn_db_write``
      - c90e3d2
-     - 8,933
-     - 8,537
-     - 25.4
+     - 112
+     - not measured
      - 561.1
      - 29.3
      - 907.6
      - 27.5
      - 0
-     - 4.15
+     - fail: insertion delay not measured; current
+   * - ``mhn_db_read``
+     - 745986c
+     - 112
+     - not measured
+     - 587.6
+     - 13.2
+     - 899.4
+     - 18.6
+     - 0
+     - fail: insertion delay not measured; not current: syn/config.mk syn/hold_repair.tcl
+   * - ``mhn_db_dat_out``
+     - a55b7e4
+     - 112
+     - not measured
+     - 721.8
+     - 26.6
+     - 981.0
+     - 41.6
+     - 0
+     - fail: insertion delay not measured; not current: rtl/databuf/mhn_db_dat_out.sv syn/config.mk syn/hold_repair.tcl
+   * - ``mhn_atomic_alu``
+     - a52b8fe
+     - 112
+     - 91.1
+     - 1040.4
+     - 36.1
+     - 1532.8
+     - 43.3
+     - 0
+     - clean, current, insertion check passed
+   * - ``mhn_trace_info``
+     - a52b8fe
+     - 112
+     - 75.9
+     - 476.8
+     - 29.9
+     - 796.5
+     - 31.7
+     - 0
+     - fail: insertion delay 75.9 + 32 below 112; not current: SDC constraints
+   * - ``mhn_trace_control``
+     - f4cd9f4
+     - 232
+     - 155.8
+     - 157.8
+     - 26.9
+     - 644.0
+     - -17.1
+     - 0
+     - fail: bc_hold_ps -17.1, insertion delay 155.8 + 32 below 232; current
+   * - ``mhn_trace_regs``
+     - a52b8fe
+     - 96.7
+     - 69.8
+     - 704.4
+     - 6.3
+     - 963.3
+     - 18.9
+     - 0
+     - clean, current, insertion check passed
+   * - ``mhn_trace_snapshot``
+     - 3f93cae
+     - 94.5
+     - 67.4
+     - 1540.6
+     - -5.3
+     - 1781.8
+     - 16.4
+     - 0
+     - fail: wc_hold_ps -5.3; current
+   * - ``mhn_regs``
+     - 7a4f7e8
+     - 90.7
+     - 63.6
+     - 858.6
+     - 17.9
+     - 1135.6
+     - 14.3
+     - 0
+     - clean, current, insertion check passed
 
-``mhn_trace_control`` is a miss (README, Known issues). Its two layouts
-differ in how the record buffer's eight ``fakeram7_2048x39`` are driven.
-With the macro address and data pins driven from the module's inputs and
-the SDC's 900 ps (commit b850fe6), setup repair leaves -387.1 ps, and hold
-repair stops at the flow's limit of inserted buffers with -118.3 ps at the
-macro data pins. With every macro pin driven from a flop of the module
-(commit 2cc8d35), setup is met in clock tree synthesis (3.4 ps after
-repair). The buffer registers of that version take their data from the
-module's inputs and start hold repair at -406.7 ps. The eight macros spread
-the core over 68,662 µm², and the register tree, balanced against the macro
-tree, is far deeper than the tree of ``mhn_bi_engine`` from which the SDC's
-minimum input delay is taken. Hold repair stops at the buffer limit after
-1,902 buffers with -200.0 ps left. In the slice these registers are loaded
-from flops of ``mhn_trace_stage`` on the same tree, so the miss is one of the
-module laid out alone, but the SDC keeps one pair of minimum delays for
-every unit.
+``mhn_trace_control`` is a miss after three layouts (README, Known issues).
+The first two ran with the SDC's one minimum input delay. With the macro
+address and data pins driven from the module's inputs (commit b850fe6),
+setup repair left -387.1 ps and hold repair stopped at the flow's buffer
+limit with -118.3 ps. With every macro pin driven from a flop (commit
+2cc8d35), setup was met, and hold repair stopped at the buffer limit after
+1,902 buffers with -200.0 ps left at the buffer registers that the inputs
+load. The third (commit f4cd9f4) ran with the module's own minimum input
+delay of 232 ps, taken after clock tree synthesis, and the raised buffer
+limit. It routed with no DRC violation, met setup at both corners and hold
+at the slow corner, and missed hold at the fast corner by 17.1 ps (total
+-366.7 ps). Its routed tree is 54 ps shallower than the estimate the figure
+came from, so the row also fails the insertion check (155.8 plus 32 is below
+232).
+
+``mhn_trace_snapshot`` is a miss after two layouts. At 112 ps (commit
+f4cd9f4) it was clean, but its routed tree (67.5 ps) fails the insertion
+check. With its own figure (commit 3f93cae, 94.5 ps) hold at the slow corner
+misses by 5.3 ps.
 
 The layouts below did not complete. The commit is the one the run used, or
 the one that recorded the result where the run's own commit is not stated.

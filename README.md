@@ -134,11 +134,9 @@ their submodules, each from the same configuration and SDC
 Every unit is written in its final microarchitecture and connected in
 `mhn_slice`, and every cluster request, the I/O port, the trace and the
 registers run at the top level. The ID register reads version 0.9, because
-release 1.0 still lacks:
-
-- a `make pnr-table` row for every unit or submodule of the reduced build
-  that is clean at both corners, current, and passes the insertion check
-  (Layout below and Known issues);
+release 1.0 still lacks a `make pnr-table` row for every unit or submodule of
+the reduced build that is clean at both corners, current, and passes the
+insertion check (7 of 21 do, Known issues).
 
 What is measured:
 
@@ -169,7 +167,7 @@ What is measured:
 | Reduced build after synthesis, commit 60de895 (the RTL before the ingress and way-mask copies lost their load comparators) | 476,990 cells, every endpoint met, worst slack 347.5 ps (data buffer free-line count after the DAT in match), 494.9 ps in the tracker table | `make synth-small` |
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
 | Netlist of `make synth-small` of commit 60de895 (as above) in Icarus 13 with the ASAP7 cell models, the same test | pass, every control output known in all 293 cycles from reset release; 353 s to compile and 489 s to simulate on the shared machine, 4.9 GB | `make gls` |
-| Layout of the reduced build, module by module, slow and fast corners, with the SDC's minimum port delays | `mhn_regs`, `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_snoop`, `mhn_trk_search`, `mhn_sf_write`, `mhn_trace_info`, `mhn_trace_regs`, `mhn_trace_snapshot`, `mhn_db_write`, `mhn_db_read` and `mhn_db_dat_out` routed with no DRC or antenna violation, setup and hold met at both corners (worst setup 14.3 ps in `mhn_trk_search`, worst hold 2.8 ps); `mhn_trace_control` missed in both attempts (hold); the other eight modules not laid out on the current RTL (`doc/microarchitecture.rst`, Layout) | `make pnr-<module>`, `make pnr-table` |
+| Layout of the reduced build, module by module, slow and fast corners, each module with its minimum input delay (the SDC's 112 ps or its own figure) | 7 of 21 modules (`mhn_trk_search`, `mhn_sf_write`, `mhn_snoop`, `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_trace_regs` and `mhn_regs`) are routed with no DRC or antenna violation, setup and hold met at both corners, the routed insertion check passed, and current; `mhn_trace_control` and `mhn_trace_snapshot` are misses (Known issues); `mhn_trace_info`, `mhn_db_write`, `mhn_db_read` and `mhn_db_dat_out` have rows that fail the insertion check or are not current, and eight modules over 30,000 cells are not laid out (`doc/microarchitecture.rst`, Layout) | `make pnr-<module>`, `make pnr-table` |
 | Synthesis for layout of the modules not yet laid out, reduced build, slow corner, commit 51ab3be | `mhn_snoop`, `mhn_ingress`, `mhn_trk_progress`, `mhn_sf_read`, `mhn_sf_write`, `mhn_trace_capture`, `mhn_trace_stage` and `mhn_db_lines` meet every endpoint, worst slack 338.6 ps (`mhn_ingress`, configuration flops to `ing_io_admit`), none under 150 ps; `mhn_io_slave` and `mhn_mem_master` not run (`doc/microarchitecture.rst`, Layout) | `make pnr-synth-<module>` |
 
 The figures of the performance tests are also written to `build/results/`.
@@ -189,24 +187,28 @@ the reason. Beyond those tests:
   layouts and simulations on the other six, and 1,379 s (23 minutes) on eight
   cores. `make test` builds 13 coverage models, and `make mutants` builds a
   whole slice for each of its four rows of `rtl/top`.
-- Layout: of the reduced build on the current RTL, `mhn_regs`,
-  `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_snoop`, `mhn_trk_search`,
-  `mhn_sf_write`, `mhn_trace_info`, `mhn_trace_regs`, `mhn_trace_snapshot`,
-  `mhn_db_write`, `mhn_db_read` and `mhn_db_dat_out` are laid out, each
-  clean at both corners. `mhn_trace_control` failed both attempts and is a miss: the
-  second, with every record buffer macro pin driven from a flop, met setup
-  but stopped in hold repair at the flow's buffer limit with -200.0 ps left
-  (from -406.7 ps) at the buffer registers that its inputs load. Its eight
-  macros make its clock tree far deeper than that of `mhn_bi_engine`, from
-  which the SDC's one minimum input delay is taken
-  (`doc/microarchitecture.rst`, Layout). `mhn_ingress`, `mhn_io_slave`,
-  `mhn_mem_master`, `mhn_trk_progress`, `mhn_sf_read`, `mhn_trace_capture`,
-  `mhn_trace_stage` and `mhn_db_lines` are not laid out on the current RTL.
-  Each is over 30,000 cells and runs alone, about 337,000 cells and 11 hours
-  of layout in all. `mhn_trace_capture` (6,761 port bits) and `mhn_db_write` (3,420)
-  are pin-limited and are floorplanned at 10% and 18% utilization. At 10%
-  `mhn_trace_capture` is close to the attempt at `mhn_db_read` with 6,988
-  port bits at 9%, which did not converge in global placement.
+- Layout. `make pnr-table` fails. A row passes when the module is clean at
+  both corners, nothing its layout read has changed since its commit, and its
+  routed clock tree at the fast corner, plus 32 ps, reaches the minimum input
+  delay it was laid out with. The rows that pass are listed in the results
+  above. `mhn_trace_control` missed in three layouts. The third, with its own
+  minimum input delay of 232 ps from its tree after clock tree synthesis,
+  routed clean and met setup, but missed hold at the fast corner by 17.1 ps,
+  and its routed tree (155.8 ps) is 54 ps shallower than that estimate, so it
+  also fails the insertion check. `mhn_trace_snapshot` missed in two: clean at
+  112 ps but with a routed tree of 67.5 ps, and 5.3 ps short of hold at the
+  slow corner with its own figure. The smaller modules' routed trees (63 to
+  76 ps) are shallower than the 80 ps of the SDC's default, so each needs its
+  own figure and a second layout (`mhn_trace_info`, 75.9 ps, has its figure
+  and waits for it). Rows of layouts made before the check have no routed
+  insertion figure and fail until they are laid out again. `mhn_ingress`, `mhn_io_slave`, `mhn_mem_master`,
+  `mhn_trk_progress`, `mhn_sf_read`, `mhn_trace_capture`, `mhn_trace_stage`
+  and `mhn_db_lines` have never been laid out on the current RTL. Each is
+  over 30,000 cells and runs alone, about 337,000 cells and 11 hours of
+  layout in all. `mhn_trace_capture` (6,761 port bits) and `mhn_db_write`
+  (3,420) are pin-limited and are floorplanned at 10% and 18% utilization.
+  At 10% `mhn_trace_capture` is close to the attempt at `mhn_db_read` with
+  6,988 port bits at 9%, which did not converge in global placement.
 - The trace keeps five copies of its tracker line table, because all five
   queries can be asked in one cycle and each macro has one read port
   (`doc/microarchitecture.rst`, Line copies).
