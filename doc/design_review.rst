@@ -26,14 +26,12 @@ A row is identified by a prefix for its source and a number.
    * - MC
      - Counterexamples found by the protocol models.
 
-The Covered by column names the test or run and says whether it exists.
-Top-level tests are in ``dv/tests`` and run by ``make test`` on the default
+The Covered by column names the test or run. Top-level tests are in ``dv/tests`` and run by ``make test`` on the default
 build, except the runs of ``CI_LONG`` in the ``Makefile``, and by
 ``make regress`` on both. Unit testbenches are in ``dv/unit``
 and run by ``make test``, and the directed cases in ``dv/tests/cases`` are
 run by ``test_cases``. A covering test that fails is said to be listed as a
-known issue, and its line in ``dv/known_issues.txt`` gives the reason. An entry that begins with Planned names a test that
-does not exist yet.
+known issue, and its line in ``dv/known_issues.txt`` gives the reason.
 
 .. list-table::
    :header-rows: 1
@@ -55,7 +53,7 @@ does not exist yet.
        held until it arrives. Clusters answer every snoop at once from their
        current state. RSP in carries two responses per beat for the added
        load.
-     - ``make model`` (coherence and replay of the held snoop),
+     - ``make model`` (coherence), ``make -C model replay_dr1``,
        ``test_cases`` Dr1UpgradeRace, Dr1ReadexBehindSelfInvalidate and
        Dr1AtomicOnOwnM, ``test_exclusive`` UpgradeRaceNacked and
        UpgradeLosesToReadExclusive, and ``test_atomic`` AtomicOwnModified.
@@ -70,7 +68,7 @@ does not exist yet.
        reused until all its WbPull data has arrived. No snoop goes to a
        cluster whose WriteBack waits in the chain, which stands in for its
        answer.
-     - ``make model`` replay, and ``test_cases`` Dr2ForcedWbNowhere.
+     - ``make -C model replay_dr2``, and ``test_cases`` Dr2ForcedWbNowhere.
    * - DR-3
      - o's WriteBack is retried, an Invalidate to o goes out, and o's
        credited re-send arrives while the Invalidate is outstanding. It is
@@ -89,9 +87,10 @@ does not exist yet.
      - Serious
      - Retirement, acknowledgment clears and snoop-dispatch searches are
        forwarded into I2.
-     - ``make model`` (pipeline, with each I2 forward switched off in a
-       replay), ``test_cases`` Dr4TailRetireSweep, the tracker unit
-       testbench's same-line sweep (``dv/unit/tracker``), and ``test_corner``
+     - ``make model`` (pipeline), the four ``replay_dr4`` runs of ``make -C
+       model replay`` (each with one I2 forward switched off), ``test_cases``
+       Dr4TailRetireSweep, ``dv/unit/tracker`` tail_retires_around_i2, and
+       ``test_corner``
        WritebackAgainstInvalidateSweep and WritebackAgainstForwardSweep (a
        snoop dispatch against a WriteBack being linked), AtomicAcrossTailRetire
        and WritebackAcrossTailRetire.
@@ -103,7 +102,8 @@ does not exist yet.
      - Serious
      - The WbPull names the Invalidate it answered, and the cluster drops
        that Invalidate when it arrives.
-     - ``make model`` replay, ``test_cases`` Dr5WbpullOvertakesInvalidateTimed
+     - ``make -C model replay_dr5``, ``test_cases``
+       Dr5WbpullOvertakesInvalidateTimed
        (the WriteBack is held until the Invalidate has left SNP), and
        ``test_corner`` CrossingWritebackWbPullFirst.
        ``test_cases`` Dr5WbpullOvertakesInvalidate expects a forced
@@ -213,13 +213,10 @@ does not exist yet.
      - Minor
      - The operand store maps onto ``fakeregfile_32x46``, and the cell count
        is measured by synthesis.
-     - ``make synth-small`` gave 534,532 cells (recorded at commit
-       e362dcc), so ``make pnr`` lays out the units one at a time. On that
-       commit ``mhn_regs``, ``mhn_bi_engine`` and ``mhn_snoop`` were
-       routed with no DRC violation and with setup and hold met at both
-       corners, and the other eight units did not complete the flow. The
-       results of the current RTL are in the microarchitecture document
-       (Reduced build, Layout).
+     - ``make synth-small`` (534,532 cells at commit e362dcc, not rerun
+       on the current RTL), so ``make pnr`` lays out the reduced build unit
+       by unit. The layout results are in the microarchitecture document
+       (Layout).
    * - SR-1
      - A WriteBack refused with Retry is not at the home, so it cannot answer
        an Invalidate of its line. The cluster waits for the WbPull that never
@@ -232,7 +229,7 @@ does not exist yet.
        next request, or on the opcode CreditReturn, which frees the
        tracker and gets no answer. Every Retry is matched by one CreditGrant
        and one credited REQ message, so a cancellation cannot race a grant.
-     - ``make model`` (capacity configuration and its replay), and
+     - ``make model`` (capacity), ``make -C model replay_sr1``, and
        ``test_cases`` Sr1RefusedWritebackInvalidate.
    * - SR-2
      - Two I/O writes with the same AWID to different lines. The earlier
@@ -253,8 +250,9 @@ does not exist yet.
      - Serious
      - A line received for a ReadExclusive is always installed in M, so its
        eviction always writes back.
-     - ``make model`` replay and ``test_second_review``
-       ReadExclusiveInstallsModified. ``test_cases`` Sr3ReadexclusiveDirtyEvict.
+     - ``make -C model replay_sr3``, ``test_second_review``
+       ReadExclusiveInstallsModified, and ``test_cases``
+       Sr3ReadexclusiveDirtyEvict.
    * - SR-4
      - I/O reads take data buffer lines as their fills arrive, out of AXI
        order. When the lines run out, the read that R must return next can
@@ -276,12 +274,12 @@ does not exist yet.
        has looked the line up, else at the head of the chain, and a lookup
        already in the pipeline is made again behind it. The slot's accept
        record carries the home txn_id of the transaction it follows, or 0xFF.
-     - ``make model`` (both models, with replays), ``test_second_review``
-       BackInvalidationInAcceptOrder, ``test_cases`` Sr5EvictWithWaitersServed
-       and Sr5EvictLookupInPipelineSweep, and ``test_corner``
-       EvictionStandsInWriteback. ``test_cases`` Sr5EvictWithWaiters and
-       Sr5EvictLookupInPipeline are listed as known issues, since their
-       expected order does not match the directory states the cases create.
+     - ``make model`` (both models), ``make -C model replay_sr5`` and
+       ``replay_sr5_pipeline``, ``test_second_review``
+       BackInvalidationInAcceptOrder, ``test_cases`` Sr5EvictWithWaiters,
+       Sr5EvictWithWaitersServed, Sr5EvictLookupInPipeline and
+       Sr5EvictLookupInPipelineSweep, and ``test_corner``
+       EvictionStandsInWriteback.
    * - SR-6
      - The work-conserving credit arbiter grants a requester that is ahead
        whenever no eligible requester waits in that cycle, so a requester
@@ -304,8 +302,8 @@ does not exist yet.
        CreditGrant per Retry. While a requester has unanswered Retries or an
        unspent credit, its uncredited requests are refused. The cluster's
        hold-off lasts until it has received one CreditGrant per Retry.
-     - ``test_corner`` RequestsCrossingRetry, and the rumur message-level
-       model.
+     - ``test_corner`` RequestsCrossingRetry, and ``make model``
+       (capacity).
    * - SP-2
      - A cluster's WriteBack is refused, and the Invalidate of its line
        reaches the cluster before the Retry does. The cluster takes its
@@ -316,8 +314,8 @@ does not exist yet.
        both holds a refused WriteBack and has an Invalidate of the line to
        answer, whichever arrived first.
      - ``test_writeback`` WritebackRefusedBeforeInvalidate, in which the
-       interconnect model delays RSP out behind SNP, and the rumur
-       message-level model.
+       interconnect model delays RSP out behind SNP, and ``make model``
+       (capacity).
    * - SP-3
      - A cluster gets a CreditGrant when it has nothing to send. Kept
        unspent, the credit holds a tracker aside for as long as the cluster
@@ -415,7 +413,7 @@ does not exist yet.
        orphaned and Y hangs.
      - Serious
      - No retirement in a cycle that creates a slot.
-     - ``make model`` (pipeline replay), and ``test_cases``
+     - ``make -C model replay_slot_retirement``, and ``test_cases``
        Mc1SlotBehindRetiringHead.
    * - MC-2
      - A request's I1 search misses a slot inserted behind the active
@@ -423,7 +421,7 @@ does not exist yet.
        transaction and cuts the slot out of the chain.
      - Serious
      - Slot insertion is among the events forwarded into I2.
-     - ``make model`` (pipeline replay), and ``test_cases``
+     - ``make -C model replay_slot_forward``, and ``test_cases``
        Mc2SlotInsertedBeforeLink.
    * - MC-3
      - On back-to-back lookups of one set, the second skips its bank read
@@ -432,15 +430,15 @@ does not exist yet.
        copy.
      - Serious
      - The later-stage bypass includes the row S2 writes in the same cycle.
-     - ``make model`` (pipeline replay), ``test_cases``
-       Mc3BackToBackSameSet, and the filter unit testbench.
+     - ``make -C model replay_decision_bypass``, ``test_cases``
+       Mc3BackToBackSameSet, and ``dv/unit/filter`` same_set_back_to_back.
    * - MC-4
      - S0 skips a read because the write queue holds the set, and that
        entry drains into the idle bank in the same cycle, leaving S1 with no
        source for the row.
      - Serious
      - The drained row stays an S1 source for one cycle.
-     - ``make model`` (pipeline replay), and ``test_cases``
+     - ``make -C model replay_drain_capture``, and ``test_cases``
        Mc4DrainDuringSkippedRead.
    * - SP-12
      - If vt_sys moves to the start time of every acceptance, a requester
@@ -573,6 +571,6 @@ does not exist yet.
      - The retirement arbiter picks no tracker in the linking cycle either,
        so the WriteBack is no longer at the head when picks resume and
        retires only after the slot completes.
-     - ``make formal`` trk_chain_prove (removal_from_head, one head per
-       line, each entry reached once), ``test_cases``
+     - ``make formal`` trk_chain_prove (removal from the head only, one head
+       per line, each entry reached once), ``test_cases``
        PulledWritebackEvictedAtHead on both builds.
