@@ -664,47 +664,34 @@ example, is one generic cell and a flop and a multiplexer in ASAP7. A
 submodule synthesized alone keeps outputs and logic that the whole unit
 removes, so the module rows do not add up to the unit.
 
-The table gives the unit and its submodules at commit 9adbe0e and at commit
-d85aa1c, where the read port and the RAM form ``mhn_db_read``. The other
-three submodules are the same RTL at both commits.
+The table gives the unit and its submodules at commit d85aa1c. The figures
+were not rerun on the current RTL.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 14 12 14 12 24
+   :widths: 30 15 15 40
 
    * - Module
-     - Cells, 9adbe0e
-     - Flops, 9adbe0e
-     - Cells, d85aa1c
-     - Flops, d85aa1c
+     - Cells
+     - Flops
      - Main structures
    * - ``mhn_data_buffer``
-     - 50,509
-     - 8,839
      - 50,416
      - 8,839
      - The modules below and eight ``fakeregfile_64x64``
    * - ``mhn_db_lines``
      - 20,686
      - 4,938
-     - 20,686
-     - 4,938
      - Bookkeeping per line, free-line search, DAT in match, unbind
    * - ``mhn_db_write``
      - 15,633
      - 1,875
-     - 15,633
-     - 1,875
      - D1, W0 to W2, merge, events
    * - ``mhn_db_read``
-     -
-     -
      - 9,600
      - 72
      - Read arbiter, mask and error select, RAM
    * - ``mhn_db_dat_out``
-     - 6,417
-     - 2,218
      - 6,417
      - 2,218
      - O1, O2, direct and output queues, tap
@@ -735,15 +722,16 @@ The structures, with their flop bits counted from the RTL:
   the fill and three reservations, and the two free counts are 64-bit
   population counts.
 
-No structure of the data buffer was found without a use. Synthesis already
-removes the constant bits that the RTL carries along, such as the immediate
-field of a direct command (``make synth-unit`` keeps 30 of its 96 bits in each
+Every structure of the data buffer has a use. Synthesis removes the constant
+bits that the RTL carries along, such as the immediate field of a direct command (``make synth-unit`` keeps 30 of its 96 bits in each
 direct queue entry) and the W2 copy of the write mask.
 
 A write that follows W2 on the same line takes W2's bytes in W1, as above.
 The alternative, keeping the word that W2 wrote in a 512-bit register and
 merging over it in W2 instead of over the RAM word, costs that register and a
-512-bit select. The table compares the two designs by ``make generic-stat``.
+512-bit select. The table compares the two designs by ``make generic-stat``,
+the W1 merge at commit b448e0f and the register at commit 3d28c49, neither of
+them the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1028,59 +1016,38 @@ Trace area
 
 The figures are generic gates and flops from ``make generic-stat
 UNIT=<module>`` as in the data buffer's area section, on the full-size build
-unless the row names the reduced one (``GENERIC_BUILD=small``). At commit
-9adbe0e the staging rows are part of ``mhn_trace_capture``. At commit
-d85aa1c they form ``mhn_trace_stage``, the record buffer and the interrupt
-flags sit in ``mhn_trace_control``, and the two counters in
-``mhn_trace_regs``.
+unless the row names the reduced one (``GENERIC_BUILD=small``). They are of
+commit d85aa1c and were not rerun on the current RTL.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 12 14 12
+   :widths: 50 25 25
 
    * - Module
-     - Cells, 9adbe0e
-     - Flops, 9adbe0e
-     - Cells, d85aa1c
-     - Flops, d85aa1c
+     - Cells
+     - Flops
    * - ``mhn_trace``
-     - 82,289
-     - 11,955
      - 76,852
      - 12,006
    * - ``mhn_trace_capture``
-     - 43,567
-     - 9,430
      - 24,347
      - 1,961
    * - ``mhn_trace_stage``
-     -
-     -
      - 19,199
      - 7,520
    * - ``mhn_trace_info``
-     - 50,957
-     - 1,654
      - 37,977
      - 1,654
    * - ``mhn_trace_info``, reduced build
-     - 27,811
-     - 2,430
      - 13,255
      - 876
    * - ``mhn_trace_control``
-     - 2,134
-     - 142
      - 2,131
      - 145
    * - ``mhn_trace_regs``
-     - 2,836
-     - 396
      - 3,014
      - 460
    * - ``mhn_trace_snapshot``
-     - 1,258
-     - 296
      - 1,258
      - 296
 
@@ -1098,17 +1065,10 @@ Where the cells go, with flop bits counted from the RTL:
 * The line copies, the record buffer and the snapshot store are macros.
   Control, the register window and the snapshot are small.
 
-Commit 9adbe0e has three structures that do no work of their own, and
-commit d85aa1c has none of them. At 9adbe0e the table is read and written
-through an index computed over all 136 home ids, which makes each read and
-write a shift of the whole table. At d85aa1c it is a tracker table and a slot
-table, each read by the home id's own index bits and written by a compare in
-every entry. The staging entries of 9adbe0e take the REQ error flag through a
-computed position in the same way, and at d85aa1c each entry compares its own
-row and lane. In the reduced build of 9adbe0e the five line copies fall below
-the RAM wrapper's flop limit and are kept in flops, which synthesis merges
-into one table of 32 lines (1,344 flops) with five read selects. At d85aa1c
-they are macros in both builds.
+The partition and state table is a tracker table and a slot table, each read
+by the home id's own index bits and written by a compare in every entry, so
+no read or write shifts the whole table. Each staging entry likewise compares
+its own row and lane to take the REQ error flag.
 
 RAM mapping
 -----------
@@ -3054,11 +3014,11 @@ Results
 ^^^^^^^
 
 The figures below were measured by the two-core ``.ci/run`` of commit
-c99ca47 (``make test`` and then ``make coverage``), whose RTL is the current
-RTL, with 426 tests, of which 423 passed and 3 failed as listed in
-``dv/known_issues.txt``. The current test list of ``make test`` leaves out
-91 of those runs. ``make coverage`` with that list, on the coverage files of
-the eight-core ``.ci/run`` of commit 9567890 (same RTL), gives the same
+c99ca47 (``make test`` and then ``make coverage``), with 426 tests, of which
+423 passed and 3 failed as listed in ``dv/known_issues.txt``. Commit c99ca47
+is not the current RTL, and the test list of ``make test`` leaves out 91 of
+those runs. ``make coverage`` with that list, on the coverage files of the
+eight-core ``.ci/run`` of commit 9567890 (the RTL of c99ca47), gives the same
 figures. Lines and branches are given after the exclusion of the blocks
 listed as unreachable, most of them in ``rtl/common`` functions that run
 only during elaboration. All 125 cover points were reached.
@@ -3141,8 +3101,8 @@ coverage. ``make coverage`` took 172 s.
 On two cores (``taskset -c 0,1``, JOBS=2) the ``.ci/run`` of commit c99ca47
 took 4,104 s in ``make test``, of which 1,048 s were the builds of its 14
 coverage models and the rest 6,106 s of test time over the two cores.
-``make mutants`` took 1,366 s. With the current list, on commit 5cf620c and
-with the other cores idle for most of the run, ``make test`` took 2,576 s
+``make mutants`` took 1,366 s. On commit 5cf620c, with the other cores idle
+for most of the run, ``make test`` took 2,576 s
 (713 s of it the 13 builds) and ``make mutants`` 1,231 s, and the whole
 ``.ci/run`` 4,166 s. ``make mutants`` builds its models without coverage, so it
 does not find the objects of ``make test`` in ccache and compiles its first
@@ -3193,7 +3153,7 @@ file and the lines of its points.
      - A snapshot that completes after the capture was restarted while it was read, or in the cycle of a restart, and is dropped as stale.
    * - ``rtl/tracker/mhn_trk_cam.sv`` line 232
      - Not yet tested
-     - A snapshot request in the cycle of a slot creation, which the CAM holds pending for the next free search cycle. No test aims a snapshot at that cycle, and the random tests that met it by their timing no longer do.
+     - A snapshot request in the cycle of a slot creation, which the CAM holds pending for the next free search cycle. No test aims a snapshot at that cycle, and no random test of ``make test`` meets it by its timing.
    * - ``rtl/tracker/mhn_trk_cam.sv`` line 463
      - Not yet tested
      - A WriteBack linked in i2 in the cycle of a chain search for its line, from a cluster that is not the recorded owner.
