@@ -659,7 +659,7 @@ Area
 The figures in this section are generic gates and flops from ``make
 generic-stat UNIT=<module>`` on the full-size build: Yosys ``synth -flatten``
 before technology mapping, with the macros as black boxes. They compare
-versions of the RTL and do not predict ASAP7 cells. An enabled flop, for
+designs of a unit and do not predict ASAP7 cells. An enabled flop, for
 example, is one generic cell and a flop and a multiplexer in ASAP7. A
 submodule synthesized alone keeps outputs and logic that the whole unit
 removes, so the module rows do not add up to the unit.
@@ -883,10 +883,11 @@ cycle after the write. A line read with its error flag set is not written,
 and its done carries the error and an old value of 0.
 
 ``make synth-unit UNIT=mhn_atomic_alu`` on commit d3f25ad, whose ALU logic is
-the current one, gives 15,272 cells (2,036 µm²) and a worst slack of
-1,585.2 ps, with no failing endpoint and no path from an input to an output. A write back of the whole line would keep a line in the first
-stage and one per result queue entry. That form, measured with the same
-target on commit 40fea32, gives 32,633 cells (4,470 µm²) and 1,602.9 ps.
+the current one, gives 15,272 cells (2,036 µm²) and a worst slack of 1,585.2
+ps, with no failing endpoint and no path from an input to an output. A write
+back of the whole line would keep a line in the first stage and one per result
+queue entry. That form, measured with the same target on commit 40fea32, gives
+32,633 cells (4,470 µm²) and 1,602.9 ps.
 
 Trace
 -----
@@ -2795,13 +2796,18 @@ weight of grants in a row, and a class without a candidate is skipped. A
 class that always has a candidate therefore waits at most as many grants as
 the weights of the other three classes add up to, 45 at most.
 
-The pool proof models the rest of ingress and the tracker table as rules on
-its inputs: a requester takes a reserved tracker only while it uses none, a
-shared one only when it has no reserved one left and the pool and its
-partition have room, neither while it is waiting or holds a credit, and a
-credit is spent or returned only while held. The tracker table offers its
-lowest free tracker and frees only busy ones. A grant goes only to a waiting
-requester with a tracker available. The wrapper registers the partitions and
+The pool proof models the rest of ingress and the tracker table as these
+rules on its inputs:
+
+* A requester takes a reserved tracker only while it uses none.
+* A requester takes a shared tracker only when it has no reserved one left
+  and the pool and its partition have room.
+* A requester takes neither while it is waiting or holds a credit.
+* A credit is spent or returned only while held.
+* The tracker table offers its lowest free tracker and frees only busy ones.
+* A grant goes only to a waiting requester with a tracker available.
+
+The wrapper registers the partitions and
 caps as ``mhn_ingress`` does and lets both change in every cycle, so writes
 fall between a Retry and its grant, between a grant and its credited
 re-send, and below a partition's use. Caps range from 0 to the pool plus
@@ -3001,12 +3007,17 @@ cover points are written out one by one. ``rtl/top`` holds only instances and
 continuous assignments without ``?:`` and has no point, which the report
 expects.
 
-The report fails when a test of the list has no coverage file or one older
-than its model, a coverage file does not parse, ``verilator_coverage`` fails,
-a unit other than ``rtl/top`` has no point, a unit is below 90% of its lines
-or of its branches, a point not reached lies outside the blocks listed below,
-a point in a block listed as unreachable was reached, or a cover point at zero
-is not listed below. Points on the lines of a block listed as unreachable are
+The report fails when one of these holds:
+
+* a test of the list has no coverage file or one older than its model,
+* a coverage file does not parse or ``verilator_coverage`` fails,
+* a unit other than ``rtl/top`` has no point,
+* a unit is below 90% of its lines or of its branches,
+* a point not reached lies outside the blocks listed below,
+* a point in a block listed as unreachable was reached,
+* a cover point at zero is not listed below.
+
+Points on the lines of a block listed as unreachable are
 left out of the figures and counted in the excluded column. Blocks listed as
 not yet tested stay in the figures.
 
