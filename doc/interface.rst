@@ -1708,13 +1708,17 @@ Other shared resources
 Trace
 -----
 
-The trace follows the trace-first method: capture the failing line first,
-freeze, dump, and only then form a hypothesis (Trace-First Coherence Debug,
-opening). It records messages at four capture points, keeps 4,096 records,
-and can rebuild any transaction by the three passes of that method: sort the
-accept records by time to get the serialization order, chain the records by
-txn_id, and apply the protocol rules to each chain (Trace-First Coherence
-Debug, worked rebuild). The slice queues and retries requests, so the arrival
+The trace follows the trace-first method, in which the failing line is
+captured, frozen and dumped before a hypothesis is formed (Trace-First
+Coherence Debug, opening). It records messages at four capture points and
+keeps 4,096 records. Any transaction can be rebuilt from them by the three
+passes of that method (Trace-First Coherence Debug, worked rebuild):
+
+#. sort the accept records by time to get the serialization order,
+#. chain the records by txn_id,
+#. apply the protocol rules to each chain.
+
+The slice queues and retries requests, so the arrival
 order is not its serialization order, and the accept record is traced for
 that reason (Trace-First Coherence Debug, timestamp field).
 
