@@ -172,9 +172,9 @@ What is measured:
 
 The figures of the performance tests are also written to `build/results/`.
 `make synth` ran on the current RTL (commit c130460). `make synth-small` and
-`make gls` ran on commit 60de895, whose RTL differs from the current RTL only
-in the two configuration copies of ingress and the filter, which were loaded
-through a comparator and are now loaded in every cycle, and were not rerun.
+`make gls` ran on commit 60de895 and were not rerun on the current RTL. The
+two differ only in the configuration copies of ingress and the filter, which
+the current RTL loads in every cycle.
 
 ## Known issues
 
