@@ -182,7 +182,7 @@ Tests listed in `dv/known_issues.txt` run in `make test` or `make regress`
 and are reported as `KNOWN FAIL` without failing it. Each line there gives
 the reason. Beyond those tests:
 
-- CI misses its 30-minute target on two cores. The current list took
+- CI misses its 30-minute target on two cores. The test list took
   3,197 s (53 minutes) in the `.ci/run` of commit 56bc5a7 on two cores, with
   layouts and simulations on the other six, and 1,379 s (23 minutes) on eight
   cores. `make test` builds 13 coverage models, and `make mutants` builds a
@@ -213,32 +213,31 @@ the reason. Beyond those tests:
   queries can be asked in one cycle and each macro has one read port
   (`doc/microarchitecture.rst`, Line copies).
 - Partition 0 keeps 58.5% of its acceptance rate when partition 1 runs beside
-  it at its cap (`test_perf_throughput.ThroughputCappedPartition`, target
-  95%). No request of partition 0 is refused. The loss is REQ itself, which
-  is served round-robin over the clusters: partition 0 alone uses 94% of the
-  REQ cycles, and partition 1's 4,821 acceptances and 4,144 refusals took 45%
-  of them, because each of its requests beyond its reserved trackers is
-  refused once before its credited one is sent. No admission rule of the
-  slice can give partition 0 the REQ cycles that the interconnect gives to
-  partition 1.
+  it at its cap (`test_perf_throughput.ThroughputCappedPartition` in
+  `make test`, target 95%). No request of partition 0 is refused. The loss is
+  in REQ itself, which the interconnect serves round-robin over the clusters.
+  Partition 0 alone uses 94% of the REQ cycles. Partition 1's 4,821
+  acceptances and 4,144 refusals take 45% of them, because each of its
+  requests beyond its reserved trackers is refused once before its credited
+  one is sent. No admission rule of the slice can give partition 0 the REQ
+  cycles that the interconnect gives to partition 1.
 - Shares capacity. `test_second_review.SharesUnderWeights` accepts 0.688
-  requests per cycle on the default build while REQ carries a request in
-  every cycle. Refusals take the rest: 5,324 of requests that crossed an
-  earlier Retry of their cluster, 874 while another requester was eligible
-  for a credit, and 40 of requesters ahead of the system virtual time. The
-  tracker pool is not the limit: 53.7 trackers are in use on average (peak
-  75 of 128), each held 78.0 cycles from acceptance to its last port event,
-  and the ingress checker counts no refusal for want of a tracker while a
-  shared one is idle (`a_no_idle_shared_refusal`).
+  requests per cycle on the default build in `make test` while REQ carries a
+  request in every cycle. Refusals take the rest: 5,324 of requests that
+  crossed an earlier Retry of their cluster, 874 while another requester was
+  eligible for a credit, and 40 of requesters ahead of the system virtual
+  time. The tracker pool is not the limit. On average 53.7 trackers are in
+  use (peak 75 of 128), each held 78.0 cycles from acceptance to its last port
+  event, and the ingress checker counts no refusal for want of a tracker while
+  a shared one is idle (`a_no_idle_shared_refusal`).
 - The reduced build misses the throughput, flood and share targets. Its 32
   trackers are each held about 70 cycles with 50-cycle memory, so it can
   accept at most about 0.46 requests per cycle, and its flood victims wait up
   to 425 cycles because the flooder holds all 15 shared trackers. Under
-  weights its weight-1 and weight-2 clusters exceed their shares, because
-  with every tracker busy REQ is often idle, and the credit arbiter then
-  grants a cluster that is ahead of the system virtual time on its own
-  reserved tracker, so each cluster keeps about one tracker's turnover
-  whatever its weight.
+  weights its weight-1 and weight-2 clusters exceed their shares. With every
+  tracker busy REQ is often idle, and the credit arbiter then grants a cluster
+  that is ahead of the system virtual time on its own reserved tracker. Each
+  cluster therefore keeps about one tracker's turnover whatever its weight.
 - The I/O port takes no part in virtual time and is granted ahead of the
   clusters, so its share of the acceptances is not weighted. Its demand is
   bounded by the 16 data buffer lines that its line requests hold.
@@ -248,10 +247,10 @@ the reason. Beyond those tests:
   ports leave open, bounded by the trackers and slots in flight, and places a
   waiter's lookup as soon as its output shows it. Its search still keeps the
   hit or miss of every active lookup, and a slot that it made in one order and
-  that never acts keeps older lookups open.
+  that never acts keeps older lookups open. In `make regress`,
   `test_probe_coherence.SetStorm` (sixteen clusters on ten lines of one
   two-way set) passes on all three seeds of the default build and on seed
-  8117 of the reduced build, and stops in the model on seeds 8118 and 8119 of
+  8117 of the reduced build. It stops in the model on seeds 8118 and 8119 of
   the reduced build with every cluster request answered and no other check
   failing (`dv/known_issues.txt`). Other tests that evict keep one operation
   per set at a time.
