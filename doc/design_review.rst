@@ -132,10 +132,10 @@ known issue, and its line in ``dv/known_issues.txt`` gives the reason.
        requester sends nothing new until its credit.
      - ``test_perf_throughput`` ThroughputCappedPartition (clusters 8 to 15
        in a partition capped below the shared pool). Partition 0 keeps 58.5%
-       of its rate alone on the default build and 69.4% on the reduced build
-       against 95% (recorded at commit 11a1a3e), with no partition 0
-       request refused on the default build, so it is listed as a known
-       issue.
+       of its rate alone on the default build in ``make test`` and 69.4% on
+       the reduced build in ``make regress`` against 95% (recorded at commit
+       11a1a3e), with no partition 0 request refused on the default build,
+       so it is listed as a known issue.
    * - DR-8
      - Retry had the lowest priority on RSP out and one shared queue, and REQ
        went not-ready when it filled, so a victim's Retry could wait over 64
@@ -144,9 +144,8 @@ known issue, and its line in ``dv/known_issues.txt`` gives the reason.
      - RSP out is round-robin among completions, Retries and CreditGrants,
        and a requester's Retry leaves before its CreditGrant.
      - ``test_perf_admission`` FloodBurst passes on the default build
-       (worst 38 cycles over 375 refused victim requests in ten seeds,
-       recorded at commit 11a1a3e).
-       Flood refuses no victim on the default build, so its own check that
+       (worst 38 cycles over 375 refused victim requests in the ten seeds of
+       ``make regress``, recorded at commit 11a1a3e). Flood refuses no victim on the default build, so its own check that
        the bound was exercised fails and is listed. Both are listed on the
        reduced build.
    * - DR-9
@@ -466,9 +465,8 @@ known issue, and its line in ``dv/known_issues.txt`` gives the reason.
        window is 32 cycles, a requester held only by its partition's cap
        does not hold vt_sys back, and BURST_ALLOWANCE resets to 65535.
      - ``test_perf_throughput`` Throughput (full request mix, 0.978 accepted
-       requests per cycle on the default build, recorded at commit 81e35c6),
-       ``test_admission``
-       RetryAndCredit, ``test_cycles`` ActivityWindow (the 32-cycle window),
+       requests per cycle on the default build in ``make test``, recorded at
+       commit 81e35c6), ``test_admission`` RetryAndCredit, ``test_cycles`` ActivityWindow (the 32-cycle window),
        ``ingress/test_ingress`` capped_requester_holds_back_no_one, and
        ``test_registers`` RegistersAtReset (BURST_ALLOWANCE reset value).
    * - SP-14
