@@ -355,7 +355,7 @@ At most one entry leaves a chain per cycle. A slot leaves in the cycle after
 its ``bi_trk_slot_done``, and no tracker retirement is picked in a cycle that
 brings a slot create or a slot done, so a tracker never leaves in the cycle in
 which a slot is linked behind it. The successor of the leaving entry becomes
-the head: a slot then starts, a waiting tracker becomes ready, and a pulled
+the head. A slot then starts, a waiting tracker becomes ready, and a pulled
 WriteBack retires once its WbPull has left.
 
 Lookup order
