@@ -77,6 +77,19 @@ class FlowTest(BenchTest):
     def start(self, cluster, kind, line, **fields):
         return self.bench.start(cluster, Op(kind, line, **fields))
 
+    async def hold_modified(self, owner, line, value, offset):
+        """The owner stores to the line by ReadExclusive and keeps it while its CompAck is held."""
+        self.env.interconnect.hold("rsp_in", owner)
+        await self.bench.store(owner, line, value, offset=offset, readexclusive=True)
+
+    async def send_held_writeback(self, owner, line):
+        """The owner of a line kept by hold_modified writes it back, then its CompAck is let go."""
+        writeback = self.start(owner, "evict", line)
+        await self.until(lambda: self.messages("REQ", cluster=owner, message="WriteBack"), what="o's WriteBack")
+        await ClockCycles(self.env.dut.clk, 8)
+        self.env.interconnect.release("rsp_in", owner)
+        await writeback.wait()
+
     async def exhaust(self, victim, holder=8):
         """Takes every tracker the victim can get: its partition gets no
         shared tracker, and its reserved trackers wait on forwards to a

@@ -83,16 +83,10 @@ class StandInWriteUnique(ProbeTest):
         line = self.fresh(data=0)
         bench.io_enabled = True
 
-        # o's ReadExclusive keeps the line while its CompAck is held
-        env.interconnect.hold("rsp_in", owner)
-        await bench.store(owner, line, value, offset=16, readexclusive=True)
+        await self.hold_modified(owner, line, value, offset=16)
         write = cocotb.start_soon(env.io.write((line << 6) + self.write_offset, self.written, awid=3))
         await ClockCycles(env.dut.clk, 40)
-        writeback = self.start(owner, "evict", line)
-        await self.until(lambda: self.messages("REQ", cluster=owner, message="WriteBack"), what="o's WriteBack")
-        await ClockCycles(env.dut.clk, 8)
-        env.interconnect.release("rsp_in", owner)
-        await writeback.wait()
+        await self.send_held_writeback(owner, line)
         response = await write
         await bench.quiesce()
 

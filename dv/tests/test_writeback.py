@@ -254,13 +254,10 @@ class StandIn(WritebackTest):
 
     async def body(self):
         bench = self.bench
-        env = self.env
         owner, requester = 12, 13
         line = self.fresh()
 
-        # o's ReadExclusive keeps the line while its CompAck is held
-        env.interconnect.hold("rsp_in", owner)
-        await bench.store(owner, line, 0x0C0C_0C0C_0C0C_0C0C, offset=56, readexclusive=True)
+        await self.hold_modified(owner, line, 0x0C0C_0C0C_0C0C_0C0C, offset=56)
         if self.request == "atomic":
             done = self.start(requester, "atomic", line, offset=56, size=1, amo_op=1, operand=1)
         elif self.request == "readexclusive":
@@ -268,11 +265,7 @@ class StandIn(WritebackTest):
         else:
             done = self.start(requester, "load", line)
         await self.until(lambda: self.messages("REQ", cluster=requester, line=line), what="r's request")
-        writeback = self.start(owner, "evict", line)
-        await self.until(lambda: self.messages("REQ", cluster=owner, message="WriteBack"), what="o's WriteBack")
-        await ClockCycles(env.dut.clk, 8)
-        env.interconnect.release("rsp_in", owner)
-        await writeback.wait()
+        await self.send_held_writeback(owner, line)
         await done.wait()
         await bench.quiesce()
 
@@ -462,16 +455,10 @@ class StandInForIoReadOnce(WritebackTest):
         line = self.fresh()
         bench.io_enabled = True
 
-        # o's ReadExclusive keeps the line while its CompAck is held
-        env.interconnect.hold("rsp_in", owner)
-        await bench.store(owner, line, value, offset=56, readexclusive=True)
+        await self.hold_modified(owner, line, value, offset=56)
         read = cocotb.start_soon(env.io.read(line << 6, 64, arid=2))
         await ClockCycles(env.dut.clk, 40)
-        writeback = self.start(owner, "evict", line)
-        await self.until(lambda: self.messages("REQ", cluster=owner, message="WriteBack"), what="o's WriteBack")
-        await ClockCycles(env.dut.clk, 8)
-        env.interconnect.release("rsp_in", owner)
-        await writeback.wait()
+        await self.send_held_writeback(owner, line)
         response = await read
         await bench.quiesce()
 
