@@ -3099,8 +3099,8 @@ Cost
 ^^^^
 
 Coverage counters make the models slower to build and to run. The figures of
-this section were recorded at commit e1981a3 and are not rerun on the current
-RTL. On the shared machine, the default build's top-level model took 637 s to
+this paragraph are of commit e1981a3 and were not rerun on the current RTL.
+On the shared machine, the default build's top-level model took 637 s to
 build with coverage and 584 s without, at different times and loads, so the
 two compare only roughly. Six tests of the default build (``RandomMixed``,
 ``RandomBusy`` and ``RandomHotLines`` of ``test_random``, and ``UpgradeWins``,
@@ -3113,9 +3113,8 @@ On two cores (``taskset -c 0,1``, JOBS=2) the ``.ci/run`` of commit c99ca47
 took 4,104 s in ``make test``, of which 1,048 s were the builds of its 14
 coverage models and the rest 6,106 s of test time over the two cores.
 ``make mutants`` took 1,366 s. On commit 5cf620c, with the other cores idle
-for most of the run, ``make test`` took 2,576 s
-(713 s of it the 13 builds) and ``make mutants`` 1,231 s, and the whole
-``.ci/run`` 4,166 s. ``make mutants`` builds its models without coverage, so it
+for most of the run, ``make test`` took 2,576 s (713 s of it the 13 builds),
+``make mutants`` 1,231 s and the whole ``.ci/run`` 4,166 s. ``make mutants`` builds its models without coverage, so it
 does not find the objects of ``make test`` in ccache and compiles its first
 copy of each model in full.
 
