@@ -203,20 +203,22 @@ class Bench:
         await RisingEdge(dut.clk)
         dut.sf_init_done.value = 1
 
+    def drive_address(self, channel, queue, valid):
+        """Offers the head of the AW or AR queue and returns the valid it drove."""
+        dut = self.dut
+        if queue and (valid or self.rng.random() < 0.7):
+            valid = True
+            for field, value in zip(("id", "addr", "len", "size", "burst"), queue[0]):
+                getattr(dut, f"s_axi_{channel}{field}").value = value
+        getattr(dut, f"s_axi_{channel}valid").value = int(valid)
+        return valid
+
     def drive(self):
         dut = self.dut
         rng = self.rng
 
         # axi requests, each valid held until its handshake
-        if self.aw_queue and (self.aw_valid or rng.random() < 0.7):
-            awid, addr, length, size, burst = self.aw_queue[0]
-            self.aw_valid = True
-            dut.s_axi_awid.value = awid
-            dut.s_axi_awaddr.value = addr
-            dut.s_axi_awlen.value = length
-            dut.s_axi_awsize.value = size
-            dut.s_axi_awburst.value = burst
-        dut.s_axi_awvalid.value = int(self.aw_valid)
+        self.aw_valid = self.drive_address("aw", self.aw_queue, self.aw_valid)
         if self.w_queue and (self.w_valid or rng.random() < 0.8):
             data, strobe, last = self.w_queue[0]
             self.w_valid = True
@@ -224,15 +226,7 @@ class Bench:
             dut.s_axi_wstrb.value = strobe
             dut.s_axi_wlast.value = int(last)
         dut.s_axi_wvalid.value = int(self.w_valid)
-        if self.ar_queue and (self.ar_valid or rng.random() < 0.7):
-            arid, addr, length, size, burst = self.ar_queue[0]
-            self.ar_valid = True
-            dut.s_axi_arid.value = arid
-            dut.s_axi_araddr.value = addr
-            dut.s_axi_arlen.value = length
-            dut.s_axi_arsize.value = size
-            dut.s_axi_arburst.value = burst
-        dut.s_axi_arvalid.value = int(self.ar_valid)
+        self.ar_valid = self.drive_address("ar", self.ar_queue, self.ar_valid)
         dut.s_axi_bready.value = int(rng.random() < self.ready_chance)
         dut.s_axi_rready.value = int(rng.random() < self.r_ready_chance)
 
