@@ -1924,20 +1924,27 @@ port bits are close to those of ``mhn_db_read`` of commit a55b7e4, whose
 layout at 9% did not converge in global placement (below).
 
 The modules not laid out on the current RTL are taken through ``make
-pnr-synth-<module>`` one at a time on commit 51ab3be, which holds the current
+pnr-synth-<module>`` one at a time on commit ab2a8a0, which holds the current
 RTL, and their port bits are counted in the reduced build. The pins at 40% are
 what the die edge of the module's area holds at 40% utilization. Only
 ``mhn_trace_capture`` has more port bits than that. No path of these modules
 has negative setup slack or less than 150 ps. The worst endpoint is an output
 port in every module except ``mhn_sf_read``, whose worst is the chip enable of
 its filter macros, reached from ``ras_count``. The worst path of
-``mhn_ingress`` runs from the configuration flops through the admission
-decision to ``ing_io_admit`` and ``ing_trk_alloc_i2``. Two modules write
-macros straight from their inputs. Before clock tree synthesis these pins have
-186.4 ps of hold slack in ``mhn_sf_read`` (``s3_row_q`` to the write data of
-the filter macros) and 62.0 ps in ``mhn_trk_progress`` (``ing_trk_alloc_i2``
-and ``alloc_index`` to the write data and address of its register files), and
-the macros' clock insertion delay will take part of it.
+``mhn_ingress`` runs from the configuration flops (``cfg_q``) through the
+admission decision to ``ing_io_admit`` and ``ing_trk_alloc_i2``, with 275.0 ps
+of slack against 338.6 ps on commit 51ab3be. Commit c130460 removed only the
+comparator that loaded ``cfg_q``, so the logic of that path is the same RTL
+and the difference comes from its mapping. The other modules run on that
+commit have the same cells and slack. ``mhn_snoop`` and ``mhn_sf_write``,
+which were in this table on that commit, have been laid out since. Three
+modules drive macro pins straight from their inputs. Before clock tree
+synthesis these pins have 186.4 ps of hold slack in ``mhn_sf_read``
+(``s3_row_q`` to the write data of the filter macros), 62.0 ps in
+``mhn_trk_progress`` (``ing_trk_alloc_i2`` and ``alloc_index`` to the write
+data and address of its register files) and 62.0 ps in ``mhn_mem_master``
+(``m_axi_rid`` to the read address of its read context register file), and the
+macros' clock insertion delay will take part of it.
 
 .. list-table::
    :header-rows: 1
@@ -1950,87 +1957,70 @@ the macros' clock insertion delay will take part of it.
      - Port bits
      - Pins at 40%
      - Worst setup slack (ps)
-   * - ``mhn_snoop``
-     - 51ab3be
-     - 14,138
-     - 1,830.9
-     - 1,234
-     - 2,760
-     - 602.2
    * - ``mhn_ingress``
-     - 51ab3be
-     - 39,172
-     - 4,964.3
+     - ab2a8a0
+     - 39,425
+     - 4,983.3
      - 1,217
-     - 4,545
-     - 338.6
+     - 4,554
+     - 275.0
    * - ``mhn_trk_progress``
-     - 51ab3be
+     - ab2a8a0
      - 35,174
      - 5,194.4
      - 2,580
      - 4,649
      - 978.2
    * - ``mhn_sf_read``
-     - 51ab3be
+     - ab2a8a0
      - 43,100
      - 30,053.4
      - 2,146
      - 11,183
      - 986.3
-   * - ``mhn_sf_write``
-     - 51ab3be
-     - 20,769
-     - 2,831.2
-     - 2,787
-     - 3,433
-     - 566.9
    * - ``mhn_trace_capture``
-     - 51ab3be
+     - ab2a8a0
      - 33,580
      - 3,624.9
      - 6,761
      - 3,884
      - 740.1
    * - ``mhn_trace_stage``
-     - 51ab3be
+     - ab2a8a0
      - 40,585
      - 5,611.2
      - 4,176
      - 4,832
      - 507.9
    * - ``mhn_db_lines``
-     - 51ab3be
+     - ab2a8a0
      - 47,087
      - 5,764.7
      - 417
      - 4,898
      - 402.1
    * - ``mhn_io_slave``
-     - 51ab3be
-     - not run
-     - not run
+     - ab2a8a0
+     - 46,689
+     - 6,448.2
      - 2,143
-     -
-     - not run
+     - 5,180
+     - 1,028.5
    * - ``mhn_mem_master``
-     - 51ab3be
-     - not run
-     - not run
+     - ab2a8a0
+     - 52,751
+     - 7,477.5
      - 3,405
-     -
-     - not run
-
-The synthesis of ``mhn_io_slave`` and ``mhn_mem_master`` for layout was not
-run on this commit. At 40% their edges hold their ports unless their area
-after synthesis is below 1,335 µm² and 3,371 µm². In the synthesis of the
-whole reduced build they have 47,171 and 51,070 cells (Reduced build).
+     - 5,578
+     - 840.3
 
 The paths from an input to an output of these modules are listed below
 from the same runs, one row per output with the number of its bits that
 such a path reaches and the worst input. The time in the module is the
 arrival less the 900 ps input delay, out of the 1.2 ns that the two port
-delays leave.
+delays leave. ``port_paths.txt`` stops at 1,000 endpoints, which leaves out
+bits of ``mhn_trace_capture``, so its bits are counted from the same report
+run again on its netlist without that limit.
 
 .. list-table::
    :header-rows: 1
@@ -2042,78 +2032,54 @@ delays leave.
      - Worst input
      - In the module (ps)
      - Slack (ps)
-   * - ``mhn_snoop``
-     - ``snp_ing_inv_data_i2``
-     - 1
-     - ``ing_snp_inv_query_i2``
-     - 597.8
-     - 602.2
-   * - ``mhn_snoop``
-     - ``snp_ing_inv_pending_i2``
-     - 1
-     - ``ing_snp_inv_query_i2``
-     - 593.3
-     - 606.7
-   * - ``mhn_snoop``
-     - ``snp_bi_req_ready``
-     - 1
-     - ``trk_snp_req_valid``
-     - 147.6
-     - 1,052.4
-   * - ``mhn_snoop``
-     - ``snp_trk_req_ready``
-     - 1
-     - ``trk_snp_pull_taken``
-     - 147.1
-     - 1,052.9
    * - ``mhn_ingress``
      - ``ing_io_admit``
      - 2
      - ``trk_ing_cam_i2``
-     - 639.2
-     - 560.8
+     - 682.6
+     - 517.4
    * - ``mhn_ingress``
      - ``ing_trk_alloc_i2``
      - 1
      - ``trk_ing_cam_i2``
-     - 639.2
-     - 560.8
+     - 682.6
+     - 517.4
    * - ``mhn_ingress``
      - ``ing_io_req_ready``
      - 1
      - ``sf_init_done``
-     - 327.5
-     - 872.5
-   * - ``mhn_ingress``
-     - ``req_ready``
-     - 1
-     - ``sf_init_done``
-     - 170.4
-     - 1,029.6
+     - 317.3
+     - 882.7
    * - ``mhn_ingress``
      - ``ing_trc_query_rsp_out``
      - 1
      - ``rsp_out_ready``
-     - 169.6
-     - 1,030.4
+     - 182.4
+     - 1,017.6
+   * - ``mhn_ingress``
+     - ``req_ready``
+     - 1
+     - ``sf_init_done``
+     - 169.8
+     - 1,030.2
    * - ``mhn_ingress``
      - ``ing_snp_forced_wb_i2``
      - 9
      - ``trk_ing_cam_i2``
-     - 160.0
-     - 1,040.0
+     - 139.0
+     - 1,061.0
    * - ``mhn_ingress``
      - ``ing_trk_rsp_left``
      - 1
      - ``rsp_out_ready``
-     - 127.5
-     - 1,072.5
+     - 126.3
+     - 1,073.7
    * - ``mhn_ingress``
      - ``ing_snp_inv_query_i2``
      - 9
      - ``trk_ing_cam_i2``
-     - 69.6
-     - 1,130.4
+     - 60.6
+     - 1,139.4
    * - ``mhn_trk_progress``
      - ``chain_view``
      - 32
@@ -2132,12 +2098,6 @@ delays leave.
      - ``ras_count``
      - 150.3
      - 1,049.7
-   * - ``mhn_sf_write``
-     - ``sf_bi_evict``
-     - 4
-     - ``bi_sf_slot_line``
-     - 633.1
-     - 566.9
    * - ``mhn_trace_capture``
      - ``lane_write``
      - 32
@@ -2228,6 +2188,48 @@ delays leave.
      - ``fill_alloc_want``
      - 150.1
      - 1,049.9
+   * - ``mhn_io_slave``
+     - ``io_db_release``
+     - 7
+     - ``db_io_rd_data``
+     - 171.5
+     - 1,028.5
+   * - ``mhn_io_slave``
+     - ``s_axi_wready``
+     - 1
+     - ``sf_init_done``
+     - 93.3
+     - 1,106.7
+   * - ``mhn_io_slave``
+     - ``s_axi_awready``
+     - 1
+     - ``sf_init_done``
+     - 54.1
+     - 1,145.9
+   * - ``mhn_io_slave``
+     - ``s_axi_arready``
+     - 1
+     - ``sf_init_done``
+     - 53.7
+     - 1,146.3
+   * - ``mhn_mem_master``
+     - ``mem_trc_wr_hid``
+     - 8
+     - ``trk_mem_wr_valid``
+     - 359.7
+     - 840.3
+   * - ``mhn_mem_master``
+     - ``mem_trk_wr_ready``
+     - 1
+     - ``bi_mem_wr_valid``
+     - 229.3
+     - 970.7
+   * - ``mhn_mem_master``
+     - ``mem_bi_wr_ready``
+     - 1
+     - ``trk_mem_wr_valid``
+     - 228.5
+     - 971.5
 
 The rows below are those of ``make pnr-table`` on the current tree, from
 the build folders of this tree's layouts or from ``syn/pnr_rows.tsv``. Each
@@ -2447,10 +2449,9 @@ the one that recorded the result where the run's own commit is not stated.
 ``mhn_ingress``, ``mhn_io_slave``, ``mhn_mem_master``, ``mhn_trk_progress``,
 ``mhn_sf_read``, ``mhn_trace_capture``, ``mhn_trace_stage`` and
 ``mhn_db_lines`` are not laid out on the current RTL. Each is over 30,000
-cells and so is laid out alone. They hold about 337,000 cells (the
-synthesis for layout above, and the whole-slice counts of the reduced build
-for the I/O slave and the memory master). At about 30,000 cells routed an
-hour on an idle machine they need about 11 hours in all.
+cells and so is laid out alone. They hold about 338,000 cells (the
+synthesis for layout above). At about 30,000 cells routed an hour on an idle
+machine they need about 11 hours in all.
 
 Layout by submodule
 ~~~~~~~~~~~~~~~~~~~
@@ -2468,11 +2469,11 @@ parts they are of the reduced build (``GENERIC_BUILD=small``) at commit
 reduced build at commit 57cc9ac. For the others they are at commit d85aa1c,
 of the reduced build for the info, register and snapshot modules and of the
 full size for the rest, which are the same RTL in both builds. The cells are
-from ``make pnr-synth-<module>`` where it was run, at commit 1a580d6 for the
-tracker parts, 57cc9ac for the filter parts, 1809f8f for
-``mhn_trace_control`` and ``mhn_trace_regs``, f1ee556 for
-``mhn_trace_capture`` and 9fb4a85 for ``mhn_db_lines``, ``mhn_db_write`` and
-``mhn_db_read``.
+from ``make pnr-synth-<module>`` where it was run, at commit ab2a8a0 for
+``mhn_trk_progress``, ``mhn_sf_read``, ``mhn_sf_write``,
+``mhn_trace_capture``, ``mhn_trace_stage`` and ``mhn_db_lines``, 1a580d6 for
+``mhn_trk_search``, 1809f8f for ``mhn_trace_control`` and
+``mhn_trace_regs``, and 9fb4a85 for ``mhn_db_write`` and ``mhn_db_read``.
 
 .. list-table::
    :header-rows: 1
@@ -2501,7 +2502,7 @@ tracker parts, 57cc9ac for the filter parts, 1809f8f for
        the SECDED decode. The S3 row enters from flops and is encoded here.
    * - ``mhn_sf_write``
      - 13,870
-     - 20,769
+     - 20,807
      - S2 and S3 registers, way masks and the error log. The eviction is a
        path from the slot inputs and the S2 registers to ``sf_bi_evict``.
    * - ``mhn_trace_info``
@@ -2568,9 +2569,11 @@ a short decode of flops and the acknowledgment status.
 ``make pnr-synth-<module>`` also times the synthesized netlist with
 ``syn/timing.tcl`` at the slow corner, before placement. The worst path from
 an input to an output of each submodule below, alone, is given with its delay
-inside the module. The rows of ``mhn_trace_control``, ``mhn_trace_regs``,
-``mhn_trace_capture`` and the data buffer submodules other than
-``mhn_db_dat_out`` are from the commits named above for their cells. The DAT
+inside the module. The rows of ``mhn_trk_progress``, ``mhn_sf_read``,
+``mhn_sf_write``, ``mhn_trace_capture``, ``mhn_trace_stage`` and
+``mhn_db_lines`` are of commit ab2a8a0, and those of ``mhn_trace_control``,
+``mhn_trace_regs``, ``mhn_db_write`` and ``mhn_db_read`` of the commits named
+above for their cells. The DAT
 in match of ``mhn_db_lines`` is a path from its copy of the D1 home id to
 ``match_landed`` with 829.8 ps of slack before placement, and the worst
 register endpoint of that module is ``io_count_q`` with 418.4 ps.
@@ -2612,8 +2615,8 @@ register endpoint of that module is ``io_count_q`` with 418.4 ps.
    * - ``mhn_sf_write``
      - ``bi_sf_slot_line``
      - ``sf_bi_evict``
-     - 633.1
-     - 566.9
+     - 556.2
+     - 643.8
    * - ``mhn_db_write``
      - ``w1_line_mask``
      - ``merge_read``
@@ -2648,7 +2651,7 @@ register endpoint of that module is ``io_count_q`` with 418.4 ps.
 The parts of the filter pipeline hold the modules below. Their generic
 cells are from ``make generic-stat GENERIC_BUILD=small`` at commit 97c63f9,
 and the cells of each part from ``make pnr-synth-<module>`` at commit
-57cc9ac.
+ab2a8a0.
 
 .. list-table::
    :header-rows: 1
@@ -2663,7 +2666,7 @@ and the cells of each part from ``make pnr-synth-<module>`` at commit
        the init walk, S0 arbitration and source choice, the S1 row register,
        ``mhn_sf_row_encode`` (2,198) and ``mhn_sf_row_decode`` (5,712)
    * - Filter pipeline
-     - ``mhn_sf_write`` (20,769 cells)
+     - ``mhn_sf_write`` (20,807 cells)
      - The way masks, the S2 registers, ``mhn_sf_update`` (7,212), the S3
        registers and ``mhn_sf_ras`` (1,763)
 
