@@ -1645,11 +1645,12 @@ Reduced build
 ~~~~~~~~~~~~~
 
 ``make synth-small`` takes the reduced build (256 sets, 32 trackers) through
-the same synthesis and timing. On commit 60de895, which holds the current
-RTL, it gives 476,990 cells with every endpoint met. The trace, the data
-buffer, the atomics ALU and the I/O slave do not shrink with the sets and
-trackers. The macros are 16 ``fakeram7_64x256``, 8 ``fakeram7_2048x39``, 8
-``fakeregfile_64x64`` and 23 ``fakeregfile_32x46``.
+the same synthesis and timing. On commit ab2a8a0, which holds the current
+RTL, it gives 479,142 cells with every endpoint met, in 36 min 53 s on the
+shared machine. The trace, the data buffer, the atomics ALU and the I/O slave
+do not shrink with the sets and trackers. The macros are 16
+``fakeram7_64x256``, 8 ``fakeram7_2048x39``, 8 ``fakeregfile_64x64`` and 23
+``fakeregfile_32x46``.
 
 .. list-table::
    :header-rows: 1
@@ -1659,47 +1660,56 @@ trackers. The macros are 16 ``fakeram7_64x256``, 8 ``fakeram7_2048x39``, 8
      - Cells
      - Worst setup slack (ps)
    * - ``u_trace``
-     - 97,374
-     - 754.5
+     - 97,360
+     - 849.8
    * - ``u_data_buffer``
-     - 69,409
-     - 347.5
+     - 69,684
+     - 451.4
    * - ``u_tracker_table``
-     - 64,914
-     - 494.9
+     - 65,902
+     - 449.6
    * - ``u_sf_pipeline``
-     - 63,656
-     - 1,122.1
+     - 63,349
+     - 1,238.2
    * - ``u_mem_master``
-     - 51,070
-     - 1,152.6
+     - 50,994
+     - 1,245.0
    * - ``u_io_slave``
-     - 47,171
-     - 664.3
+     - 47,728
+     - 711.7
    * - ``u_ingress``
-     - 39,993
-     - 575.2
+     - 39,793
+     - 573.7
    * - ``u_atomic_alu``
-     - 16,437
-     - 1,197.0
+     - 16,466
+     - 1,147.9
    * - ``u_snoop``
-     - 13,207
-     - 1,763.0
+     - 13,952
+     - 1,710.8
    * - ``u_regs``
-     - 6,532
-     - 1,141.4
+     - 6,660
+     - 1,147.0
    * - ``u_bi_engine``
-     - 4,556
-     - 1,324.7
+     - 4,583
+     - 1,481.0
+   * - Output ports
+     -
+     - 1,091.5
+   * - Whole slice
+     - 479,142
+     - 449.6
 
-The worst paths (347.5 ps and up) count the free lines of the data buffer
-after the DAT in match, from the home id copy in ``mhn_db_lines``. The worst
-path of the tracker table (494.9 ps) runs from the partition free flags of
-the ingress pool through the allocation of I2 into the chain link flops of a
-tracker. The same synthesis of commit a55b7e4 fails one endpoint by 5.7 ps
-on the path from those flags through the CAM's chain link into the lookup
-count. The current lookup order takes the allocation valid last, which
-shortens that path.
+The worst path (449.6 ps) runs from the partition free flags of the ingress
+pool (``u_ingress/u_pool/partition_free_q``) through the credit arbiter and
+the allocation of I2, then through the CAM's chain link into the lookup count
+of a tracker (``u_progress/g_entry[*].u_entry.lk_q``). The data buffer follows
+at 451.4 ps, where the free lines are counted after the DAT in match from the
+home id copy in ``mhn_db_lines`` (``match_hid_q`` to ``free_count_q``). On
+commit 60de895 the data buffer path, whose RTL has not changed since, had
+347.5 ps, and the worst path of the tracker table 494.9 ps. The same synthesis
+of commit a55b7e4 fails one endpoint by 5.7 ps on the lookup count path. The
+current lookup order takes the allocation valid last, which shortens that
+path.
 
 The reduced build is far past the 40,000 cells that the layout flow takes
 whole, so ``make pnr`` lays out each of the eleven units on its own
