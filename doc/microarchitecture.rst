@@ -2583,10 +2583,10 @@ inside the module. The rows of ``mhn_trk_progress``, ``mhn_sf_read``,
 ``mhn_sf_write``, ``mhn_trace_capture``, ``mhn_trace_stage`` and
 ``mhn_db_lines`` are of commit ab2a8a0, and those of ``mhn_trace_control``,
 ``mhn_trace_regs``, ``mhn_db_write`` and ``mhn_db_read`` of the commits named
-above for their cells. The DAT
-in match of ``mhn_db_lines`` is a path from its copy of the D1 home id to
-``match_landed`` with 829.8 ps of slack before placement, and the worst
-register endpoint of that module is ``io_count_q`` with 418.4 ps.
+above for their cells. The DAT in match of ``mhn_db_lines`` is a path from its
+copy of the D1 home id to ``match_landed`` with 829.8 ps of slack before
+placement, and the worst register endpoint of that module is ``io_count_q``
+with 418.4 ps.
 
 .. list-table::
    :header-rows: 1
