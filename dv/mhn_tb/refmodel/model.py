@@ -1150,13 +1150,30 @@ class SliceModel:
         """Search every candidate row for an order of the steps that meets
         the goal. The row it starts from becomes the first candidate."""
         rank = {id(step): position for position, step in enumerate(steps)}
+        limit = self._slot_room(steps)
         for position, base in enumerate(pending["rows"]):
             row = base.copy()
             trial, victims = [], []
-            if self._search_order(steps, rank, row, set(), trial, victims, goal, set()):
+            if self._search_order(steps, rank, row, set(), trial, victims, goal, set(), limit):
                 pending["rows"].insert(0, pending["rows"].pop(position))
                 return row, trial, victims
         return None
+
+    def _slot_room(self, steps):
+        """Slots that an order of the steps may hold at once: the slice has
+        SLOTS back-invalidation slots, and every slot that another set holds
+        now is held alongside any slot of the order that has not completed.
+        A victim of the order on a line whose slot has completed is that
+        slot, so it holds none now."""
+        own = {id(step["slot"]): step["slot"] for step in steps if step["slot"] is not None}
+        held_elsewhere = self.slots_busy - sum(1 for slot in own.values() if not slot.retired)
+        completed = collections.Counter(slot.line for slot in own.values() if slot.retired)
+        return SLOTS - held_elsewhere, completed
+
+    @staticmethod
+    def _slots_held(victims, completed):
+        made = collections.Counter(victim[0] for victim in victims if victim is not None)
+        return sum(max(0, count - completed[line]) for line, count in made.items())
 
     @staticmethod
     def _floor(step):
@@ -1177,24 +1194,27 @@ class SliceModel:
     def _unplaced_floors(self, index):
         """Earliest cycles of the lookups of a set that the model has not
         placed yet: waiters, replays and I/O line requests of its lines.
-        Only the next transaction of a line can look it up before the
-        current one retires, so once every event of a line is placed, a
-        waiter behind an active transaction or behind another waiter can
-        look the line up from the current cycle on."""
+        A waiter looks its line up only after every transaction ahead of it
+        has retired, so not before the last retirement of the line that the
+        model has placed. A waiter behind a transaction or slot that has not
+        retired, or behind another waiter, can look the line up only from
+        the first event of the line that the model has not yet placed, or
+        from the current cycle when every event is placed."""
         floors = []
         for line in self.set_lines.get(index, ()):
             record = self.lines[line]
             active = record.active
-            blocked = not record.queue and active is not None and not active.retired and \
-                active.state == "active"
+            busy = active is not None and not active.retired and active.state == "active"
+            held = record.queue[0][1] if record.queue else self.cycle
+            released = self.last_grant.get(line, 0)
             waiters = [txn for txn in [active] + list(record.chain)
                        if txn is not None and not txn.is_slot and not txn.retired and txn.decision is None
                        and txn.fate not in ("refused", "forced") and txn.pulled_by is None]
             for position, txn in enumerate(waiters):
-                accepted = txn.cycle + ACCEPT_DELAY
-                floors.append(max(accepted, self.cycle) if blocked or position > 0 else accepted)
-            floors += [request.arrived if not blocked else max(request.arrived, self.cycle)
-                       for request in record.io_pending]
+                floor = max(txn.cycle + ACCEPT_DELAY, released)
+                behind = position > 0 or (busy and txn is not active)
+                floors.append(max(floor, held) if behind else floor)
+            floors += [max(request.arrived, held) if busy else request.arrived for request in record.io_pending]
         floors += [txn.cycle + ACCEPT_DELAY for txn in self.replays
                    if self.filter.set_index(txn.line) == index]
         return floors
@@ -1210,14 +1230,16 @@ class SliceModel:
         return row.plru, tuple(None if way is None else (way.line, way.entry.state, way.entry.presence)
                                for way in row.ways)
 
-    def _search_order(self, steps, rank, row, placed, trial, victims, goal, failed):
+    def _search_order(self, steps, rank, row, placed, trial, victims, goal, failed, limit=None):
         """Depth-first search for an order and mask choices of the kept
         lookups that meets the goal. Lookups of one line keep their order,
-        and no lookup goes before one whose first port message came before
-        its own acceptance."""
+        no lookup goes before one whose first port message came before its
+        own acceptance, and with a limit no order holds more slots than are
+        free (a lookup that finds none writes nothing and comes later)."""
         if len(trial) == len(steps):
             return goal(row, victims)
-        key = (frozenset(placed), self._row_key(row))
+        held = self._slots_held(victims, limit[1]) if limit is not None else 0
+        key = (frozenset(placed), self._row_key(row), held)
         if key in failed:
             return False
         for step in steps:
@@ -1241,10 +1263,13 @@ class SliceModel:
             for choice in choices:
                 trial_row = row.copy()
                 victim = self._apply_step(trial_row, step, choice)
+                if victim is not None and limit is not None and \
+                        self._slots_held(victims + [victim], limit[1]) > limit[0]:
+                    continue
                 placed.add(id(step))
                 trial.append((step, choice))
                 victims.append(victim)
-                if self._search_order(steps, rank, trial_row, placed, trial, victims, goal, failed):
+                if self._search_order(steps, rank, trial_row, placed, trial, victims, goal, failed, limit):
                     row.__dict__.update(trial_row.__dict__)
                     return True
                 placed.discard(id(step))
@@ -1465,6 +1490,7 @@ class SliceModel:
         writes nothing and is made again behind the slot."""
         active = record.active
         self.note(f"{active.describe()} replays behind the slot")
+        self._forget_lookup(active, slot)
         slot.victim_entry = slot.alternative_victim
         slot.ambiguous_with = None
         slot.follows = None
@@ -1477,6 +1503,35 @@ class SliceModel:
         record.chain.remove(slot)
         record.chain.appendleft(active)
         record.chain.appendleft(slot)
+
+    def _forget_lookup(self, txn, slot):
+        """A lookup that came behind the eviction of its own line wrote
+        nothing, so it leaves the set's kept lookups together with any slot
+        it made. The others are then taken in an order that still makes this
+        slot and every slot that has acted."""
+        index = self.filter.set_index(txn.line)
+        pending = self.unsettled.get(index)
+        if pending is None:
+            return
+        own = [step for step in pending["steps"] if step["txn"] is txn]
+        if not own:
+            return
+        pending["steps"] = [step for step in pending["steps"] if step["txn"] is not txn]
+        for step in own:
+            if step["slot"] is not None and not step["slot"].retired and not self._slot_acted(step["slot"]):
+                self._drop_slot(step["slot"], run=False)
+        wanted = self._acted_slots(pending["steps"])
+        if not self._slot_acted(slot):
+            wanted[slot.line] += 1
+
+        def goal(row, victims):
+            evictions = collections.Counter(victim[0] for victim in victims if victim is not None)
+            return all(evictions[victim_line] >= count for victim_line, count in wanted.items())
+
+        found = self._search_rows(pending, pending["steps"], goal)
+        if found is not None:
+            row, trial, victims = found
+            self._adopt_order(pending, row, trial, victims, txn.line, self.cycle)
 
     def _check_reuse(self, previous, txn):
         """A home txn_id goes to a new transaction only after the last one retired."""
