@@ -658,6 +658,53 @@ class IoWriteAtomicSweep(ProbeTest):
 
 
 @pyuvm.test()
+class IoReadMeetsReadShared(ProbeTest):
+    """An I/O read of a line that clusters 2 and 3 share, and a ReadShared of
+    it from cluster 5, start from 10 cycles apart with the read first to 10
+    cycles apart with the ReadShared first, one cycle at a time, on a fresh
+    line each. Both find the line in S and read memory, and their order is
+    seen only in which memory read serves which. Each returns the line as
+    memory holds it, and the model must place both."""
+
+    async def body(self):
+        bench = self.bench
+        env = self.env
+        orders = {}
+        for delay in range(-10, 11):
+            line = 0x64000 + 5 * (delay + 10)
+            bench.init_lines([line])
+            for cluster in (2, 3):
+                await bench.load(cluster, line)
+            await bench.quiesce()
+            want = env.memory.read_line(line << 6)
+
+            async def io_read():
+                if delay > 0:
+                    await ClockCycles(env.dut.clk, delay)
+                return await env.io.read(line << 6, LINE_BYTES, arid=delay & 7)
+
+            async def read_shared():
+                if delay < 0:
+                    await ClockCycles(env.dut.clk, -delay)
+                return await bench.load(5, line)
+
+            reader = cocotb.start_soon(io_read())
+            loaded = await read_shared()
+            response = await reader
+            await bench.quiesce()
+
+            got = int.from_bytes(bytes(response.data), "little")
+            assert response.resp == AxiResp.OKAY and got == want, f"delay {delay}: I/O read returned {got:#x}"
+            assert loaded == want, f"delay {delay}: cluster 5 loaded {loaded:#x}, memory holds {want:#x}"
+            served = [txn for txn in bench.model.serial[line] if txn.kind in (Kind.READ_ONCE, Kind.READ_SHARED)
+                      and (txn.is_io or txn.requester == 5)]
+            assert len(served) == 2, f"delay {delay}: the model placed {[txn.describe() for txn in served]}"
+            orders[delay] = "io" if served[0].is_io else "cluster"
+        self.logger.info("first served by delay: %s", orders)
+        await self.finish()
+
+
+@pyuvm.test()
 class IoSameIdReadsInOrder(ProbeTest):
     """Reads with one ARID: the first finds its line in M at cluster 3,
     whose snoops are held, and the later ones miss. No R beat of the later
