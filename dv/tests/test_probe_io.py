@@ -663,20 +663,27 @@ class IoReadMeetsReadShared(ProbeTest):
     it from cluster 5, start from 10 cycles apart with the read first to 10
     cycles apart with the ReadShared first, one cycle at a time, on a fresh
     line each. Both find the line in S and read memory, and their order is
-    seen only in which memory read serves which. Each returns the line as
+    seen only in which memory read serves which. The sweep runs once on an
+    idle line and once behind a ReadShared from cluster 6 that is still
+    reading memory, so that both wait in the chain. Each returns the line as
     memory holds it, and the model must place both."""
 
     async def body(self):
         bench = self.bench
         env = self.env
         orders = {}
-        for delay in range(-10, 11):
-            line = 0x64000 + 5 * (delay + 10)
+        for behind, delay in [(behind, delay) for behind in (False, True) for delay in range(-10, 11)]:
+            line = 0x64000 + 5 * (delay + 10) + 0x200 * behind
             bench.init_lines([line])
             for cluster in (2, 3):
                 await bench.load(cluster, line)
             await bench.quiesce()
             want = env.memory.read_line(line << 6)
+            ahead = bench.start(6, Op("load", line)) if behind else None
+            if behind:
+                await self.until(lambda: any(txn.line == line and txn.state == "active"
+                                             for txn in bench.model.by_key_all(6)),
+                                 what="cluster 6's ReadShared at the home")
 
             async def io_read():
                 if delay > 0:
@@ -691,16 +698,19 @@ class IoReadMeetsReadShared(ProbeTest):
             reader = cocotb.start_soon(io_read())
             loaded = await read_shared()
             response = await reader
+            if ahead is not None:
+                await ahead.wait()
             await bench.quiesce()
 
             got = int.from_bytes(bytes(response.data), "little")
-            assert response.resp == AxiResp.OKAY and got == want, f"delay {delay}: I/O read returned {got:#x}"
-            assert loaded == want, f"delay {delay}: cluster 5 loaded {loaded:#x}, memory holds {want:#x}"
+            case = f"{'behind a read, ' if behind else ''}delay {delay}"
+            assert response.resp == AxiResp.OKAY and got == want, f"{case}: I/O read returned {got:#x}"
+            assert loaded == want, f"{case}: cluster 5 loaded {loaded:#x}, memory holds {want:#x}"
             served = [txn for txn in bench.model.serial[line] if txn.kind in (Kind.READ_ONCE, Kind.READ_SHARED)
                       and (txn.is_io or txn.requester == 5)]
-            assert len(served) == 2, f"delay {delay}: the model placed {[txn.describe() for txn in served]}"
-            orders[delay] = "io" if served[0].is_io else "cluster"
-        self.logger.info("first served by delay: %s", orders)
+            assert len(served) == 2, f"{case}: the model placed {[txn.describe() for txn in served]}"
+            orders[(behind, delay)] = "io" if served[0].is_io else "cluster"
+        self.logger.info("first served by waiting and delay: %s", orders)
         await self.finish()
 
 
