@@ -243,16 +243,16 @@ the reason. Beyond those tests:
 - A WriteUnique holds its I/O entry until its memory B, so I/O write
   throughput is at most 16 lines per memory write latency.
 - The reference model keeps every order of a filter set's lookups that the
-  ports leave open, bounded by the trackers and slots in flight, and places a
-  waiter's lookup as soon as its output shows it. Its search still keeps the
-  hit or miss of every active lookup, and a slot that it made in one order and
-  that never acts keeps older lookups open. In `make regress`,
+  ports leave open, bounded by the trackers and slots in flight and by the
+  slice's eight back-invalidation slots, and places a waiter's lookup as soon
+  as its output shows it. A waiter's lookup is counted from its line's last
+  retirement, and a lookup made again behind a slot leaves the set's kept
+  lookups with any slot it made. The search still keeps the hit or miss of
+  every active lookup, and a slot that it made in one order and that never
+  acts still keeps older lookups open.
   `test_probe_coherence.SetStorm` (sixteen clusters on ten lines of one
-  two-way set) passes on all three seeds of the default build and on seed
-  8117 of the reduced build. It stops in the model on seeds 8118 and 8119 of
-  the reduced build with every cluster request answered and no other check
-  failing (`dv/known_issues.txt`). Other tests that evict keep one operation
-  per set at a time.
+  two-way set) passes on all three seeds of both builds in `make regress`. Other tests that
+  evict keep one operation per set at a time.
 - An I/O read whose line waits for a slow owner holds the R data of every
   ARID behind it, not only its own (`test_probe_io.IoSameIdReadsInOrder`: a
   one-line read of another ARID returned 34 cycles later, when the owner
