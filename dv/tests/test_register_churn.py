@@ -7,7 +7,7 @@ from cocotb.triggers import ClockCycles, Event, RisingEdge
 from cocotbext.axi import AxiResp
 
 from mhn_tb.benchtest import BenchTest, busy_config
-from mhn_tb.cluster import RandomWorkload, SetGate
+from mhn_tb.cluster import Op, RandomWorkload, SetGate
 from mhn_tb.refmodel.admission import DECISION_DELAY
 from mhn_tb.refmodel.trace import (T_ACCEPT, TRACE_CTRL, TRACE_STATUS, TRIGGER_ADDR_HI, TRIGGER_ADDR_LO,
                                    TRIGGER_CTRL, SNAP_DIR, SNAP_STATUS, STATUS_SNAP_VALID, TraceFilter)
@@ -37,6 +37,10 @@ SNAPSHOT_BOUND = 80
 
 # grants are checked once the model has placed the acceptances around them
 GRANT_CHECK_DELAY = 96
+
+# bounds of the steps of a cap-below-use episode, in cycles
+QUIET_LIMIT = 1500
+USE_LIMIT = 200
 
 
 def high(signal):
@@ -142,6 +146,8 @@ class RegisterChurn(BenchTest):
     allowances = (4096, 8192, 16384, 32768, 65535)
     watched = (3, 9, IO_REQUESTER)
     trace_records = 300
+    episode_chance = 0.03
+    episode_loads = 3
 
     def configure(self):
         return busy_config(memory_latency=(30, 120), stall=0.15, transit=(0, 6))
@@ -179,9 +185,12 @@ class RegisterChurn(BenchTest):
         self.retry_moves = []
         self.pending_moves = collections.deque()
         self.covered = collections.Counter()
+        self.cap_checks = collections.deque()
+        self.episodes = collections.Counter()
+        self.paused = set()
         self.io_reads = self.io_writes = 0
         self.bench.listeners.append(self.model_event)
-        self.bench.cycle_hooks.append(self.check_grants)
+        self.bench.cycle_hooks.append(self.check_hook)
         self.request_seen = Event()
         self.env.monitors["req"].listeners.append(self.watched_request)
 
@@ -205,6 +214,10 @@ class RegisterChurn(BenchTest):
             self.grant_checks.append((cycle, payload, retry))
             if any(requester == payload and retry < moved < cycle for requester, moved, _ in self.retry_moves):
                 self.covered["partition moved between Retry and CreditGrant"] += 1
+
+    def check_hook(self, cycle):
+        self.check_grants(cycle)
+        self.confirm_caps(cycle)
 
     def check_grants(self, cycle):
         """A grant that sets a shared tracker aside for partition p is made
@@ -260,9 +273,32 @@ class RegisterChurn(BenchTest):
         ways = rng.sample(range(16), rng.choice([1, 2, 2, 3, 4]))
         return sum(1 << way for way in ways)
 
-    def shared_use(self, partition):
-        admission = self.bench.model.admission
-        return admission._counts(self.cycle - DECISION_DELAY, 0, partition)[4]
+    def shared_use(self, partition, cycle=None):
+        """Shared trackers that the model knows the partition to use in the
+        cycle, counted DECISION_DELAY cycles early as in check_grants."""
+        cycle = self.cycle if cycle is None else cycle
+        return self.bench.model.admission._counts(cycle - DECISION_DELAY, 0, partition)[4]
+
+    def cap_written(self, cycle, partition, cap):
+        """A cap counts as written below use only when the model shows the
+        use in the cycle of the write, both at once and again once it has
+        placed the acceptances around the write."""
+        use = self.shared_use(partition, cycle)
+        if cap < use:
+            self.cap_checks.append((cycle, partition, cap))
+        else:
+            self.logger.info("cap %d of partition %d written at %d is not below the use %d the model shows",
+                             cap, partition, cycle, use)
+
+    def confirm_caps(self, cycle):
+        while self.cap_checks and self.cap_checks[0][0] <= cycle - GRANT_CHECK_DELAY:
+            written, partition, cap = self.cap_checks.popleft()
+            use = self.shared_use(partition, written)
+            if cap < use:
+                self.covered["cap below use"] += 1
+            else:
+                self.logger.info("cap %d of partition %d written at %d is not below the use %d the model shows "
+                                 "later", cap, partition, written, use)
 
     def cached_ways(self, partition):
         """Ways of the gated sets that hold a line placed by the partition."""
@@ -325,8 +361,13 @@ class RegisterChurn(BenchTest):
         tasks = [cocotb.start_soon(self.env.apb.write(offset, value)) for offset, value, _ in writes]
         for task in tasks:
             await task
-        for _, _, what in writes:
-            self.covered[what] += 1
+        for offset, value, what in writes:
+            if what != "cap below use":
+                self.covered[what] += 1
+                continue
+            # the mover never writes a cap, so the last write of the offset is this one
+            cycle = next(cycle for cycle, written, _, _ in reversed(self.registers.writes) if written == offset)
+            self.cap_written(cycle, (offset - SHARED_CAP) // 4, value)
         if len(writes) > 1:
             done = [cycle for cycle, _, _, _ in self.registers.writes[-len(writes):]]
             if all(later - earlier == 2 for earlier, later in zip(done, done[1:])):
@@ -349,6 +390,93 @@ class RegisterChurn(BenchTest):
             await self.apply([(REQUESTER_CFG + 4 * requester, self.requester_value(requester, moved),
                                "move at request")])
 
+    async def cap_below_use(self, running):
+        """Lowers a cap below a use that the model has established.
+
+        Under tight caps almost every shared tracker is taken by a credit,
+        which the model cannot place in a pool. A cluster is therefore moved
+        to an unused partition and kept quiet until the model counts none of
+        its trackers as possibly in use. Its first load then takes its
+        reserved tracker and the later ones shared trackers that the model
+        counts in that partition, while the other caps leave room for them in
+        the pool. Its RSP in pipe is held, so the loads keep their trackers
+        until after the cap is written."""
+        rng = self.rng
+        env = self.env
+        model = self.bench.model
+        clk = env.dut.clk
+        index = rng.choice([cluster for cluster in range(CLUSTERS) if cluster not in self.watched])
+        cluster = self.bench.clusters[index]
+        occupied = {self.registers.now(REQUESTER_CFG + 4 * requester) & 7 for requester in range(REQUESTERS)
+                    if requester != index}
+        partition = rng.choice([p for p in range(self.partitions, 8) if p not in occupied] or
+                               list(range(self.partitions, 8)))
+
+        # the other partitions' caps leave room in the pool for the loads
+        room = self.shared - self.episode_loads
+        caps = {p: min(self.registers.now(SHARED_CAP + 4 * p), self.shared) for p in occupied if p != partition}
+        lowered = set()
+        while sum(caps.values()) > room:
+            largest = max(caps, key=caps.get)
+            caps[largest] //= 2
+            lowered.add(largest)
+        writes = [(REQUESTER_CFG + 4 * index, self.requester_value(index, partition), "partition"),
+                  (SHARED_CAP + 4 * partition, rng.randint(self.episode_loads - 1, 4), "cap"),
+                  (BURST_ALLOWANCE, max(self.allowances), "allowance")]
+        writes += [(SHARED_CAP + 4 * p, caps[p], "cap") for p in sorted(lowered)]
+
+        self.episodes["started"] += 1
+        self.paused.add(index)
+        held = False
+        try:
+            await self.apply(writes)
+
+            # quiet until no tracker of the cluster may be in use
+            for _ in range(QUIET_LIMIT):
+                await RisingEdge(clk)
+                if not running[0]:
+                    return
+                if cluster.busy() or cluster.retries != cluster.grants or cluster.credits:
+                    continue
+                if any(txn.requester == index for txn in model.order):
+                    continue
+                if model.admission._counts(self.cycle, index)[1] == 0:
+                    break
+            else:
+                self.episodes["never quiet"] += 1
+                return
+
+            env.interconnect.hold("rsp_in", index)
+            held = True
+            lines = [line for line in self.gated + self.spread[self.io_lines:] if cluster.state(line) == "I"]
+            rng.shuffle(lines)
+            loads = 0
+            for line in lines:
+                if loads == self.episode_loads:
+                    break
+                op = Op("load", line, rng.randrange(0, LINE_BYTES, 8))
+                if self.gate.take(op, cluster):
+                    cluster.submit(op)
+                    loads += 1
+
+            for _ in range(USE_LIMIT):
+                await RisingEdge(clk)
+                use = self.shared_use(partition)
+                if use:
+                    break
+            else:
+                self.episodes["no use"] += 1
+                return
+            await self.apply([(SHARED_CAP + 4 * partition, rng.randrange(use), "cap below use")])
+            self.episodes["written"] += 1
+
+            # the loads keep their trackers past the window in which the model takes the use as certain
+            await ClockCycles(clk, 4 * DECISION_DELAY)
+        finally:
+            if held:
+                env.interconnect.release("rsp_in", index)
+            self.paused.discard(index)
+
     async def read_back(self, offset):
         value = await self.env.apb.read(offset)
         expected = self.registers.now(offset)
@@ -366,6 +494,9 @@ class RegisterChurn(BenchTest):
                 await self.apply([(REQUESTER_CFG + 4 * requester, self.requester_value(requester, moved),
                                    "move after Retry")])
                 self.retry_moves.append((requester, self.registers.writes[-1][0], moved))
+                continue
+            if rng.random() < self.episode_chance:
+                await self.cap_below_use(running)
                 continue
             count = rng.choices([1, 2, 3], weights=[6, 3, 1])[0]
             writes = [self.choose_write() for _ in range(count)]
@@ -531,12 +662,13 @@ class RegisterChurn(BenchTest):
             await env.apb.write(WAY_MASK + 4 * partition, self.random_mask())
             await env.apb.write(SHARED_CAP + 4 * partition, self.rng.choice(self.caps))
 
-        gate = SetGate(env.build_config.sf_sets)
+        self.gate = SetGate(env.build_config.sf_sets)
         running = [True]
         cluster_lines = self.gated + self.spread[self.io_lines:]
         for cluster in bench.clusters:
             cluster.workload = RandomWorkload(cluster.rng, cluster_lines, mix=self.mix, depth=self.depth,
-                                              rate=self.rate, stop=lambda: not running[0], gate=gate)
+                                              rate=self.rate, gate=self.gate,
+                                              stop=lambda index=cluster.index: not running[0] or index in self.paused)
         churner = cocotb.start_soon(self.churn(running))
         mover = cocotb.start_soon(self.move_at_request(running))
         streams = [cocotb.start_soon(self.io_stream(running, ident)) for ident in range(self.io_streams)]
@@ -548,7 +680,7 @@ class RegisterChurn(BenchTest):
         for stream in streams:
             await stream
         await self.finish(limit=40000)
-        while self.grant_checks:
+        while self.grant_checks or self.cap_checks:
             await RisingEdge(env.dut.clk)
 
         admission = bench.model.admission
@@ -557,6 +689,7 @@ class RegisterChurn(BenchTest):
                          len(admission.acceptances), len(admission.refusals), dict(admission.refusal_reasons),
                          self.grants_checked, self.evictions, bench.golden.checked, self.io_reads, self.io_writes,
                          len(self.registers.writes), dict(self.covered))
+        self.logger.info("cap-below-use episodes %s", dict(self.episodes))
         assert not self.grant_errors, self.grant_errors[0]
         assert not admission.unanswered_retries(), f"Retries without a CreditGrant {admission.unanswered_retries()}"
         for cluster in bench.clusters:
