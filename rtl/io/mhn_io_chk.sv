@@ -71,9 +71,19 @@ module mhn_io_chk
     input logic line_commit,
     input logic [IO_BURST_W-1:0] line_commit_slot,
     input logic [IO_BURSTS-1:0] slot_valid_q,
-    input logic [IO_LINE_COUNT_W-1:0] slot_lines_q[IO_BURSTS]
+    input logic [IO_LINE_COUNT_W-1:0] slot_lines_q[IO_BURSTS],
+    input logic ar_split_ready,
+    input logic [IO_ENTRY_W-1:0] free_entry,
+    input logic [IO_ID_W-1:0] entry_id_q[IO_ENTRIES],
+    input logic [IO_ENTRIES-1:0] entry_first_q,
+    input io_segment_t entry_segment_q[IO_ENTRIES],
+    input logic issue_fire,
+    input logic [IO_ENTRY_W-1:0] issue_entry
     /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  localparam int unsigned READ_SEQ_W = 8;
+  localparam int unsigned OPEN_READS_W = 8;
 
   logic [IO_ENTRY_W-1:0] admit_entry;
   logic [IO_ENTRY_W-1:0] done_entry;
@@ -216,6 +226,119 @@ module mhn_io_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     line_commit |-> slot_valid_q[line_commit_slot] && slot_lines_q[line_commit_slot] != '0);
 
+  // read order. each read line gets a number in reservation order, which is
+  // ar order, and the lines of one burst get consecutive numbers.
+  logic [READ_SEQ_W-1:0] read_seq_next_q;
+  logic [READ_SEQ_W-1:0] read_seq_q[IO_ENTRIES];
+  logic [READ_SEQ_W-1:0] issued_seq_q;
+  logic issued_open_q;
+  logic issue_oldest_of_id;
+  logic issue_overtakes;
+  logic issue_keeps_burst;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_seq_next_q <= '0;
+      issued_seq_q <= '0;
+      issued_open_q <= 1'b0;
+    end else begin
+      if (ar_split_ready) begin
+        read_seq_next_q <= read_seq_next_q + 1'b1;
+      end
+      if (issue_fire) begin
+        issued_seq_q  <= read_seq_q[issue_entry];
+        issued_open_q <= !entry_segment_q[issue_entry].last;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_split_ready) begin
+      read_seq_q[free_entry] <= read_seq_next_q;
+    end
+  end
+
+  // at most 16 reads are pending, so a signed difference orders two numbers
+  always_comb begin
+    issue_oldest_of_id = 1'b1;
+    issue_overtakes = 1'b0;
+    for (int unsigned entry = 0; entry < IO_ENTRIES; entry++) begin
+      logic other_pending;
+      logic older;
+      other_pending = entry_valid_q[entry] && !entry_write_q[entry] &&
+          (entry_state_q[entry] != ENTRY_READING) && (IO_ENTRY_W'(entry) != issue_entry);
+      older = $signed(read_seq_q[entry] - read_seq_q[issue_entry]) < 0;
+      if (other_pending && older && (entry_id_q[entry] == entry_id_q[issue_entry])) begin
+        issue_oldest_of_id = 1'b0;
+      end
+      if (other_pending && older && (entry_id_q[entry] != entry_id_q[issue_entry])) begin
+        issue_overtakes = 1'b1;
+      end
+    end
+  end
+
+  assign issue_keeps_burst = issued_open_q ?
+      (!entry_first_q[issue_entry] && (read_seq_q[issue_entry] == issued_seq_q + 1'b1)) :
+      entry_first_q[issue_entry];
+
+  read_order_per_id :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    issue_fire |-> issue_oldest_of_id);
+
+  read_burst_together :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    issue_fire |-> issue_keeps_burst);
+
+  issue_done :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    issue_fire |-> entry_valid_q[issue_entry] && !entry_write_q[issue_entry] &&
+      entry_state_q[issue_entry] == ENTRY_DONE);
+
+  // r beats against the reads open on their arid
+  logic [OPEN_READS_W-1:0] reads_open_q[2**IO_ID_W];
+  logic r_beat;
+  logic read_opened;
+  logic read_closed;
+  logic r_open_q;
+  logic [IO_ID_W-1:0] r_open_id_q;
+
+  assign r_beat = s_axi_rvalid && s_axi_rready;
+  assign read_opened = s_axi_arvalid && s_axi_arready;
+  assign read_closed = r_beat && s_axi_rlast;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int id = 0; id < 2 ** IO_ID_W; id++) begin
+        reads_open_q[id] <= '0;
+      end
+      r_open_q <= 1'b0;
+      r_open_id_q <= '0;
+    end else begin
+      if (read_opened && !(read_closed && s_axi_rid == s_axi_arid)) begin
+        reads_open_q[s_axi_arid] <= reads_open_q[s_axi_arid] + 1'b1;
+      end
+      if (read_closed && !(read_opened && s_axi_rid == s_axi_arid)) begin
+        reads_open_q[s_axi_rid] <= reads_open_q[s_axi_rid] - 1'b1;
+      end
+      if (r_beat) begin
+        r_open_q <= !s_axi_rlast;
+        r_open_id_q <= s_axi_rid;
+      end
+    end
+  end
+
+  r_beat_has_read :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    r_beat |-> reads_open_q[s_axi_rid] != '0);
+
+  r_burst_not_interleaved :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    r_beat && r_open_q |-> s_axi_rid == r_open_id_q);
+
+  // cover points
+  c_io_read_overtakes :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_fire && issue_overtakes);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -286,7 +409,14 @@ bind mhn_io_slave mhn_io_chk u_io_chk (
     .line_commit(line_commit),
     .line_commit_slot(line_commit_slot),
     .slot_valid_q(u_bresp.slot_valid_q),
-    .slot_lines_q(u_bresp.slot_lines_q)
+    .slot_lines_q(u_bresp.slot_lines_q),
+    .ar_split_ready(ar_split_ready),
+    .free_entry(free_entry),
+    .entry_id_q(entry_id_q),
+    .entry_first_q(entry_first_q),
+    .entry_segment_q(entry_segment_q),
+    .issue_fire(issue_fire),
+    .issue_entry(issue_entry)
 );
 
 `endif

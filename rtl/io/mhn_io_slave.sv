@@ -156,10 +156,7 @@ module mhn_io_slave
   // bursts into line segments
   logic ar_split_valid;
   logic ar_split_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // reads need no burst slot, so the first flag of a read is unused
   io_split_t ar_split;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic aw_split_valid;
   logic aw_split_ready;
   io_split_t aw_split;
@@ -199,6 +196,8 @@ module mhn_io_slave
   io_segment_t entry_segment_q[IO_ENTRIES];
   logic [IO_BURST_W-1:0] entry_slot_q[IO_ENTRIES];
   logic [HASH_W-1:0] entry_hash_q[IO_ENTRIES];
+  logic [IO_ENTRIES-1:0] entry_first_q;
+  logic [IO_ENTRIES-1:0] entry_ahead_q[IO_ENTRIES];
 
   // line reservation, one segment per cycle in each channel's order
   logic free_found;
@@ -215,6 +214,7 @@ module mhn_io_slave
   logic [LINE_ADDR_W-1:0] alloc_line_addr;
   io_segment_t alloc_segment;
   logic [IO_BURST_W-1:0] alloc_slot;
+  logic alloc_first;
 
   always_comb begin
     free_found = 1'b0;
@@ -234,6 +234,7 @@ module mhn_io_slave
   assign alloc_line_addr = alloc_write ? aw_split.line_addr : ar_split.line_addr;
   assign alloc_segment = alloc_write ? aw_split.segment : ar_split.segment;
   assign alloc_slot = aw_split.first ? burst_start_slot : aw_slot_q;
+  assign alloc_first = alloc_write ? aw_split.first : ar_split.first;
 
   assign io_db_alloc.valid = (ar_can_alloc || aw_can_alloc) && free_found;
   assign io_db_alloc.hid = HID_DISCARD;
@@ -257,18 +258,16 @@ module mhn_io_slave
     end
   end
 
-  // reads in ar order: presented from present, returned on r from head
+  // reads presented in ar order. only the lines between present and tail are
+  // kept, and each of them holds an entry, so the ring never overflows.
   logic [IO_ENTRY_W-1:0] read_order_q[IO_ENTRIES];
   logic [ORDER_W-1:0] read_tail_q;
   logic [ORDER_W-1:0] read_present_q;
-  logic [ORDER_W-1:0] read_head_q;
   logic read_candidate;
   logic [IO_ENTRY_W-1:0] read_present_entry;
-  logic [IO_ENTRY_W-1:0] read_head_entry;
 
   assign read_candidate = (read_present_q != read_tail_q);
   assign read_present_entry = read_order_q[read_present_q[IO_ENTRY_W-1:0]];
-  assign read_head_entry = read_order_q[read_head_q[IO_ENTRY_W-1:0]];
 
   // writes in aw order for the w channel
   write_order_t write_order_in;
@@ -482,30 +481,85 @@ module mhn_io_slave
   assign io_ing_req_valid = present_valid_q;
   assign io_ing_req = present_q;
 
-  // read data to r
+  // read data to r. a line may go once every earlier read of its arid has
+  // gone, and while a burst is open only its own next line may go, so the
+  // beats of one burst stay together.
+  logic [IO_ENTRIES-1:0] read_pending;
+  logic [IO_ENTRIES-1:0] read_same_id;
+  logic [IO_ENTRIES-1:0] read_ahead;
+  logic [IO_ENTRIES-1:0] read_eligible;
+  logic read_burst_open_q;
   logic issue_valid;
   logic issue_ready;
   logic issue_fire;
+  logic [IO_ENTRY_W-1:0] issue_entry;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the winner is taken by index
+  logic [IO_ENTRIES-1:0] issue_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic read_returned;
   logic [IO_ENTRY_W-1:0] read_returned_entry;
   logic [DB_LINE_W-1:0] read_returned_db_line;
   trace_tap_t data_tap;
 
-  assign issue_valid = (read_head_q != read_present_q) && entry_valid_q[read_head_entry] &&
-      (entry_state_q[read_head_entry] == ENTRY_DONE);
+  always_comb begin
+    for (int unsigned entry = 0; entry < IO_ENTRIES; entry++) begin
+      read_pending[entry] = entry_valid_q[entry] && !entry_write_q[entry] &&
+          (entry_state_q[entry] != ENTRY_READING);
+      read_same_id[entry] = (entry_id_q[entry] == ar_split.id);
+      read_eligible[entry] = read_pending[entry] && (entry_state_q[entry] == ENTRY_DONE) &&
+          (entry_ahead_q[entry] == '0) && (entry_first_q[entry] != read_burst_open_q);
+    end
+  end
+
+  // a new read waits for the pending reads of its arid, less one going now
+  assign read_ahead = read_pending & read_same_id & ~(issue_fire ? issue_grant : '0);
+
+  mhn_rr_arbiter #(
+      .N(IO_ENTRIES)
+  ) u_read_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(read_eligible),
+      .advance(issue_fire),
+      .grant(issue_grant),
+      .grant_index(issue_entry),
+      .grant_valid(issue_valid)
+  );
+
   assign issue_fire = issue_valid && issue_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_burst_open_q <= 1'b0;
+      for (int entry = 0; entry < IO_ENTRIES; entry++) begin
+        entry_ahead_q[entry] <= '0;
+      end
+    end else begin
+      if (issue_fire) begin
+        read_burst_open_q <= !entry_segment_q[issue_entry].last;
+      end
+      for (int entry = 0; entry < IO_ENTRIES; entry++) begin
+        if (alloc_fire && free_entry == IO_ENTRY_W'(entry)) begin
+          entry_ahead_q[entry] <= alloc_write ? '0 : read_ahead;
+        end else if (issue_fire) begin
+          entry_ahead_q[entry] <= entry_ahead_q[entry] & ~issue_grant;
+        end
+      end
+    end
+  end
 
   mhn_io_rdata u_rdata (
       .clk(clk),
       .rst_n(rst_n),
       .issue_valid(issue_valid),
       .issue_ready(issue_ready),
-      .issue_entry(read_head_entry),
-      .issue_db_line(entry_db_line_q[read_head_entry]),
-      .issue_id(entry_id_q[read_head_entry]),
-      .issue_line_addr(entry_line_q[read_head_entry]),
-      .issue_segment(entry_segment_q[read_head_entry]),
-      .issue_error(entry_error_q[read_head_entry]),
+      .issue_entry(issue_entry),
+      .issue_db_line(entry_db_line_q[issue_entry]),
+      .issue_id(entry_id_q[issue_entry]),
+      .issue_line_addr(entry_line_q[issue_entry]),
+      .issue_segment(entry_segment_q[issue_entry]),
+      .issue_error(entry_error_q[issue_entry]),
       .io_db_rd(io_db_rd),
       .db_io_rd_ready(db_io_rd_ready),
       .db_io_rd_data(db_io_rd_data),
@@ -525,14 +579,8 @@ module mhn_io_slave
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_tail_q <= '0;
-      read_head_q <= '0;
-    end else begin
-      if (ar_split_ready) begin
-        read_tail_q <= read_tail_q + 1'b1;
-      end
-      if (issue_fire) begin
-        read_head_q <= read_head_q + 1'b1;
-      end
+    end else if (ar_split_ready) begin
+      read_tail_q <= read_tail_q + 1'b1;
     end
   end
 
@@ -652,7 +700,7 @@ module mhn_io_slave
             entry_valid_q[entry] <= 1'b0;
           end
         end
-        if (issue_fire && read_head_entry == IO_ENTRY_W'(entry)) begin
+        if (issue_fire && issue_entry == IO_ENTRY_W'(entry)) begin
           entry_state_q[entry] <= ENTRY_READING;
         end
         if (read_returned && read_returned_entry == IO_ENTRY_W'(entry)) begin
@@ -673,6 +721,7 @@ module mhn_io_slave
       entry_db_line_q[free_entry] <= db_io_alloc_line;
       entry_segment_q[free_entry] <= alloc_segment;
       entry_slot_q[free_entry] <= alloc_slot;
+      entry_first_q[free_entry] <= alloc_first;
     end
     if (line_pop) begin
       entry_hash_q[line_entry] <= line_hash(line_written_bits);
