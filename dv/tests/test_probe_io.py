@@ -719,8 +719,18 @@ class IoSameIdReadsInOrder(ProbeTest):
     """Reads with one ARID: the first finds its line in M at cluster 3,
     whose snoops are held, and the later ones miss. No R beat of the later
     reads leaves before the first read's data, and each read returns its own
-    line, the first one the owner's dirty data. A read with another ARID
-    runs beside them, and its order against them is free."""
+    line, the first one the owner's dirty data. A one-line read with another
+    ARID, of a line that no cluster holds, meets no hazard, so it must not
+    wait for the owner. All its beats must leave while the snoop is held, and
+    its first beat within OTHER_ID_BOUND cycles of its AR handshake."""
+
+    HOLD = 200
+    # the interface bounds acceptance at 14 cycles from the line request's
+    # first record, the memory answers after its read latency, and 40 cycles
+    # are allowed for the stages the interface does not number (AR to the
+    # line request, the memory read issue, the fill and the R register)
+    ACCEPT_BOUND = 14
+    STAGE_ALLOWANCE = 40
 
     async def body(self):
         bench = self.bench
@@ -732,17 +742,29 @@ class IoSameIdReadsInOrder(ProbeTest):
         dirty = bench.cluster(3).line(lines[0]).data
 
         beats = []
-        self.bench.message_hooks.append(
+        other_ar = []
+        bench.message_hooks.append(
             lambda cycle, pending: beats.extend((cycle, beat["id"]) for beat in pending.get("s_r", ())))
+        bench.message_hooks.append(
+            lambda cycle, pending: other_ar.extend(cycle for beat in pending.get("s_ar", ()) if beat["id"] == 6))
         env.interconnect.hold("snp", 3)
         first = cocotb.start_soon(env.io.read(lines[0] << 6, 64, arid=5))
         await ClockCycles(env.dut.clk, 10)
         later = [cocotb.start_soon(env.io.read(line << 6, 64, arid=5)) for line in lines[1:3]]
         other = cocotb.start_soon(env.io.read(lines[3] << 6, 64, arid=6))
-        await ClockCycles(env.dut.clk, 200)
+        await ClockCycles(env.dut.clk, self.HOLD)
         early = [cycle for cycle, axi_id in beats if axi_id == 5]
         assert not early, f"R beats of ARID 5 in cycles {early} while its first read waits for the owner"
         held_until = env.clock_reset.cycle
+        passed = [cycle for cycle, axi_id in beats if axi_id == 6]
+        bound = self.ACCEPT_BOUND + max(env.config.memory.read_latency) + self.STAGE_ALLOWANCE
+        assert other_ar, "the ARID 6 read was not accepted on AR"
+        assert len(passed) == 4, (f"ARID 6 returned {len(passed)} of its 4 beats in the {self.HOLD} cycles "
+                                  f"that the owner of the ARID 5 line was held")
+        latency = passed[0] - other_ar[0]
+        assert latency <= bound, f"ARID 6 R began {latency} cycles after its AR, bound {bound}"
+        self.logger.info("ARID 6 AR in cycle %d, R beats in cycles %s (%d cycles, bound %d), the owner's "
+                         "snoop held until cycle %d", other_ar[0], passed, latency, bound, held_until)
         env.interconnect.release("snp", 3)
 
         response = await first
@@ -753,9 +775,10 @@ class IoSameIdReadsInOrder(ProbeTest):
             got = int.from_bytes(bytes(response.data), "little")
             want = env.memory.read_line(line << 6)
             assert response.resp == AxiResp.OKAY and got == want, f"read of line {line:#x} returned {got:#x}"
-        await other
-        passed = [cycle for cycle, axi_id in beats if axi_id == 6]
-        self.logger.info("ARID 6 beats in cycles %s, the owner's snoop held until cycle %d", passed, held_until)
+        response = await other
+        got = int.from_bytes(bytes(response.data), "little")
+        want = env.memory.read_line(lines[3] << 6)
+        assert response.resp == AxiResp.OKAY and got == want, f"ARID 6 read returned {got:#x}"
         await self.finish()
 
 

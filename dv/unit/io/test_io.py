@@ -92,7 +92,7 @@ class Bench:
     """One cycle loop drives every input and samples every output, so handshakes are exact."""
 
     def __init__(self, dut, seed, refuse_chance=0.15, error_lines=(), ready_chance=0.8, r_ready_chance=None,
-                 buffer_rules=False):
+                 buffer_rules=False, slow_lines=(), slow_delay=0):
         self.dut = dut
         self.rng = random.Random(seed)
         self.refuse_chance = refuse_chance
@@ -100,6 +100,8 @@ class Bench:
         self.ready_chance = ready_chance
         self.r_ready_chance = ready_chance if r_ready_chance is None else r_ready_chance
         self.buffer_rules = buffer_rules
+        self.slow_lines = set(slow_lines)
+        self.slow_delay = slow_delay
         self.memory = Memory()
         self.expected = Memory()
         self.cycle = 0
@@ -117,6 +119,7 @@ class Bench:
         self.r_current = None
         self.completed_writes = 0
         self.completed_reads = 0
+        self.read_log = []
 
         # ingress and tracker
         self.admit_pipe = deque()
@@ -335,6 +338,7 @@ class Bench:
             if not burst:
                 self.r_pending[rid].popleft()
                 self.completed_reads += 1
+                self.read_log.append((self.cycle, rid))
 
         # ingress
         self.check_taps()
@@ -354,6 +358,8 @@ class Bench:
             self.admit_pipe.append((self.cycle + 2, request["io_tag"], accepted))
             if accepted:
                 due = self.cycle + 2 + rng.randrange(3, 40)
+                if request["line_addr"] in self.slow_lines:
+                    due += self.slow_delay
                 self.home_work.append({"due": due, "request": request})
                 if request["opcode"] == WRITE_UNIQUE:
                     b_due = max(self.cycle + 3, due + rng.randrange(-20, 60))
@@ -612,6 +618,25 @@ async def reads_against_buffer(dut):
     bench.r_ready_chance = 0.8
     await bench.run(20000)
     assert bench.completed_reads == 64
+
+
+@cocotb.test()
+async def read_overtakes_slow_line(dut):
+    """A read whose line is done 400 cycles late holds only its own ARID. A four-line read of another ARID
+    behind it returns every beat first, and a later read of the slow read's ARID still waits for it."""
+    slow = 0x2000_0000
+    bench = Bench(dut, cocotb.RANDOM_SEED + 11, refuse_chance=0.0, ready_chance=1.0, slow_lines={slow // 64},
+                  slow_delay=400)
+    await bench.reset()
+    bench.read_burst(1, slow, 3, 4, INCR)
+    bench.read_burst(2, 0x2000_1000, 15, 4, INCR)
+    bench.read_burst(1, 0x2000_2000, 3, 4, INCR)
+    await bench.run(2000)
+    order = [rid for _, rid in bench.read_log]
+    assert order == [2, 1, 1], f"reads completed in ARID order {order}"
+    slow_done = bench.read_log[1][0]
+    assert bench.read_log[0][0] < slow_done - 300, f"ARID 2 completed in cycle {bench.read_log[0][0]}, " \
+        f"the slow read in cycle {slow_done}"
 
 
 @cocotb.test()
