@@ -1547,8 +1547,13 @@ sets no order between reads and writes.
   its data to the memory master, and the tracker table reports that point to
   the I/O slave. A reader that sees a later same-ID write therefore sees the
   earlier one too.
-* R data is returned in order per ARID, with the beats of one burst together.
-  Bursts with different IDs may complete in any order.
+* R data is returned in order per ARID. The beats of one burst are never
+  interleaved with those of another burst, so once the first beat of a burst
+  has been sent, R carries only that burst until its RLAST. A read does not
+  wait for reads with other ARIDs. Its beats can start once its first line
+  has its data and every earlier read with its ARID has sent its RLAST, so
+  bursts with different IDs complete in any order. A burst whose later line
+  is still waiting, for example for a slow owner, holds R for every ARID.
 * B is returned in order per AWID, once every line of the burst has its
   memory B response. A line with no strobed byte writes nothing and needs no
   response. BRESP is SLVERR when the memory answered any line of the burst
@@ -1689,6 +1694,9 @@ Other shared resources
    * - Two I/O reads with the same ARID
      - R data comes back in ARID order. Their coherence order is their
        accept order.
+   * - Two I/O reads with different ARIDs
+     - The R order is free. The later read does not wait for the earlier
+       one's lines, but its beats never fall between two beats of one burst.
    * - I/O read and write, or different IDs
      - The order is free.
    * - Credit grant and admission in one cycle

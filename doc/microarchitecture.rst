@@ -831,11 +831,18 @@ the read and the write splitter.
    * - Path
      - Structure
    * - Reads
-     - A ring of entries in AR order with three pointers: the next line to
-       present, the next line to return on R, and the tail. R is returned in
-       AR order across all IDs, which keeps the order per ID and the beats of
-       a burst together. Up to three lines are read from the buffer ahead of
-       R, so aligned full-width bursts stream at one beat per cycle.
+     - A ring of entries in AR order, with a present and a tail pointer,
+       gives the line requests their AR order. At reservation each read entry
+       records, as a 16-bit mask, the reads of its ARID still waiting for R,
+       and each line sent to R clears its bit in every mask. A read line can
+       go to R once it is done and its mask is clear. A flag marks an open
+       burst, from its first line sent until its last. While it is set only a
+       line that is not the first of its burst can go, which can only be the
+       open burst's next line, and while it is clear only first lines can go.
+       A round-robin arbiter picks among the lines that can go, so a read
+       waiting for a slow owner holds only its own ARID. Up to three lines
+       are read from the buffer ahead of R, so aligned full-width bursts
+       stream at one beat per cycle.
    * - Writes
      - A queue of entries in AW order gives W its segments. The beats of a
        segment are merged into a line image and byte mask, and the finished

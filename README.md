@@ -251,13 +251,13 @@ the reason. Beyond those tests:
   every active lookup, and a slot that it made in one order and that never
   acts still keeps older lookups open.
   `test_probe_coherence.SetStorm` (sixteen clusters on ten lines of one
-  two-way set) passes on all three seeds of both builds in `make regress`. Other tests that
-  evict keep one operation per set at a time.
-- An I/O read whose line waits for a slow owner holds the R data of every
-  ARID behind it, not only its own (`test_probe_io.IoSameIdReadsInOrder`: a
-  one-line read of another ARID returned 34 cycles later, when the owner
-  answered). The interface allows it, because reads of different IDs may
-  complete in any order, but one slow owner stalls every I/O read.
+  two-way set) passes on all three seeds of both builds in `make regress`.
+  Other tests that evict keep one operation per set at a time.
+- A multi-line I/O read burst whose first line has gone to R while a later
+  line waits for a slow owner holds R for every ARID until that line is
+  done, because the beats of one burst are not interleaved with others. A
+  read that has not started does not hold other ARIDs
+  (`test_probe_io.IoSameIdReadsInOrder`).
 - The pool proof of `make formal` runs at 6 trackers, 3 requesters and 2
   partitions, so the package sizes are checked only by the ingress checker
   in simulation.
