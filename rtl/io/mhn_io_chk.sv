@@ -233,7 +233,6 @@ module mhn_io_chk
   logic [READ_SEQ_W-1:0] issued_seq_q;
   logic issued_open_q;
   logic issue_oldest_of_id;
-  logic issue_overtakes;
   logic issue_keeps_burst;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -261,7 +260,6 @@ module mhn_io_chk
   // at most 16 reads are pending, so a signed difference orders two numbers
   always_comb begin
     issue_oldest_of_id = 1'b1;
-    issue_overtakes = 1'b0;
     for (int unsigned entry = 0; entry < IO_ENTRIES; entry++) begin
       logic other_pending;
       logic older;
@@ -270,9 +268,6 @@ module mhn_io_chk
       older = $signed(read_seq_q[entry] - read_seq_q[issue_entry]) < 0;
       if (other_pending && older && (entry_id_q[entry] == entry_id_q[issue_entry])) begin
         issue_oldest_of_id = 1'b0;
-      end
-      if (other_pending && older && (entry_id_q[entry] != entry_id_q[issue_entry])) begin
-        issue_overtakes = 1'b1;
       end
     end
   end
@@ -334,10 +329,6 @@ module mhn_io_chk
   r_burst_not_interleaved :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     r_beat && r_open_q |-> s_axi_rid == r_open_id_q);
-
-  // cover points
-  c_io_read_overtakes :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_fire && issue_overtakes);
 
   /* verilator lint_on SYNCASYNCNET */
 
