@@ -842,7 +842,11 @@ the read and the write splitter.
        A round-robin arbiter picks among the lines that can go, so a read
        waiting for a slow owner holds only its own ARID. Up to three lines
        are read from the buffer ahead of R, so aligned full-width bursts
-       stream at one beat per cycle.
+       stream at one beat per cycle. The bound checker numbers the read
+       lines in AR order and asserts that each line sent to R is the oldest
+       pending read of its ARID and, while a burst is open, that burst's next
+       line. At the port it asserts that no beat of another ID falls inside
+       a burst and that every R beat has a read open on its ARID.
    * - Writes
      - A queue of entries in AW order gives W its segments. The beats of a
        segment are merged into a line image and byte mask, and the finished
