@@ -1547,13 +1547,14 @@ sets no order between reads and writes.
   its data to the memory master, and the tracker table reports that point to
   the I/O slave. A reader that sees a later same-ID write therefore sees the
   earlier one too.
-* R data is returned in order per ARID. The beats of one burst are never
-  interleaved with those of another burst, so once the first beat of a burst
-  has been sent, R carries only that burst until its RLAST. A read does not
-  wait for reads with other ARIDs. Its beats can start once its first line
-  has its data and every earlier read with its ARID has sent its RLAST, so
-  bursts with different IDs complete in any order. A burst whose later line
-  is still waiting, for example for a slow owner, holds R for every ARID.
+* R data is returned in order per ARID. The port does not interleave the
+  beats of bursts with different IDs, although AXI4 allows it, so once the
+  first beat of a burst has been sent, R carries only that burst until its
+  RLAST. A read does not wait for reads with other ARIDs. Its beats can
+  start once its first line has its data and every earlier read with its
+  ARID has sent its RLAST, so bursts with different IDs complete in any
+  order. A burst whose later line is still waiting, for example for a slow
+  owner, holds R for every ARID.
 * B is returned in order per AWID, once every line of the burst has its
   memory B response. A line with no strobed byte writes nothing and needs no
   response. BRESP is SLVERR when the memory answered any line of the burst
