@@ -2035,6 +2035,12 @@ macros' clock insertion delay will take part of it.
      - 5,578
      - 840.3
 
+The I/O slave returns R data per ARID from commit 076babb on. ``make
+pnr-synth-mhn_io_slave`` on that commit gives 47,738 cells (6,644.5 µm²),
+every endpoint met, and a worst slack of 1,040.2 ps on the same path from
+``db_io_rd_data``, ``trk_io_done`` or ``mem_io_b`` to ``io_db_release``. The
+row above is of ab2a8a0.
+
 The paths from an input to an output of these modules are listed below
 from the same runs, one row per output with the number of its bits that
 such a path reaches and the worst input. The time in the module is the
