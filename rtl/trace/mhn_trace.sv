@@ -1,6 +1,7 @@
 module mhn_trace
   import mhn_pkg::*;
   import mhn_trace_pkg::*;
+  import mhn_trace_stage_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -135,45 +136,60 @@ module mhn_trace
       .note(trc_mem_wr_note)
   );
 
-  // capture and staging
+  // capture and staging, split by field
+  tap_route_t [TAPS-1:0] tap_routes;
+  tap_carry_t [TAPS-1:0] tap_carries;
+
+  always_comb begin
+    for (int unsigned tap = 0; tap < TAPS; tap++) begin
+      tap_routes[tap]  = tap_route(trc_taps[tap]);
+      tap_carries[tap] = tap_carry(trc_taps[tap]);
+    end
+  end
+
   logic capture_on;
   logic stage_on;
   logic [APB_DATA_W-1:0] marker_drops;
   logic marker_taken;
+  logic marker_error;
   logic flush;
   logic [1:0] pop_count;
   logic [STAGE_COUNT_W-1:0] stage_count;
   logic [RECORD_W-1:0] head_record;
   logic [RECORD_W-1:0] next_record;
+  route_t head_route;
+  route_t next_route;
+  record_carry_t head_carry;
+  record_carry_t next_carry;
   logic head_ready;
   logic next_ready;
   logic incoming;
   logic [SOURCE_W:0] write_count;
   logic [SOURCE_W:0] drop_count;
+  logic [SOURCES-1:0] valid_s2_q;
+  logic [SOURCES-1:0][STAGE_LANE_W-1:0] amounts;
   logic [STAGE_LANES-1:0] lane_write;
   logic [STAGE_LANES-1:0] lane_row;
-  logic [STAGE_LANES-1:0][STAGE_RECORD_W-1:0] lane_records;
   logic req_patch;
   logic [STAGE_PTR_W-1:0] req_patch_position;
   logic req_patch_error;
   logic [STAGE_PAIR_W-1:0] head_pair_q;
-  logic [TIMESTAMP_W-1:0] time_s2_q;
 
   mhn_trace_capture u_capture (
       .clk(clk),
       .rst_n(rst_n),
-      .trc_taps(trc_taps),
+      .tap_routes(tap_routes),
       .ing_trc_req_error(ing_trc_req_error),
       .query_lines(query_lines),
       .infos(infos),
       .reg_trc_partitions(reg_trc_partitions),
-      .config_q(config_q),
-      .stamp(stamp),
+      .filter_q(filter_settings(config_q)),
       .capture_on(capture_on),
       .stage_on(stage_on),
       .marker_request(marker_request),
       .marker_drops(marker_drops),
       .marker_taken(marker_taken),
+      .marker_error(marker_error),
       .flush(flush),
       .pop_count(pop_count),
       .stage_count(stage_count),
@@ -182,32 +198,42 @@ module mhn_trace
       .incoming(incoming),
       .write_count(write_count),
       .drop_count(drop_count),
+      .valid_s2_q(valid_s2_q),
+      .amounts(amounts),
       .lane_write(lane_write),
       .lane_row(lane_row),
-      .lane_records(lane_records),
       .req_patch(req_patch),
       .req_patch_position(req_patch_position),
       .req_patch_error(req_patch_error),
       .head_pair_q(head_pair_q),
-      .time_s2_q(time_s2_q)
+      .head_route(head_route),
+      .next_route(next_route)
   );
 
   mhn_trace_stage u_stage (
       .clk(clk),
       .rst_n(rst_n),
+      .tap_carries(tap_carries),
+      .snoop_targets(trc_taps[TAP_SNP].targets),
+      .infos(infos),
+      .stamp(stamp),
+      .valid_s2_q(valid_s2_q),
+      .amounts(amounts),
+      .marker_error(marker_error),
       .lane_write(lane_write),
       .lane_row(lane_row),
-      .lane_records(lane_records),
       .req_patch(req_patch),
       .req_patch_position(req_patch_position),
       .req_patch_error(req_patch_error),
       .head_pair_q(head_pair_q),
       .count_q(stage_count),
       .pop_count(pop_count),
-      .time_s2_q(time_s2_q),
-      .head_record(head_record),
-      .next_record(next_record)
+      .head_carry(head_carry),
+      .next_carry(next_carry)
   );
+
+  assign head_record = record_join(head_route, head_carry);
+  assign next_record = record_join(next_route, next_carry);
 
   // trigger, freeze and the record buffer
   logic trigger_event;

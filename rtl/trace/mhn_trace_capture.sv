@@ -1,25 +1,27 @@
 module mhn_trace_capture
   import mhn_pkg::*;
   import mhn_trace_pkg::*;
+  import mhn_trace_stage_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    // taps, registered one cycle after their handshake, and what completes them
-    input trace_tap_t [TAPS-1:0] trc_taps,
+    // route fields of the taps, registered one cycle after their handshake,
+    // and what completes them
+    input tap_route_t [TAPS-1:0] tap_routes,
     input trace_req_error_t ing_trc_req_error,
     input logic [QUERIES-1:0][LINE_ADDR_W-1:0] query_lines,
     input trace_info_t [TAPS-1:0] infos,
     input logic [REQUESTERS-1:0][PARTITION_W-1:0] reg_trc_partitions,
 
     // settings
-    input trace_config_t config_q,
-    input logic [TIMESTAMP_W-1:0] stamp,
+    input trace_filter_t filter_q,
     input logic capture_on,
     input logic stage_on,
     input logic marker_request,
     input logic [APB_DATA_W-1:0] marker_drops,
     output logic marker_taken,
+    output logic marker_error,
 
     // staging fifo
     input logic flush,
@@ -33,15 +35,19 @@ module mhn_trace_capture
     output logic [SOURCE_W:0] write_count,
     output logic [SOURCE_W:0] drop_count,
 
-    // staging rows, kept in mhn_trace_stage
+    // placement of the carried fields in mhn_trace_stage
+    output logic [SOURCES-1:0] valid_s2_q,
+    output logic [SOURCES-1:0][STAGE_LANE_W-1:0] amounts,
     output logic [STAGE_LANES-1:0] lane_write,
     output logic [STAGE_LANES-1:0] lane_row,
-    output logic [STAGE_LANES-1:0][STAGE_RECORD_W-1:0] lane_records,
     output logic req_patch,
     output logic [STAGE_PTR_W-1:0] req_patch_position,
     output logic req_patch_error,
     output logic [STAGE_PAIR_W-1:0] head_pair_q,
-    output logic [TIMESTAMP_W-1:0] time_s2_q
+
+    // route fields of the head pair
+    output route_t head_route,
+    output route_t next_route
 );
 
   // partition registers delayed like the taps, for the value of the
@@ -56,17 +62,34 @@ module mhn_trace_capture
     end
   end
 
-  // s1: complete each tap's fields and filter them
+  // the filters take the whole configuration, of which only the filter
+  // settings come in
+  trace_config_t filter_config;
+
+  always_comb begin
+    filter_config = '0;
+    filter_config.filter_addr = filter_q.filter_addr;
+    filter_config.filter_mask = filter_q.filter_mask;
+    filter_config.filter_agents = filter_q.filter_agents;
+    filter_config.filter_types = filter_q.filter_types;
+    filter_config.filter_partitions = filter_q.filter_partitions;
+  end
+
+  // s1: complete each tap's route fields and filter them
   trace_fields_t [TAPS-1:0] tap_fields_s1;
   logic [TAPS-1:0] tap_pass_s1;
 
   always_comb begin
     for (int unsigned tap = 0; tap < TAPS; tap++) begin
-      tap_fields_s1[tap] = tap_fields(trc_taps[tap]);
+      tap_fields_s1[tap] = '0;
+      tap_fields_s1[tap].line_addr = tap_routes[tap].line_addr;
+      tap_fields_s1[tap].msg_type = tap_routes[tap].msg_type;
+      tap_fields_s1[tap].src = tap_routes[tap].src;
+      tap_fields_s1[tap].dst = tap_routes[tap].dst;
+      tap_fields_s1[tap].partition = tap_routes[tap].partition;
+      tap_fields_s1[tap].targets = tap_routes[tap].targets;
       if (infos[tap].given) begin
         tap_fields_s1[tap].partition = infos[tap].partition;
-        tap_fields_s1[tap].state_before = infos[tap].state_before;
-        tap_fields_s1[tap].state_after = infos[tap].state_after;
       end
     end
 
@@ -92,22 +115,22 @@ module mhn_trace_capture
     for (int unsigned lane = 0; lane < 2; lane++) begin
       if (!infos[TAP_RSP_IN0+lane].given) begin
         tap_fields_s1[TAP_RSP_IN0+lane].partition =
-            partitions_q[CLUSTER_W'(trc_taps[TAP_RSP_IN0+lane].src)];
+            partitions_q[CLUSTER_W'(tap_routes[TAP_RSP_IN0+lane].src)];
       end
     end
     if (!infos[TAP_DAT_IN].given) begin
-      tap_fields_s1[TAP_DAT_IN].partition = partitions_q[CLUSTER_W'(trc_taps[TAP_DAT_IN].src)];
+      tap_fields_s1[TAP_DAT_IN].partition = partitions_q[CLUSTER_W'(tap_routes[TAP_DAT_IN].src)];
     end
     if (!infos[TAP_DAT_OUT].given) begin
-      tap_fields_s1[TAP_DAT_OUT].partition = partitions_q[CLUSTER_W'(trc_taps[TAP_DAT_OUT].dst)];
+      tap_fields_s1[TAP_DAT_OUT].partition = partitions_q[CLUSTER_W'(tap_routes[TAP_DAT_OUT].dst)];
     end
     tap_fields_s1[TAP_IO_REQ].partition = partitions_q[IO_REQUESTER];
     tap_fields_s1[TAP_IO_RSP].partition = partitions_q[IO_REQUESTER];
     tap_fields_s1[TAP_IO_B].partition   = partitions_q[IO_REQUESTER];
 
     for (int unsigned tap = 0; tap < TAPS; tap++) begin
-      tap_pass_s1[tap] = capture_on && trc_taps[tap].valid &&
-          filter_pass(tap_fields_s1[tap], config_q);
+      tap_pass_s1[tap] = capture_on && tap_routes[tap].valid &&
+          filter_pass(tap_fields_s1[tap], filter_config);
     end
   end
 
@@ -116,11 +139,9 @@ module mhn_trace_capture
 
   function automatic counts_t prefix_step(input counts_t counts, input int unsigned step);
     counts_t result;
-    for (int unsigned source = 0; source < SOURCES; source++) begin
-      result[source] = counts[source];
-      if (source >= (1 << step)) begin
-        result[source] = counts[source] + counts[source-(1<<step)];
-      end
+    result = counts;
+    for (int unsigned source = 1 << step; source < SOURCES; source++) begin
+      result[source] = counts[source] + counts[source-(1<<step)];
     end
     return result;
   endfunction
@@ -146,10 +167,9 @@ module mhn_trace_capture
   end
 
   // s2 registers, in buffer order
-  logic [SOURCES-1:0] valid_s2_q;
   logic [SOURCES-1:0][SOURCE_W:0] offset;
   logic [SOURCE_W:0] total;
-  stage_fields_t [SOURCES-1:0] fields_s2_q;
+  route_t [SOURCES-1:0] fields_s2_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -168,26 +188,30 @@ module mhn_trace_capture
   always_ff @(posedge clk) begin
     fields_s2_q[SOURCE_MARKER] <= '0;
     for (int unsigned order = 0; order < ORDERED_TAPS; order++) begin
-      fields_s2_q[order+1] <=
-          stage_fields(tap_fields_s1[TAP_ORDER[order]], TAP_ORDER[order] == tap_index_t'(TAP_SNP));
+      fields_s2_q[order+1] <= '{
+          line_addr: tap_fields_s1[TAP_ORDER[order]].line_addr,
+          msg_type: tap_fields_s1[TAP_ORDER[order]].msg_type,
+          src: tap_fields_s1[TAP_ORDER[order]].src,
+          dst: tap_fields_s1[TAP_ORDER[order]].dst,
+          partition: tap_fields_s1[TAP_ORDER[order]].partition
+      };
     end
-    time_s2_q <= stamp;
   end
 
   assign marker_taken = valid_s2_q[SOURCE_MARKER] && stage_on;
   assign incoming = (valid_s2_q != '0);
 
   // s2: the marker takes the drop count as it stands before this cycle
-  stage_fields_t [SOURCES-1:0] fields_s2;
+  route_t [SOURCES-1:0] fields_s2;
+
+  assign marker_error = (marker_drops != '0);
 
   always_comb begin
     fields_s2 = fields_s2_q;
     fields_s2[SOURCE_MARKER].line_addr = LINE_ADDR_W'(marker_drops);
     fields_s2[SOURCE_MARKER].msg_type = TRC_MARKER;
-    fields_s2[SOURCE_MARKER].point = POINT_ACCEPT;
     fields_s2[SOURCE_MARKER].src = AGENT_HOME;
     fields_s2[SOURCE_MARKER].dst = AGENT_HOME;
-    fields_s2[SOURCE_MARKER].error = (marker_drops != '0);
   end
 
   // one entry stays free for a marker, and filter writes come at least four
@@ -215,11 +239,12 @@ module mhn_trace_capture
   assign drop_count  = stage_on ? total - write_count : '0;
 
   // each source moves to lane tail + offset through five rotate levels, low
-  // bit first, and records that keep their order never meet in a level
+  // bit first, and records that keep their order never meet in a level;
+  // mhn_trace_stage moves the carried fields by the same amounts
   typedef struct packed {
     logic                    valid;
     logic [STAGE_LANE_W-1:0] amount;
-    stage_fields_t           fields;
+    route_t                  fields;
   } lane_t;
 
   typedef lane_t [STAGE_LANES-1:0] lanes_t;
@@ -249,10 +274,9 @@ module mhn_trace_capture
   always_comb begin
     lanes_entry = '0;
     for (int unsigned source = 0; source < SOURCES; source++) begin
-      lanes_entry[source].valid = valid_s2_q[source];
+      lanes_entry[source].valid  = valid_s2_q[source];
       lanes_entry[source].fields = fields_s2[source];
-      lanes_entry[source].amount = STAGE_LANE_W'(tail_q) + STAGE_LANE_W'(offset[source]) -
-          STAGE_LANE_W'(source);
+      lanes_entry[source].amount = amounts[source];
     end
     lanes_level1 = rotate_level(lanes_entry, 0);
     lanes_level2 = rotate_level(lanes_level1, 1);
@@ -261,7 +285,14 @@ module mhn_trace_capture
     lanes_placed = rotate_level(lanes_level4, 4);
   end
 
-  // lane writes, each record packed with the low bits of its stamp
+  always_comb begin
+    for (int unsigned source = 0; source < SOURCES; source++) begin
+      amounts[source] = STAGE_LANE_W'(tail_q) + STAGE_LANE_W'(offset[source]) -
+          STAGE_LANE_W'(source);
+    end
+  end
+
+  // lane writes
   logic [STAGE_DEPTH-1:0] pending_q;
 
   always_comb begin
@@ -272,9 +303,26 @@ module mhn_trace_capture
       position = tail_q + STAGE_PTR_W'(distance);
       lane_write[lane] = ({1'b0, distance} < (STAGE_LANE_W + 1)'(write_count));
       lane_row[lane] = position[STAGE_PTR_W-1];
-      lane_records[lane] = stage_pack(lanes_placed[lane].fields, time_s2_q[STAMP_LOW_W-1:0]);
     end
   end
+
+  // route fields of the staged records, with the head pair read through one
+  // mux; each entry compares its own row and lane, because a write through a
+  // computed position would shift the whole array
+  route_t [1:0][STAGE_LANES-1:0] stage_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned row = 0; row < 2; row++) begin
+      for (int unsigned lane = 0; lane < STAGE_LANES; lane++) begin
+        if (lane_write[lane] && lane_row[lane] == row[0]) begin
+          stage_q[row][lane] <= lanes_placed[lane].fields;
+        end
+      end
+    end
+  end
+
+  assign head_route = stage_q[head_pair_q[STAGE_PAIR_W-1]][{head_pair_q[STAGE_LANE_W-2:0], 1'b0}];
+  assign next_route = stage_q[head_pair_q[STAGE_PAIR_W-1]][{head_pair_q[STAGE_LANE_W-2:0], 1'b1}];
 
   // REQ records wait in staging for their error flag
   localparam int unsigned SOURCE_REQ = 1;

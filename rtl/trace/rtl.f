@@ -1,4 +1,5 @@
 rtl/trace/mhn_trace_pkg.sv
+rtl/trace/mhn_trace_stage_pkg.sv
 rtl/trace/mhn_trace_info.sv
 rtl/trace/mhn_trace_capture.sv
 rtl/trace/mhn_trace_stage.sv
