@@ -285,6 +285,7 @@ module mhn_trace_capture
     lanes_placed = rotate_level(lanes_level4, 4);
   end
 
+  // rotate amounts, shared with mhn_trace_stage
   always_comb begin
     for (int unsigned source = 0; source < SOURCES; source++) begin
       amounts[source] = STAGE_LANE_W'(tail_q) + STAGE_LANE_W'(offset[source]) -
