@@ -239,7 +239,6 @@ pnr-record:
 # its floorplan utilization is lowered until the edge holds every port at the
 # pin pitch of M4 and M5 with about 10% to spare.
 PNR_UTILIZATION_mhn_db_write = 18
-PNR_UTILIZATION_mhn_trace_capture = 10
 
 PNR_FLOW = $(FLOW_MAKE) BUILD=small WORK_HOME=$(PNR_BUILD)/$* DESIGN_NAME=$* DESIGN_NICKNAME=$* \
 	SYNTH_HIERARCHICAL=0 $(if $(PNR_UTILIZATION_$*),CORE_UTILIZATION=$(PNR_UTILIZATION_$*))

@@ -953,13 +953,44 @@ Capture then takes two stages.
        each level is one 2:1 multiplexer per lane. The lanes below the limit
        are written.
 
-The FIFO has 32 lanes of two rows (64 records) in flops, kept in
-``mhn_trace_stage`` apart from the S1 and S2 logic of ``mhn_trace_capture``,
-which keeps the pointers and writes the placed records lane by lane. The
-drain takes the two records at the head, which is always at an even
-position, so the head is kept as a pair index and the pair is read through
-one mux. It writes them as one buffer row, and a single record with its pad
-ends capture and clears the pointers.
+The FIFO has 32 lanes of two rows (64 records) in flops. The drain takes
+the two records at the head, which is always at an even position, so the head
+is kept as a pair index and the pair is read through one mux. It writes them
+as one buffer row, and a single record with its pad ends capture and clears
+the pointers.
+
+Capture and staging are split between two modules by record field rather
+than by stage, so that no array of placed records crosses between them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Module
+     - Tap fields taken
+     - Work
+   * - ``mhn_trace_capture``
+     - Valid, line, type, source, destination, partition and targets, which
+       are the fields the filters read
+     - Completes and filters the taps, keeps the S2 valid bits, positions,
+       pointers, counts and REQ flags, and stages the route fields (line,
+       type, source, destination and partition) through its own rotate
+       network into its own rows. Sends the S2 valid bits, the rotate amount
+       of each source and the lane writes to ``mhn_trace_stage``.
+   * - ``mhn_trace_stage``
+     - Capture point, txn_id, error, states, hash, the snoop tap's targets
+       and the stamp
+     - Completes the states from the table of ``mhn_trace_info``, registers
+       the carried fields in S1 like capture, and stages them with the low
+       stamp bits through a second copy of the network, driven by capture's
+       valid bits and amounts, into rows of its own. Takes the REQ error flag
+       and rebuilds the timestamps.
+
+Both copies of the network move every record by the same amounts, so the two
+halves of a record sit in the same lane and row, and the head pair is read
+from both by the same pair index. The halves are joined by wiring in
+``mhn_trace``. The S2 stamp register is in ``mhn_trace_stage``, the only
+module that reads it.
 
 A staged record is narrower than the record. A snoop carries no data, so its
 targets travel in the hash bits with a flag, and the other records drop their
@@ -1028,8 +1059,10 @@ Trace area
 
 The figures are generic gates and flops from ``make generic-stat
 UNIT=<module>`` as in the data buffer's area section, on the full-size build
-unless the row names the reduced one (``GENERIC_BUILD=small``). They are of
-commit d85aa1c and were not rerun on the current RTL.
+unless the row names the reduced one (``GENERIC_BUILD=small``). The rows of
+``mhn_trace``, ``mhn_trace_capture`` and ``mhn_trace_stage`` are of commit
+1520a70, which split capture and staging by field. The others are of commit
+d85aa1c and were not rerun on the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1042,11 +1075,11 @@ commit d85aa1c and were not rerun on the current RTL.
      - 76,852
      - 12,006
    * - ``mhn_trace_capture``
-     - 24,347
-     - 1,961
+     - 30,284
+     - 5,097
    * - ``mhn_trace_stage``
-     - 19,199
-     - 7,520
+     - 16,290
+     - 4,384
    * - ``mhn_trace_info``
      - 37,977
      - 1,654
@@ -1067,10 +1100,13 @@ Where the cells go, with flop bits counted from the RTL:
 
 * Staging holds most of the flops, 64 staged records of 117 bits (7,488
   flops), written through the placement network of five rotate levels over
-  32 lanes, about 126 lane selects of 115 bits, and read through the head
-  pair select.
+  32 lanes, about 126 lane selects, and read through the head pair select.
+  The network is built twice, over the 61 route bits in
+  ``mhn_trace_capture`` and the 48 carried bits in ``mhn_trace_stage``, and
+  the 8 stamp bits of an entry are written beside them.
 * S1 and S2 complete and filter the 16 taps and register 17 sources of 109
-  bits with their positions, about 1,900 flops.
+  bits with their positions, about 1,900 flops, the route fields in
+  ``mhn_trace_capture`` and the carried fields in ``mhn_trace_stage``.
 * The partition and state table is read ten times in a cycle, and each read
   is a 128-way select of 8 bits, so the reads are most of
   ``mhn_trace_info``.
@@ -1931,24 +1967,26 @@ at which that is at least 1.1 times the port bits.
      - Ports (bits)
      - Area (µm²)
      - Utilization (%)
-   * - ``mhn_trace_capture``
-     - 6,761
-     - 3,624.9
-     - 10
    * - ``mhn_db_write``
      - 3,420
      - 1,540.6
      - 18
 
-At 10% the core of ``mhn_trace_capture`` is about 190 µm on a side. Its
-port bits are close to those of ``mhn_db_read`` of commit a55b7e4, whose
-layout at 9% did not converge in global placement (below).
+``mhn_trace_capture`` was in this table at 10% with 6,761 port bits on
+commit ab2a8a0, most of them the 32 placed lanes of 117 bits that it passed
+to ``mhn_trace_stage``. Since capture and staging are split by field (Trace)
+it has 2,179 port bits and 5,402.6 µm², whose core at 40% is about 116 µm on
+a side with an edge of about 4,740 pins, so it takes the default. At 10% its
+earlier port bits were close to those of ``mhn_db_read`` of commit a55b7e4,
+whose layout at 9% did not converge in global placement (below).
 
 The modules not laid out on the current RTL are taken through ``make
-pnr-synth-<module>`` one at a time on commit ab2a8a0, which holds the current
-RTL, and their port bits are counted in the reduced build. The pins at 40% are
-what the die edge of the module's area holds at 40% utilization. Only
-``mhn_trace_capture`` has more port bits than that. No path of these modules
+pnr-synth-<module>`` one at a time on commit ab2a8a0, except
+``mhn_trace_capture`` and ``mhn_trace_stage``, which are taken on commit
+1520a70 (their split by field). These commits hold the current RTL of each
+module, and the port bits are counted in the reduced build. The pins at 40%
+are what the die edge of the module's area holds at 40% utilization. No
+module has more port bits than that. No path of these modules
 has negative setup slack or less than 150 ps. The worst endpoint is an output
 port in every module except ``mhn_sf_read``, whose worst is the chip enable of
 its filter macros, reached from ``ras_count``. The worst path of
@@ -2000,19 +2038,19 @@ macros' clock insertion delay will take part of it.
      - 11,183
      - 986.3
    * - ``mhn_trace_capture``
-     - ab2a8a0
-     - 33,580
-     - 3,624.9
-     - 6,761
-     - 3,884
-     - 740.1
+     - 1520a70
+     - 44,175
+     - 5,402.6
+     - 2,179
+     - 4,742
+     - 661.2
    * - ``mhn_trace_stage``
-     - ab2a8a0
-     - 40,585
-     - 5,611.2
-     - 4,176
-     - 4,832
-     - 507.9
+     - 1520a70
+     - 31,167
+     - 3,953.7
+     - 1,309
+     - 4,056
+     - 483.0
    * - ``mhn_db_lines``
      - ab2a8a0
      - 47,087
@@ -2045,9 +2083,7 @@ The paths from an input to an output of these modules are listed below
 from the same runs, one row per output with the number of its bits that
 such a path reaches and the worst input. The time in the module is the
 arrival less the 900 ps input delay, out of the 1.2 ns that the two port
-delays leave. ``port_paths.txt`` stops at 1,000 endpoints, which leaves out
-bits of ``mhn_trace_capture``, so its bits are counted from the same report
-run again on its netlist without that limit.
+delays leave.
 
 .. list-table::
    :header-rows: 1
@@ -2129,32 +2165,32 @@ run again on its netlist without that limit.
      - ``lane_write``
      - 32
      - ``stage_on``
-     - 459.9
-     - 740.1
-   * - ``mhn_trace_capture``
-     - ``lane_records``
-     - 1,056
-     - ``marker_drops``
-     - 442.2
-     - 757.8
+     - 538.8
+     - 661.2
    * - ``mhn_trace_capture``
      - ``write_count``
      - 5
      - ``stage_on``
-     - 234.8
-     - 965.2
+     - 295.0
+     - 905.0
    * - ``mhn_trace_capture``
      - ``drop_count``
      - 6
      - ``stage_on``
-     - 177.1
-     - 1,022.9
+     - 184.9
+     - 1,015.1
+   * - ``mhn_trace_capture``
+     - ``marker_error``
+     - 1
+     - ``marker_drops``
+     - 179.5
+     - 1,020.5
    * - ``mhn_trace_capture``
      - ``marker_taken``
      - 1
      - ``stage_on``
-     - 77.7
-     - 1,122.3
+     - 130.8
+     - 1,069.2
    * - ``mhn_trace_capture``
      - ``req_patch``
      - 1
@@ -2168,17 +2204,17 @@ run again on its netlist without that limit.
      - 21.4
      - 1,178.6
    * - ``mhn_trace_stage``
-     - ``head_record``
-     - 124
+     - ``head_carry``
+     - 63
      - ``head_pair_q``
-     - 692.1
-     - 507.9
+     - 717.0
+     - 483.0
    * - ``mhn_trace_stage``
-     - ``next_record``
-     - 156
+     - ``next_carry``
+     - 95
      - ``head_pair_q``
-     - 691.6
-     - 508.4
+     - 717.0
+     - 483.0
    * - ``mhn_db_lines``
      - ``alloc_line``
      - 18
@@ -2476,7 +2512,7 @@ the one that recorded the result where the run's own commit is not stated.
 ``mhn_ingress``, ``mhn_io_slave``, ``mhn_mem_master``, ``mhn_trk_progress``,
 ``mhn_sf_read``, ``mhn_trace_capture``, ``mhn_trace_stage`` and
 ``mhn_db_lines`` are not laid out on the current RTL. Each is over 30,000
-cells and so is laid out alone. They hold about 338,000 cells (the
+cells and so is laid out alone. They hold about 340,000 cells (the
 synthesis for layout above). At about 30,000 cells routed an hour on an idle
 machine they need about 11 hours in all.
 
@@ -2497,10 +2533,11 @@ reduced build at commit 57cc9ac. For the others they are at commit d85aa1c,
 of the reduced build for the info, register and snapshot modules and of the
 full size for the rest, which are the same RTL in both builds. The cells are
 from ``make pnr-synth-<module>`` where it was run, at commit ab2a8a0 for
-``mhn_trk_progress``, ``mhn_sf_read``, ``mhn_sf_write``,
-``mhn_trace_capture``, ``mhn_trace_stage`` and ``mhn_db_lines``, 1a580d6 for
-``mhn_trk_search``, 1809f8f for ``mhn_trace_control`` and
-``mhn_trace_regs``, and 9fb4a85 for ``mhn_db_write`` and ``mhn_db_read``.
+``mhn_trk_progress``, ``mhn_sf_read``, ``mhn_sf_write`` and
+``mhn_db_lines``, 1520a70 for ``mhn_trace_capture`` and ``mhn_trace_stage``
+(generic cells also of that commit), 1a580d6 for ``mhn_trk_search``, 1809f8f
+for ``mhn_trace_control`` and ``mhn_trace_regs``, and 9fb4a85 for
+``mhn_db_write`` and ``mhn_db_read``.
 
 .. list-table::
    :header-rows: 1
@@ -2538,17 +2575,23 @@ from ``make pnr-synth-<module>`` where it was run, at commit ab2a8a0 for
      - Table writes and line copies are flopped or in macros. The ten table
        reads are paths from the tap home ids to the partition and states.
    * - ``mhn_trace_capture``
-     - 24,347
-     - 33,580
-     - Taps come from flops of the other units and leave as S2 registers. The
-       placed records leave through the rotate network into the staging flops.
-       The tap home ids that key the table reads of ``mhn_trace_info`` are
-       wired in ``mhn_trace`` and do not pass through the module.
+     - 30,284
+     - 44,175
+     - Route fields of the taps come from flops of the other units and are
+       staged here, in S2 registers and staging flops of their own. The S2
+       valid bits and pointers leave from flops, the rotate amounts through
+       one adder, and the lane writes from the room and ``stage_on``. The
+       route fields of the head pair leave through one select. The tap home
+       ids that key the table reads of ``mhn_trace_info`` are wired in
+       ``mhn_trace`` and do not pass through the module.
    * - ``mhn_trace_stage``
-     - 19,199
-     - 40,585
-     - Staging flops, written from the placement network. The head pair
-       leaves through one select and the timestamp rebuild.
+     - 16,290
+     - 31,167
+     - Carried fields of the taps come from flops of the other units into S2
+       registers and staging flops of their own, placed by the valid bits and
+       amounts of ``mhn_trace_capture``. The S2 stamp register is here. The
+       carried fields of the head pair leave through one select and the
+       timestamp rebuild.
    * - ``mhn_trace_control``
      - 2,131
      - 2,867
@@ -2597,8 +2640,9 @@ a short decode of flops and the acknowledgment status.
 ``syn/timing.tcl`` at the slow corner, before placement. The worst path from
 an input to an output of each submodule below, alone, is given with its delay
 inside the module. The rows of ``mhn_trk_progress``, ``mhn_sf_read``,
-``mhn_sf_write``, ``mhn_trace_capture``, ``mhn_trace_stage`` and
-``mhn_db_lines`` are of commit ab2a8a0, and those of ``mhn_trace_control``,
+``mhn_sf_write`` and ``mhn_db_lines`` are of commit ab2a8a0, those of
+``mhn_trace_capture`` and ``mhn_trace_stage`` of commit 1520a70, and those of
+``mhn_trace_control``,
 ``mhn_trace_regs``, ``mhn_db_write`` and ``mhn_db_read`` of the commits named
 above for their cells. The DAT in match of ``mhn_db_lines`` is a path from its
 copy of the D1 home id to ``match_landed`` with 829.8 ps of slack before
@@ -2636,24 +2680,24 @@ with 418.4 ps.
      - 419.5
    * - ``mhn_trace_stage``
      - ``head_pair_q``
-     - ``head_record``
-     - 692.1
-     - 507.9
+     - ``next_carry``
+     - 717.0
+     - 483.0
    * - ``mhn_sf_write``
      - ``bi_sf_slot_line``
      - ``sf_bi_evict``
      - 556.2
      - 643.8
+   * - ``mhn_trace_capture``
+     - ``stage_on``
+     - ``lane_write``
+     - 538.8
+     - 661.2
    * - ``mhn_db_write``
      - ``w1_line_mask``
      - ``merge_read``
      - 502.8
      - 697.2
-   * - ``mhn_trace_capture``
-     - ``stage_on``
-     - ``lane_write``
-     - 459.9
-     - 740.1
    * - ``mhn_trace_regs``
      - ``running``
      - ``stop``
@@ -3173,7 +3217,7 @@ file and the lines of its points.
    * - ``rtl/common/mhn_secded_enc.sv`` lines 14-25
      - Unreachable
      - ``row_masks`` is evaluated only during elaboration, for the ``ROW_MASKS`` constant.
-   * - ``rtl/trace/mhn_trace_capture.sv`` line 206
+   * - ``rtl/trace/mhn_trace_capture.sv`` line 230
      - Not yet tested
      - A marker in the stage that limits the records written with it. No test writes a filter register while records fill the stage.
    * - ``rtl/trace/mhn_trace_control.sv`` line 190
