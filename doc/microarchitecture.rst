@@ -1061,8 +1061,8 @@ The figures are generic gates and flops from ``make generic-stat
 UNIT=<module>`` as in the data buffer's area section, on the full-size build
 unless the row names the reduced one (``GENERIC_BUILD=small``). The rows of
 ``mhn_trace``, ``mhn_trace_capture`` and ``mhn_trace_stage`` are of commit
-1520a70, which split capture and staging by field. The others are of commit
-d85aa1c and were not rerun on the current RTL.
+c61331a, after capture and staging were split by field. The others are of
+commit d85aa1c and were not rerun on the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1072,8 +1072,8 @@ d85aa1c and were not rerun on the current RTL.
      - Cells
      - Flops
    * - ``mhn_trace``
-     - 76,852
-     - 12,006
+     - 75,733
+     - 12,322
    * - ``mhn_trace_capture``
      - 30,284
      - 5,097
@@ -1983,11 +1983,11 @@ whose layout at 9% did not converge in global placement (below).
 The modules not laid out on the current RTL are taken through ``make
 pnr-synth-<module>`` one at a time on commit ab2a8a0, except
 ``mhn_trace_capture`` and ``mhn_trace_stage``, which are taken on commit
-1520a70 (their split by field). These commits hold the current RTL of each
-module, and the port bits are counted in the reduced build. The pins at 40%
-are what the die edge of the module's area holds at 40% utilization. No
-module has more port bits than that. No path of these modules
-has negative setup slack or less than 150 ps. The worst endpoint is an output
+c61331a (after their split by field). These commits hold the current RTL of
+each module, and the port bits are counted in the reduced build. The pins at
+40% are what the die edge of the module's area holds at 40% utilization. No
+module has more port bits than that. No path of these modules has negative
+setup slack or less than 150 ps. The worst endpoint is an output
 port in every module except ``mhn_sf_read``, whose worst is the chip enable of
 its filter macros, reached from ``ras_count``. The worst path of
 ``mhn_ingress`` runs from the configuration flops (``cfg_q``) through the
@@ -2038,14 +2038,14 @@ macros' clock insertion delay will take part of it.
      - 11,183
      - 986.3
    * - ``mhn_trace_capture``
-     - 1520a70
+     - c61331a
      - 44,175
      - 5,402.6
      - 2,179
      - 4,742
      - 661.2
    * - ``mhn_trace_stage``
-     - 1520a70
+     - c61331a
      - 31,167
      - 3,953.7
      - 1,309
@@ -2534,7 +2534,7 @@ of the reduced build for the info, register and snapshot modules and of the
 full size for the rest, which are the same RTL in both builds. The cells are
 from ``make pnr-synth-<module>`` where it was run, at commit ab2a8a0 for
 ``mhn_trk_progress``, ``mhn_sf_read``, ``mhn_sf_write`` and
-``mhn_db_lines``, 1520a70 for ``mhn_trace_capture`` and ``mhn_trace_stage``
+``mhn_db_lines``, c61331a for ``mhn_trace_capture`` and ``mhn_trace_stage``
 (generic cells also of that commit), 1a580d6 for ``mhn_trk_search``, 1809f8f
 for ``mhn_trace_control`` and ``mhn_trace_regs``, and 9fb4a85 for
 ``mhn_db_write`` and ``mhn_db_read``.
@@ -2641,7 +2641,7 @@ a short decode of flops and the acknowledgment status.
 an input to an output of each submodule below, alone, is given with its delay
 inside the module. The rows of ``mhn_trk_progress``, ``mhn_sf_read``,
 ``mhn_sf_write`` and ``mhn_db_lines`` are of commit ab2a8a0, those of
-``mhn_trace_capture`` and ``mhn_trace_stage`` of commit 1520a70, and those of
+``mhn_trace_capture`` and ``mhn_trace_stage`` of commit c61331a, and those of
 ``mhn_trace_control``,
 ``mhn_trace_regs``, ``mhn_db_write`` and ``mhn_db_read`` of the commits named
 above for their cells. The DAT in match of ``mhn_db_lines`` is a path from its

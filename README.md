@@ -168,7 +168,7 @@ What is measured:
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
 | Netlist of `make synth-small` of commit ab2a8a0 (as above) in Icarus 13 with the ASAP7 cell models, the same test | pass, every control output known in all 293 cycles from reset release; 54 s to compile and 96 s to simulate on the shared machine, 5.0 GB | `make gls` |
 | Layout of the reduced build, module by module, slow and fast corners, each module with its minimum input delay (the SDC's 112 ps or its own figure) | 7 of 21 modules (`mhn_trk_search`, `mhn_sf_write`, `mhn_snoop`, `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_trace_regs` and `mhn_regs`) are routed with no DRC or antenna violation, setup and hold met at both corners, the routed insertion check passed, and current; `mhn_trace_control` and `mhn_trace_snapshot` are misses (Known issues); `mhn_trace_info`, `mhn_db_write`, `mhn_db_read` and `mhn_db_dat_out` have rows that fail the insertion check or are not current, and eight modules over 30,000 cells are not laid out (`doc/microarchitecture.rst`, Layout) | `make pnr-<module>`, `make pnr-table` |
-| Synthesis for layout of the modules not yet laid out, reduced build, slow corner, commit ab2a8a0 (the current RTL), and commit 1520a70 for `mhn_trace_capture` and `mhn_trace_stage` (their current RTL) | `mhn_ingress`, `mhn_trk_progress`, `mhn_sf_read`, `mhn_trace_capture`, `mhn_trace_stage`, `mhn_db_lines`, `mhn_io_slave` and `mhn_mem_master` meet every endpoint, worst slack 275.0 ps (`mhn_ingress`, configuration flops to `ing_io_admit`), none under 150 ps; 31,167 to 52,751 cells each, 339,568 in all (`doc/microarchitecture.rst`, Layout) | `make pnr-synth-<module>` |
+| Synthesis for layout of the modules not yet laid out, reduced build, slow corner, commit ab2a8a0 (the current RTL), and commit c61331a for `mhn_trace_capture` and `mhn_trace_stage` (their current RTL) | `mhn_ingress`, `mhn_trk_progress`, `mhn_sf_read`, `mhn_trace_capture`, `mhn_trace_stage`, `mhn_db_lines`, `mhn_io_slave` and `mhn_mem_master` meet every endpoint, worst slack 275.0 ps (`mhn_ingress`, configuration flops to `ing_io_admit`), none under 150 ps; 31,167 to 52,751 cells each, 339,568 in all (`doc/microarchitecture.rst`, Layout) | `make pnr-synth-<module>` |
 
 The figures of the performance tests are also written to `build/results/`.
 `make synth` ran on commit c130460, and `make synth-small` and `make gls` on
