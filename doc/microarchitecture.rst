@@ -1898,6 +1898,26 @@ same for every module.
      - 210.0
      - 155.8
      - Commit f4cd9f4, minimum input delay 232
+   * - ``mhn_trace_info``
+     -
+     - 76.2
+     - Commit ab2a8a0, minimum input delay 102.9
+   * - ``mhn_db_write``
+     -
+     - 100.2
+     - Commit ab2a8a0, minimum input delay 112
+   * - ``mhn_db_read``
+     -
+     - 66.8
+     - Commit ab2a8a0, minimum input delay 112
+   * - ``mhn_db_read``
+     -
+     - 66.6
+     - Commit aa4c26f, minimum input delay 93.8
+   * - ``mhn_db_dat_out``
+     -
+     - 89.9
+     - Commit ab2a8a0, minimum input delay 112
 
 The modules with their own line are these.
 
@@ -1934,7 +1954,11 @@ The modules with their own line are these.
    * - ``mhn_trace_info``
      - 70.9
      - 102.9
-     - 75.9 on the routed tree of commit a52b8fe, not yet laid out with it
+     - 75.9 on the routed tree of commit a52b8fe
+   * - ``mhn_db_read``
+     - 61.8
+     - 93.8
+     - 66.8 on the routed tree of commit ab2a8a0
 
 A unit laid out alone registers many inputs straight from its ports. Its
 own clock tree can be much deeper than the tree of ``mhn_bi_engine`` that
@@ -2300,9 +2324,7 @@ module was laid out by ``make pnr-<module>`` on the commit given, one at a
 time or, below 30,000 cells, two at once. A row passes when every net is
 routed with no DRC or antenna violation, setup and hold are met at both
 corners, the routed insertion check holds and nothing the layout read has
-changed since its commit. The rows with no routed insertion delay are of
-layouts made before the check, whose reports were not kept, and they fail
-until they are laid out again.
+changed since its commit.
 
 .. list-table::
    :header-rows: 1
@@ -2359,35 +2381,35 @@ until they are laid out again.
      - 0
      - clean, current, insertion check passed
    * - ``mhn_db_write``
-     - c90e3d2
+     - ab2a8a0
      - 112
-     - not measured
+     - 100.2
      - 561.1
      - 29.3
      - 907.6
      - 27.5
      - 0
-     - fail: insertion delay not measured; current
+     - clean, current, insertion check passed
    * - ``mhn_db_read``
-     - 745986c
-     - 112
-     - not measured
-     - 587.6
-     - 13.2
-     - 899.4
-     - 18.6
+     - aa4c26f
+     - 93.8
+     - 66.6
+     - 598.6
+     - 0.5
+     - 902.9
+     - 6.9
      - 0
-     - fail: insertion delay not measured; not current: syn/config.mk syn/hold_repair.tcl
+     - clean, current, insertion check passed
    * - ``mhn_db_dat_out``
-     - a55b7e4
+     - ab2a8a0
      - 112
-     - not measured
+     - 89.9
      - 721.8
      - 26.6
      - 981.0
      - 41.6
      - 0
-     - fail: insertion delay not measured; not current: rtl/databuf/mhn_db_dat_out.sv syn/config.mk syn/hold_repair.tcl
+     - clean, current, insertion check passed
    * - ``mhn_atomic_alu``
      - a52b8fe
      - 112
@@ -2399,15 +2421,15 @@ until they are laid out again.
      - 0
      - clean, current, insertion check passed
    * - ``mhn_trace_info``
-     - a52b8fe
-     - 112
-     - 75.9
-     - 476.8
-     - 29.9
-     - 796.5
-     - 31.7
+     - ab2a8a0
+     - 102.9
+     - 76.2
+     - 486.1
+     - 23.6
+     - 809.5
+     - 19.3
      - 0
-     - fail: insertion delay 75.9 + 32 below 112; not current: SDC constraints
+     - clean, current, insertion check passed
    * - ``mhn_trace_control``
      - f4cd9f4
      - 232

@@ -136,7 +136,7 @@ Every unit is written in its final microarchitecture and connected in
 registers run at the top level. The ID register reads version 0.9, because
 release 1.0 still lacks a `make pnr-table` row for every unit or submodule of
 the reduced build that is clean at both corners, current, and passes the
-insertion check (7 of 21 do, Known issues).
+insertion check (11 of 21 do, Known issues).
 
 What is measured:
 
@@ -167,7 +167,7 @@ What is measured:
 | Reduced build after synthesis, commit ab2a8a0 (the current RTL) | 479,142 cells, every endpoint met, worst slack 449.6 ps (ingress partition free flags through the I2 allocation and the CAM chain link to a tracker's lookup count), 451.4 ps in the data buffer (free-line count after the DAT in match); 36 min 53 s on the shared machine | `make synth-small` |
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
 | Netlist of `make synth-small` of commit ab2a8a0 (as above) in Icarus 13 with the ASAP7 cell models, the same test | pass, every control output known in all 293 cycles from reset release; 54 s to compile and 96 s to simulate on the shared machine, 5.0 GB | `make gls` |
-| Layout of the reduced build, module by module, slow and fast corners, each module with its minimum input delay (the SDC's 112 ps or its own figure) | 7 of 21 modules (`mhn_trk_search`, `mhn_sf_write`, `mhn_snoop`, `mhn_bi_engine`, `mhn_atomic_alu`, `mhn_trace_regs` and `mhn_regs`) are routed with no DRC or antenna violation, setup and hold met at both corners, the routed insertion check passed, and current; `mhn_trace_control` and `mhn_trace_snapshot` are misses (Known issues); `mhn_trace_info`, `mhn_db_write`, `mhn_db_read` and `mhn_db_dat_out` have rows that fail the insertion check or are not current, and eight modules over 30,000 cells are not laid out (`doc/microarchitecture.rst`, Layout) | `make pnr-<module>`, `make pnr-table` |
+| Layout of the reduced build, module by module, slow and fast corners, each module with its minimum input delay (the SDC's 112 ps or its own figure) | 11 of 21 modules (`mhn_trk_search`, `mhn_sf_write`, `mhn_snoop`, `mhn_bi_engine`, `mhn_db_write`, `mhn_db_read`, `mhn_db_dat_out`, `mhn_atomic_alu`, `mhn_trace_info`, `mhn_trace_regs` and `mhn_regs`) are routed with no DRC or antenna violation, setup and hold met at both corners, the routed insertion check passed, and current; `mhn_trace_control` and `mhn_trace_snapshot` are misses (Known issues); eight modules over 30,000 cells are not laid out (`doc/microarchitecture.rst`, Layout) | `make pnr-<module>`, `make pnr-table` |
 | Synthesis for layout of the modules not yet laid out, reduced build, slow corner, commit ab2a8a0 (the current RTL), and commit c61331a for `mhn_trace_capture` and `mhn_trace_stage` (their current RTL) | `mhn_ingress`, `mhn_trk_progress`, `mhn_sf_read`, `mhn_trace_capture`, `mhn_trace_stage`, `mhn_db_lines`, `mhn_io_slave` and `mhn_mem_master` meet every endpoint, worst slack 275.0 ps (`mhn_ingress`, configuration flops to `ing_io_admit`), none under 150 ps; 31,167 to 52,751 cells each, 339,568 in all (`doc/microarchitecture.rst`, Layout) | `make pnr-synth-<module>` |
 
 The figures of the performance tests are also written to `build/results/`.
@@ -196,11 +196,9 @@ the reason. Beyond those tests:
   and its routed tree (155.8 ps) is 54 ps shallower than that estimate, so it
   also fails the insertion check. `mhn_trace_snapshot` missed in two: clean at
   112 ps but with a routed tree of 67.5 ps, and 5.3 ps short of hold at the
-  slow corner with its own figure. The smaller modules' routed trees (63 to
-  76 ps) are shallower than the 80 ps of the SDC's default, so each needs its
-  own figure and a second layout (`mhn_trace_info`, 75.9 ps, has its figure
-  and waits for it). Rows of layouts made before the check have no routed
-  insertion figure and fail until they are laid out again. `mhn_ingress`, `mhn_io_slave`, `mhn_mem_master`,
+  slow corner with its own figure. Several smaller modules have routed trees
+  (63 to 76 ps) shallower than the 80 ps behind the SDC's default, so they
+  are laid out with their own figure. `mhn_ingress`, `mhn_io_slave`, `mhn_mem_master`,
   `mhn_trk_progress`, `mhn_sf_read`, `mhn_trace_capture`, `mhn_trace_stage`
   and `mhn_db_lines` have never been laid out on the current RTL. Each is
   over 30,000 cells and runs alone, about 340,000 cells and 11 hours of
