@@ -137,6 +137,7 @@ module mhn_tracker_table_chk
   logic chain_broken;
   logic orphan;
   logic [ENTRIES-1:0] linked;
+  logic linked_twice;
   logic [TRACKERS-1:0] active_off_head;
   logic [TRACKERS-1:0] waiting_at_head;
   logic [TRACKERS-1:0] pulled;
@@ -166,8 +167,10 @@ module mhn_tracker_table_chk
   always_comb begin
     chain_broken = 1'b0;
     linked = '0;
+    linked_twice = 1'b0;
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       if (entry_valid[e] && next_valid[e]) begin
+        linked_twice = linked_twice || linked[next[e]];
         linked[next[e]] = 1'b1;
         if (!entry_valid[next[e]] || (lines[next[e]] != lines[e]) || head[next[e]]) begin
           chain_broken = 1'b1;
@@ -208,6 +211,88 @@ module mhn_tracker_table_chk
     end else if (ing_trk_alloc_i2.valid) begin
       accept_count_q <= accept_count_q + 1'b1;
       accept_stamp_q[alloc_index] <= accept_count_q;
+    end
+  end
+
+  // the trackers of a line follow one another in accept order: a head is
+  // the oldest, a link skips no tracker and the last tracker is the youngest
+  logic [TRACKERS-1:0] follower_valid;
+  logic [TRACKERS-1:0][TRACKER_W-1:0] follower;
+  logic [TRACKERS-1:0] older_seen;
+  logic [TRACKERS-1:0] younger_seen;
+  logic [TRACKERS-1:0] skipped;
+  logic line_order_wrong;
+  logic slot_line_shared;
+  logic slot_after_slot;
+
+  always_comb begin
+    logic [ENTRY_W-1:0] second;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      second = next[next[t]];
+      follower_valid[t] = 1'b0;
+      follower[t] = '0;
+      if (next_valid[t] && (next[t] < ENTRY_W'(TRACKERS))) begin
+        follower_valid[t] = 1'b1;
+        follower[t] = next[t][TRACKER_W-1:0];
+      end else if (next_valid[t] && next_valid[next[t]] && (second < ENTRY_W'(TRACKERS))) begin
+        follower_valid[t] = 1'b1;
+        follower[t] = second[TRACKER_W-1:0];
+      end
+    end
+
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      older_seen[t] = 1'b0;
+      younger_seen[t] = 1'b0;
+      skipped[t] = 1'b0;
+      for (int unsigned u = 0; u < TRACKERS; u++) begin
+        if (entry_valid[t] && entry_valid[u] && (lines[u] == lines[t])) begin
+          older_seen[t] = older_seen[t] || (accept_stamp_q[u] < accept_stamp_q[t]);
+          younger_seen[t] = younger_seen[t] || (accept_stamp_q[u] > accept_stamp_q[t]);
+          skipped[t] = skipped[t] || (follower_valid[t] &&
+              (accept_stamp_q[u] > accept_stamp_q[t]) &&
+              (accept_stamp_q[u] < accept_stamp_q[follower[t]]));
+        end
+      end
+    end
+
+    line_order_wrong = 1'b0;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      if (entry_valid[t] && ((head[t] && older_seen[t]) || skipped[t] ||
+                             (!follower_valid[t] && younger_seen[t]))) begin
+        line_order_wrong = 1'b1;
+      end
+    end
+    for (int unsigned s = 0; s < BI_SLOTS; s++) begin
+      if (entry_valid[TRACKERS+s] && head[TRACKERS+s]) begin
+        if (next_valid[TRACKERS+s]) begin
+          if (older_seen[next[TRACKERS+s][TRACKER_W-1:0]]) begin
+            line_order_wrong = 1'b1;
+          end
+        end else begin
+          for (int unsigned t = 0; t < TRACKERS; t++) begin
+            if (entry_valid[t] && (lines[t] == lines[TRACKERS+s])) begin
+              line_order_wrong = 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    slot_after_slot = 1'b0;
+    for (int unsigned e = TRACKERS; e < ENTRIES; e++) begin
+      if (entry_valid[e] && next_valid[e] && (next[e] >= ENTRY_W'(TRACKERS))) begin
+        slot_after_slot = 1'b1;
+      end
+    end
+
+    slot_line_shared = 1'b0;
+    for (int unsigned s = 0; s < BI_SLOTS; s++) begin
+      for (int unsigned o = s + 1; o < BI_SLOTS; o++) begin
+        if (entry_valid[TRACKERS+s] && entry_valid[TRACKERS+o] &&
+            (lines[TRACKERS+s] == lines[TRACKERS+o])) begin
+          slot_line_shared = 1'b1;
+        end
+      end
     end
   end
 
@@ -635,6 +720,9 @@ module mhn_tracker_table_chk
   each_entry_reached_once :
   assert property (@(posedge clk) disable iff (off) !chain_reach_wrong);
 
+  one_predecessor :
+  assert property (@(posedge clk) disable iff (off) !linked_twice);
+
   chain_in_accept_order :
   assert property (@(posedge clk) disable iff (off) !order_broken);
 
@@ -658,6 +746,20 @@ module mhn_tracker_table_chk
   assert property (@(posedge clk) disable iff (off) !ready_overdue);
 
   // invariants under the chain properties
+  line_in_accept_order :
+  assert property (@(posedge clk) disable iff (off) !line_order_wrong);
+
+  one_slot_per_line :
+  assert property (@(posedge clk) disable iff (off) !slot_line_shared);
+
+  slot_followed_by_tracker :
+  assert property (@(posedge clk) disable iff (off) !slot_after_slot);
+
+  insert_not_started :
+  assert property (@(posedge clk) disable iff (off)
+    insert_q |-> !slot_started_q[insert_slot_q] &&
+        !(trk_bi_slot_start.valid && (trk_bi_slot_start.slot == insert_slot_q)));
+
   tail_flags_end_chains :
   assert property (@(posedge clk) disable iff (off) !tail_flag_wrong);
 
