@@ -1,20 +1,30 @@
+`ifdef MHN_CHAIN_WALK
+`define MHN_CHAIN_CHECK(expr) assume (expr)
+`else
+`define MHN_CHAIN_CHECK(expr) assert (expr)
+`endif
+
 module mhn_trk_chain_formal
   import mhn_pkg::*;
   import mhn_trk_pkg::*;
 #(
-    localparam int unsigned USED = 4,
-    localparam int unsigned USED_W = 2,
-    localparam int unsigned NODES = USED + 1,
-    localparam int unsigned NODE_W = 3,
-    localparam int unsigned SLOT_NODE = USED,
-    localparam int unsigned WAIT_W = 3
+    parameter int unsigned USED = 6,
+    parameter int unsigned SLOTS = 2,
+    parameter int unsigned LINES = 3,
+    localparam int unsigned USED_W = $clog2(USED),
+    localparam int unsigned SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1,
+    localparam int unsigned LINE_W = (LINES > 1) ? $clog2(LINES) : 1,
+    localparam int unsigned NODES = USED + SLOTS,
+    localparam int unsigned NODE_W = $clog2(NODES),
+    localparam int unsigned VISIT_W = $clog2(NODES * NODES + 1),
+    localparam int unsigned WAIT_W = $clog2(USED) + 1
 ) (
     input logic clk,
     input logic rst_n,
 
     // ingress
     input logic search_valid,
-    input logic search_line,
+    input logic [LINE_W-1:0] search_line,
     input logic [REQUESTER_W-1:0] search_requester,
     input req_op_e search_opcode,
     input logic admit,
@@ -25,38 +35,48 @@ module mhn_trk_chain_formal
     input logic [USED_W-1:0] result_index,
     input lookup_outcome_e result_outcome,
 
-    // back-invalidation slot 0
+    // back-invalidation slots
     input logic create_valid,
-    input logic create_line,
+    input logic [SLOT_W-1:0] create_slot,
+    input logic [LINE_W-1:0] create_line,
     input logic done_valid,
+    input logic [SLOT_W-1:0] done_slot,
 
     // rule 5 search and snapshot
     input logic pull_valid,
-    input logic pull_line,
+    input logic [LINE_W-1:0] pull_line,
     input logic [CLUSTERS-1:0] pull_targets,
     input logic pull_data_valid,
     input logic [CLUSTER_W-1:0] pull_data_cluster,
     input logic snap_valid,
-    input logic snap_line,
+    input logic [LINE_W-1:0] snap_line,
 
     // trackers ready to retire
     input logic [USED-1:0] retire_ready
 );
 
-  function automatic logic [LINE_ADDR_W-1:0] line_of(input logic which);
+  function automatic logic [LINE_ADDR_W-1:0] line_of(input logic [LINE_W-1:0] which);
     return LINE_ADDR_W'(which);
   endfunction
 
+  // nodes are the trackers in use, then the slots in use
   function automatic logic [ENTRY_W-1:0] node_entry(input logic [NODE_W-1:0] node);
-    return (node == NODE_W'(SLOT_NODE)) ? slot_entry('0) : ENTRY_W'(node);
+    if (node < NODE_W'(USED)) begin
+      return ENTRY_W'(node);
+    end
+    return slot_entry(BI_SLOT_W'(node - NODE_W'(USED)));
   endfunction
 
   function automatic logic [NODE_W-1:0] entry_node(input logic [ENTRY_W-1:0] entry);
-    return (entry == slot_entry('0)) ? NODE_W'(SLOT_NODE) : NODE_W'(entry);
+    if (entry >= ENTRY_W'(TRACKERS)) begin
+      return NODE_W'(entry - ENTRY_W'(TRACKERS) + ENTRY_W'(USED));
+    end
+    return NODE_W'(entry);
   endfunction
 
   function automatic logic entry_used(input logic [ENTRY_W-1:0] entry);
-    return (entry < ENTRY_W'(USED)) || (entry == slot_entry('0));
+    return (entry < ENTRY_W'(USED)) ||
+        ((entry >= ENTRY_W'(TRACKERS)) && (entry < ENTRY_W'(TRACKERS + SLOTS)));
   endfunction
 
   // reset in the first cycle
@@ -72,19 +92,30 @@ module mhn_trk_chain_formal
     end
   end
 
+  // only the line numbers in use
+  always_comb begin
+    assume (search_line < LINES);
+    assume (create_line < LINES);
+    assume (pull_line < LINES);
+    assume (snap_line < LINES);
+    assume (result_index < USED);
+    assume (create_slot < SLOTS);
+    assume (done_slot < SLOTS);
+  end
+
   // i1 search and i2 allocation
   cam_search_t search;
   cam_result_t result_i2;
   alloc_req_t alloc;
   logic search_valid_q;
-  logic search_line_q;
+  logic [LINE_W-1:0] search_line_q;
   logic [REQUESTER_W-1:0] search_requester_q;
   req_op_e search_opcode_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       search_valid_q <= 1'b0;
-      search_line_q <= 1'b0;
+      search_line_q <= '0;
       search_requester_q <= '0;
       search_opcode_q <= REQ_READ_SHARED;
     end else begin
@@ -119,54 +150,71 @@ module mhn_trk_chain_formal
             ((search_opcode == REQ_READ_ONCE) || (search_opcode == REQ_WRITE_UNIQUE)));
   end
 
-  // back-invalidation slot 0: created when free, done after its start
+  // back-invalidation slots: created when free on a line no other slot
+  // holds, done after their start
   slot_create_t slot_create;
   slot_event_t slot_start;
   slot_event_t slot_done;
-  logic slot_live_q;
-  logic slot_started_q;
-  logic slot_freed_q;
-  logic slot_line_q;
-  logic [1:0] slot_starts_q;
+  logic [SLOTS-1:0] create_hit;
+  logic [SLOTS-1:0] done_hit;
+  logic [SLOTS-1:0] start_hit;
+  logic [SLOTS-1:0] slot_live_q;
+  logic [SLOTS-1:0] slot_started_q;
+  logic [SLOTS-1:0] slot_freed_q;
+  logic [SLOTS-1:0][LINE_W-1:0] slot_line_q;
+  logic [SLOTS-1:0][1:0] slot_starts_q;
 
   assign slot_create = '{
           valid: create_valid,
-          slot: '0,
+          slot: BI_SLOT_W'(create_slot),
           line_addr: line_of(create_line),
           partition: '0
       };
-  assign slot_done = '{valid: done_valid, slot: '0};
+  assign slot_done = '{valid: done_valid, slot: BI_SLOT_W'(done_slot)};
+
+  always_comb begin
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      create_hit[s] = create_valid && (create_slot == SLOT_W'(s));
+      done_hit[s]   = done_valid && (done_slot == SLOT_W'(s));
+      start_hit[s]  = slot_start.valid && (slot_start.slot == BI_SLOT_W'(s));
+    end
+  end
 
   always_comb begin
     if (create_valid) begin
-      assume (!slot_live_q && !slot_freed_q);
+      assume (!slot_live_q[create_slot] && !slot_freed_q[create_slot]);
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        assume (!((slot_live_q[s] || slot_freed_q[s]) && (slot_line_q[s] == create_line)));
+      end
     end
     if (done_valid) begin
-      assume (slot_live_q && slot_started_q);
+      assume (slot_live_q[done_slot] && slot_started_q[done_slot]);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_live_q <= 1'b0;
-      slot_started_q <= 1'b0;
-      slot_freed_q <= 1'b0;
-      slot_line_q <= 1'b0;
+      slot_live_q <= '0;
+      slot_started_q <= '0;
+      slot_freed_q <= '0;
+      slot_line_q <= '0;
       slot_starts_q <= '0;
     end else begin
-      slot_freed_q <= done_valid;
-      if (create_valid) begin
-        slot_live_q <= 1'b1;
-        slot_line_q <= create_line;
-        slot_started_q <= 1'b0;
-        slot_starts_q <= '0;
-      end else if (done_valid) begin
-        slot_live_q <= 1'b0;
-      end
-      if (slot_start.valid) begin
-        slot_started_q <= 1'b1;
-        if (slot_starts_q != 2'd3) begin
-          slot_starts_q <= slot_starts_q + 1'b1;
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        slot_freed_q[s] <= done_hit[s];
+        if (create_hit[s]) begin
+          slot_live_q[s] <= 1'b1;
+          slot_line_q[s] <= create_line;
+          slot_started_q[s] <= 1'b0;
+          slot_starts_q[s] <= '0;
+        end else if (done_hit[s]) begin
+          slot_live_q[s] <= 1'b0;
+        end
+        if (start_hit[s]) begin
+          slot_started_q[s] <= 1'b1;
+          if (slot_starts_q[s] != 2'd3) begin
+            slot_starts_q[s] <= slot_starts_q[s] + 1'b1;
+          end
         end
       end
     end
@@ -429,11 +477,11 @@ module mhn_trk_chain_formal
 
   // pipeline: one result per taken lookup, done only with no slot on the line
   logic [USED-1:0] taken_q;
-  logic [USED-1:0] tracker_line;
+  logic [USED-1:0][LINE_W-1:0] tracker_line;
 
   always_comb begin
     for (int unsigned t = 0; t < USED; t++) begin
-      tracker_line[t] = lines[t][0];
+      tracker_line[t] = lines[t][LINE_W-1:0];
     end
   end
 
@@ -461,7 +509,9 @@ module mhn_trk_chain_formal
     if (result_valid) begin
       assume (taken_q[result_index] && (view[result_index].lk_state == LK_LOOKUP));
       if (result_outcome == LOOKUP_DONE) begin
-        assume (!(slot_live_q && (slot_line_q == tracker_line[result_index])));
+        for (int unsigned s = 0; s < SLOTS; s++) begin
+          assume (!(slot_live_q[s] && (slot_line_q[s] == tracker_line[result_index])));
+        end
         assume (!(create_valid && (create_line == tracker_line[result_index])));
       end
     end
@@ -486,51 +536,124 @@ module mhn_trk_chain_formal
     end
   end
 
-  // chain state of the trackers and the slot in use
+  // chain state of the trackers and slots in use
   logic [NODES-1:0] node_valid;
   logic [NODES-1:0] node_head;
+  logic [NODES-1:0] node_tail;
   logic [NODES-1:0] node_next_valid;
   logic [NODES-1:0] node_next_used;
   logic [NODES-1:0][NODE_W-1:0] node_next;
-  logic [NODES-1:0] node_line;
+  logic [NODES-1:0][LINE_W-1:0] node_line;
   logic [NODES-1:0] node_line_known;
 
   always_comb begin
     for (int unsigned n = 0; n < NODES; n++) begin
       node_valid[n] = entry_valid[node_entry(NODE_W'(n))];
       node_head[n] = head[node_entry(NODE_W'(n))];
+      node_tail[n] = u_cam.tail_q[node_entry(NODE_W'(n))];
       node_next_valid[n] = next_valid[node_entry(NODE_W'(n))];
       node_next_used[n] = entry_used(next[node_entry(NODE_W'(n))]);
       node_next[n] = entry_node(next[node_entry(NODE_W'(n))]);
-      node_line[n] = lines[node_entry(NODE_W'(n))][0];
-      node_line_known[n] = (lines[node_entry(NODE_W'(n))][LINE_ADDR_W-1:1] == '0);
+      node_line[n] = lines[node_entry(NODE_W'(n))][LINE_W-1:0];
+      node_line_known[n] = (lines[node_entry(NODE_W'(n))][LINE_ADDR_W-1:LINE_W] == '0) &&
+          (node_line[n] < LINES);
     end
   end
 
-  // walk every chain from its head
-  logic [NODES-1:0][NODE_W-1:0] visits;
+  // walk every chain from its head: step k of the walk from head h reaches
+  // the nodes of at[k][h], following the links as a matrix
+  logic [NODES-1:0][NODES-1:0] link;
+  logic [NODES:0][NODES-1:0][NODES-1:0] at;
+  logic [NODES-1:0][VISIT_W-1:0] visits;
   logic [NODES-1:0][NODE_W-1:0] position;
   logic walk_too_long;
 
   always_comb begin
-    logic [NODE_W-1:0] node;
-    logic alive;
+    for (int unsigned n = 0; n < NODES; n++) begin
+      for (int unsigned m = 0; m < NODES; m++) begin
+        link[n][m] = node_next_valid[n] && (node_next[n] == NODE_W'(m));
+      end
+    end
+    at = '0;
+    for (int unsigned h = 0; h < NODES; h++) begin
+      at[0][h][h] = node_head[h];
+    end
+    for (int unsigned k = 0; k < NODES; k++) begin
+      for (int unsigned h = 0; h < NODES; h++) begin
+        for (int unsigned n = 0; n < NODES; n++) begin
+          for (int unsigned m = 0; m < NODES; m++) begin
+            at[k+1][h][m] = at[k+1][h][m] || (at[k][h][n] && link[n][m]);
+          end
+        end
+      end
+    end
     visits = '0;
     position = '0;
     walk_too_long = 1'b0;
-    for (int unsigned h = 0; h < NODES; h++) begin
-      node  = NODE_W'(h);
-      alive = node_head[h];
-      for (int unsigned step = 0; step < NODES; step++) begin
-        if (alive) begin
-          visits[node] = visits[node] + 1'b1;
-          position[node] = NODE_W'(step);
-          alive = node_next_valid[node];
-          node = node_next[node];
+    for (int unsigned k = 0; k < NODES; k++) begin
+      for (int unsigned h = 0; h < NODES; h++) begin
+        for (int unsigned n = 0; n < NODES; n++) begin
+          if (at[k][h][n]) begin
+            visits[n]   = visits[n] + 1'b1;
+            position[n] = NODE_W'(k);
+          end
         end
       end
-      if (alive) begin
-        walk_too_long = 1'b1;
+    end
+    for (int unsigned h = 0; h < NODES; h++) begin
+      walk_too_long = walk_too_long || (at[NODES][h] != '0);
+    end
+  end
+
+  // slots in the cycle between create and insertion, and removal events
+  logic [ NODES-1:0] unlinked;
+  logic [NODE_W-1:0] release_node;
+  logic [NODE_W-1:0] remove_node;
+
+  always_comb begin
+    unlinked = '0;
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      unlinked[USED+s] = insert_valid && (insert_slot == BI_SLOT_W'(s));
+    end
+  end
+
+  assign release_node = entry_node(release_entry);
+  assign remove_node  = entry_node(remove_entry);
+
+  // accept order within a line: the trackers between two others, the
+  // oldest and youngest of each line, and the links into each node
+  logic [USED-1:0][USED-1:0] line_older;
+  logic [USED-1:0][USED-1:0] between;
+  logic [USED-1:0] oldest;
+  logic [USED-1:0] youngest;
+  logic [NODES-1:0] linked;
+  logic [NODES-1:0] linked_twice;
+
+  always_comb begin
+    for (int unsigned a = 0; a < USED; a++) begin
+      for (int unsigned b = 0; b < USED; b++) begin
+        line_older[a][b] = node_valid[a] && node_valid[b] && (node_line[a] == node_line[b]) &&
+            older_q[a][b];
+      end
+    end
+    for (int unsigned a = 0; a < USED; a++) begin
+      oldest[a]   = 1'b1;
+      youngest[a] = 1'b1;
+      for (int unsigned c = 0; c < USED; c++) begin
+        between[a][c] = 1'b0;
+        for (int unsigned b = 0; b < USED; b++) begin
+          between[a][c] = between[a][c] || (line_older[a][b] && line_older[b][c]);
+        end
+        oldest[a]   = oldest[a] && !line_older[c][a];
+        youngest[a] = youngest[a] && !line_older[a][c];
+      end
+    end
+    linked = '0;
+    linked_twice = '0;
+    for (int unsigned m = 0; m < NODES; m++) begin
+      if (node_valid[m] && node_next_valid[m]) begin
+        linked_twice[node_next[m]] = linked_twice[node_next[m]] || linked[node_next[m]];
+        linked[node_next[m]] = 1'b1;
       end
     end
   end
@@ -556,60 +679,88 @@ module mhn_trk_chain_formal
   end
 
   // properties
-  logic slot_unlinked;
-  logic [NODE_W-1:0] release_node;
-  logic [NODE_W-1:0] remove_node;
-
-  assign slot_unlinked = insert_valid && (insert_slot == '0);
-  assign release_node  = entry_node(release_entry);
-  assign remove_node   = entry_node(remove_entry);
-
   always_comb begin
     if (rst_n && !first_q) begin
-      // only the trackers and the slot in use, on the two lines
+      // only the trackers and slots in use, on the lines in use
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         if (!entry_used(ENTRY_W'(e))) begin
-          assert (!entry_valid[e] && !head[e] && !next_valid[e]);
+          `MHN_CHAIN_CHECK(!entry_valid[e] && !head[e] && !next_valid[e]);
         end
       end
       for (int unsigned n = 0; n < NODES; n++) begin
         if (node_valid[n]) begin
-          assert (node_line_known[n]);
+          `MHN_CHAIN_CHECK(node_line_known[n]);
         end
       end
 
-      // each valid entry reached from exactly one head, exactly once
-      assert (!walk_too_long);
+      // every entry but a head has exactly one predecessor, and the trackers
+      // of a line follow one another in accept order
       for (int unsigned n = 0; n < NODES; n++) begin
-        if ((n == SLOT_NODE) && slot_unlinked) begin
-          assert (visits[n] == '0);
+        `MHN_CHAIN_CHECK(!linked_twice[n]);
+        if (node_valid[n] && !unlinked[n]) begin
+          `MHN_CHAIN_CHECK(linked[n] == !node_head[n]);
         end else begin
-          assert (visits[n] == NODE_W'(node_valid[n]));
+          `MHN_CHAIN_CHECK(!linked[n]);
         end
+      end
+      for (int unsigned t = 0; t < USED; t++) begin
+        if (node_valid[t]) begin
+          if (node_head[t]) begin
+            `MHN_CHAIN_CHECK(oldest[t]);
+          end
+          if (!node_next_valid[t]) begin
+            `MHN_CHAIN_CHECK(youngest[t]);
+          end else if (node_next[t] < NODE_W'(USED)) begin
+            `MHN_CHAIN_CHECK(!between[t][node_next[t][USED_W-1:0]]);
+          end else if (node_next_valid[node_next[t]]) begin
+            `MHN_CHAIN_CHECK(!between[t][node_next[node_next[t]][USED_W-1:0]]);
+          end else begin
+            `MHN_CHAIN_CHECK(youngest[t]);
+          end
+        end
+      end
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        if (node_valid[USED+s] && node_head[USED+s]) begin
+          if (node_next_valid[USED+s]) begin
+            `MHN_CHAIN_CHECK(oldest[node_next[USED+s][USED_W-1:0]]);
+          end else begin
+            for (int unsigned t = 0; t < USED; t++) begin
+              `MHN_CHAIN_CHECK(!(node_valid[t] && (node_line[t] == node_line[USED+s])));
+            end
+          end
+        end
+      end
+      for (int unsigned n = 0; n < NODES; n++) begin
         if (node_head[n] || node_next_valid[n]) begin
-          assert (node_valid[n]);
+          `MHN_CHAIN_CHECK(node_valid[n]);
         end
         if (node_valid[n] && node_next_valid[n]) begin
-          assert (node_next_used[n]);
-          assert (node_line[node_next[n]] == node_line[n]);
+          `MHN_CHAIN_CHECK(node_next_used[n]);
+          `MHN_CHAIN_CHECK(node_line[node_next[n]] == node_line[n]);
         end
       end
       for (int unsigned a = 0; a < NODES; a++) begin
         for (int unsigned b = a + 1; b < NODES; b++) begin
-          assert (!(node_valid[a] && node_valid[b] && node_head[a] && node_head[b] &&
+          `MHN_CHAIN_CHECK(
+              !(node_valid[a] && node_valid[b] && node_head[a] && node_head[b] &&
                     (node_line[a] == node_line[b])));
         end
       end
 
       // trackers linked in accept order, a slot only behind a looked-up head
+      for (int unsigned n = 0; n < NODES; n++) begin
+        if (node_valid[n] && node_next_valid[n] && (node_next[n] >= NODE_W'(USED))) begin
+          `MHN_CHAIN_CHECK(n < USED);
+        end
+      end
       for (int unsigned t = 0; t < USED; t++) begin
         if (node_valid[t] && node_next_valid[t]) begin
           if (node_next[t] < NODE_W'(USED)) begin
-            assert (older_q[t][node_next[t][USED_W-1:0]]);
+            `MHN_CHAIN_CHECK(older_q[t][node_next[t][USED_W-1:0]]);
           end else begin
-            assert (node_head[t] && (view[t].lk_state == LK_ACTIVE));
-            if (node_next_valid[SLOT_NODE] && (node_next[SLOT_NODE] < NODE_W'(USED))) begin
-              assert (older_q[t][node_next[SLOT_NODE][USED_W-1:0]]);
+            `MHN_CHAIN_CHECK(node_head[t] && (view[t].lk_state == LK_ACTIVE));
+            if (node_next_valid[node_next[t]] && (node_next[node_next[t]] < NODE_W'(USED))) begin
+              `MHN_CHAIN_CHECK(older_q[t][node_next[node_next[t]][USED_W-1:0]]);
             end
           end
         end
@@ -617,16 +768,17 @@ module mhn_trk_chain_formal
 
       // removal from the head only
       if (remove_valid) begin
-        assert (entry_used(remove_entry) && node_valid[remove_node] && node_head[remove_node]);
+        `MHN_CHAIN_CHECK(entry_used(remove_entry
+                         ) && node_valid[remove_node] && node_head[remove_node]);
       end
 
       // a released tracker is the oldest of its line
       if (release_tracker) begin
-        assert (release_node < NODE_W'(USED));
+        `MHN_CHAIN_CHECK(release_node < NODE_W'(USED));
         for (int unsigned t = 0; t < USED; t++) begin
           if (node_valid[t] && (NODE_W'(t) != remove_node) &&
               (node_line[t] == node_line[release_node])) begin
-            assert (!older_q[t][release_node[USED_W-1:0]]);
+            `MHN_CHAIN_CHECK(!older_q[t][release_node[USED_W-1:0]]);
           end
         end
       end
@@ -634,26 +786,33 @@ module mhn_trk_chain_formal
       // at most one tracker of a line past its lookup, and only at the head
       for (int unsigned t = 0; t < USED; t++) begin
         if (view[t].valid && (view[t].lk_state == LK_ACTIVE)) begin
-          assert (node_head[t]);
-          assert (!(slot_started_q && slot_live_q && (slot_line_q == node_line[t])));
+          `MHN_CHAIN_CHECK(node_head[t]);
+          for (int unsigned s = 0; s < SLOTS; s++) begin
+            `MHN_CHAIN_CHECK(
+                !(slot_started_q[s] && slot_live_q[s] && (slot_line_q[s] == node_line[t])));
+          end
         end
         for (int unsigned u = t + 1; u < USED; u++) begin
           if (view[t].valid && view[u].valid && (node_line[t] == node_line[u])) begin
-            assert (!(((view[t].lk_state == LK_LOOKUP) || (view[t].lk_state == LK_ACTIVE)) &&
+            `MHN_CHAIN_CHECK(
+                !(((view[t].lk_state == LK_LOOKUP) || (view[t].lk_state == LK_ACTIVE)) &&
                       ((view[u].lk_state == LK_LOOKUP) || (view[u].lk_state == LK_ACTIVE))));
           end
         end
       end
 
       // a slot starts once, at the head
-      assert (slot_starts_q <= 2'd1);
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        `MHN_CHAIN_CHECK(slot_starts_q[s] <= 2'd1);
+      end
       if (slot_start.valid) begin
-        assert (node_head[SLOT_NODE] && node_valid[SLOT_NODE]);
+        `MHN_CHAIN_CHECK(slot_start.slot < BI_SLOT_W'(SLOTS));
+        `MHN_CHAIN_CHECK(node_head[USED+slot_start.slot] && node_valid[USED+slot_start.slot]);
       end
 
       // a ready tracker is issued within USED free output cycles
       for (int unsigned t = 0; t < USED; t++) begin
-        assert (ready_wait_q[t] < WAIT_W'(USED));
+        `MHN_CHAIN_CHECK(ready_wait_q[t] < WAIT_W'(USED));
       end
     end
   end
@@ -708,9 +867,10 @@ module mhn_trk_chain_formal
   logic [NODE_W-1:0] tail_node;
   logic [TRACKER_W-1:0] lowest_free;
 
-  assign tail_known = (result_i2.tail_hid < TXN_W'(USED)) || (result_i2.tail_hid == HID_SLOT_BASE);
-  assign tail_node = (result_i2.tail_hid == HID_SLOT_BASE) ? NODE_W'(SLOT_NODE) :
-      NODE_W'(result_i2.tail_hid);
+  assign tail_known = (result_i2.tail_hid < TXN_W'(USED)) ||
+      ((result_i2.tail_hid >= HID_SLOT_BASE) && (result_i2.tail_hid < HID_SLOT_BASE + TXN_W'(SLOTS)));
+  assign tail_node = (result_i2.tail_hid >= HID_SLOT_BASE) ?
+      NODE_W'(result_i2.tail_hid - HID_SLOT_BASE + TXN_W'(USED)) : NODE_W'(result_i2.tail_hid);
   assign lowest_free = tracker_index(lowest_tracker(~entry_valid[TRACKERS-1:0]));
 
   // invariants that make the properties inductive
@@ -718,83 +878,101 @@ module mhn_trk_chain_formal
     if (rst_n && !first_q) begin
       // tracker flags and chain flags agree
       for (int unsigned t = 0; t < USED; t++) begin
-        assert (view[t].valid == entry_valid[t]);
-        assert (view[t].lk_state <= LK_ACTIVE);
+        `MHN_CHAIN_CHECK(view[t].valid == entry_valid[t]);
+        `MHN_CHAIN_CHECK(view[t].lk_state <= LK_ACTIVE);
       end
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         if (!entry_used(ENTRY_W'(e))) begin
-          assert (!tail[e]);
+          `MHN_CHAIN_CHECK(!tail[e]);
         end
+      end
+
+      // line numbers held by the harness
+      `MHN_CHAIN_CHECK(search_line_q < LINES);
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        `MHN_CHAIN_CHECK(slot_line_q[s] < LINES);
       end
 
       // a tail flag marks the end of each chain
       for (int unsigned n = 0; n < NODES; n++) begin
-        if ((n == SLOT_NODE) && slot_unlinked) begin
-          assert (!node_head[n] && !tail[node_entry(NODE_W'(n))] && !node_next_valid[n]);
+        if (unlinked[n]) begin
+          `MHN_CHAIN_CHECK(!node_head[n] && !node_tail[n] && !node_next_valid[n]);
         end else if (node_valid[n]) begin
-          assert (tail[node_entry(NODE_W'(n))] == !node_next_valid[n]);
+          `MHN_CHAIN_CHECK(node_tail[n] == !node_next_valid[n]);
         end else begin
-          assert (!tail[node_entry(NODE_W'(n))]);
+          `MHN_CHAIN_CHECK(!node_tail[n]);
         end
       end
 
       // i2 result against the chains
-      assert (result_i2.free_valid && (result_i2.free_index == lowest_free));
+      `MHN_CHAIN_CHECK(result_i2.free_valid && (result_i2.free_index == lowest_free));
       if (result_i2.hit) begin
-        assert (search_valid_q && tail_known);
-        assert (node_valid[tail_node] && tail[node_entry(tail_node)]);
-        assert (node_line[tail_node] == search_line_q);
+        `MHN_CHAIN_CHECK(search_valid_q && tail_known);
+        `MHN_CHAIN_CHECK(node_valid[tail_node] && node_tail[tail_node]);
+        `MHN_CHAIN_CHECK(node_line[tail_node] == search_line_q);
       end else if (search_valid_q) begin
         for (int unsigned n = 0; n < NODES; n++) begin
-          if (!((n == SLOT_NODE) && slot_unlinked)) begin
-            assert (!(node_valid[n] && (node_line[n] == search_line_q)));
+          if (!unlinked[n]) begin
+            `MHN_CHAIN_CHECK(!(node_valid[n] && (node_line[n] == search_line_q)));
           end
         end
       end
 
-      // slot 0 from creation to removal
-      assert (insert_valid == retire_saw_create);
-      assert (insert_slot == '0);
-      assert (node_valid[SLOT_NODE] == (slot_live_q || slot_freed_q));
-      assert (slot_removing == slot_freed_q);
-      if (slot_live_q || slot_freed_q) begin
-        assert (node_line[SLOT_NODE] == slot_line_q);
-      end
-      if (insert_valid) begin
-        assert (slot_live_q && !slot_started_q && !slot_start.valid && (slot_starts_q == '0));
-        assert (insert_line == line_of(slot_line_q));
-        assert (!insert_match[node_entry(NODE_W'(SLOT_NODE))]);
-        for (int unsigned t = 0; t < USED; t++) begin
-          if (node_valid[t]) begin
-            assert (insert_match[t] == (node_line[t] == slot_line_q));
-          end
+      // slots from creation to removal, one per line
+      `MHN_CHAIN_CHECK(insert_valid == retire_saw_create);
+      `MHN_CHAIN_CHECK(!(slot_removing && (slot_freed_q == '0)));
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        `MHN_CHAIN_CHECK(node_valid[USED+s] == (slot_live_q[s] || slot_freed_q[s]));
+        `MHN_CHAIN_CHECK(!(slot_live_q[s] && slot_freed_q[s]));
+        if (slot_live_q[s] || slot_freed_q[s]) begin
+          `MHN_CHAIN_CHECK(node_line[USED+s] == slot_line_q[s]);
+        end
+        if (slot_freed_q[s]) begin
+          `MHN_CHAIN_CHECK(slot_removing && (slot_removing_index == BI_SLOT_W'(s)));
+          `MHN_CHAIN_CHECK(slot_started_q[s] && node_head[USED+s]);
+        end
+        if (start_hit[s]) begin
+          `MHN_CHAIN_CHECK(slot_live_q[s] && !slot_started_q[s] && (slot_starts_q[s] == '0));
+        end
+        if (slot_live_q[s] && !unlinked[USED+s]) begin
+          `MHN_CHAIN_CHECK(node_head[USED+s] == (start_hit[s] || slot_started_q[s]));
+          `MHN_CHAIN_CHECK((slot_starts_q[s] == 2'd1) == slot_started_q[s]);
+        end
+        for (int unsigned o = s + 1; o < SLOTS; o++) begin
+          `MHN_CHAIN_CHECK(
+              !(node_valid[USED+s] && node_valid[USED+o] &&
+                    (node_line[USED+s] == node_line[USED+o])));
         end
       end
-      if (slot_start.valid) begin
-        assert ((slot_start.slot == '0) && slot_live_q && !slot_started_q);
-        assert (slot_starts_q == '0);
-      end
-      if (slot_live_q && !insert_valid) begin
-        assert (node_head[SLOT_NODE] == (slot_start.valid || slot_started_q));
-        assert ((slot_starts_q == 2'd1) == slot_started_q);
-      end
-      if (slot_removing) begin
-        assert ((slot_removing_index == '0) && !slot_live_q && slot_started_q);
-        assert (node_head[SLOT_NODE]);
+      if (insert_valid) begin
+        `MHN_CHAIN_CHECK(insert_slot < BI_SLOT_W'(SLOTS));
+        `MHN_CHAIN_CHECK(
+            slot_live_q[insert_slot] && !slot_started_q[insert_slot] &&
+                !start_hit[insert_slot] && (slot_starts_q[insert_slot] == '0));
+        `MHN_CHAIN_CHECK(insert_line == line_of(slot_line_q[insert_slot]));
+        for (int unsigned n = 0; n < NODES; n++) begin
+          if (unlinked[n]) begin
+            `MHN_CHAIN_CHECK(!insert_match[node_entry(NODE_W'(n))]);
+          end else if (node_valid[n]) begin
+            `MHN_CHAIN_CHECK(insert_match[node_entry(NODE_W'(n)
+                             )] == (node_line[n] == slot_line_q[insert_slot]));
+          end
+        end
       end
 
       // a removal in flight
-      assert (!(retiring && slot_removing));
-      assert (!(retiring && insert_valid));
+      `MHN_CHAIN_CHECK(!(retiring && slot_removing));
+      `MHN_CHAIN_CHECK(!(retiring && insert_valid));
       for (int unsigned t = 0; t < USED; t++) begin
         if (node_valid[t]) begin
-          assert (picked_q[t] == (retiring && (retiring_index == TRACKER_W'(t))));
+          `MHN_CHAIN_CHECK(picked_q[t] == (retiring && (retiring_index == TRACKER_W'(t))));
         end
       end
       if (retiring) begin
-        assert (retiring_index < TRACKER_W'(USED));
-        assert (node_valid[retiring_index] && node_head[retiring_index]);
-        assert (view[retiring_index].pulled ? (view[retiring_index].lk_state == LK_WAIT) :
+        `MHN_CHAIN_CHECK(retiring_index < TRACKER_W'(USED));
+        `MHN_CHAIN_CHECK(node_valid[retiring_index] && node_head[retiring_index]);
+        `MHN_CHAIN_CHECK(
+            view[retiring_index].pulled ? (view[retiring_index].lk_state == LK_WAIT) :
                                               (view[retiring_index].lk_state == LK_ACTIVE));
       end
 
@@ -802,63 +980,100 @@ module mhn_trk_chain_formal
       for (int unsigned t = 0; t < USED; t++) begin
         if (node_valid[t]) begin
           if ((view[t].lk_state == LK_WAIT) && node_head[t]) begin
-            assert (view[t].pulled);
+            `MHN_CHAIN_CHECK(view[t].pulled);
           end
           if ((view[t].lk_state == LK_WAKE) || (view[t].lk_state == LK_READY) ||
               (view[t].lk_state == LK_REPLAY) || (view[t].lk_state == LK_ACTIVE)) begin
-            assert (node_head[t]);
+            `MHN_CHAIN_CHECK(node_head[t]);
           end
           if (view[t].lk_state == LK_READY) begin
-            assert (order_holds[t]);
+            `MHN_CHAIN_CHECK(order_holds[t]);
           end
           if (view[t].lk_state == LK_LOOKUP) begin
-            assert (node_head[t] || (node_head[SLOT_NODE] && node_next_valid[SLOT_NODE] &&
-                                     (node_next[SLOT_NODE] == NODE_W'(t))));
-            assert (taken_q[t] != (lookup_valid && (lookup.hid == TXN_W'(t))));
+            logic behind_slot;
+            behind_slot = 1'b0;
+            for (int unsigned s = 0; s < SLOTS; s++) begin
+              if (node_head[USED+s] && node_next_valid[USED+s] &&
+                  (node_next[USED+s] == NODE_W'(t))) begin
+                behind_slot = 1'b1;
+              end
+            end
+            `MHN_CHAIN_CHECK(node_head[t] || behind_slot);
+            `MHN_CHAIN_CHECK(taken_q[t] != (lookup_valid && (lookup.hid == TXN_W'(t))));
           end
         end
         if (taken_q[t]) begin
-          assert (node_valid[t] && (view[t].lk_state == LK_LOOKUP));
+          `MHN_CHAIN_CHECK(node_valid[t] && (view[t].lk_state == LK_LOOKUP));
         end
       end
       if (lookup_valid) begin
-        assert (lookup.hid < TXN_W'(USED));
-        assert (node_valid[lookup.hid[USED_W-1:0]]);
-        assert (view[lookup.hid[USED_W-1:0]].lk_state == LK_LOOKUP);
+        `MHN_CHAIN_CHECK(lookup.hid < TXN_W'(USED));
+        `MHN_CHAIN_CHECK(node_valid[lookup.hid[USED_W-1:0]]);
+        `MHN_CHAIN_CHECK(view[lookup.hid[USED_W-1:0]].lk_state == LK_LOOKUP);
       end
 
       // lookup order holds distinct trackers in use, each flagged
-      assert (order_count <= (TRACKER_W + 1)'(USED));
-      assert (order_tail == order_head + order_count[TRACKER_W-1:0]);
+      `MHN_CHAIN_CHECK(order_count <= (TRACKER_W + 1)'(USED));
+      `MHN_CHAIN_CHECK(order_tail == order_head + order_count[TRACKER_W-1:0]);
       for (int unsigned i = 0; i < USED; i++) begin
         if ((TRACKER_W + 1)'(i) < order_count) begin
-          assert (order[order_head+TRACKER_W'(i)] < TRACKER_W'(USED));
+          `MHN_CHAIN_CHECK(order[order_head+TRACKER_W'(i)] < TRACKER_W'(USED));
           for (int unsigned j = i + 1; j < USED; j++) begin
             if ((TRACKER_W + 1)'(j) < order_count) begin
-              assert (order[order_head+TRACKER_W'(i)] != order[order_head+TRACKER_W'(j)]);
+              `MHN_CHAIN_CHECK(order[order_head+TRACKER_W'(i)] != order[order_head+TRACKER_W'(j)]);
             end
           end
         end
       end
       for (int unsigned t = 0; t < TRACKERS; t++) begin
         if (t < USED) begin
-          assert (queued[t] == order_holds[t]);
+          `MHN_CHAIN_CHECK(queued[t] == order_holds[t]);
         end else begin
-          assert (!queued[t]);
+          `MHN_CHAIN_CHECK(!queued[t]);
         end
       end
 
       // a ready tracker's wait and its place in the order stay below the bound
       for (int unsigned t = 0; t < USED; t++) begin
         if (node_valid[t] && (view[t].lk_state == LK_READY)) begin
-          assert ((WAIT_W + 1)'(order_place[t]) + (WAIT_W + 1)'(ready_wait_q[t]) <
-                  (WAIT_W + 1)'(USED));
+          `MHN_CHAIN_CHECK(
+              (WAIT_W + 1)'(order_place[t]) + (WAIT_W + 1)'(ready_wait_q[t]) < (WAIT_W + 1)'(USED));
+        end
+      end
+
+      // accept order is a strict total order over the valid trackers
+      for (int unsigned a = 0; a < USED; a++) begin
+        `MHN_CHAIN_CHECK(!older_q[a][a]);
+        for (int unsigned b = 0; b < USED; b++) begin
+          if ((a != b) && node_valid[a] && node_valid[b]) begin
+            `MHN_CHAIN_CHECK(older_q[a][b] != older_q[b][a]);
+            for (int unsigned c = 0; c < USED; c++) begin
+              if (node_valid[c] && older_q[a][b] && older_q[b][c]) begin
+                `MHN_CHAIN_CHECK(older_q[a][c]);
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // the chain walk, proved from the invariants above
+`ifdef MHN_CHAIN_WALK
+  always_comb begin
+    if (rst_n && !first_q) begin
+      // each valid entry reached from exactly one head, exactly once
+      assert (!walk_too_long);
+      for (int unsigned n = 0; n < NODES; n++) begin
+        if (unlinked[n]) begin
+          assert (visits[n] == '0);
+        end else begin
+          assert (visits[n] == VISIT_W'(node_valid[n]));
         end
       end
 
       // accept order is chain order on each line
       for (int unsigned a = 0; a < USED; a++) begin
-        assert (!older_q[a][a]);
         for (int unsigned b = 0; b < USED; b++) begin
           if ((a != b) && node_valid[a] && node_valid[b] && (node_line[a] == node_line[b])) begin
             assert (older_q[a][b] == (position[a] < position[b]));
@@ -867,13 +1082,25 @@ module mhn_trk_chain_formal
       end
     end
   end
+`endif
 
   // reach of the bound
+  logic [NODES-1:0] node_on_line_0;
+
+  always_comb begin
+    for (int unsigned n = 0; n < NODES; n++) begin
+      node_on_line_0[n] = node_valid[n] && (node_line[n] == '0);
+    end
+  end
+
   always_comb begin
     if (rst_n && !first_q) begin
       cover (node_valid == '1);
-      cover (node_valid[0] && node_next_valid[0] && (node_next[0] == NODE_W'(SLOT_NODE)) &&
-             node_next_valid[SLOT_NODE]);
+      cover (node_on_line_0[USED-1:0] == '1);
+      cover (node_on_line_0[USED:0] == '1);
+      cover (node_valid[0] && node_next_valid[0] && (node_next[0] == NODE_W'(USED)) &&
+             node_next_valid[USED]);
+      cover ((slot_started_q == '1) && (slot_live_q == '1));
       cover (release_tracker && release_push);
       cover (ready_wait_q[0] == WAIT_W'(1));
     end
