@@ -20,7 +20,7 @@ module mhn_ingress_pool_formal
 
   localparam int unsigned IO_INDEX = REQUESTER_COUNT - 1;
   localparam int unsigned SHARED_COUNT = TRACKER_COUNT - REQUESTER_COUNT * RESERVED_COUNT;
-  localparam int unsigned COUNT_W = $clog2(TRACKER_COUNT + 1) + 1;
+  localparam int unsigned COUNT_W = $clog2((REQUESTER_COUNT + 1) * TRACKER_COUNT + 1);
   localparam int unsigned USE_W = CAP_W + 2;
 
   logic pool_reserved_free_i2;
