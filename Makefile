@@ -123,6 +123,11 @@ model:
 formal:
 	formal/run.sh
 
+# the same proofs at larger sizes, outside CI
+.PHONY: formal-large
+formal-large:
+	formal/run.sh large
+
 # Layout flow, outside CI: make synth times the full-size build after
 # synthesis, make pnr takes the reduced build to a routed layout.
 FLOW_MAKE = env TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$$(nproc)

@@ -1,7 +1,10 @@
 #!/usr/bin/env bash
 set -u
-cd "$(dirname "$0")"
-out=../build/formal
+formal=$(cd "$(dirname "$0")" && pwd)
+proofs=${1:-}
+cd "$formal/$proofs" || exit 1
+report=build/formal${proofs:+-$proofs}
+out=$formal/../$report
 limit=${FORMAL_TIME_LIMIT:-900}
 passed=0
 failed=0
@@ -54,7 +57,7 @@ for file in *.sby; do
       else
         reason=$(grep -o "DONE ([A-Z]*" "$out/$name.log" | tail -1 | sed 's/DONE (//')
       fi
-      echo "$name: FAILED (${reason:-no result}), see build/formal/$name.log"
+      echo "$name: FAILED (${reason:-no result}), see $report/$name.log"
       failed=$((failed + 1))
     fi
   done
