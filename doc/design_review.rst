@@ -569,6 +569,6 @@ known issue, and its line in ``dv/known_issues.txt`` gives the reason.
      - The retirement arbiter picks no tracker in the linking cycle either,
        so the WriteBack is no longer at the head when picks resume and
        retires only after the slot completes.
-     - ``make formal`` trk_chain_prove (removal from the head only, one head
-       per line, each entry reached once), ``test_cases``
+     - ``make formal`` trk_chain_prove (removal_from_head, one head per
+       line) and trk_chain_walk (each entry reached once), ``test_cases``
        PulledWritebackEvictedAtHead on both builds.

@@ -2787,15 +2787,18 @@ Formal proofs
 ``make formal`` runs SymbiYosys on the small central blocks. Each proof in
 ``formal/`` is one ``.sby`` file with one wrapper module, which instantiates
 the block, drives its inputs freely, and states the properties as immediate
-assertions. A task of a ``.sby`` file is a proof of its own. The script
-prints one line per proof with its result, kind and wall time, ends with
+assertions. A task of a ``.sby`` file is a proof of its own. The script prints
+one line per proof with its result, kind and wall time, ends with
 ``N passed, N failed``, and exits non-zero on any failure, on a proof that is
-not decided within 900 s (``FORMAL_TIME_LIMIT``) and on a missing tool. The
-wrappers of clocked blocks start with a reset. Beyond requester numbers that
-exist, at most two flipped bits for SECDED, and a credit arbiter grant that
-the pool passes on or holds back, only the pool and tracker chain proofs
-constrain their inputs (below). The same properties run in
-simulation as concurrent assertions in the bound checkers (``mhn_fifo_chk``,
+not decided within 900 s (``FORMAL_TIME_LIMIT``) and on a missing tool.
+``make formal-large`` runs the proofs of ``formal/large/`` through the same
+script, outside CI, because they take longer than the time CI allows for
+formal. They repeat the pool and tracker chain proofs at larger sizes (below).
+The wrappers of clocked blocks start with a reset. Beyond requester numbers
+that exist, at most two flipped bits for SECDED, and a credit arbiter grant
+that the pool passes on or holds back, only the pool and tracker chain proofs
+constrain their inputs (below). The same properties run in simulation as
+concurrent assertions in the bound checkers (``mhn_fifo_chk``,
 ``mhn_rr_arbiter_chk``, ``mhn_trk_lowest_chk``, ``mhn_sf_secded_chk``, the
 last block of ``mhn_ingress_chk`` and the chain block of
 ``mhn_tracker_table_chk``).
@@ -2855,11 +2858,13 @@ last block of ``mhn_ingress_chk`` and the chain block of
        waiting ones. A requester that starts to wait goes behind all the
        others, one granted with Retries left goes ahead of one refused in
        the same cycle, and no other pair changes order.
-   * - ``pool``
+   * - ``pool``, ``pool_large``
      - ``mhn_ingress_pool``
      - 6 trackers, 3 requesters (the last one the I/O port) with 1
-       reserved tracker each, 3 shared, 2 partitions, with partitions and
-       caps written in any cycle
+       reserved tracker each, 3 shared, 2 partitions. ``pool_large``
+       (``make formal-large``) has 12 trackers, 5 requesters with 1
+       reserved tracker each, 7 shared, 3 partitions. Partitions and caps
+       are written in any cycle.
      - No partition takes a shared tracker past its cap, and one above its
        cap only shrinks. Shared use never passes the pool, no requester
        holds more than its reserved trackers, and busy trackers and unspent
@@ -2867,19 +2872,24 @@ last block of ``mhn_ingress_chk`` and the chain block of
        finds a free tracker. A requester's shared credits are all counted in
        one partition, and every count and flag of the pool matches the
        table and credits tracker by tracker.
-   * - ``trk_chain_prove``, ``trk_chain_cover``
-     - ``mhn_trk_cam``, ``mhn_trk_lookup_arb``, ``mhn_trk_retire`` and four
-       ``mhn_trk_entry``
+   * - ``trk_chain_prove``, ``trk_chain_walk``, ``trk_chain_cover``, and
+       ``trk_chain_large_prove``, ``trk_chain_large_walk``,
+       ``trk_chain_large_cover``
+     - ``mhn_trk_cam``, ``mhn_trk_lookup_arb``, ``mhn_trk_retire`` and one
+       ``mhn_trk_entry`` per tracker in use
      - Reduced build (32 trackers, 8 slots), with allocation held to
-       trackers 0 to 3, slot 0 only, and two line addresses (0 and 1)
+       trackers 0 to 3, creation to slot 0, and two line addresses (0 and
+       1). The ``trk_chain_large`` tasks (``make formal-large``) use
+       trackers 0 to 5, slots 0 and 1, and three line addresses (0 to 2).
      - Every valid entry is reached from exactly one head, exactly once, no
        two heads share a line, and an entry leaves only from the head.
        Trackers are linked in accept order, and a released tracker is the
        oldest valid one of its line. A slot follows only a head that has
        looked its line up, and starts once. At most one tracker of a line is
        in lookup or active, an active tracker is a head, and none is active
-       under a started slot. A ready tracker is issued within 4 cycles in
-       which the lookup output is free. The invariants below hold as well.
+       under a started slot. No two slots share a line. A ready tracker is
+       issued within as many cycles in which the lookup output is free as
+       there are trackers in use. The invariants below hold as well.
 
 The weighted round-robin of the credit arbiter is proved against this rule.
 The class that holds the turn keeps it while it has a candidate and has had
@@ -2911,26 +2921,33 @@ one, because a larger cap acts as that one. The wrapper keeps its own table
 of busy trackers with the pool and partition each was taken from, and its
 own credits, and the pool's counts are compared with them.
 
-The pool proof is unbounded at this size. Its properties tie every count to
+The pool proof is unbounded at both sizes. Its properties tie every count to
 the table tracker by tracker, which makes them inductive at depth 3. The
+wrapper's own counts are wide enough for every requester to hold a full pool
+of credits at once. Narrower counts wrap in the unreachable states that the
+induction step starts from, and the larger size then fails the step. The
 package sizes are left to the assertions of ``mhn_ingress_chk``, which
 include the same properties and the exact count of each partition.
 
-The tracker and slot counts are constants of the package, so the tracker
-chain proof takes the reduced build and keeps allocation to trackers 0 to 3
-and creation to slot 0. It asserts that every other entry stays invalid. The
-proof drives the events around the chains by the rules of the units that
-send them. Ingress searches in I1 and may allocate the free
-tracker of the I2 result in the next cycle, for the same line. A lookup gets
-one result, in any later cycle after the filter pipeline took it, with any
-outcome except that it is not LOOKUP_DONE while slot 0 of its line is created
-or live. Slot 0 is created only when free and at least two cycles after its
-last ``bi_trk_slot_done``, and done only after it has started. A tracker may
-ask to retire when it is active, or when it is a pulled WriteBack waiting at
-the head, and the real retirement arbiter then picks it. The rule 5 search
-and the snapshot search run freely on either line. Each property is also a
-concurrent assertion of ``mhn_tracker_table_chk``, where the lookup bound is
-128 free cycles at full size.
+The tracker and slot counts are constants of the package, so the tracker chain
+proofs take the reduced build. The wrapper's parameters ``USED``, ``SLOTS``
+and ``LINES`` keep allocation to the first trackers, creation to the first
+slots and addresses to the first lines. The wrapper asserts that every other
+entry stays invalid. The proof drives the events around the chains by the
+rules of the units that send them. Ingress searches in I1 and may allocate the
+free tracker of the I2 result in the next cycle, for the same line. A lookup
+gets one result, in any later cycle after the filter pipeline took it, with
+any outcome except that it is not LOOKUP_DONE while a slot of its line is
+created or live. A slot is created only when free, at least two cycles after
+its last ``bi_trk_slot_done``, and only on a line that no other live or just
+completed slot holds, as the back-invalidation engine keeps one slot per line.
+It is done only after it has started. The create of one slot and the done of
+another may fall in the same cycle. A tracker may ask to retire when it is
+active, or when it is a pulled WriteBack waiting at the head, and the real
+retirement arbiter then picks it. The rule 5 search and the snapshot search
+run freely on every line in use. Each property is also a concurrent assertion
+of ``mhn_tracker_table_chk``, where the lookup bound is 128 free cycles at
+full size.
 
 A pulled WriteBack at the head of its chain is not looked up, so a slot
 linked on its line goes to the head in front of it. The retirement arbiter
@@ -2956,8 +2973,9 @@ rest on, and each of these invariants is proved with the rest:
   current tail of the searched line, and on a miss no valid entry holds that
   line except a slot in the cycle after its creation.
 - The match stored at a slot creation is exactly the set of valid entries of
-  its line. A linked slot is at the head exactly when it has started or starts
-  in that cycle.
+  its line, and the slot does not start in the cycle it is linked. A linked
+  slot is at the head exactly when it has started or starts in that cycle.
+  No two valid slots hold the same line.
 - A tracker picked for retirement is a head. It is active, or a pulled
   WriteBack in the wait state.
 - A ready, waking, replaying or active tracker is a head. A tracker in lookup
@@ -2965,102 +2983,154 @@ rest on, and each of these invariants is proved with the rest:
   the lookup output or taken by the filter pipeline.
 - The lookup order holds distinct trackers, exactly those flagged as queued.
   For a ready tracker, its place in the order plus the free output cycles it
-  has waited is below 4.
-- On each line, a tracker accepted earlier is nearer the head of the chain.
+  has waited is below the number of trackers in use.
+- Accept order is a strict total order over the valid trackers.
+- Every valid entry is the successor of exactly one entry, except a head,
+  which is the successor of none, and a slot in the cycle after its creation.
+  A slot is followed only by a tracker.
+- A tracker at the head is the oldest of its line. A link from a tracker,
+  direct or through a slot, goes to the next younger tracker of its line, and
+  a tracker at the end of its chain is the youngest. A slot at the head is
+  followed by the oldest tracker of its line, or has no tracker on its line.
+
+These local forms carry the induction in place of the chain walk. The
+``walk`` task proves from them that every valid entry is reached from
+exactly one head, exactly once, and that on each line a tracker accepted
+earlier is nearer the head. It takes every assertion of ``prove`` as an
+assumption, which is sound because ``prove`` shows them in every reachable
+state, and asserts only the walk. The walk follows the links as a matrix,
+step by step from every head, so that no step indexes a node by a value.
+
+At six trackers, two slots and three lines, induction with the chain walk
+asserted in ``prove`` was not decided when it was stopped after 15 minutes
+on bitwuzla, 13 on yices and 8 on boolector. Counting each tracker's rank in
+its chain did not help either (stopped after 11 minutes). With the local
+forms above the same run is decided, and ``make formal-large`` runs
+``prove``, ``walk`` and ``cover`` of ``formal/large/trk_chain_large.sby`` at
+that size, with the same engines and depths as ``make formal`` except a
+cover depth of 16.
 
 The same invariants run as assertions of ``mhn_tracker_table_chk``, except
-those on the wrapper's own bookkeeping (the pipeline model, slot 0's life and
-the accept flags). The checker keeps accept order in its neighbour form
-(``chain_in_accept_order``), which together with one head per line and each
-entry reached once gives the same order.
+those on the wrapper's own bookkeeping (the pipeline model, the life of each
+slot, the accept flags and the harness's line numbers). The checker keeps
+accept order as stamps. It states the links in their neighbour form
+(``chain_in_accept_order``) and the local forms above as
+``line_in_accept_order``, ``one_predecessor``, ``one_slot_per_line``,
+``slot_followed_by_tracker`` and ``insert_not_started``.
 
 The ``cover`` task of the same file shows that the environment reaches the
-states the proof is about. It reaches all four trackers and the slot valid at
-step 6, a waiter released into the lookup order at step 5, a slot behind an
-active tracker with a waiter behind it at step 8, and a ready tracker passed
-over for one free lookup cycle at step 8. With the retirement fix above
-reverted in a copy of ``mhn_trk_retire``, the induction step fails at
-``removal_from_head``.
+states the proof is about. At four trackers it reaches every tracker and the
+slot valid at step 6, every tracker on one line at step 6 and with the slot
+on it as well at step 6, a waiter released into the lookup order at step 5,
+a slot behind an active tracker with a waiter behind it at step 8, and a
+ready tracker passed over for one free lookup cycle at step 8. At six
+trackers it reaches every tracker and both slots valid at step 8, all six
+trackers on one line at step 8 and with a slot on it as well at step 8, both
+slots started at once at step 5, a waiter released into the lookup order at
+step 5, a slot behind an active tracker with a waiter behind it at step 8,
+and a ready tracker passed over at step 7. With the retirement fix above
+reverted in a copy of ``mhn_trk_retire``, the induction step of
+``trk_chain_prove`` fails at ``removal_from_head`` and at the check that a
+tracker picked for retirement is a head.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 20 16 14 14
+   :widths: 26 34 20 20
 
    * - Proof
      - Kind
      - Engine
-     - Wall time (s)
-     - With two cores (s)
+     - Time (s)
    * - ``fifo_depth3``
      - Unbounded (PDR)
      - abc pdr
-     - 1
      - 1
    * - ``fifo_depth4``
      - Unbounded (PDR)
      - abc pdr
      - 1
-     - 0
    * - ``rr_arbiter_n3``
      - Unbounded (PDR)
      - abc pdr
      - 0
-     - 1
    * - ``rr_arbiter_n8``
      - Unbounded (PDR)
      - abc pdr
-     - 1
      - 1
    * - ``trk_lowest_default``
      - Combinational, k-induction at depth 1
      - smtbmc, yices
      - 1
-     - 1
    * - ``trk_lowest_small``
      - Combinational, k-induction at depth 1
      - smtbmc, yices
      - 1
-     - 0
    * - ``secded_data48``
      - Combinational, k-induction at depth 1
      - smtbmc, bitwuzla
-     - 9
-     - 8
+     - 18
    * - ``secded_data52``
      - Combinational, k-induction at depth 1
      - smtbmc, bitwuzla
-     - 12
-     - 11
+     - 10
    * - ``credit_arb``
      - k-induction at depth 2
      - smtbmc, bitwuzla
-     - 20
-     - 18
+     - 25
    * - ``age``
      - k-induction at depth 2
      - smtbmc, yices
-     - 9
-     - 8
+     - 10
    * - ``pool``
      - k-induction at depth 3
      - smtbmc, bitwuzla
      - 3
-     - 2
    * - ``trk_chain_prove``
      - k-induction at depth 1
      - smtbmc, bitwuzla
-     - 16
-     - 14
+     - 24
+   * - ``trk_chain_walk``
+     - k-induction at depth 1, every check of ``prove`` assumed
+     - smtbmc, bitwuzla
+     - 7
    * - ``trk_chain_cover``
      - Every cover reached within depth 9
      - smtbmc, yices
-     - 10
-     - 7
+     - 11
 
-The times are those printed by ``make formal`` on the 8-core development
-machine at commit 0db8d97, while other jobs kept its load
-average near 20. The proofs run one after another, so ``make formal`` takes
-about their sum, 84 s there, and 73 s under ``taskset -c 0,1``.
+The times are those printed by ``make formal`` under ``taskset -c 0,1`` on
+the 8-core development machine at commit b0c70dc, while other jobs kept its
+load average near 27. The proofs run one after another, so ``make formal`` takes about their
+sum, 114 s there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 20 20
+
+   * - Proof
+     - Kind
+     - Engine
+     - Time (s)
+   * - ``pool_large``
+     - k-induction at depth 3
+     - smtbmc, bitwuzla
+     - 484
+   * - ``trk_chain_large_prove``
+     - k-induction at depth 1
+     - smtbmc, bitwuzla
+     - 225
+   * - ``trk_chain_large_walk``
+     - k-induction at depth 1, every check of ``prove`` assumed
+     - smtbmc, bitwuzla
+     - 47
+   * - ``trk_chain_large_cover``
+     - Every cover reached within depth 16
+     - smtbmc, yices
+     - 22
+
+The times are those printed by ``make formal-large`` under
+``taskset -c 2,3`` on the same machine at the same commit, while its load average fell from 27
+to 15. The proofs run one after another, 778 s in all.
 
 Coverage
 ~~~~~~~~

@@ -101,6 +101,7 @@ the RTL lands. It adds what CI leaves out:
 | `make regress` | every fixed seed of every test on every build it names, outside CI, before a change to the RTL lands |
 | `make elab` | Yosys read_slang of both builds, failing on a latch, a loop, an undriven or a multiply driven net |
 | `make formal` | SymbiYosys proofs of the FIFO, the arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains (`formal/`), one line per proof, ending with `N passed, N failed` (kinds, depths and times in `doc/microarchitecture.rst`) |
+| `make formal-large` | the tracker pool and tracker chain proofs at larger sizes (`formal/large/`), outside CI because they take longer than its formal budget, with the same output |
 | `make mutants` | every row of the mutation table, each against the one test that kills it soonest, run by CI after the four above |
 | `make coverage` | the coverage files that `make test` left, merged and reported per unit by `dv/coverage_report.py`, run by CI after `make test`. It fails below 90% of the lines or branches of a unit, on a cover point neither reached nor listed with its reason, and on a missing, stale or unparsable coverage file. |
 | `make model` | both rumur models, outside CI (installs rumur) |
@@ -155,7 +156,9 @@ What is measured:
 | Shares under weights 8, 4, 2 and 1 (target within 10%) | within 10% on the default build (worst cluster 2.2% over its share) at 0.688 accepted requests per cycle, a weight-1 cluster at 1.87/60 against 1/60 on the reduced build | `make test` (default build), `make regress` (reduced build), `test_second_review.SharesUnderWeights` |
 | Dropped trace records, single-line filter on a hot line at full load, 20,000 cycles (target 0) | 0 on both builds | `make test` (default build), `make regress` (reduced build), `test_trace_drops.TraceZeroDropHotLine` |
 | Protocol models, the pipeline model with the filter's direct S3 write | no error in the three configurations, each within five minutes, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
-| Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains | 13 of 13 pass, all unbounded, the tracker chains by k-induction of depth 1 with their cover task reached; 84 s on the shared machine at a load average near 20, 73 s under `taskset -c 0,1` | `make formal` |
+| Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains (4 trackers, 1 slot, 2 lines) | 14 of 14 pass, all unbounded, the tracker chains by k-induction of depth 1 with their walk task proved and every cover reached; 114 s under `taskset -c 0,1` on the shared machine at a load average near 27, commit b0c70dc | `make formal` |
+| The pool proof at 12 trackers, 5 requesters and 3 partitions, and the tracker chain proofs at 6 trackers, 2 slots and 3 lines | 4 of 4 pass, all unbounded, the pool by k-induction of depth 3 and the tracker chains by k-induction of depth 1 with their walk task proved and every cover reached (every tracker and both slots valid at step 8); 778 s under `taskset -c 2,3` on the shared machine at a load average between 15 and 27, commit b0c70dc | `make formal-large` |
+| Tracker table checker with the local chain invariants of the tracker chain proofs, commit 996ecc3: the tracker unit tests, `test_cases`, `test_random` and `test_probe_coherence`, every fixed seed, default build | 81 runs, 80 passed, 1 failed as listed (`test_cases.Dr5WbpullOvertakesInvalidate`); about 25 min at JOBS=2 | `make regress BUILDS=default JOBS=2 TESTS='tracker/*,test_cases.*,test_random.*,test_probe_coherence.*'` |
 | Mutants of all twelve units, each against the test that kills it soonest | 51 of 52 killed, M18 waived as equivalent | `make mutants` |
 | Every fixed seed of every test on both builds, commit c130460 (the current RTL, the reference model before its two changes below) | 709 runs, 687 passed, 22 failed as listed in `dv/known_issues.txt`, 0 unexpected; 42 min 43 s at JOBS=3 | `make regress` |
 | Every fixed seed of every test on both builds except `test_io_race`, commit 3448a1e (the current RTL and reference model) | 691 runs, 669 passed, 22 failed as listed, 0 unexpected; 44 min at JOBS=3 | `make regress` less `test_io_race` |
@@ -254,14 +257,17 @@ the reason. Beyond those tests:
   done, because the beats of one burst are not interleaved with others. A
   read that has not started does not hold other ARIDs
   (`test_probe_io.IoSameIdReadsInOrder`).
-- The pool proof of `make formal` runs at 6 trackers, 3 requesters and 2
-  partitions, so the package sizes are checked only by the ingress checker
-  in simulation.
-- The tracker chain proof of `make formal` is unbounded only at four
-  trackers, one slot and two lines, so longer chains and the other seven
+- The pool proof runs at 6 trackers, 3 requesters and 2 partitions in
+  `make formal`, and at 12 trackers, 5 requesters and 3 partitions in
+  `make formal-large`, so the package sizes are checked only by the ingress
+  checker in simulation.
+- The tracker chain proofs are unbounded only up to six trackers, two slots
+  and three lines (`make formal-large`), and `make formal` in CI runs them
+  at four trackers, one slot and two lines. Longer chains and the other six
   slots are checked only by the tracker table checker in simulation.
 - The tracker table's sizes are package constants, so the tracker chain
-  proof carries the reduced build's 40 entries and keeps 35 of them empty.
+  proofs carry the reduced build's 40 entries and keep every entry beyond
+  the trackers and slots in use empty.
 - The reference model leaves the pool of a credit unknown, so a partition's
   use beyond its cap through credits is caught only by the checker
   assertions and the directed port checks of `test_partitions`, and grants
