@@ -3000,6 +3000,10 @@ earlier is nearer the head. It takes every assertion of ``prove`` as an
 assumption, which is sound because ``prove`` shows them in every reachable
 state, and asserts only the walk. The walk follows the links as a matrix,
 step by step from every head, so that no step indexes a node by a value.
+Every check of ``prove`` goes through the macro ``MHN_CHAIN_CHECK``, an
+assertion there and an assumption in ``walk``. SymbiYosys therefore names a
+failing check by its cell alone, without its source line, and the check is
+found from the trace.
 
 At six trackers, two slots and three lines, induction with the chain walk
 asserted in ``prove`` was not decided when it was stopped after 15 minutes
