@@ -158,7 +158,7 @@ What is measured:
 | Protocol models, the pipeline model with the filter's direct S3 write | no error in the three configurations, each within five minutes, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
 | Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains (4 trackers, 1 slot, 2 lines) | 14 of 14 pass, all unbounded, the tracker chains by k-induction of depth 1 with their walk task proved and every cover reached; 114 s under `taskset -c 0,1` on the shared machine at a load average near 27, commit b0c70dc | `make formal` |
 | The pool proof at 12 trackers, 5 requesters and 3 partitions, and the tracker chain proofs at 6 trackers, 2 slots and 3 lines | 4 of 4 pass, all unbounded, the pool by k-induction of depth 3 and the tracker chains by k-induction of depth 1 with their walk task proved and every cover reached (every tracker and both slots valid at step 8); 778 s under `taskset -c 2,3` on the shared machine at a load average between 15 and 27, commit b0c70dc | `make formal-large` |
-| Tracker table checker with the local chain invariants of the tracker chain proofs, commit 996ecc3: the tracker unit tests, `test_cases`, `test_random` and `test_probe_coherence`, every fixed seed, default build | 81 runs, 80 passed, 1 failed as listed (`test_cases.Dr5WbpullOvertakesInvalidate`); about 25 min at JOBS=2 | `make regress BUILDS=default JOBS=2 TESTS='tracker/*,test_cases.*,test_random.*,test_probe_coherence.*'` |
+| Tracker table checker with the local chain invariants of the tracker chain proofs, commit 996ecc3: the tracker unit tests, `test_cases`, `test_random` and `test_probe_coherence`, every fixed seed, default build, and the tracker unit tests on the reduced build | 81 runs on the default build, 80 passed, 1 failed as listed (`test_cases.Dr5WbpullOvertakesInvalidate`), about 25 min at JOBS=2; 21 of 21 on the reduced build | `make regress BUILDS=default JOBS=2 TESTS='tracker/*,test_cases.*,test_random.*,test_probe_coherence.*'`, `make regress BUILDS=small TESTS='tracker/*'` |
 | Mutants of all twelve units, each against the test that kills it soonest | 51 of 52 killed, M18 waived as equivalent | `make mutants` |
 | Every fixed seed of every test on both builds, commit c130460 (the current RTL, the reference model before its two changes below) | 709 runs, 687 passed, 22 failed as listed in `dv/known_issues.txt`, 0 unexpected; 42 min 43 s at JOBS=3 | `make regress` |
 | Every fixed seed of every test on both builds except `test_io_race`, commit 3448a1e (the current RTL and reference model) | 691 runs, 669 passed, 22 failed as listed, 0 unexpected; 44 min at JOBS=3 | `make regress` less `test_io_race` |
