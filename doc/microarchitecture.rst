@@ -3014,6 +3014,12 @@ forms above the same run is decided, and ``make formal-large`` runs
 that size, with the same engines and depths as ``make formal`` except a
 cover depth of 16.
 
+The same wrapper was also run once at eight trackers, two slots and three
+lines, outside any make target. ``prove`` passed by k-induction of depth 1
+in 685 s under ``taskset -c 2,3``, and ``cover`` reached every tracker and
+both slots valid at step 10. ``walk`` was not decided within 1,200 s, so at
+that size only the local forms are proved, not the walk.
+
 The same invariants run as assertions of ``mhn_tracker_table_chk``, except
 those on the wrapper's own bookkeeping (the pipeline model, the life of each
 slot, the accept flags and the harness's line numbers). The checker keeps
