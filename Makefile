@@ -49,12 +49,12 @@ lint-format:
 	echo "lint-format: $(words $(FORMAT_FILES)) files formatted"
 
 # CI runs the first fixed seed of every test on the default build, except
-# the probe modules and the long runs of CI_LONG, which measure no target of
-# their own (test_perf_admission.Flood cannot exercise its bound on this
-# build, so FloodBurst measures it). On the reduced build it runs only the
-# tracker table's unit tests, whose small pools reach two demotion branches
-# that no other test reaches. make regress runs every seed of every test on
-# both builds.
+# the coherence and I/O probe modules and the long runs of CI_LONG, which
+# measure no target of their own (test_perf_admission.Flood cannot exercise
+# its bound on this build, so FloodBurst measures it). On the reduced build
+# it runs only the tracker table's unit tests, whose small pools reach two
+# demotion branches that no other test reaches. make regress runs every seed
+# of every test on both builds.
 CI_SMALL :=
 CI_LONG := test_trace_drops.PerfTraceHotLine test_trace_drops.TraceOverflowFilterChange \
 	test_trace_controls.TraceFilters test_trace.TraceMixed test_perf_admission.Flood \
@@ -63,7 +63,7 @@ CI_SMALL_OUT := $(filter-out $(CI_SMALL),$(basename $(notdir $(wildcard dv/tests
 comma := ,
 empty :=
 space := $(empty) $(empty)
-CI_EXCLUDE := small/filter/*,*/test_probe_*,$(subst $(space),$(comma),$(patsubst %,small/%.*,$(CI_SMALL_OUT)) \
+CI_EXCLUDE := small/filter/*,*/test_probe_coherence.*,*/test_probe_io.*,$(subst $(space),$(comma),$(patsubst %,small/%.*,$(CI_SMALL_OUT)) \
 	$(CI_LONG))
 CI_SELECT := --first-seed --exclude '$(CI_EXCLUDE)'
 
@@ -83,6 +83,8 @@ SOAK_TESTS ?= test_random.*
 SOAK_SEEDS ?= 100001-100020,1000001-1000020
 SOAK_IO_RACE_TESTS ?= test_io_race.*
 SOAK_IO_RACE_SEEDS ?= 200001-200020
+SOAK_ATOMIC_TESTS ?= test_probe_atomic.*
+SOAK_ATOMIC_SEEDS ?= 300001-300010
 
 .PHONY: soak
 soak: deps
@@ -90,6 +92,8 @@ soak: deps
 	$(if $(SOAK_TESTS),$(VENV_PYTHON) dv/run_tests.py --tests '$(SOAK_TESTS)' --seeds '$(SOAK_SEEDS)' || status=1;) \
 	$(if $(SOAK_IO_RACE_TESTS),$(VENV_PYTHON) dv/run_tests.py --tests '$(SOAK_IO_RACE_TESTS)' \
 		--seeds '$(SOAK_IO_RACE_SEEDS)' || status=1;) \
+	$(if $(SOAK_ATOMIC_TESTS),$(VENV_PYTHON) dv/run_tests.py --tests '$(SOAK_ATOMIC_TESTS)' \
+		--seeds '$(SOAK_ATOMIC_SEEDS)' || status=1;) \
 	exit $$status
 
 # per-unit report of the coverage files that make test left, for the same

@@ -1,0 +1,406 @@
+import collections
+import itertools
+import random
+
+import cocotb
+import pyuvm
+from cocotb.triggers import ClockCycles
+from cocotbext.axi import AxiResp
+
+from mhn_tb import perf
+from mhn_tb.benchtest import BenchTest, busy_config
+from mhn_tb.cluster import E, I, M, S, Op, RandomWorkload
+from mhn_tb.refmodel import Kind
+from mhn_tb.refmodel.directory import DirState
+from mhn_tb.refmodel.transaction import FORCED, INV_ACK, STAND_IN
+
+SEEDS = [3301, 3302, 3303]
+TIMEOUT = 2400
+
+WAY_MASK = 0x0200
+LINE_BYTES = 64
+OPERATIONS = 10
+CAS = 9
+IO_IDS = 4
+HOT_MIX = {"load": 25, "store": 20, "atomic": 35, "evict": 15, "silent": 5}
+SWEEP = [-2, 0, 1, 2, 3, 4]
+OWNED_MIX = {"load": 25, "store": 30, "atomic": 30, "evict": 15}
+
+
+def word_at(data, offset, size):
+    width = 64 if size else 32
+    return data >> (8 * offset) & ((1 << width) - 1)
+
+
+class AtomicStream:
+    """Operation and size of each Atomic, taken in turn from a shuffled cycle
+    of all twenty, so that every pair is sent early in every run."""
+
+    def __init__(self, rng):
+        pairs = [(op, size) for op in range(OPERATIONS) for size in (0, 1)]
+        rng.shuffle(pairs)
+        self.pairs = itertools.cycle(pairs)
+
+
+class AtomicWorkload(RandomWorkload):
+    """RandomWorkload whose Atomics take every operation and size in turn.
+    Three in four compare-and-swaps compare with the newest value of the golden
+    history, so that both outcomes are frequent. Operand bits that the size
+    does not use are random."""
+
+    def __init__(self, rng, lines, stream, golden, results, **kwargs):
+        super().__init__(rng, lines, **kwargs)
+        self.stream = stream
+        self.golden = golden
+        self.results = results
+
+    def make(self, kind, line):
+        if kind != "atomic":
+            return super().make(kind, line)
+        rng = self.rng
+        amo_op, size = next(self.stream.pairs)
+        width = 8 if size else 4
+        offset = rng.randrange(0, LINE_BYTES, width)
+        operand = rng.getrandbits(128)
+        if amo_op == CAS and rng.random() < 0.75:
+            compare = word_at(self.golden.newest(line), offset, size)
+            operand = operand & ~((1 << (8 * width)) - 1) | compare
+        op = Op("atomic", line, offset, size=size, amo_op=amo_op, operand=operand)
+        op.done = self.finished
+        return op
+
+    def finished(self, op):
+        old, error = op.result
+        hit = op.amo_op == CAS and not error and old == op.operand & ((1 << (64 if op.size else 32)) - 1)
+        self.results[(op.amo_op, op.size)] += 1
+        if hit:
+            self.results["cas hit"] += 1
+
+
+class AtomicProbe(BenchTest):
+    """Random traffic heavy in Atomics, checked by the golden history and the
+    reference model, with the four invariants swept every cycle."""
+
+    mix = HOT_MIX
+    cycles = 3000
+    depth = 2
+    rate = 0.3
+    stall = 0.2
+    way_mask = None
+    io_streams = 0
+    memory_latency = (20, 60)
+
+    def configure(self):
+        config = busy_config(memory_latency=self.memory_latency, stall=self.stall)
+        config.memory.write_latency = (10, 30)
+        return config
+
+    def working_lines(self):
+        return self.lines(4, base=0x48000, stride=5)
+
+    def prepare(self):
+        self.working_set = self.working_lines()
+        self.bench.init_lines(sorted(set(self.working_set)))
+        self.bench.check_every_cycle()
+        self.bench.io_enabled = bool(self.io_streams)
+        self.rng = random.Random(self.seed())
+        self.results = collections.Counter()
+        self.met = collections.Counter()
+        self.evicted = collections.defaultdict(list)
+        self.io_reads = 0
+        self.io_writes = 0
+        self.bench.listeners.append(self.follow)
+
+    def follow(self, kind, cycle, txn):
+        """Counts the meetings that the test is for, from the model's events."""
+        if kind == "evict":
+            self.evicted[txn.line].append(cycle)
+            self.met["eviction"] += 1
+            return
+        if kind != "retire" or txn.kind != Kind.ATOMIC or txn.decision is None:
+            return
+        before = txn.decision.before.state
+        answers = set(txn.answers.values())
+        if before == DirState.I:
+            self.met["atomic on I"] += 1
+        elif before == DirState.S:
+            self.met["atomic on S"] += 1
+        elif FORCED in answers:
+            self.met["atomic on M, forced WriteBack"] += 1
+        elif STAND_IN in answers:
+            self.met["atomic on M, WriteBack in the chain"] += 1
+        elif INV_ACK in answers:
+            self.met["atomic on E"] += 1
+        if any(txn.cycle <= evicted <= cycle for evicted in self.evicted[txn.line]):
+            self.met["atomic meets eviction of its line"] += 1
+
+    async def io_read(self, addr, length, arid):
+        golden = self.bench.golden
+        issue = golden.now()
+        response = await self.env.io.read(addr, length, arid=arid)
+        assert response.resp == AxiResp.OKAY, f"I/O read of {addr:#x} answered {response.resp}"
+
+        # checked once the model has placed the read behind every earlier write
+        await self.bench.io_read_placed(addr, self.env.clock_reset.cycle)
+        complete = golden.now()
+        line = addr // LINE_BYTES
+        start = addr % LINE_BYTES
+        value = int.from_bytes(bytes(response.data), "little") << (8 * start)
+        words = 0
+        for word in range(16):
+            if start <= 4 * word and 4 * word + 4 <= start + length:
+                words |= 0xF << (4 * word)
+        if words:
+            golden.check_read(line, value, words, issue, complete, f"I/O read of id {arid}")
+        self.io_reads += 1
+
+    async def io_write(self, addr, data, awid):
+        response = await self.env.io.write(addr, data, awid=awid)
+        assert response.resp == AxiResp.OKAY, f"I/O write of {addr:#x} answered {response.resp}"
+        self.io_writes += 1
+
+    async def io_stream(self, running, ident):
+        """ReadOnce and WriteUnique of whole lines and of parts of lines."""
+        rng = random.Random(self.rng.getrandbits(32))
+        while running[0]:
+            line = rng.choice(self.working_set)
+            if rng.random() < 0.4:
+                offset, length = 0, LINE_BYTES
+            else:
+                offset = rng.randrange(0, LINE_BYTES, 4)
+                length = rng.randrange(4, LINE_BYTES - offset + 1, 4)
+            addr = line * LINE_BYTES + offset
+            if rng.random() < 0.5:
+                await self.io_read(addr, length, ident)
+            else:
+                await self.io_write(addr, bytes(rng.getrandbits(8) for _ in range(length)), ident)
+            await ClockCycles(self.env.dut.clk, rng.randrange(0, 30))
+
+    async def body(self):
+        bench = self.bench
+        await self.directed()
+        if self.way_mask is not None:
+            await bench.write_register(WAY_MASK, self.way_mask)
+        running = [True]
+        stream = AtomicStream(random.Random(self.rng.getrandbits(32)))
+        for cluster in bench.clusters:
+            cluster.workload = AtomicWorkload(cluster.rng, self.working_set, stream, bench.golden, self.results,
+                                              mix=self.mix, depth=self.depth, rate=self.rate,
+                                              stop=lambda: not running[0])
+        streams = [cocotb.start_soon(self.io_stream(running, ident)) for ident in range(self.io_streams)]
+        await ClockCycles(self.env.dut.clk, self.cycles)
+        running[0] = False
+        for io in streams:
+            await io
+        await self.finish(limit=40000)
+
+        accepted = len(bench.model.admission.acceptances)
+        atomics = sum(count for key, count in self.results.items() if isinstance(key, tuple))
+        self.logger.info("%d acceptances, %d refusals, %d Atomics (%d compare-and-swap hits), %d reads checked, "
+                         "%d I/O reads, %d I/O writes, met %s, checks %s", accepted,
+                         len(bench.model.admission.refusals), atomics, self.results["cas hit"],
+                         bench.golden.checked, self.io_reads, self.io_writes, dict(self.met),
+                         dict(bench.checker.checks) | dict(bench.port_checker.checks))
+        missing = [(op, size) for op in range(OPERATIONS) for size in (0, 1) if not self.results[(op, size)]]
+        assert not missing, f"no Atomic completed for (operation, size) {missing}"
+        assert self.results["cas hit"], "no compare-and-swap found its compare value"
+        assert atomics > accepted // 5, f"only {atomics} Atomics in {accepted} acceptances"
+        if self.io_streams:
+            assert self.io_reads and self.io_writes, "the I/O master made no read or no write"
+        unmet = [case for case in self.cases() if not self.met[case]]
+        assert not unmet, f"the traffic never made {unmet}"
+
+    async def directed(self):
+        pass
+
+    def cases(self):
+        return ["atomic on I", "atomic on S", "atomic on E", "atomic on M, forced WriteBack"]
+
+
+@pyuvm.test()
+class AtomicsHotLines(AtomicProbe):
+    """Sixteen clusters send Atomics of every operation and size to four hot
+    lines, among loads, stores and evictions of the same lines, so that
+    ReadShared, ReadExclusive, Upgrade, WriteBack and CleanEvict meet them in
+    the chains. Four I/O streams read and write the same lines, whole and
+    in part."""
+
+    io_streams = IO_IDS
+
+
+@pyuvm.test()
+class AtomicsUnderEviction(AtomicProbe):
+    """Atomics to lines of one set that evict each other, with two ways
+    allowed, so that back-invalidations meet Atomics waiting on their line.
+    Then Atomics race forwards and WriteBacks on lines that another cluster
+    holds in M or E, with an eviction of the line timed against each."""
+
+    mix = OWNED_MIX
+    way_mask = 0x0003
+    cycles = 2500
+
+    def working_lines(self):
+        return self.same_set(8, set_index=13)
+
+    def cases(self):
+        return super().cases() + ["eviction", "atomic meets eviction of its line",
+                                  "atomic on M, WriteBack in the chain"]
+
+    async def directed(self):
+        """Cluster o holds the line in M, in E, or in S with cluster b.
+        Cluster a's Atomic and a request of the line are sent in either order
+        from two cycles apart to four: o's WriteBack (M), b's ReadShared (E)
+        or o's Upgrade (S). With it, c fills the next line of the set, which
+        has one way, so that the line is evicted before, between or after
+        them."""
+        bench = self.bench
+        env = self.env
+        victims = self.same_set(len(SWEEP) * 3, set_index=41, first_tag=3)
+        bench.init_lines(victims)
+        await bench.write_register(WAY_MASK, 0x0001)
+        owner, atomic_user, other, evictor = 2, 5, 9, 14
+        for index, line in enumerate(victims):
+            state = (M, E, S)[index % 3]
+            word = 8 * (index % 8)
+            if state == M:
+                await bench.store(owner, line, 0x7000 + index, offset=word, readexclusive=True)
+            else:
+                await bench.load(owner, line)
+            if state == S:
+                await bench.load(other, line)
+            await bench.quiesce()
+            assert bench.cluster(owner).state(line) == state, f"o holds {bench.cluster(owner).state(line)}"
+
+            offset = SWEEP[index // 3]
+            atomic = (atomic_user, Op("atomic", line, word, size=index % 2, amo_op=index % OPERATIONS,
+                                      operand=self.rng.getrandbits(128)))
+            if state == M:
+                request = (owner, Op("evict", line))
+            elif state == E:
+                request = (other, Op("load", line))
+            else:
+                request = (owner, Op("store", line, word ^ 8, value=0x5000 + index))
+            first, second = (atomic, request) if offset >= 0 else (request, atomic)
+            done = [bench.start(*first)]
+            await ClockCycles(env.dut.clk, abs(offset))
+            done.append(bench.start(*second))
+            newcomer = victims[(index + 1) % len(victims)]
+            done.append(bench.start(evictor, Op("load", newcomer)))
+            for event in done:
+                await event.wait()
+            await bench.quiesce()
+            for cluster in (owner, other, evictor):
+                for held in (line, newcomer):
+                    if bench.cluster(cluster).state(held) != I:
+                        await bench.evict(cluster, held)
+        await bench.quiesce()
+
+
+class AtomicMixTraffic(perf.MixTraffic):
+    """The performance mix with Atomics of every operation and size on any
+    line, whatever the cluster holds."""
+
+    WANTED = dict(perf.MixTraffic.WANTED, atomic=(I, S, E, M))
+
+    def make(self, kind, line):
+        if kind != "atomic":
+            return super().make(kind, line)
+        rng = self.rng
+        amo_op, size = rng.randrange(OPERATIONS), rng.randrange(2)
+        offset = rng.randrange(0, LINE_BYTES, 8 if size else 4)
+        return Op("atomic", line, offset, size=size, amo_op=amo_op, operand=rng.getrandbits(128))
+
+
+THROUGHPUT_MIX = {"atomic": 50, "readshared": 25, "readexclusive": 10, "upgrade": 5, "writeback": 5,
+                  "cleanevict": 5}
+KIND_NAMES = dict(perf.KIND_NAMES, atomic="ATOMIC")
+THROUGHPUT_WARM_UP = 1000
+THROUGHPUT_MEASURED = 6000
+THROUGHPUT_DEPTH = 7
+
+
+@pyuvm.test()
+class AtomicsThroughput(BenchTest):
+    """Acceptances per cycle and Atomic latency with half the requests
+    Atomics, from 16 clusters at full load on a working set that fits the
+    filter, with 50-cycle memory. The requirements set no target for this
+    mix, so the figures are reported and only the checks can fail."""
+
+    def configure(self):
+        return perf.perf_config(50)
+
+    def prepare(self):
+        self.working_set = perf.working_set(self.env.build_config)
+        self.bench.init_lines(self.working_set)
+        self.bench.check_every_cycle()
+        self.sent = {}
+        self.latencies = []
+        self.held = []
+        self.bench.listeners.append(self.retired)
+        self.env.monitors["req"].listeners.append(self.request_sent)
+        self.env.monitors["dat_out"].listeners.append(self.atomic_answered)
+
+    def request_sent(self, cycle, msg):
+        if msg.opcode == Kind.ATOMIC:
+            self.sent[(msg.src, msg.txn_id)] = cycle
+
+    def retired(self, kind, cycle, txn):
+        if kind == "retire" and not txn.is_slot:
+            self.held.append((txn.kind.name, txn.cycle, cycle))
+
+    def atomic_answered(self, cycle, msg):
+        if msg.opcode == 2:
+            sent = self.sent.pop((msg.dst, msg.txn_id), None)
+            if sent is not None:
+                self.latencies.append((sent, cycle - sent))
+
+    async def body(self):
+        bench = self.bench
+        build = self.env.build_config
+        running = [True]
+        tally = perf.MixTally(THROUGHPUT_MIX)
+        for cluster in bench.clusters:
+            cluster.workload = AtomicMixTraffic(cluster.rng, self.working_set, tally, depth=THROUGHPUT_DEPTH,
+                                                stop=lambda: not running[0])
+        start = self.env.clock_reset.cycle + THROUGHPUT_WARM_UP
+        await ClockCycles(self.env.dut.clk, THROUGHPUT_WARM_UP + THROUGHPUT_MEASURED)
+        end = self.env.clock_reset.cycle
+        running[0] = False
+        await self.finish()
+
+        admission = bench.model.admission
+        value, accepted, window = perf.rate(admission, start, end)
+        counts = collections.Counter(kind.name for cycle, _, kind in admission.acceptances if start <= cycle <= end)
+        total = sum(counts.values()) or 1
+        shares = {name: round(counts[name] / total, 4) for name in KIND_NAMES.values()}
+        reasons = collections.Counter(reason for cycle, _, _, reason in admission.decisions
+                                      if reason is not None and start <= cycle <= end)
+        refusals = sum(reasons.values())
+        held = collections.defaultdict(list)
+        for name, accepted_at, retired_at in self.held:
+            if start <= accepted_at <= end:
+                held[name].append(retired_at - accepted_at)
+        in_use = sum(min(retired_at, end) - max(accepted_at, start) for _, accepted_at, retired_at in self.held
+                     if accepted_at <= end and retired_at >= start) / window
+        steps = sorted([(accepted_at, 1) for _, accepted_at, _ in self.held] +
+                       [(retired_at, -1) for _, _, retired_at in self.held])
+        peak = max(itertools.accumulate(step for _, step in steps))
+        self.logger.info("refusals by reason %s; %.1f trackers in use on average, %d at most; mean cycles from "
+                         "acceptance to retirement by type %s", dict(reasons), in_use, peak,
+                         {name: round(sum(values) / len(values), 1) for name, values in held.items()})
+        latency = sorted(delay for sent, delay in self.latencies if start <= sent <= end)
+        assert latency, "no Atomic was answered in the window"
+        mean = sum(latency) / len(latency)
+        median = latency[len(latency) // 2]
+        tail = latency[min(len(latency) - 1, int(0.99 * len(latency)))]
+        text = (f"{value:.3f} accepted requests per cycle over {window} cycles after a {THROUGHPUT_WARM_UP}-cycle "
+                f"warm-up with {shares['ATOMIC']:.1%} Atomics (no target), {refusals} refusals; Atomic latency "
+                f"from REQ to AtomicData {mean:.1f} cycles mean, {median} median, {tail} at the 99th percentile, "
+                f"{latency[-1]} worst over {len(latency)} Atomics; make test, "
+                f"test_probe_atomic.AtomicsThroughput, {build.name} build")
+        self.logger.info("requests issued by kind %s, acceptances by type %s, shares %s", dict(tally.count),
+                         dict(counts), shares)
+        self.logger.info(text)
+        perf.report("atomic_throughput", build.name, text)
+        assert abs(shares["ATOMIC"] - THROUGHPUT_MIX["atomic"] / sum(THROUGHPUT_MIX.values())) <= 0.05, \
+            f"Atomics are {shares['ATOMIC']:.1%} of the acceptances, not about half"
