@@ -9,7 +9,7 @@ from cocotbext.axi import AxiResp
 
 from mhn_tb import perf
 from mhn_tb.benchtest import BenchTest, busy_config
-from mhn_tb.cluster import E, I, M, S, Op, RandomWorkload
+from mhn_tb.cluster import E, I, M, S, Op, RandomWorkload, SetGate
 from mhn_tb.refmodel import Kind
 from mhn_tb.refmodel.directory import DirState
 from mhn_tb.refmodel.transaction import FORCED, INV_ACK, STAND_IN
@@ -34,10 +34,12 @@ def word_at(data, offset, size):
 
 class AtomicStream:
     """Operation and size of each Atomic, taken in turn from a shuffled cycle
-    of all twenty, so that every pair is sent early in every run."""
+    of all twenty, so that every pair is sent early in every run.
+    Compare-and-swap comes three times as often as the others, because on a
+    hot line other writes often change its word before it runs."""
 
     def __init__(self, rng):
-        pairs = [(op, size) for op in range(OPERATIONS) for size in (0, 1)]
+        pairs = [(op, size) for op in range(OPERATIONS) for size in (0, 1)] + [(CAS, 0), (CAS, 1)] * 2
         rng.shuffle(pairs)
         self.pairs = itertools.cycle(pairs)
 
@@ -87,6 +89,7 @@ class AtomicProbe(BenchTest):
     rate = 0.3
     stall = 0.2
     way_mask = None
+    gated = False
     io_streams = 0
     memory_latency = (20, 60)
 
@@ -183,10 +186,11 @@ class AtomicProbe(BenchTest):
             await bench.write_register(WAY_MASK, self.way_mask)
         running = [True]
         stream = AtomicStream(random.Random(self.rng.getrandbits(32)))
+        gate = SetGate(self.env.build_config.sf_sets) if self.gated else None
         for cluster in bench.clusters:
             cluster.workload = AtomicWorkload(cluster.rng, self.working_set, stream, bench.golden, self.results,
                                               mix=self.mix, depth=self.depth, rate=self.rate,
-                                              stop=lambda: not running[0])
+                                              stop=lambda: not running[0], gate=gate)
         streams = [cocotb.start_soon(self.io_stream(running, ident)) for ident in range(self.io_streams)]
         await ClockCycles(self.env.dut.clk, self.cycles)
         running[0] = False
@@ -294,6 +298,20 @@ class AtomicsUnderEviction(AtomicProbe):
                     if bench.cluster(cluster).state(held) != I:
                         await bench.evict(cluster, held)
         await bench.quiesce()
+
+
+@pyuvm.test()
+class AtomicsUnderEvictionGated(AtomicsUnderEviction):
+    """As AtomicsUnderEviction, with the random traffic on four lines in each
+    of twelve sets with two ways, let into each set one operation at a time,
+    so that the model knows every victim. Atomics meet evictions of their
+    line only in the directed sweep."""
+
+    gated = True
+    cycles = 4000
+
+    def working_lines(self):
+        return [line for index in range(12) for line in self.same_set(4, set_index=3 + 17 * index)]
 
 
 class AtomicMixTraffic(perf.MixTraffic):
