@@ -355,6 +355,12 @@ class AtomicsThroughput(BenchTest):
         self.latencies = []
         self.held = []
         self.bench.listeners.append(self.retired)
+        self.reads = collections.Counter()
+        self.writes = collections.Counter()
+        self.window = None
+        self.port_samples = collections.Counter()
+        self.bench.message_hooks.append(self.memory_ids)
+        self.bench.cycle_hooks.append(self.sample_ids)
         self.env.monitors["req"].listeners.append(self.request_sent)
         self.env.monitors["dat_out"].listeners.append(self.atomic_answered)
 
@@ -365,6 +371,22 @@ class AtomicsThroughput(BenchTest):
     def retired(self, kind, cycle, txn):
         if kind == "retire" and not txn.is_slot:
             self.held.append((txn.kind.name, txn.cycle, cycle))
+
+    def memory_ids(self, cycle, pending):
+        for channel, table, step in (("m_ar", self.reads, 1), ("m_r", self.reads, -1), ("m_aw", self.writes, 1),
+                                     ("m_b", self.writes, -1)):
+            for beat in pending.get(channel, ()):
+                table[beat["id"]] += step
+
+    def sample_ids(self, cycle):
+        if self.window is None or not self.window[0] <= cycle <= self.window[1]:
+            return
+        idle = sum(1 for axi_id in range(32) if not self.reads[axi_id] and not self.writes[axi_id])
+        self.port_samples["cycles"] += 1
+        self.port_samples["reads"] += sum(self.reads.values())
+        self.port_samples["writes"] += sum(self.writes.values())
+        self.port_samples["idle"] += idle
+        self.port_samples["none idle"] += not idle
 
     def atomic_answered(self, cycle, msg):
         if msg.opcode == 2:
@@ -381,6 +403,7 @@ class AtomicsThroughput(BenchTest):
             cluster.workload = AtomicMixTraffic(cluster.rng, self.working_set, tally, depth=THROUGHPUT_DEPTH,
                                                 stop=lambda: not running[0])
         start = self.env.clock_reset.cycle + THROUGHPUT_WARM_UP
+        self.window = (start, start + THROUGHPUT_MEASURED)
         await ClockCycles(self.env.dut.clk, THROUGHPUT_WARM_UP + THROUGHPUT_MEASURED)
         end = self.env.clock_reset.cycle
         running[0] = False
@@ -406,6 +429,11 @@ class AtomicsThroughput(BenchTest):
         self.logger.info("refusals by reason %s; %.1f trackers in use on average, %d at most; mean cycles from "
                          "acceptance to retirement by type %s", dict(reasons), in_use, peak,
                          {name: round(sum(values) / len(values), 1) for name, values in held.items()})
+        samples = self.port_samples
+        cycles = samples["cycles"] or 1
+        self.logger.info("memory port over the window: %.1f reads and %.1f writes outstanding on average, %.1f of 32 "
+                         "IDs with neither, none such in %.1f%% of the cycles", samples["reads"] / cycles,
+                         samples["writes"] / cycles, samples["idle"] / cycles, 100 * samples["none idle"] / cycles)
         latency = sorted(delay for sent, delay in self.latencies if start <= sent <= end)
         assert latency, "no Atomic was answered in the window"
         mean = sum(latency) / len(latency)
