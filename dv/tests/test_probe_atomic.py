@@ -23,7 +23,7 @@ OPERATIONS = 10
 CAS = 9
 IO_IDS = 4
 HOT_MIX = {"load": 25, "store": 20, "atomic": 35, "evict": 15, "silent": 5}
-SWEEP = [-2, 0, 1, 2, 3, 4]
+SWEEP = [-2, 0, 1, 2, 3, 4, 12, 30]
 OWNED_MIX = {"load": 25, "store": 30, "atomic": 30, "evict": 15}
 
 
@@ -110,6 +110,7 @@ class AtomicProbe(BenchTest):
         self.results = collections.Counter()
         self.met = collections.Counter()
         self.evicted = collections.defaultdict(list)
+        self.retired = set()
         self.io_reads = 0
         self.io_writes = 0
         self.bench.listeners.append(self.follow)
@@ -120,6 +121,8 @@ class AtomicProbe(BenchTest):
             self.evicted[txn.line].append(cycle)
             self.met["eviction"] += 1
             return
+        if kind == "retire":
+            self.retired.add(txn.kind)
         if kind != "retire" or txn.kind != Kind.ATOMIC or txn.decision is None:
             return
         before = txn.decision.before.state
@@ -213,12 +216,18 @@ class AtomicProbe(BenchTest):
             assert self.io_reads and self.io_writes, "the I/O master made no read or no write"
         unmet = [case for case in self.cases() if not self.met[case]]
         assert not unmet, f"the traffic never made {unmet}"
+        absent = [kind.name for kind in self.kinds() if kind not in self.retired]
+        assert not absent, f"no {absent} was served"
 
     async def directed(self):
         pass
 
     def cases(self):
         return ["atomic on I", "atomic on S", "atomic on E", "atomic on M, forced WriteBack"]
+
+    def kinds(self):
+        kinds = [Kind.READ_SHARED, Kind.READ_EXCLUSIVE, Kind.WRITE_BACK, Kind.CLEAN_EVICT, Kind.ATOMIC]
+        return kinds + ([Kind.READ_ONCE, Kind.WRITE_UNIQUE] if self.io_streams else [])
 
 
 @pyuvm.test()
@@ -252,9 +261,9 @@ class AtomicsUnderEviction(AtomicProbe):
 
     async def directed(self):
         """Cluster o holds the line in M, in E, or in S with cluster b.
-        Cluster a's Atomic and a request of the line are sent in either order
-        from two cycles apart to four: o's WriteBack (M), b's ReadShared (E)
-        or o's Upgrade (S). With it, c fills the next line of the set, which
+        Cluster a's Atomic and a request of the line are sent in either order,
+        from the request two cycles ahead to the Atomic 30 cycles ahead: o's
+        WriteBack (M), b's ReadShared (E) or o's Upgrade (S). With it, c fills the next line of the set, which
         has one way, so that the line is evicted before, between or after
         them."""
         bench = self.bench
