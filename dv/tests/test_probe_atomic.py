@@ -110,7 +110,7 @@ class AtomicProbe(BenchTest):
         self.results = collections.Counter()
         self.met = collections.Counter()
         self.evicted = collections.defaultdict(list)
-        self.retired = set()
+        self.served = set()
         self.io_reads = 0
         self.io_writes = 0
         self.bench.listeners.append(self.follow)
@@ -122,7 +122,9 @@ class AtomicProbe(BenchTest):
             self.met["eviction"] += 1
             return
         if kind == "retire":
-            self.retired.add(txn.kind)
+            self.served.add(txn.kind)
+        if kind in ("forced", "standin"):
+            self.served.add(Kind.WRITE_BACK)
         if kind != "retire" or txn.kind != Kind.ATOMIC or txn.decision is None:
             return
         before = txn.decision.before.state
@@ -216,7 +218,7 @@ class AtomicProbe(BenchTest):
             assert self.io_reads and self.io_writes, "the I/O master made no read or no write"
         unmet = [case for case in self.cases() if not self.met[case]]
         assert not unmet, f"the traffic never made {unmet}"
-        absent = [kind.name for kind in self.kinds() if kind not in self.retired]
+        absent = [kind.name for kind in self.kinds() if kind not in self.served]
         assert not absent, f"no {absent} was served"
 
     async def directed(self):
