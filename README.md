@@ -73,9 +73,10 @@ their line leaves unchanged.
 
 `make test` runs the first fixed seed of every unit and top-level test on
 the default build, found from the test modules, so a new test joins CI
-without a list. It leaves out the probe modules (`test_probe_coherence`,
-`test_probe_io`) and the long runs of `CI_LONG` in the `Makefile`, none of
-which measures a target of its own (`test_perf_admission.Flood` cannot
+without a list. It leaves out the coherence and I/O probe modules
+(`test_probe_coherence`, `test_probe_io`) and the long runs of `CI_LONG` in
+the `Makefile` (among them `test_probe_atomic.AtomicsUnderEviction`), none
+of which measures a target of its own (`test_perf_admission.Flood` cannot
 exercise its bound on the default build, so `FloodBurst` measures it). On
 the reduced build it runs only the tracker table's unit tests, which alone
 reach two of its demotion branches.
@@ -97,7 +98,7 @@ the RTL lands. It adds what CI leaves out:
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint_waivers.vlt` with reasons |
-| `make test` | the first fixed seed of every unit and top-level test on the default build except the probes and `CI_LONG`, and of the tracker unit tests on the reduced build, from random initial state with assertions on and line and cover-point coverage collected under `build/cov`, ending with `N passed, N failed` |
+| `make test` | the first fixed seed of every unit and top-level test on the default build except the coherence and I/O probes and `CI_LONG`, and of the tracker unit tests on the reduced build, from random initial state with assertions on and line and cover-point coverage collected under `build/cov`, ending with `N passed, N failed` |
 | `make regress` | every fixed seed of every test on every build it names, outside CI, before a change to the RTL lands |
 | `make elab` | Yosys read_slang of both builds, failing on a latch, a loop, an undriven or a multiply driven net |
 | `make formal` | SymbiYosys proofs of the FIFO, the arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains (`formal/`), one line per proof, ending with `N passed, N failed` (kinds, depths and times in `doc/microarchitecture.rst`) |
@@ -105,7 +106,7 @@ the RTL lands. It adds what CI leaves out:
 | `make mutants` | every row of the mutation table, each against the one test that kills it soonest, run by CI after the four above |
 | `make coverage` | the coverage files that `make test` left, merged and reported per unit by `dv/coverage_report.py`, run by CI after `make test`. It fails below 90% of the lines or branches of a unit, on a cover point neither reached nor listed with its reason, and on a missing, stale or unparsable coverage file. |
 | `make model` | both rumur models, outside CI (installs rumur) |
-| `make soak` | `test_random` over many more seeds, outside CI (seed ranges in `dv/README.rst`) |
+| `make soak` | `test_random`, `test_io_race` and `test_probe_atomic` over seeds of their own, outside CI (seed ranges in `dv/README.rst`) |
 | `make synth` | ASAP7 synthesis of the full size with the OpenROAD flow (`$FLOW_HOME`), then OpenSTA (`sta`) times data pins at the slow corner and `syn/units.sh` prints cells, macros and worst slack per unit, outside CI |
 | `make synth-small` | the same for the reduced build |
 | `make synth-unit UNIT=<module>` | one unit of the full size alone, flat, from the same configuration and SDC |
@@ -155,6 +156,8 @@ What is measured:
 | Flood, worst victim request from its first Retry to its acceptance (target 64 cycles) | on the default build no victim request is refused in the stated traffic (0 of 1,871), and with victims sending bursts of four the worst is 38 cycles over 375 refused victim requests in ten seeds; 109 cycles in the stated traffic and 425 with bursts on the reduced build | `make test` (`FloodBurst`, default build), `make regress` (`Flood`, ten seeds of `FloodBurst`, and the reduced build), `test_perf_admission.Flood`, `test_perf_admission.FloodBurst` |
 | Shares under weights 8, 4, 2 and 1 (target within 10%) | within 10% on the default build (worst cluster 2.2% over its share) at 0.688 accepted requests per cycle, a weight-1 cluster at 1.87/60 against 1/60 on the reduced build | `make test` (default build), `make regress` (reduced build), `test_second_review.SharesUnderWeights` |
 | Dropped trace records, single-line filter on a hot line at full load, 20,000 cycles (target 0) | 0 on both builds | `make test` (default build), `make regress` (reduced build), `test_trace_drops.TraceZeroDropHotLine` |
+| Atomics at half the requests and the throughput mix in the other half, 16 clusters at full load, 50-cycle memory, 6,000 cycles after a 1,000-cycle warm-up (no target) | 0.542 accepted requests per cycle on the default build (2,603 refusals), Atomic latency from REQ to AtomicData 135.1 cycles mean, 104 median, 493 at the 99th percentile and 870 worst; 0.368 on the reduced build, latency 83.6 mean, 82 median, 132 at the 99th percentile and 205 worst (Known issues) | `make test` (default build), `make regress` (both builds), `test_probe_atomic.AtomicsThroughput` |
+| Atomics of every operation and both sizes from 16 clusters on four hot lines beside every other cluster request and I/O ReadOnce and WriteUnique of the same lines, on lines of one set that evict each other, and against owners' WriteBacks, forwards and Upgrades, values checked against the golden history and the model and the four invariants every cycle | `AtomicsHotLines`, `AtomicsUnderEvictionGated` and `AtomicsThroughput` pass on three fixed seeds and ten soak seeds each on both builds; `AtomicsUnderEviction`, without a limit on overlapping operations in its set, passes 12 of 13 seeds of the default build and 1 of 13 of the reduced build, and stops in the reference model on the others with no check of the design failing (listed) | `make test` (default build), `make regress` (both builds), `make soak`, `test_probe_atomic` |
 | Protocol models, the pipeline model with the filter's direct S3 write | no error in the three configurations, each within five minutes, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
 | Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains (4 trackers, 1 slot, 2 lines) | 14 of 14 pass, all unbounded, the tracker chains by k-induction of depth 1 with their walk task proved and every cover reached; 114 s under `taskset -c 0,1` on the shared machine at a load average near 27, commit b0c70dc | `make formal` |
 | The pool proof at 12 trackers, 5 requesters and 3 partitions, and the tracker chain proofs at 6 trackers, 2 slots and 3 lines | 4 of 4 pass, all unbounded, the pool by k-induction of depth 3 and the tracker chains by k-induction of depth 1 with their walk task proved and every cover reached (every tracker and both slots valid at step 8); 778 s under `taskset -c 2,3` on the shared machine at a load average between 15 and 27, commit b0c70dc | `make formal-large` |
@@ -252,6 +255,14 @@ the reason. Beyond those tests:
   acts still keeps older lookups open.
   `test_probe_coherence.SetStorm` (sixteen clusters on ten lines of one
   two-way set) passes on all three seeds of both builds in `make regress`.
+  `test_probe_atomic.AtomicsUnderEviction` (Atomics among loads, stores and
+  evictions on eight lines of one two-way set) stops in the model on one of
+  13 seeds of the default build and on 12 of 13 seeds of the reduced build,
+  with no other check failing (`dv/known_issues.txt`), and
+  `AtomicsUnderEvictionGated` runs the same kind of traffic with one
+  operation per set at a time. These runs were made before the model's
+  changes of this tree (waiter floors, replays behind a slot, the eight-slot
+  bound).
   Other tests that evict keep one operation per set at a time.
 - A multi-line I/O read burst whose first line has gone to R while a later
   line waits for a slow owner holds R for every ARID until that line is
@@ -274,8 +285,24 @@ the reason. Beyond those tests:
   assertions and the directed port checks of `test_partitions`, and grants
   are not checked against tracker availability.
 - An atomic writes back only its word, which the data buffer merges with a
-  read of the line on its one read port. No throughput test has measured
-  traffic heavy in atomics.
+  read of the line on its one read port. With half the requests Atomics
+  (`test_probe_atomic.AtomicsThroughput`, for which the requirements set no
+  target) the default build accepts 0.542 requests per cycle, against 0.957
+  for the throughput mix, and the reduced build 0.368. On the default build
+  the pool is not the limit (63.0 trackers in use on average, 112 at most,
+  3 refusals for want of a tracker in the window), but trackers are held
+  long: 135.1 cycles for an Atomic, 104.8 for a ReadShared and 148.4 for a
+  WriteBack, whose last condition is the hand-off of its memory write,
+  against 20.7 for a WriteBack on the reduced build. The memory port has 21.3
+  reads and 15.5 writes outstanding on average, and every one of its 32 IDs
+  has one outstanding in 18.4% of the cycles. Lines leave the data buffer on
+  DAT out and memory W at 0.725 per cycle, so with one merge read for each of
+  the 0.266 Atomics per cycle the buffer's read port would be busy in about
+  99% of the cycles if each of these takes one read (0.502 and about 0.69 on
+  the reduced build). Once requests are refused, the refusals of requests
+  that crossed an earlier Retry (1,675) and of requests made while another
+  requester was eligible for a credit (925) take REQ cycles, as in
+  `test_second_review.SharesUnderWeights`.
 - A record of the trace does not carry the slice index. Software reads it
   from STATUS.SLICE_ID or BUILD.SLICE_ID beside the trace readout.
 - The trace checker cannot tell that an I/O B record was deleted, because
