@@ -2350,6 +2350,16 @@ changed since its commit.
      - 19.5
      - 0
      - clean, current, insertion check passed
+   * - ``mhn_trk_progress``
+     - aa4c26f
+     - 112
+     - 150.3
+     - 675.2
+     - 74.5
+     - 989.9
+     - 38.2
+     - 0
+     - clean, current, insertion check passed
    * - ``mhn_sf_write``
      - c130460
      - 112
@@ -2428,6 +2438,16 @@ changed since its commit.
      - 23.6
      - 809.5
      - 19.3
+     - 0
+     - clean, current, insertion check passed
+   * - ``mhn_trace_stage``
+     - aa4c26f
+     - 112
+     - 125.5
+     - 101.5
+     - 64.1
+     - 580.6
+     - 47.1
      - 0
      - clean, current, insertion check passed
    * - ``mhn_trace_control``
