@@ -246,7 +246,7 @@ def main():
     REPORT.write_text("\n".join(out) + "\n")
 
     shown = out[: out.index("") + 1] + [o for o in out if o.startswith("unreached points")]
-    shown += [o for o in out if o.endswith("reached and not listed") and o not in shown]
+    shown += [o for o in out if o.endswith("not listed") and o not in shown]
     if wrongly_excluded:
         shown += ["reached points in blocks listed as unreachable"] + sorted(wrongly_excluded)
     print("\n".join(shown))
