@@ -657,15 +657,15 @@ Area
 ~~~~
 
 The figures in this section are generic gates and flops from ``make
-generic-stat UNIT=<module>`` on the full-size build: Yosys ``synth -flatten``
-before technology mapping, with the macros as black boxes. They compare
-designs of a unit and do not predict ASAP7 cells. An enabled flop, for
+generic-stat UNIT=<module>`` on the full-size build, which runs Yosys ``synth
+-flatten`` before technology mapping with the macros as black boxes. They
+compare designs of a unit and do not predict ASAP7 cells. An enabled flop, for
 example, is one generic cell and a flop and a multiplexer in ASAP7. A
 submodule synthesized alone keeps outputs and logic that the whole unit
 removes, so the module rows do not add up to the unit.
 
 The table gives the unit and its submodules at commit d85aa1c. The figures
-were not rerun on the current RTL.
+are not rerun on the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -723,15 +723,16 @@ The structures, with their flop bits counted from the RTL:
   population counts.
 
 Every structure of the data buffer has a use. Synthesis removes the constant
-bits that the RTL carries along, such as the immediate field of a direct command (``make synth-unit`` keeps 30 of its 96 bits in each
-direct queue entry) and the W2 copy of the write mask.
+bits that the RTL carries along, such as the immediate field of a direct
+command (``make synth-unit`` keeps 30 of its 96 bits in each direct queue
+entry) and the W2 copy of the write mask.
 
 A write that follows W2 on the same line takes W2's bytes in W1, as above.
 The alternative, keeping the word that W2 wrote in a 512-bit register and
 merging over it in W2 instead of over the RAM word, costs that register and a
 512-bit select. The table compares the two designs by ``make generic-stat``,
-the W1 merge at commit b448e0f and the register at commit 3d28c49, neither of
-them the current RTL.
+the W1 merge at commit b448e0f and the register at commit 3d28c49. Neither
+commit is the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1061,8 +1062,8 @@ The figures are generic gates and flops from ``make generic-stat
 UNIT=<module>`` as in the data buffer's area section, on the full-size build
 unless the row names the reduced one (``GENERIC_BUILD=small``). The rows of
 ``mhn_trace``, ``mhn_trace_capture`` and ``mhn_trace_stage`` are of commit
-c61331a, after capture and staging were split by field. The others are of
-commit d85aa1c and were not rerun on the current RTL.
+c61331a, which splits capture and staging by field as the current RTL does.
+The others are of commit d85aa1c and are not rerun on the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1267,10 +1268,11 @@ Only data pins are timed. Paths from the reset synchronizer are left out
 because the reset net is not buffered before placement. ``syn/units.sh``
 prints the tables below from the flow's reports, which stay in ``build/``.
 
-The figures below are of commit c130460, whose synthesized RTL is the
-current RTL (later commits change only bound checkers, tests and documents).
-Synthesis took 2 h 33 min on the shared machine, and every endpoint meets
-3.0 ns.
+The figures below are of commit c130460. Synthesis took 2 h 33 min on the
+shared machine, and every endpoint meets 3.0 ns. They are not rerun on the
+current RTL, which differs from that commit in the I/O slave (R data returned
+per ARID) and the trace (capture and staging split by field). The RTL of the
+other units is the same.
 
 .. list-table::
    :header-rows: 1
@@ -1361,10 +1363,10 @@ the R port has at least 1,449.9 ps of slack, and the B port drives only its
 register.
 
 The trace alone meets 3.0 ns (``make synth-unit UNIT=mhn_trace`` at commit
-d85aa1c, not rerun on the current RTL, 108,797 cells, 12,032 flops, worst slack 622.3 ps, no failing
-endpoint). Its worst paths run from the tap ports to the S2 position
-registers, so each carries 900 ps of input delay that a flop in the
-neighbouring unit does not have.
+d85aa1c, not rerun on the current RTL, 108,797 cells, 12,032 flops, worst
+slack 622.3 ps, no failing endpoint). Its worst paths run from the tap ports
+to the S2 position registers, so each carries 900 ps of input delay that a
+flop in the neighbouring unit does not have.
 
 The tracker table alone meets 3.0 ns (``make synth-unit
 UNIT=mhn_tracker_table``, recorded at commit 5209402 and not rerun on the
@@ -1378,17 +1380,17 @@ copies and snoop decisions).
 Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Each unit below is synthesized alone by the same target
-(``make synth-unit UNIT=<module>``). The ``mhn_regs`` row is of the RTL of
-the whole-slice run above, the ``mhn_ingress`` row of the RTL named below
-it, and the ``mhn_data_buffer`` row of commit b5d622d (the data buffer RTL
-of commit d85aa1c). The ``mhn_tracker_table`` row was recorded at commit
-5209402, the ``mhn_snoop`` row at commit 039feb9, and the other rows at
-commit d3f25ad. The logic of the memory master, the I/O slave, the snoop
-unit, the atomics ALU and the back-invalidation engine on those commits is
-that of the current RTL. The tracker table, filter pipeline and data buffer
-rows are not rerun on the current RTL. The data buffer alone has 8,839
-flops, and its worst path runs from the fill input
+Each unit below is synthesized alone by the same target (``make synth-unit
+UNIT=<module>``). The ``mhn_regs`` row is of the RTL of the whole-slice run
+above, the ``mhn_ingress`` row of the RTL named below it, and the
+``mhn_data_buffer`` row of commit b5d622d (the data buffer RTL of commit
+d85aa1c). The ``mhn_tracker_table`` row was recorded at commit 5209402, the
+``mhn_snoop`` row at commit 039feb9, and the other rows at commit d3f25ad. The
+logic of the memory master, the snoop unit, the atomics ALU and the
+back-invalidation engine on those commits is that of the current RTL. The
+tracker table, filter pipeline, data buffer and I/O slave rows are not rerun
+on the current RTL, whose I/O slave returns R data per ARID. The data buffer
+alone has 8,839 flops, and its worst path runs from the fill input
 ``mem_db_fill`` through the line search to the count of I/O lines.
 
 .. list-table::
@@ -1505,7 +1507,8 @@ inputs are those with a combinational path to the output.
 ``mhn_atomic_alu`` and ``mhn_bi_engine`` have none. The filter pipeline
 registers ``reg_sf_way_masks`` where it enters, and no other unit below takes
 an input from ``mhn_regs``. The filter pipeline and tracker table rows are not
-rerun on the current RTL, which splits both units (Layout by submodule).
+rerun on the current RTL, which splits both units (Layout by submodule), and
+the I/O slave rows are not rerun either.
 
 .. list-table::
    :header-rows: 1
@@ -1677,24 +1680,25 @@ Search port and acknowledgment table
 
 The rule 5 search shares the second CAM search port of ``mhn_trk_cam`` (see
 Chains), and the acknowledgment table of the snoop unit keeps only the kind
-and owner-valid flag (see Snoop unit). Alone (``make synth-unit``, recorded
-at commit 039feb9), ``mhn_trk_cam`` has 67,208 cells, 7,764 flops and a worst setup slack of
-404.3 ps, and ``mhn_snoop`` 35,488 cells, 4,048 flops and 398.8 ps, neither
-with a failing endpoint. The worst path of ``mhn_trk_cam`` alone ends at the
-``head_next`` outputs, which carry 900 ps of output delay. The worst path of
-``mhn_snoop`` alone is the WriteBack classification from
-``ing_snp_inv_query_i2`` through the table read to ``snp_ing_inv_data_i2``,
-an input to output path that carries both port delays of the SDC. The snoop
-unit of that commit has the logic of the current RTL, and the CAM figures are
-not rerun on the current RTL.
+and owner-valid flag (see Snoop unit). Alone (``make synth-unit``, recorded at
+commit 039feb9), ``mhn_trk_cam`` has 67,208 cells, 7,764 flops and a worst
+setup slack of 404.3 ps, and ``mhn_snoop`` 35,488 cells, 4,048 flops and 398.8
+ps, neither with a failing endpoint. The worst path of ``mhn_trk_cam`` alone
+ends at the ``head_next`` outputs, which carry 900 ps of output delay. The
+worst path of ``mhn_snoop`` alone is the WriteBack classification from
+``ing_snp_inv_query_i2`` through the table read to ``snp_ing_inv_data_i2``, an
+input to output path that carries both port delays of the SDC. The snoop unit
+of that commit has the logic of the current RTL, and the CAM figures are not
+rerun on the current RTL.
 
 Reduced build
 ~~~~~~~~~~~~~
 
 ``make synth-small`` takes the reduced build (256 sets, 32 trackers) through
-the same synthesis and timing. On commit ab2a8a0, which holds the current
-RTL, it gives 479,142 cells with every endpoint met, in 36 min 53 s on the
-shared machine. The trace, the data buffer, the atomics ALU and the I/O slave
+the same synthesis and timing. On commit ab2a8a0 it gives 479,142 cells with
+every endpoint met, in 36 min 53 s on the shared machine. The figures are not
+rerun on the current RTL, which differs from that commit in the I/O slave and
+the trace. The trace, the data buffer, the atomics ALU and the I/O slave
 do not shrink with the sets and trackers. The macros are 16
 ``fakeram7_64x256``, 8 ``fakeram7_2048x39``, 8 ``fakeregfile_64x64`` and 23
 ``fakeregfile_32x46``.
@@ -1752,15 +1756,16 @@ the allocation of I2, then through the CAM's chain link into the lookup count
 of a tracker (``u_progress/g_entry[*].u_entry.lk_q``). The data buffer follows
 at 451.4 ps, where the free lines are counted after the DAT in match from the
 home id copy in ``mhn_db_lines`` (``match_hid_q`` to ``free_count_q``). On
-commit 60de895 the data buffer path, whose RTL has not changed since, had
-347.5 ps, and the worst path of the tracker table 494.9 ps. The same synthesis
-of commit a55b7e4 fails one endpoint by 5.7 ps on the lookup count path. The
-current lookup order takes the allocation valid last, which shortens that
-path.
+commit 60de895, whose data buffer RTL is the current one, the same synthesis
+gives 347.5 ps on that data buffer path and 494.9 ps on the worst path of the
+tracker table. The lookup order applies the allocation valid last (Lookup
+order), because on commit a55b7e4, which applies it early, the same synthesis
+fails one endpoint of the lookup count path by 5.7 ps.
 
 The reduced build is far past the 40,000 cells that the layout flow takes
-whole, so ``make pnr`` lays out each of the eleven units on its own
-(``make pnr-<module>``) from the same configuration and SDC.
+whole, so ``make pnr`` lays out each unit on its own (``make pnr-<module>``),
+and the four largest as their submodules (Layout by submodule), from the same
+configuration and SDC.
 
 Layout
 ------
@@ -1996,38 +2001,36 @@ at which that is at least 1.1 times the port bits.
      - 1,540.6
      - 18
 
-``mhn_trace_capture`` was in this table at 10% with 6,761 port bits on
-commit ab2a8a0, most of them the 32 placed lanes of 117 bits that it passed
-to ``mhn_trace_stage``. Since capture and staging are split by field (Trace)
-it has 2,179 port bits and 5,402.6 µm², whose core at 40% is about 116 µm on
-a side with an edge of about 4,740 pins, so it takes the default. At 10% its
-earlier port bits were close to those of ``mhn_db_read`` of commit a55b7e4,
-whose layout at 9% did not converge in global placement (below).
+``mhn_trace_capture``, with capture and staging split by field (Trace), has
+2,179 port bits and 5,402.6 µm², whose core at 40% is about 116 µm on a side
+with an edge of about 4,740 pins, so it takes the default. Split by stage
+instead (commit ab2a8a0), it passes the 32 placed lanes of 117 bits to
+``mhn_trace_stage`` and has 6,761 port bits, which need 10% utilization. That
+is close to the port bits of ``mhn_db_read`` of commit a55b7e4, whose layout
+at 9% did not converge in global placement (below).
 
-The modules not laid out on the current RTL are taken through ``make
-pnr-synth-<module>`` one at a time on commit ab2a8a0, except
-``mhn_trace_capture`` and ``mhn_trace_stage``, which are taken on commit
-c61331a (after their split by field). These commits hold the current RTL of
-each module, and the port bits are counted in the reduced build. The pins at
-40% are what the die edge of the module's area holds at 40% utilization. No
-module has more port bits than that. No path of these modules has negative
-setup slack or less than 150 ps. The worst endpoint is an output
+The modules below are taken through ``make pnr-synth-<module>`` one at a time
+on commit ab2a8a0, except ``mhn_trace_capture`` and ``mhn_trace_stage``, which
+are taken on commit c61331a. These commits hold the current RTL of each module
+except ``mhn_io_slave`` (below), and the port bits are counted in the reduced
+build. The pins at 40% are what the die edge of the module's area holds at 40%
+utilization. No module has more port bits than that. No path of these modules
+has negative setup slack or less than 150 ps. The worst endpoint is an output
 port in every module except ``mhn_sf_read``, whose worst is the chip enable of
 its filter macros, reached from ``ras_count``. The worst path of
 ``mhn_ingress`` runs from the configuration flops (``cfg_q``) through the
 admission decision to ``ing_io_admit`` and ``ing_trk_alloc_i2``, with 275.0 ps
-of slack against 338.6 ps on commit 51ab3be. Commit c130460 removed only the
-comparator that loaded ``cfg_q``, so the logic of that path is the same RTL
-and the difference comes from its mapping. The other modules run on that
-commit have the same cells and slack. ``mhn_snoop`` and ``mhn_sf_write``,
-which were in this table on that commit, have been laid out since. Three
-modules drive macro pins straight from their inputs. Before clock tree
-synthesis these pins have 186.4 ps of hold slack in ``mhn_sf_read``
-(``s3_row_q`` to the write data of the filter macros), 62.0 ps in
-``mhn_trk_progress`` (``ing_trk_alloc_i2`` and ``alloc_index`` to the write
-data and address of its register files) and 62.0 ps in ``mhn_mem_master``
-(``m_axi_rid`` to the read address of its read context register file), and the
-macros' clock insertion delay will take part of it.
+of slack. On commit 51ab3be, whose ingress differs only by the comparator that
+loads ``cfg_q``, the same path has 338.6 ps, so the logic of the path is the
+same and the difference comes from its mapping. The other modules of the table
+give the same cells and slack on commit 51ab3be. Three modules drive macro
+pins straight from their inputs. Before clock tree synthesis these pins have
+186.4 ps of hold slack in ``mhn_sf_read`` (``s3_row_q`` to the write data of
+the filter macros), 62.0 ps in ``mhn_trk_progress`` (``ing_trk_alloc_i2`` and
+``alloc_index`` to the write data and address of its register files) and 62.0
+ps in ``mhn_mem_master`` (``m_axi_rid`` to the read address of its read
+context register file), and the macros' clock insertion delay will take part
+of it.
 
 .. list-table::
    :header-rows: 1
@@ -2097,11 +2100,12 @@ macros' clock insertion delay will take part of it.
      - 5,578
      - 840.3
 
-The I/O slave returns R data per ARID from commit 076babb on. ``make
-pnr-synth-mhn_io_slave`` on that commit gives 47,738 cells (6,644.5 µm²),
-every endpoint met, and a worst slack of 1,040.2 ps on the same path from
-``db_io_rd_data``, ``trk_io_done`` or ``mem_io_b`` to ``io_db_release``. The
-row above is of ab2a8a0.
+The ``mhn_io_slave`` row above is of commit ab2a8a0, whose I/O slave returns
+R data in AR order across all IDs. ``make pnr-synth-mhn_io_slave`` on commit
+076babb, which returns R data per ARID as the current RTL does, gives 47,738
+cells (6,644.5 µm²), every endpoint met, and a worst slack of 1,040.2 ps on
+the same path from ``db_io_rd_data``, ``trk_io_done`` or ``mem_io_b`` to
+``io_db_release``.
 
 The paths from an input to an output of these modules are listed below
 from the same runs, one row per output with the number of its bits that
@@ -2491,25 +2495,49 @@ changed since its commit.
      - 0
      - clean, current, insertion check passed
 
-``mhn_trace_control`` is a miss after three layouts (README, Known issues).
-The first two ran with the SDC's one minimum input delay. With the macro
-address and data pins driven from the module's inputs (commit b850fe6),
-setup repair left -387.1 ps and hold repair stopped at the flow's buffer
-limit with -118.3 ps. With every macro pin driven from a flop (commit
-2cc8d35), setup was met, and hold repair stopped at the buffer limit after
-1,902 buffers with -200.0 ps left at the buffer registers that the inputs
-load. The third (commit f4cd9f4) ran with the module's own minimum input
-delay of 232 ps, taken after clock tree synthesis, and the raised buffer
-limit. It routed with no DRC violation, met setup at both corners and hold
-at the slow corner, and missed hold at the fast corner by 17.1 ps (total
--366.7 ps). Its routed tree is 54 ps shallower than the estimate the figure
-came from, so the row also fails the insertion check (155.8 plus 32 is below
-232).
+``mhn_trace_control`` and ``mhn_trace_snapshot`` miss in every layout
+below (README, Known issues). The rows of commit f4cd9f4 for
+``mhn_trace_control`` and 3f93cae for ``mhn_trace_snapshot`` are those of the
+table above.
 
-``mhn_trace_snapshot`` is a miss after two layouts. At 112 ps (commit
-f4cd9f4) it was clean, but its routed tree (67.5 ps) fails the insertion
-check. With its own figure (commit 3f93cae, 94.5 ps) hold at the slow corner
-misses by 5.3 ps.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 30 38
+
+   * - Module
+     - Commit
+     - Laid out with
+     - Result
+   * - ``mhn_trace_control``
+     - b850fe6
+     - The SDC's minimum input delay, with the macro address and data pins
+       driven from the module's inputs
+     - Setup repair left -387.1 ps, and hold repair stopped at the flow's
+       buffer limit with -118.3 ps.
+   * - ``mhn_trace_control``
+     - 2cc8d35
+     - The SDC's minimum input delay, with every macro pin driven from a
+       flop
+     - Setup met. Hold repair stopped at the buffer limit after 1,902
+       buffers, with -200.0 ps left at the buffer registers that the inputs
+       load.
+   * - ``mhn_trace_control``
+     - f4cd9f4
+     - Its own minimum input delay of 232 ps, taken after clock tree
+       synthesis, and the raised buffer limit
+     - Routed with no DRC violation. Setup met at both corners and hold at
+       the slow corner, hold missed at the fast corner by 17.1 ps (total
+       -366.7 ps). The routed tree is 54 ps shallower than the estimate the
+       figure came from, so the insertion check fails (155.8 plus 32 is
+       below 232).
+   * - ``mhn_trace_snapshot``
+     - f4cd9f4
+     - 112 ps
+     - Clean, but the routed tree (67.5 ps) fails the insertion check.
+   * - ``mhn_trace_snapshot``
+     - 3f93cae
+     - Its own figure, 94.5 ps
+     - Hold at the slow corner missed by 5.3 ps.
 
 The layouts below did not complete. The commit is the one the run used, or
 the one that recorded the result where the run's own commit is not stated.
@@ -2525,14 +2553,14 @@ the one that recorded the result where the run's own commit is not stated.
      - a55b7e4
      - 6,988 port bits at 9% utilization. Global placement had not
        converged after about 110 minutes (routing congestion 1.15 at the die
-       edge). In the current RTL the line masks and read data cross the data
-       buffer's submodules as one selected line (Layout by submodule), and
-       the layout of commit 745986c above routes clean at 40%.
+       edge). The line masks and read data cross the data buffer's
+       submodules as one selected line (Layout by submodule), and the layout
+       in the table above routes clean at 40%.
    * - ``mhn_ingress``
      - recorded at fe5c70b
-     - 50 ps minimum delays, on ingress RTL older than commit 6b9b622.
-       Global routing with -1.3 ps of setup slack, stopped in detailed
-       routing for time.
+     - 50 ps minimum delays, on the ingress RTL that precedes commit
+       6b9b622. Global routing with -1.3 ps of setup slack, stopped in
+       detailed routing for time.
    * - ``mhn_atomic_alu`` (whole-line form)
      - recorded at e362dcc
      - 50 ps minimum delays. Stopped in clock tree synthesis at the buffer
@@ -2540,23 +2568,22 @@ the one that recorded the result where the run's own commit is not stated.
    * - ``mhn_atomic_alu`` (whole-line form)
      - recorded at 870d13c
      - The SDC's minimum delays. Passed clock tree synthesis after 3,744
-       hold buffers and global routing, and was stopped in detailed routing
-       because the word write-back form replaces it (row of commit 21fed7a
-       above).
+       hold buffers and global routing. Stopped in detailed routing,
+       because the ALU writes back only its word (row in the table above).
    * - ``mhn_db_write``
      - c90e3d2
      - Stopped in clock tree synthesis at the flow's default buffer limit
        (2,760 hold buffers, -53.8 ps left). The same commit with the raised
-       limit met hold after 5,287 buffers and is the row of the table above,
-       floorplanned at 18% for its 3,420 port bits and at 25.4% after hold
-       repair.
+       limit met hold after 5,287 buffers, floorplanned at 18% for its 3,420
+       port bits and at 25.4% after hold repair.
 
-``mhn_ingress``, ``mhn_io_slave``, ``mhn_mem_master``, ``mhn_trk_progress``,
-``mhn_sf_read``, ``mhn_trace_capture``, ``mhn_trace_stage`` and
-``mhn_db_lines`` are not laid out on the current RTL. Each is over 30,000
-cells and so is laid out alone. They hold about 340,000 cells (the
-synthesis for layout above). At about 30,000 cells routed an hour on an idle
-machine they need about 11 hours in all.
+``mhn_ingress``, ``mhn_io_slave``, ``mhn_mem_master``, ``mhn_sf_read``,
+``mhn_trace_capture`` and ``mhn_db_lines`` are not laid out on the current
+RTL. Each is over 30,000 cells and so is laid out alone. With
+``mhn_trk_progress`` and ``mhn_trace_stage``, which are laid out (table
+above), the eight modules of the synthesis for layout above hold about
+340,000 cells, and at about 30,000 cells routed an hour on an idle machine
+they need about 11 hours in all.
 
 Layout by submodule
 ~~~~~~~~~~~~~~~~~~~
@@ -2974,9 +3001,12 @@ linked on its line goes to the head in front of it. The retirement arbiter
 picks no tracker in the cycle of ``bi_trk_slot_create`` nor in the linking
 cycle that follows, because the WriteBack's head flag only clears at the end
 of the linking cycle. A pick in that cycle would remove the WriteBack from
-behind the slot and leave two heads on the line. The proof, then bounded,
-found this case (``removal_from_head`` at depth 9), and ``test_cases``
-PulledWritebackEvictedAtHead makes it at the ports.
+behind the slot and leave two heads on the line. Without this rule a bounded
+run of the proof fails ``removal_from_head`` at depth 9, and with the rule
+removed in a copy of ``mhn_trk_retire`` the induction step of
+``trk_chain_prove`` fails at ``removal_from_head`` and at the check that a
+tracker picked for retirement is a head. ``test_cases``
+PulledWritebackEvictedAtHead makes the case at the ports.
 
 The ``prove`` task is unbounded. It runs k-induction of depth 1 on
 bitwuzla, so every assertion of the harness holds in each state that follows
@@ -3025,20 +3055,21 @@ assertion there and an assumption in ``walk``. SymbiYosys therefore names a
 failing check by its cell alone, without its source line, and the check is
 found from the trace.
 
-At six trackers, two slots and three lines, induction with the chain walk
-asserted in ``prove`` was not decided when it was stopped after 15 minutes
-on bitwuzla, 13 on yices and 8 on boolector. Counting each tracker's rank in
-its chain did not help either (stopped after 11 minutes). With the local
-forms above the same run is decided, and ``make formal-large`` runs
-``prove``, ``walk`` and ``cover`` of ``formal/large/trk_chain_large.sby`` at
-that size, with the same engines and depths as ``make formal`` except a
-cover depth of 16.
+The walk is kept out of ``prove`` because induction with it is not decided
+at six trackers, two slots and three lines. Runs with the walk asserted in
+``prove`` were stopped undecided after 15 minutes on bitwuzla, 13 on yices
+and 8 on boolector, and a run that also counts each tracker's rank in its
+chain after 11 minutes. With the local forms the same size is decided, and
+``make formal-large`` runs ``prove``, ``walk`` and ``cover`` of
+``formal/large/trk_chain_large.sby`` at that size, with the same engines and
+depths as ``make formal`` except a cover depth of 16.
 
-The same wrapper was also run once at eight trackers, two slots and three
-lines, outside any make target. ``prove`` passed by k-induction of depth 1
-in 685 s under ``taskset -c 2,3``, and ``cover`` reached every tracker and
-both slots valid at step 10. ``walk`` was not decided within 1,200 s, so at
-that size only the local forms are proved, not the walk.
+One run of the same wrapper at eight trackers, two slots and three lines,
+outside any make target, gives these results. ``prove`` passed by
+k-induction of depth 1 in 685 s under ``taskset -c 2,3``, and ``cover``
+reached every tracker and both slots valid at step 10. ``walk`` was not
+decided within 1,200 s, so at that size only the local forms are proved, not
+the walk.
 
 The same invariants run as assertions of ``mhn_tracker_table_chk``, except
 those on the wrapper's own bookkeeping (the pipeline model, the life of each
@@ -3058,10 +3089,7 @@ trackers it reaches every tracker and both slots valid at step 8, all six
 trackers on one line at step 8 and with a slot on it as well at step 8, both
 slots started at once at step 5, a waiter released into the lookup order at
 step 5, a slot behind an active tracker with a waiter behind it at step 8,
-and a ready tracker passed over at step 7. With the retirement fix above
-reverted in a copy of ``mhn_trk_retire``, the induction step of
-``trk_chain_prove`` fails at ``removal_from_head`` and at the check that a
-tracker picked for retirement is a head.
+and a ready tracker passed over at step 7.
 
 .. list-table::
    :header-rows: 1
@@ -3130,8 +3158,8 @@ tracker picked for retirement is a head.
 
 The times are those printed by ``make formal`` under ``taskset -c 0,1`` on
 the 8-core development machine at commit b0c70dc, while other jobs kept its
-load average near 27. The proofs run one after another, so ``make formal`` takes about their
-sum, 114 s there.
+load average near 27. The proofs run one after another, so ``make formal``
+takes about their sum, 114 s there.
 
 .. list-table::
    :header-rows: 1
@@ -3159,8 +3187,8 @@ sum, 114 s there.
      - 22
 
 The times are those printed by ``make formal-large`` under
-``taskset -c 2,3`` on the same machine at the same commit, while its load average fell from 27
-to 15. The proofs run one after another, 778 s in all.
+``taskset -c 2,3`` on the same machine at the same commit, while its load
+average fell from 27 to 15. The proofs run one after another, 778 s in all.
 
 Coverage
 ~~~~~~~~
@@ -3222,11 +3250,11 @@ Results
 
 The figures below were measured by the two-core ``.ci/run`` of commit
 c99ca47 (``make test`` and then ``make coverage``), with 426 tests, of which
-423 passed and 3 failed as listed in ``dv/known_issues.txt``. Commit c99ca47
-is not the current RTL, and the test list of ``make test`` leaves out 91 of
-those runs. ``make coverage`` with that list, on the coverage files of the
-eight-core ``.ci/run`` of commit 9567890 (the RTL of c99ca47), gives the same
-figures. Lines and branches are given after the exclusion of the blocks
+423 passed and 3 failed as listed in ``dv/known_issues.txt``. They are not
+rerun on the current RTL. The current test list of ``make test`` leaves out
+91 of those runs, and ``make coverage`` with that list, on the coverage files
+of the eight-core ``.ci/run`` of commit 9567890 (the RTL of c99ca47), gives
+the same figures. Lines and branches are given after the exclusion of the blocks
 listed as unreachable, most of them in ``rtl/common`` functions that run
 only during elaboration. All 125 cover points were reached.
 
@@ -3295,7 +3323,7 @@ Cost
 ^^^^
 
 Coverage counters make the models slower to build and to run. The figures of
-this paragraph are of commit e1981a3 and were not rerun on the current RTL.
+this paragraph are of commit e1981a3 and are not rerun on the current RTL.
 On the shared machine, the default build's top-level model took 637 s to
 build with coverage and 584 s without, at different times and loads, so the
 two compare only roughly. Six tests of the default build (``RandomMixed``,
@@ -3310,9 +3338,9 @@ took 4,104 s in ``make test``, of which 1,048 s were the builds of its 14
 coverage models and the rest 6,106 s of test time over the two cores.
 ``make mutants`` took 1,366 s. On commit 5cf620c, with the other cores idle
 for most of the run, ``make test`` took 2,576 s (713 s of it the 13 builds),
-``make mutants`` 1,231 s and the whole ``.ci/run`` 4,166 s. ``make mutants`` builds its models without coverage, so it
-does not find the objects of ``make test`` in ccache and compiles its first
-copy of each model in full.
+``make mutants`` 1,231 s and the whole ``.ci/run`` 4,166 s. ``make mutants``
+builds its models without coverage, so it does not find the objects of
+``make test`` in ccache and compiles its first copy of each model in full.
 
 Blocks not reached
 ^^^^^^^^^^^^^^^^^^
