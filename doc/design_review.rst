@@ -26,12 +26,13 @@ A row is identified by a prefix for its source and a number.
    * - MC
      - Counterexamples found by the protocol models.
 
-The Covered by column names the test or run. Top-level tests are in ``dv/tests`` and run by ``make test`` on the default
-build, except the runs of ``CI_LONG`` in the ``Makefile``, and by
-``make regress`` on both. Unit testbenches are in ``dv/unit``
-and run by ``make test``, and the directed cases in ``dv/tests/cases`` are
-run by ``test_cases``. A covering test that fails is said to be listed as a
-known issue, and its line in ``dv/known_issues.txt`` gives the reason.
+The Covered by column names the test or run. Top-level tests are in
+``dv/tests``. ``make test`` runs them on the default build, except the runs of
+``CI_LONG`` in the ``Makefile``, and ``make regress`` runs them on both
+builds. Unit testbenches are in ``dv/unit`` and run by ``make test``, and the
+directed cases in ``dv/tests/cases`` are run by ``test_cases``. A covering
+test that fails is said to be listed as a known issue, and its line in
+``dv/known_issues.txt`` gives the reason.
 
 .. list-table::
    :header-rows: 1
@@ -145,9 +146,9 @@ known issue, and its line in ``dv/known_issues.txt`` gives the reason.
        and a requester's Retry leaves before its CreditGrant.
      - ``test_perf_admission`` FloodBurst passes on the default build
        (worst 38 cycles over 375 refused victim requests in the ten seeds of
-       ``make regress``, recorded at commit 11a1a3e). Flood refuses no victim on the default build, so its own check that
-       the bound was exercised fails and is listed. Both are listed on the
-       reduced build.
+       ``make regress``, recorded at commit 11a1a3e). Flood refuses no
+       victim on the default build, so its own check that the bound was
+       exercised fails and is listed. Both are listed on the reduced build.
    * - DR-9
      - Only four records per cycle entered staging, while one line can fire
        five or more taps in a cycle and a 15-sharer invalidation keeps three
@@ -466,8 +467,9 @@ known issue, and its line in ``dv/known_issues.txt`` gives the reason.
        does not hold vt_sys back, and BURST_ALLOWANCE resets to 65535.
      - ``test_perf_throughput`` Throughput (full request mix, 0.978 accepted
        requests per cycle on the default build in ``make test``, recorded at
-       commit 81e35c6), ``test_admission`` RetryAndCredit, ``test_cycles`` ActivityWindow (the 32-cycle window),
-       ``ingress/test_ingress`` capped_requester_holds_back_no_one, and
+       commit 81e35c6), ``test_admission`` RetryAndCredit, ``test_cycles``
+       ActivityWindow (the 32-cycle window), ``ingress/test_ingress``
+       capped_requester_holds_back_no_one, and
        ``test_registers`` RegistersAtReset (BURST_ALLOWANCE reset value).
    * - SP-14
      - Under full cluster load an I/O port that sent more than an equal
@@ -538,7 +540,7 @@ known issue, and its line in ``dv/known_issues.txt`` gives the reason.
      - The register map gives the third cycle after the access phase for
        BURST_ALLOWANCE, and the microarchitecture says the same. Taking the
        allowance into the ahead flags without the threshold register would
-       lengthen the path that the flop stage was added to cut.
+       lengthen the path that the flop stage cuts.
      - ``ingress/test_ingress`` allowance_write_takes_effect.
    * - SP-18
      - Cluster 2 of partition 0 is refused three times while one of its
