@@ -3055,12 +3055,12 @@ assertion there and an assumption in ``walk``. SymbiYosys therefore names a
 failing check by its cell alone, without its source line, and the check is
 found from the trace.
 
-The walk is kept out of ``prove`` because induction with it is not decided
-at six trackers, two slots and three lines. Runs with the walk asserted in
-``prove`` were stopped undecided after 15 minutes on bitwuzla, 13 on yices
-and 8 on boolector, and a run that also counts each tracker's rank in its
-chain after 11 minutes. With the local forms the same size is decided, and
-``make formal-large`` runs ``prove``, ``walk`` and ``cover`` of
+The walk is kept out of ``prove`` because induction with it is not decided at
+six trackers, two slots and three lines. Runs with the walk asserted in
+``prove`` were stopped undecided after 15 minutes on bitwuzla, 13 on yices and
+8 on boolector, and a run that also counts each tracker's rank in its chain
+was stopped after 11 minutes. With the local forms the same size is decided,
+and ``make formal-large`` runs ``prove``, ``walk`` and ``cover`` of
 ``formal/large/trk_chain_large.sby`` at that size, with the same engines and
 depths as ``make formal`` except a cover depth of 16.
 
@@ -3248,15 +3248,15 @@ not yet tested stay in the figures.
 Results
 ^^^^^^^
 
-The figures below were measured by the two-core ``.ci/run`` of commit
-c99ca47 (``make test`` and then ``make coverage``), with 426 tests, of which
-423 passed and 3 failed as listed in ``dv/known_issues.txt``. They are not
-rerun on the current RTL. The current test list of ``make test`` leaves out
-91 of those runs, and ``make coverage`` with that list, on the coverage files
-of the eight-core ``.ci/run`` of commit 9567890 (the RTL of c99ca47), gives
-the same figures. Lines and branches are given after the exclusion of the blocks
-listed as unreachable, most of them in ``rtl/common`` functions that run
-only during elaboration. All 125 cover points were reached.
+The figures below were measured by the two-core ``.ci/run`` of commit c99ca47
+(``make test`` and then ``make coverage``), with 426 tests, of which 423
+passed and 3 failed as listed in ``dv/known_issues.txt``. They are not rerun
+on the current RTL. The current test list of ``make test`` leaves out 91 of
+those runs, and ``make coverage`` with that list, on the coverage files of the
+eight-core ``.ci/run`` of commit 9567890 (the RTL of c99ca47), gives the same
+figures. Lines and branches are given after the exclusion of the blocks listed
+as unreachable, most of them in ``rtl/common`` functions that run only during
+elaboration. All 125 cover points were reached.
 
 .. list-table::
    :header-rows: 1
