@@ -1062,7 +1062,7 @@ The figures are generic gates and flops from ``make generic-stat
 UNIT=<module>`` as in the data buffer's area section, on the full-size build
 unless the row names the reduced one (``GENERIC_BUILD=small``). The rows of
 ``mhn_trace``, ``mhn_trace_capture`` and ``mhn_trace_stage`` are of commit
-c61331a, which splits capture and staging by field as the current RTL does.
+6d271c6, which splits capture and staging by field as the current RTL does.
 The others are of commit d85aa1c and are not rerun on the current RTL.
 
 .. list-table::
@@ -2011,7 +2011,7 @@ at 9% did not converge in global placement (below).
 
 The modules below are taken through ``make pnr-synth-<module>`` one at a time
 on commit ab2a8a0, except ``mhn_trace_capture`` and ``mhn_trace_stage``, which
-are taken on commit c61331a. These commits hold the current RTL of each module
+are taken on commit 6d271c6. These commits hold the current RTL of each module
 except ``mhn_io_slave`` (below), and the port bits are counted in the reduced
 build. The pins at 40% are what the die edge of the module's area holds at 40%
 utilization. No module has more port bits than that. No path of these modules
@@ -2065,14 +2065,14 @@ of it.
      - 11,183
      - 986.3
    * - ``mhn_trace_capture``
-     - c61331a
+     - 6d271c6
      - 44,175
      - 5,402.6
      - 2,179
      - 4,742
      - 661.2
    * - ``mhn_trace_stage``
-     - c61331a
+     - 6d271c6
      - 31,167
      - 3,953.7
      - 1,309
@@ -2603,7 +2603,7 @@ of the reduced build for the info, register and snapshot modules and of the
 full size for the rest, which are the same RTL in both builds. The cells are
 from ``make pnr-synth-<module>`` where it was run, at commit ab2a8a0 for
 ``mhn_trk_progress``, ``mhn_sf_read``, ``mhn_sf_write`` and
-``mhn_db_lines``, c61331a for ``mhn_trace_capture`` and ``mhn_trace_stage``
+``mhn_db_lines``, 6d271c6 for ``mhn_trace_capture`` and ``mhn_trace_stage``
 (generic cells also of that commit), 1a580d6 for ``mhn_trk_search``, 1809f8f
 for ``mhn_trace_control`` and ``mhn_trace_regs``, and 9fb4a85 for
 ``mhn_db_write`` and ``mhn_db_read``.
@@ -2710,7 +2710,7 @@ a short decode of flops and the acknowledgment status.
 an input to an output of each submodule below, alone, is given with its delay
 inside the module. The rows of ``mhn_trk_progress``, ``mhn_sf_read``,
 ``mhn_sf_write`` and ``mhn_db_lines`` are of commit ab2a8a0, those of
-``mhn_trace_capture`` and ``mhn_trace_stage`` of commit c61331a, and those of
+``mhn_trace_capture`` and ``mhn_trace_stage`` of commit 6d271c6, and those of
 ``mhn_trace_control``,
 ``mhn_trace_regs``, ``mhn_db_write`` and ``mhn_db_read`` of the commits named
 above for their cells. The DAT in match of ``mhn_db_lines`` is a path from its
@@ -3157,7 +3157,7 @@ and a ready tracker passed over at step 7.
      - 11
 
 The times are those printed by ``make formal`` under ``taskset -c 0,1`` on
-the 8-core development machine at commit b0c70dc, while other jobs kept its
+the 8-core development machine at commit 50a3914, while other jobs kept its
 load average near 27. The proofs run one after another, so ``make formal``
 takes about their sum, 114 s there.
 

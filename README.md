@@ -159,9 +159,9 @@ What is measured:
 | Atomics at half the requests and the throughput mix in the other half, 16 clusters at full load, 50-cycle memory, 6,000 cycles after a 1,000-cycle warm-up (no target) | 0.542 accepted requests per cycle on the default build (2,603 refusals), Atomic latency from REQ to AtomicData 135.1 cycles mean, 104 median, 493 at the 99th percentile and 870 worst; 0.368 on the reduced build, latency 83.6 mean, 82 median, 132 at the 99th percentile and 205 worst (Known issues) | `make test` (default build), `make regress` (both builds), `test_probe_atomic.AtomicsThroughput` |
 | Atomics of every operation and both sizes from 16 clusters on four hot lines beside every other cluster request and I/O ReadOnce and WriteUnique of the same lines, on lines of one set that evict each other, and against owners' WriteBacks, forwards and Upgrades, values checked against the golden history and the model and the four invariants every cycle | `AtomicsHotLines`, `AtomicsUnderEvictionGated` and `AtomicsThroughput` pass on three fixed seeds and ten soak seeds each on both builds; `AtomicsUnderEviction`, without a limit on overlapping operations in its set, passes 12 of 13 seeds of the default build and 1 of 13 of the reduced build, and stops in the reference model on the others with no check of the design failing (listed) | `make test` (default build), `make regress` (both builds), `make soak`, `test_probe_atomic` |
 | Protocol models, the pipeline model with the filter's direct S3 write | no error in the three configurations, each within five minutes, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
-| Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains (4 trackers, 1 slot, 2 lines) | 14 of 14 pass, all unbounded, the tracker chains by k-induction of depth 1 with their walk task proved and every cover reached; 114 s under `taskset -c 0,1` on the shared machine at a load average near 27, commit b0c70dc | `make formal` |
-| The pool proof at 12 trackers, 5 requesters and 3 partitions, and the tracker chain proofs at 6 trackers, 2 slots and 3 lines | 4 of 4 pass, all unbounded, the pool by k-induction of depth 3 and the tracker chains by k-induction of depth 1 with their walk task proved and every cover reached (every tracker and both slots valid at step 8); 778 s under `taskset -c 2,3` on the shared machine at a load average between 15 and 27, commit b0c70dc | `make formal-large` |
-| Tracker table checker with the local chain invariants of the tracker chain proofs, commit 996ecc3: the tracker unit tests, `test_cases`, `test_random` and `test_probe_coherence`, every fixed seed, default build, and the tracker unit tests on the reduced build | 81 runs on the default build, 80 passed, 1 failed as listed (`test_cases.Dr5WbpullOvertakesInvalidate`), about 25 min at JOBS=2; 21 of 21 on the reduced build | `make regress BUILDS=default JOBS=2 TESTS='tracker/*,test_cases.*,test_random.*,test_probe_coherence.*'`, `make regress BUILDS=small TESTS='tracker/*'` |
+| Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains (4 trackers, 1 slot, 2 lines) | 14 of 14 pass, all unbounded, the tracker chains by k-induction of depth 1 with their walk task proved and every cover reached; 114 s under `taskset -c 0,1` on the shared machine at a load average near 27, commit 50a3914 | `make formal` |
+| The pool proof at 12 trackers, 5 requesters and 3 partitions, and the tracker chain proofs at 6 trackers, 2 slots and 3 lines | 4 of 4 pass, all unbounded, the pool by k-induction of depth 3 and the tracker chains by k-induction of depth 1 with their walk task proved and every cover reached (every tracker and both slots valid at step 8); 778 s under `taskset -c 2,3` on the shared machine at a load average between 15 and 27, commit 50a3914 | `make formal-large` |
+| Tracker table checker with the local chain invariants of the tracker chain proofs, commit ea53b0d: the tracker unit tests, `test_cases`, `test_random` and `test_probe_coherence`, every fixed seed, default build, and the tracker unit tests on the reduced build | 81 runs on the default build, 80 passed, 1 failed as listed (`test_cases.Dr5WbpullOvertakesInvalidate`), about 25 min at JOBS=2; 21 of 21 on the reduced build | `make regress BUILDS=default JOBS=2 TESTS='tracker/*,test_cases.*,test_random.*,test_probe_coherence.*'`, `make regress BUILDS=small TESTS='tracker/*'` |
 | Mutants of all twelve units, each against the test that kills it soonest | 51 of 52 killed, M18 waived as equivalent | `make mutants` |
 | Every fixed seed of every test on both builds, commit c130460 (the current RTL, the reference model before its two changes below) | 709 runs, 687 passed, 22 failed as listed in `dv/known_issues.txt`, 0 unexpected; 42 min 43 s at JOBS=3 | `make regress` |
 | Every fixed seed of every test on both builds except `test_io_race`, commit 3448a1e (the current RTL and reference model) | 691 runs, 669 passed, 22 failed as listed, 0 unexpected; 44 min at JOBS=3 | `make regress` less `test_io_race` |
@@ -174,13 +174,13 @@ What is measured:
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
 | Netlist of `make synth-small` of commit ab2a8a0 (as above) in Icarus 13 with the ASAP7 cell models, the same test | pass, every control output known in all 293 cycles from reset release; 54 s to compile and 96 s to simulate on the shared machine, 5.0 GB | `make gls` |
 | Layout of the reduced build, module by module, slow and fast corners, each module with its minimum input delay (the SDC's 112 ps or its own figure) | 13 of 21 modules (`mhn_trk_search`, `mhn_trk_progress`, `mhn_sf_write`, `mhn_snoop`, `mhn_bi_engine`, `mhn_db_write`, `mhn_db_read`, `mhn_db_dat_out`, `mhn_atomic_alu`, `mhn_trace_info`, `mhn_trace_stage`, `mhn_trace_regs` and `mhn_regs`) are routed with no DRC or antenna violation, setup and hold met at both corners, the routed insertion check passed, and current; `mhn_trace_control` and `mhn_trace_snapshot` are misses (Known issues); six modules over 30,000 cells are not laid out (`doc/microarchitecture.rst`, Layout) | `make pnr-<module>`, `make pnr-table` |
-| Synthesis for layout of the modules not yet laid out, reduced build, slow corner, commit ab2a8a0, commit c61331a for `mhn_trace_capture` and `mhn_trace_stage`, and commit 076babb for `mhn_io_slave` (each the module's current RTL) | `mhn_ingress`, `mhn_trk_progress`, `mhn_sf_read`, `mhn_trace_capture`, `mhn_trace_stage`, `mhn_db_lines`, `mhn_io_slave` and `mhn_mem_master` meet every endpoint, worst slack 275.0 ps (`mhn_ingress`, configuration flops to `ing_io_admit`), none under 150 ps; 31,167 to 52,751 cells each, 339,568 in all (`doc/microarchitecture.rst`, Layout) | `make pnr-synth-<module>` |
+| Synthesis for layout of the modules not yet laid out, reduced build, slow corner, commit ab2a8a0, commit 6d271c6 for `mhn_trace_capture` and `mhn_trace_stage`, and commit 076babb for `mhn_io_slave` (each the module's current RTL) | `mhn_ingress`, `mhn_trk_progress`, `mhn_sf_read`, `mhn_trace_capture`, `mhn_trace_stage`, `mhn_db_lines`, `mhn_io_slave` and `mhn_mem_master` meet every endpoint, worst slack 275.0 ps (`mhn_ingress`, configuration flops to `ing_io_admit`), none under 150 ps; 31,167 to 52,751 cells each, 339,568 in all (`doc/microarchitecture.rst`, Layout) | `make pnr-synth-<module>` |
 
 The figures of the performance tests are also written to `build/results/`.
 `make synth` ran on commit c130460, and `make synth-small` and `make gls` on
 commit ab2a8a0. Neither was rerun after the I/O slave came to return R data
 per ARID (commit 5576a7b) and the trace capture and staging were split by
-record field (commit 1520a70).
+record field (commit 11f83e5).
 
 ## Known issues
 
