@@ -63,7 +63,7 @@ CI_SMALL_OUT := $(filter-out $(CI_SMALL),$(basename $(notdir $(wildcard dv/tests
 comma := ,
 empty :=
 space := $(empty) $(empty)
-CI_EXCLUDE := small/filter/*,*/test_probe_coherence.*,*/test_probe_io.*,$(subst $(space),$(comma),$(patsubst %,small/%.*,$(CI_SMALL_OUT)) \
+CI_EXCLUDE := small/filter/*,*/test_probe_coherence.*,*/test_probe_io.*,*/test_probe_ioatomic.*,$(subst $(space),$(comma),$(patsubst %,small/%.*,$(CI_SMALL_OUT)) \
 	$(CI_LONG))
 CI_SELECT := --first-seed --exclude '$(CI_EXCLUDE)'
 
