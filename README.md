@@ -74,8 +74,9 @@ their line leaves unchanged.
 `make test` runs the first fixed seed of every unit and top-level test on
 the default build, found from the test modules, so a new test joins CI
 without a list. It leaves out the coherence and I/O probe modules
-(`test_probe_coherence`, `test_probe_io`) and the long runs of `CI_LONG` in
-the `Makefile` (among them `test_probe_atomic.AtomicsUnderEviction`), none
+(`test_probe_coherence`, `test_probe_io`, `test_probe_ioatomic`) and the
+long runs of `CI_LONG` in the `Makefile` (among them
+`test_probe_atomic.AtomicsUnderEviction`), none
 of which measures a target of its own (`test_perf_admission.Flood` cannot
 exercise its bound on the default build, so `FloodBurst` measures it). On
 the reduced build it runs only the tracker table's unit tests, which alone
