@@ -538,7 +538,7 @@ class AtomicMeetsIoWrite(IoAtomicProbe):
     async def body(self):
         bench = self.bench
         env = self.env
-        pairs = [(op, size) for op in range(OPERATIONS) for size in (0, 1)] + [(CAS, 0), (CAS, 1)]
+        pairs = [(op, size) for op in range(OPERATIONS) for size in (0, 1)] + [(CAS, 0), (CAS, 1)] * 3
         self.rng.shuffle(pairs)
         orders = collections.Counter()
         cas_hits = 0
@@ -564,13 +564,14 @@ class AtomicMeetsIoWrite(IoAtomicProbe):
             old_atomic_first = word(base, offset, width)
             old_write_first = word(write_first, offset, width)
             operand = self.rng.getrandbits(128)
+            delay = self.rng.randrange(-14, 9)
             if op == CAS:
-                compare = (old_atomic_first, old_write_first)[index % 2]
+                # the I/O write reaches the home later than a cluster request sent with it
+                compare = old_write_first if delay < -7 else old_atomic_first
                 operand = operand & ~((1 << width) - 1) | compare
             atomic_first = merge_bytes(put_word(base, offset, width, alu(op, width, old_atomic_first, operand)),
                                        start, written)
             write_first = put_word(write_first, offset, width, alu(op, width, old_write_first, operand))
-            delay = self.rng.randrange(-14, 9)
 
             async def io_write():
                 if delay > 0:
