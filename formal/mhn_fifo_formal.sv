@@ -31,17 +31,10 @@ module mhn_fifo_formal #(
   );
 
   // reset in the first cycle
-  logic first_q = 1'b1;
-
-  always @(posedge clk) begin
-    first_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_q) begin
-      assume (!rst_n);
-    end
-  end
+  mhn_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // reference queue, oldest entry at index 0
   logic [DEPTH-1:0][WIDTH-1:0] expected_q;
@@ -74,7 +67,7 @@ module mhn_fifo_formal #(
 
   // no overflow or underflow, exact count, order kept
   always_comb begin
-    if (rst_n && !first_q) begin
+    if (rst_n) begin
       assert (expected_count_q <= COUNT_W'(DEPTH));
       assert (in_ready == (expected_count_q != COUNT_W'(DEPTH)));
       assert (out_valid == (expected_count_q != '0));

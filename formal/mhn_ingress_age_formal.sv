@@ -40,17 +40,10 @@ module mhn_ingress_age_formal
   assign older = u_credit_arb.older;
 
   // reset in the first cycle
-  logic first_q = 1'b1;
-
-  always @(posedge clk) begin
-    first_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_q) begin
-      assume (!rst_n);
-    end
-  end
+  mhn_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // requesters that start a wait, and the order before the cycle
   logic [REQUESTERS-1:0] regrant_q;
@@ -65,11 +58,12 @@ module mhn_ingress_age_formal
       new_wait_q[r] <= ing_new_wait_i2.valid && ing_new_wait_i2.requester == REQUESTER_W'(r);
     end
     older_q   <= older;
-    started_q <= rst_n && !first_q;
+    started_q <= rst_n;
   end
 
-  // strict total order over every requester. a tournament is transitive
-  // exactly when it has no cycle of three, so only those are searched.
+  // strict total order over every requester
+  // only cycles of three are searched, because a tournament without one is
+  // transitive
   logic order_fault;
   logic update_fault;
 
@@ -109,7 +103,7 @@ module mhn_ingress_age_formal
   end
 
   always_comb begin
-    if (rst_n && !first_q) begin
+    if (rst_n) begin
       assert (!order_fault);
       if (started_q) begin
         assert (!update_fault);

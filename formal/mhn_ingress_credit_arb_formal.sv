@@ -38,16 +38,12 @@ module mhn_ingress_credit_arb_formal
   );
 
   // reset in the first cycle
-  logic first_q = 1'b1;
-
-  always @(posedge clk) begin
-    first_q <= 1'b0;
-  end
+  mhn_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   always_comb begin
-    if (first_q) begin
-      assume (!rst_n);
-    end
     assume (ing_new_wait_i2.requester < REQUESTER_W'(REQUESTERS));
   end
 
@@ -125,7 +121,7 @@ module mhn_ingress_credit_arb_formal
   end
 
   always_comb begin
-    if (rst_n && !first_q) begin
+    if (rst_n) begin
       assert ((u_credit_arb.chosen & (u_credit_arb.chosen - 1'b1)) == '0);
       assert (arb_choice.valid == (candidate != '0));
       if (arb_choice.valid) begin
@@ -160,7 +156,7 @@ module mhn_ingress_credit_arb_formal
   end
 
   always_comb begin
-    if (rst_n && !first_q) begin
+    if (rst_n) begin
       assert (!order_fault);
     end
   end

@@ -86,17 +86,10 @@ module mhn_ingress_pool_formal
   );
 
   // reset in the first cycle
-  logic first_q = 1'b1;
-
-  always @(posedge clk) begin
-    first_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_q) begin
-      assume (!rst_n);
-    end
-  end
+  mhn_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // reference trackers and credits: each busy tracker with its owner and the
   // pool and partition it was taken from, and each requester's unspent
@@ -281,7 +274,7 @@ module mhn_ingress_pool_formal
   end
 
   always_comb begin
-    if (rst_n && !first_q) begin
+    if (rst_n) begin
       // no partition takes a shared tracker past its cap, and one above it only shrinks
       for (int unsigned p = 0; p < PARTITION_COUNT; p++) begin
         if (partition_grows[p]) begin

@@ -26,17 +26,10 @@ module mhn_rr_arbiter_formal #(
   );
 
   // reset in the first cycle
-  logic first_q = 1'b1;
-
-  always @(posedge clk) begin
-    first_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_q) begin
-      assume (!rst_n);
-    end
-  end
+  mhn_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // grants taken by others while a requester kept asking
   logic [N-1:0][PASS_W-1:0] passed_q;
@@ -57,7 +50,7 @@ module mhn_rr_arbiter_formal #(
 
   // one-hot grant to a requester, never a requester passed over N times
   always_comb begin
-    if (rst_n && !first_q) begin
+    if (rst_n) begin
       assert (grant_valid == (request != '0));
       assert ((grant & (grant - 1'b1)) == '0);
       assert ((grant & ~request) == '0);

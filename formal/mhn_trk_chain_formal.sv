@@ -80,17 +80,10 @@ module mhn_trk_chain_formal
   endfunction
 
   // reset in the first cycle
-  logic first_q = 1'b1;
-
-  always @(posedge clk) begin
-    first_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_q) begin
-      assume (!rst_n);
-    end
-  end
+  mhn_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // only the line numbers in use
   always_comb begin
@@ -680,7 +673,7 @@ module mhn_trk_chain_formal
 
   // properties
   always_comb begin
-    if (rst_n && !first_q) begin
+    if (rst_n) begin
       // only the trackers and slots in use, on the lines in use
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         if (!entry_used(ENTRY_W'(e))) begin
@@ -875,7 +868,7 @@ module mhn_trk_chain_formal
 
   // invariants that make the properties inductive
   always_comb begin
-    if (rst_n && !first_q) begin
+    if (rst_n) begin
       // tracker flags and chain flags agree
       for (int unsigned t = 0; t < USED; t++) begin
         `MHN_CHAIN_CHECK(view[t].valid == entry_valid[t]);
@@ -1061,7 +1054,7 @@ module mhn_trk_chain_formal
   // the chain walk, proved from the invariants above
 `ifdef MHN_CHAIN_WALK
   always_comb begin
-    if (rst_n && !first_q) begin
+    if (rst_n) begin
       // each valid entry reached from exactly one head, exactly once
       assert (!walk_too_long);
       for (int unsigned n = 0; n < NODES; n++) begin
@@ -1094,7 +1087,7 @@ module mhn_trk_chain_formal
   end
 
   always_comb begin
-    if (rst_n && !first_q) begin
+    if (rst_n) begin
       cover (node_valid == '1);
       cover (node_on_line_0[USED-1:0] == '1);
       cover (node_on_line_0[USED:0] == '1);

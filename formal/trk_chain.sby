@@ -17,9 +17,9 @@ walk: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-prove: read_slang -D MHN_SMALL mhn_pkg.sv mhn_trk_pkg.sv mhn_rr_arbiter.sv mhn_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv mhn_trk_cam.sv mhn_trk_entry.sv mhn_trk_lookup_arb.sv mhn_trk_retire.sv mhn_trk_chain_formal.sv --top mhn_trk_chain_formal --unroll-limit=20000 -G USED=4 -G SLOTS=1 -G LINES=2
-walk: read_slang -D MHN_SMALL -D MHN_CHAIN_WALK mhn_pkg.sv mhn_trk_pkg.sv mhn_rr_arbiter.sv mhn_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv mhn_trk_cam.sv mhn_trk_entry.sv mhn_trk_lookup_arb.sv mhn_trk_retire.sv mhn_trk_chain_formal.sv --top mhn_trk_chain_formal --unroll-limit=20000 -G USED=4 -G SLOTS=1 -G LINES=2
-cover: read_slang -D MHN_SMALL mhn_pkg.sv mhn_trk_pkg.sv mhn_rr_arbiter.sv mhn_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv mhn_trk_cam.sv mhn_trk_entry.sv mhn_trk_lookup_arb.sv mhn_trk_retire.sv mhn_trk_chain_formal.sv --top mhn_trk_chain_formal --unroll-limit=20000 -G USED=4 -G SLOTS=1 -G LINES=2
+prove: read_slang -D MHN_SMALL mhn_pkg.sv mhn_trk_pkg.sv mhn_rr_arbiter.sv mhn_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv mhn_trk_cam.sv mhn_trk_entry.sv mhn_trk_lookup_arb.sv mhn_trk_retire.sv mhn_formal_reset.sv mhn_trk_chain_formal.sv --top mhn_trk_chain_formal --unroll-limit=20000 -G USED=4 -G SLOTS=1 -G LINES=2
+walk: read_slang -D MHN_SMALL -D MHN_CHAIN_WALK mhn_pkg.sv mhn_trk_pkg.sv mhn_rr_arbiter.sv mhn_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv mhn_trk_cam.sv mhn_trk_entry.sv mhn_trk_lookup_arb.sv mhn_trk_retire.sv mhn_formal_reset.sv mhn_trk_chain_formal.sv --top mhn_trk_chain_formal --unroll-limit=20000 -G USED=4 -G SLOTS=1 -G LINES=2
+cover: read_slang -D MHN_SMALL mhn_pkg.sv mhn_trk_pkg.sv mhn_rr_arbiter.sv mhn_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv mhn_trk_cam.sv mhn_trk_entry.sv mhn_trk_lookup_arb.sv mhn_trk_retire.sv mhn_formal_reset.sv mhn_trk_chain_formal.sv --top mhn_trk_chain_formal --unroll-limit=20000 -G USED=4 -G SLOTS=1 -G LINES=2
 prep -top mhn_trk_chain_formal
 
 [files]
@@ -34,4 +34,5 @@ prep -top mhn_trk_chain_formal
 ../rtl/tracker/mhn_trk_entry.sv
 ../rtl/tracker/mhn_trk_lookup_arb.sv
 ../rtl/tracker/mhn_trk_retire.sv
+mhn_formal_reset.sv
 mhn_trk_chain_formal.sv
