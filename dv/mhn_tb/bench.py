@@ -3,7 +3,7 @@ import logging
 import os
 import random
 
-from cocotb.triggers import Event, RisingEdge
+from cocotb.triggers import ClockCycles, Event, RisingEdge
 
 from .checkers import CoherenceChecker, PortChecker
 from .cluster import ClusterModel, Op
@@ -15,6 +15,7 @@ from .refmodel.trace import port_events
 OUTPUT_ORDER = 0
 PROCESS_ORDER = 5
 RESP_OKAY = 0
+LINE_BYTES = 64
 
 
 def _bits(signal):
@@ -69,6 +70,8 @@ class Bench:
         self.memory_ids = collections.defaultdict(collections.deque)
         self.message_hooks = []
         self.io_beats = 0
+        self.io_reads = 0
+        self.io_writes = 0
         self._bind_ports()
         self.model.listeners.append(self._model_event)
         self.clock_reset.add_hook(self._on_reset)
@@ -312,6 +315,46 @@ class Bench:
                 return
             await RisingEdge(self.dut.clk)
         raise AssertionError(f"I/O read of {addr:#x} not placed by the model {limit} cycles after its data")
+
+    # I/O accesses checked against the golden history
+
+    async def io_read(self, addr, length, arid):
+        """An I/O read whose words read in full are checked once the model has placed it."""
+        issue = self.golden.now()
+        response = await self.env.io.read(addr, length, arid=arid)
+        assert response.resp == RESP_OKAY, f"I/O read of {addr:#x} answered {response.resp}"
+
+        # every I/O write served before the read is in the golden history once the model has placed the read
+        await self.io_read_placed(addr, self.clock_reset.cycle)
+        complete = self.golden.now()
+        data = bytes(response.data)
+        for line in range(addr // LINE_BYTES, (addr + length - 1) // LINE_BYTES + 1):
+            start = max(addr, line * LINE_BYTES)
+            end = min(addr + length, (line + 1) * LINE_BYTES)
+            value = int.from_bytes(data[start - addr:end - addr], "little") << (8 * (start % LINE_BYTES))
+            mask = ((1 << (end - start)) - 1) << (start % LINE_BYTES)
+            # the golden history checks whole 32-bit words
+            words = sum(0xF << (4 * word) for word in range(16) if mask >> (4 * word) & 0xF == 0xF)
+            if words:
+                self.golden.check_read(line, value, words, issue, complete, f"I/O read of id {arid}")
+        self.io_reads += 1
+        return response
+
+    async def io_write(self, addr, data, awid):
+        response = await self.env.io.write(addr, data, awid=awid)
+        assert response.resp == RESP_OKAY, f"I/O write of {addr:#x} answered {response.resp}"
+        self.io_writes += 1
+        return response
+
+    async def io_stream(self, running, rng, access, axi_id, gap=30):
+        """Reads and writes of the (addr, length) that access(rng) picks, half each, until running[0] drops."""
+        while running[0]:
+            addr, length = access(rng)
+            if rng.random() < 0.5:
+                await self.io_read(addr, length, axi_id)
+            else:
+                await self.io_write(addr, bytes(rng.getrandbits(8) for _ in range(length)), axi_id)
+            await ClockCycles(self.dut.clk, rng.randrange(0, gap))
 
     async def quiesce(self, limit=20000):
         """Wait until no cluster has work and the model has placed every event."""

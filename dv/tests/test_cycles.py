@@ -162,6 +162,14 @@ class CycleTest(MhnTest):
 
         source.supplier = supply
 
+    def protocol_errors(self, src, count):
+        """Four protocol errors a cycle for about `count` cycles: an unknown REQ
+        opcode from `src`, two stray RSP in messages and a stray DAT in beat."""
+        env = self.env
+        self.stream(env.req, lambda index: unknown_request(src, index), count)
+        self.stream(env.rsp_in, stray_response, 2 * count)
+        self.stream(env.dat_in, stray_data, count)
+
     def quiet_inputs(self):
         for source, supplier in self.suppliers:
             source.supplier = supplier
@@ -420,9 +428,7 @@ class RasCountSaturates(CycleTest):
             f"PROTO_STATUS {status:#x} after {self.FIRST_PHASE} errors"
 
         extra = 1200
-        self.stream(env.req, lambda i: unknown_request(3, i), extra)
-        self.stream(env.rsp_in, stray_response, 2 * extra)
-        self.stream(env.dat_in, stray_data, extra)
+        self.protocol_errors(3, extra)
         await env.cycles(40)
         assert await apb.read(IRQ_STATUS) & Irq.PROTOCOL
         await apb.write(IRQ_STATUS, Irq.PROTOCOL)
@@ -470,9 +476,7 @@ class RasCountAfterClear(CycleTest):
         env = self.env
         apb = env.apb
         cycles = 1000
-        self.stream(env.req, lambda i: unknown_request(3, i), cycles)
-        self.stream(env.rsp_in, stray_response, 2 * cycles)
-        self.stream(env.dat_in, stray_data, cycles)
+        self.protocol_errors(3, cycles)
         await env.cycles(cycles + 40)
         await apb.write(PROTO_STATUS, VALID | OVERFLOW)
         await env.cycles(3000)
@@ -706,9 +710,7 @@ class TraceDropOrder(CycleTest):
         await reader.start()
         await env.cycles(10)
         limit = self.BURST + 60
-        self.stream(env.req, lambda i: unknown_request(3, i), limit)
-        self.stream(env.rsp_in, stray_response, 2 * limit)
-        self.stream(env.dat_in, stray_data, limit)
+        self.protocol_errors(3, limit)
         await env.cycles(self.BURST)
         await reader.write(FILTER_PARTITION, 0xFF)
         marked = count.last_access(FILTER_PARTITION)["done"]

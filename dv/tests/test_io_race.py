@@ -4,7 +4,6 @@ import random
 import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
-from cocotbext.axi import AxiResp
 
 from mhn_tb.benchtest import BenchTest, busy_config
 from mhn_tb.cluster import E, I, M, RandomWorkload
@@ -66,8 +65,6 @@ class IoRaceTest(BenchTest):
         self.bench.init_lines(self.shared + alone)
         self.steer_rng = random.Random(self.rng.getrandbits(32)) if any(self.steered) else None
         self.hold = LineHold(lambda: self.env.clock_reset.cycle)
-        self.reads = 0
-        self.writes = 0
         self.steered_reads = 0
         self.steered_writes = 0
         self.met = collections.Counter()
@@ -91,40 +88,9 @@ class IoRaceTest(BenchTest):
             elif state == DirState.S:
                 self.met[f"{size} WriteUnique on S"] += 1
 
-    async def io_read(self, addr, length, arid):
-        golden = self.bench.golden
-        issue = golden.now()
-        response = await self.env.io.read(addr, length, arid=arid)
-        assert response.resp == AxiResp.OKAY, f"I/O read of {addr:#x} answered {response.resp}"
-        # the read is checked once the model has placed it, so that every
-        # I/O write served before it is in the golden history
-        returned = self.env.clock_reset.cycle
-        await self.bench.io_read_placed(addr, returned)
-        complete = golden.now()
-        data = bytes(response.data)
-        for line in range(addr // LINE_BYTES, (addr + length - 1) // LINE_BYTES + 1):
-            start = max(addr, line * LINE_BYTES)
-            end = min(addr + length, (line + 1) * LINE_BYTES)
-            value = int.from_bytes(data[start - addr:end - addr], "little") << (8 * (start % LINE_BYTES))
-            mask = ((1 << (end - start)) - 1) << (start % LINE_BYTES)
-            # the golden history checks whole 32-bit words, so only words read in full are checked
-            words = 0
-            for word in range(16):
-                if mask >> (4 * word) & 0xF == 0xF:
-                    words |= 0xF << (4 * word)
-            if words:
-                golden.check_read(line, value, words, issue, complete, f"I/O read of id {arid}")
-        self.reads += 1
-
-    async def io_write(self, addr, data, awid):
-        response = await self.env.io.write(addr, data, awid=awid)
-        assert response.resp == AxiResp.OKAY, f"I/O write of {addr:#x} answered {response.resp}"
-        self.writes += 1
-
-    def access(self):
-        """One I/O access on the clusters' lines: a whole line, a part of a
-        line, or a burst that crosses into the next line."""
-        rng = self.rng
+    def access(self, rng):
+        """A whole line, a part of a line, or a burst that crosses into the
+        next line, on the clusters' lines."""
         line = rng.choice(self.shared)
         shape = rng.choice(["full", "part", "cross"])
         if shape == "cross" and line - 1 in self.shared and line + 1 not in self.shared:
@@ -136,16 +102,6 @@ class IoRaceTest(BenchTest):
             return line * LINE_BYTES + offset, rng.randrange(4, LINE_BYTES - offset + 1, 4)
         offset = rng.randrange(16, LINE_BYTES, 4)
         return line * LINE_BYTES + offset, rng.randrange(LINE_BYTES - offset + 4, LINE_BYTES + 1, 4)
-
-    async def io_stream(self, running, ident):
-        rng = self.rng
-        while running[0]:
-            addr, length = self.access()
-            if rng.random() < 0.5:
-                await self.io_read(addr, length, ident)
-            else:
-                await self.io_write(addr, bytes(rng.getrandbits(8) for _ in range(length)), ident)
-            await ClockCycles(self.env.dut.clk, rng.randrange(0, 20))
 
     def survey(self):
         """(cluster, line, state) of the lines that a cluster holds in E with
@@ -195,19 +151,19 @@ class IoRaceTest(BenchTest):
                 targeted.add(holding)
                 line = holding[1]
                 self.hold.hold(line, self.steer_hold)
-                ident = IO_IDS + count % STEER_IDS
+                axi_id = IO_IDS + count % STEER_IDS
                 count += 1
                 offset = rng.randrange(0, LINE_BYTES, 4)
                 if state == E or rng.random() < 2 / 3:
                     self.steered_reads += 1
                     length = rng.randrange(4, LINE_BYTES - offset + 1, 4)
-                    access = self.io_read(line * LINE_BYTES + offset, length, ident)
+                    access = self.bench.io_read(line * LINE_BYTES + offset, length, axi_id)
                 else:
                     # never the whole line, so that the write is partial
                     self.steered_writes += 1
                     length = rng.randrange(4, LINE_BYTES - max(offset, 4) + 1, 4)
                     data = bytes(rng.getrandbits(8) for _ in range(length))
-                    access = self.io_write(line * LINE_BYTES + offset, data, ident)
+                    access = self.bench.io_write(line * LINE_BYTES + offset, data, axi_id)
                 accesses[state].append(cocotb.start_soon(access))
             await RisingEdge(self.env.dut.clk)
         for access in accesses[E] + accesses[M]:
@@ -219,7 +175,8 @@ class IoRaceTest(BenchTest):
         for cluster in bench.clusters[:CLUSTERS_USED]:
             cluster.workload = RandomWorkload(cluster.rng, self.shared, mix=self.mix, depth=2, rate=0.3,
                                               stop=lambda: not running[0], gate=self.hold)
-        streams = [cocotb.start_soon(self.io_stream(running, ident)) for ident in range(IO_IDS)]
+        streams = [cocotb.start_soon(bench.io_stream(running, self.rng, self.access, axi_id, gap=20))
+                   for axi_id in range(IO_IDS)]
         if any(self.steered):
             streams.append(cocotb.start_soon(self.steer(running)))
         await ClockCycles(self.env.dut.clk, self.cycles)
@@ -228,9 +185,9 @@ class IoRaceTest(BenchTest):
             await stream
         await self.finish(limit=40000)
         self.logger.info("%d I/O reads and %d I/O writes over %d cycles (%d and %d steered to lines held in E or M), "
-                         "%d golden checks, met %s", self.reads, self.writes, self.cycles, self.steered_reads,
+                         "%d golden checks, met %s", bench.io_reads, bench.io_writes, self.cycles, self.steered_reads,
                          self.steered_writes, bench.golden.checked, dict(self.met))
-        assert self.reads and self.writes, "the I/O master made no read or no write"
+        assert bench.io_reads and bench.io_writes, "the I/O master made no read or no write"
         missed = [case for case in self.cases if not self.met[case]]
         assert not missed, f"the traffic never made {missed}"
 

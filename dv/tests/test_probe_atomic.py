@@ -5,7 +5,6 @@ import random
 import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles
-from cocotbext.axi import AxiResp
 
 from mhn_tb import perf
 from mhn_tb.benchtest import BenchTest, busy_config
@@ -111,8 +110,6 @@ class AtomicProbe(BenchTest):
         self.met = collections.Counter()
         self.evicted = collections.defaultdict(list)
         self.served = collections.Counter()
-        self.io_reads = 0
-        self.io_writes = 0
         self.bench.listeners.append(self.follow)
 
     def follow(self, kind, cycle, txn):
@@ -142,47 +139,12 @@ class AtomicProbe(BenchTest):
         if any(txn.cycle <= evicted <= cycle for evicted in self.evicted[txn.line]):
             self.met["atomic meets eviction of its line"] += 1
 
-    async def io_read(self, addr, length, arid):
-        golden = self.bench.golden
-        issue = golden.now()
-        response = await self.env.io.read(addr, length, arid=arid)
-        assert response.resp == AxiResp.OKAY, f"I/O read of {addr:#x} answered {response.resp}"
-
-        # checked once the model has placed the read behind every earlier write
-        await self.bench.io_read_placed(addr, self.env.clock_reset.cycle)
-        complete = golden.now()
-        line = addr // LINE_BYTES
-        start = addr % LINE_BYTES
-        value = int.from_bytes(bytes(response.data), "little") << (8 * start)
-        words = 0
-        for word in range(16):
-            if start <= 4 * word and 4 * word + 4 <= start + length:
-                words |= 0xF << (4 * word)
-        if words:
-            golden.check_read(line, value, words, issue, complete, f"I/O read of id {arid}")
-        self.io_reads += 1
-
-    async def io_write(self, addr, data, awid):
-        response = await self.env.io.write(addr, data, awid=awid)
-        assert response.resp == AxiResp.OKAY, f"I/O write of {addr:#x} answered {response.resp}"
-        self.io_writes += 1
-
-    async def io_stream(self, running, ident):
-        """ReadOnce and WriteUnique of whole lines and of parts of lines."""
-        rng = random.Random(self.rng.getrandbits(32))
-        while running[0]:
-            line = rng.choice(self.working_set)
-            if rng.random() < 0.4:
-                offset, length = 0, LINE_BYTES
-            else:
-                offset = rng.randrange(0, LINE_BYTES, 4)
-                length = rng.randrange(4, LINE_BYTES - offset + 1, 4)
-            addr = line * LINE_BYTES + offset
-            if rng.random() < 0.5:
-                await self.io_read(addr, length, ident)
-            else:
-                await self.io_write(addr, bytes(rng.getrandbits(8) for _ in range(length)), ident)
-            await ClockCycles(self.env.dut.clk, rng.randrange(0, 30))
+    def io_access(self, rng):
+        line = rng.choice(self.working_set)
+        if rng.random() < 0.4:
+            return line * LINE_BYTES, LINE_BYTES
+        offset = rng.randrange(0, LINE_BYTES, 4)
+        return line * LINE_BYTES + offset, rng.randrange(4, LINE_BYTES - offset + 1, 4)
 
     async def body(self):
         bench = self.bench
@@ -196,7 +158,9 @@ class AtomicProbe(BenchTest):
             cluster.workload = AtomicWorkload(cluster.rng, self.working_set, stream, bench.golden, self.results,
                                               mix=self.mix, depth=self.depth, rate=self.rate,
                                               stop=lambda: not running[0], gate=gate)
-        streams = [cocotb.start_soon(self.io_stream(running, ident)) for ident in range(self.io_streams)]
+        streams = [cocotb.start_soon(bench.io_stream(running, random.Random(self.rng.getrandbits(32)),
+                                                     self.io_access, axi_id))
+                   for axi_id in range(self.io_streams)]
         await ClockCycles(self.env.dut.clk, self.cycles)
         running[0] = False
         for io in streams:
@@ -208,14 +172,14 @@ class AtomicProbe(BenchTest):
         self.logger.info("%d acceptances, %d refusals, %d Atomics (%d compare-and-swap hits), %d reads checked, "
                          "%d I/O reads, %d I/O writes, met %s, checks %s", accepted,
                          len(bench.model.admission.refusals), atomics, self.results["cas hit"],
-                         bench.golden.checked, self.io_reads, self.io_writes, dict(self.met),
+                         bench.golden.checked, bench.io_reads, bench.io_writes, dict(self.met),
                          dict(bench.checker.checks) | dict(bench.port_checker.checks))
         missing = [(op, size) for op in range(OPERATIONS) for size in (0, 1) if not self.results[(op, size)]]
         assert not missing, f"no Atomic completed for (operation, size) {missing}"
         assert self.results["cas hit"], "no compare-and-swap found its compare value"
         assert atomics > accepted // 8, f"only {atomics} Atomics in {accepted} acceptances"
         if self.io_streams:
-            assert self.io_reads and self.io_writes, "the I/O master made no read or no write"
+            assert bench.io_reads and bench.io_writes, "the I/O master made no read or no write"
         unmet = [case for case in self.cases() if not self.met[case]]
         assert not unmet, f"the traffic never made {unmet}"
         self.logger.info("served by kind %s", dict(self.served))

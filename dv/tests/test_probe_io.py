@@ -5,7 +5,7 @@ import pyuvm
 from cocotb.triggers import ClockCycles, Event, RisingEdge
 from cocotbext.axi import AxiLockType, AxiProt, AxiResp
 from cocotbext.axi.axi_master import AxiReadCmd, AxiWriteCmd
-from test_cycles import APB_TRACE_WAIT, TRACE_BLOCK, CycleTest, stray_data, stray_response, unknown_request
+from test_cycles import APB_TRACE_WAIT, TRACE_BLOCK, CycleTest, unknown_request
 from test_io_race import IoRaceTest
 from test_trace import TraceTest
 
@@ -149,9 +149,7 @@ class RasClearMeetsErrors(CycleTest):
             sent[msg.addr] = count.at(cycle)
 
         env.monitors["req"].listeners.append(note)
-        self.stream(env.req, lambda i: unknown_request(3, i), cycles)
-        self.stream(env.rsp_in, stray_response, 2 * cycles)
-        self.stream(env.dat_in, stray_data, cycles)
+        self.protocol_errors(3, cycles)
         await env.cycles(300)
 
         await apb.write(PROTO_STATUS, VALID | OVERFLOW)
@@ -384,9 +382,7 @@ class TraceApbUnderFullCapture(CycleTest):
         apb = env.apb
         count = self.count
         cycles = 2500
-        self.stream(env.req, lambda i: unknown_request(7, i), cycles)
-        self.stream(env.rsp_in, stray_response, 2 * cycles)
-        self.stream(env.dat_in, stray_data, cycles)
+        self.protocol_errors(7, cycles)
         await apb.write(TRACE_PRE, 4096)
         await apb.write(TRACE_POST, 4096)
         await apb.write(TRACE_CTRL, 1)

@@ -4,7 +4,6 @@ import random
 import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, Event, RisingEdge
-from cocotbext.axi import AxiResp
 
 from mhn_tb.benchtest import BenchTest, busy_config
 from mhn_tb.cluster import Op, RandomWorkload, SetGate
@@ -188,7 +187,6 @@ class RegisterChurn(BenchTest):
         self.cap_checks = collections.deque()
         self.episodes = collections.Counter()
         self.paused = set()
-        self.io_reads = self.io_writes = 0
         self.bench.listeners.append(self.model_event)
         self.bench.cycle_hooks.append(self.check_hook)
         self.request_seen = Event()
@@ -506,38 +504,10 @@ class RegisterChurn(BenchTest):
 
     # I/O traffic on lines of its own sets
 
-    async def io_read(self, addr, length, arid):
-        golden = self.bench.golden
-        issue = golden.now()
-        response = await self.env.io.read(addr, length, arid=arid)
-        assert response.resp == AxiResp.OKAY, f"I/O read of {addr:#x} answered {response.resp}"
-        returned = self.cycle
-        await self.bench.io_read_placed(addr, returned)
-        complete = golden.now()
-        data = bytes(response.data)
-        line = addr // LINE_BYTES
-        value = int.from_bytes(data, "little") << (8 * (addr % LINE_BYTES))
-        mask = ((1 << length) - 1) << (addr % LINE_BYTES)
-        words = sum(0xF << (4 * word) for word in range(16) if mask >> (4 * word) & 0xF == 0xF)
-        if words:
-            golden.check_read(line, value, words, issue, complete, f"I/O read of id {arid}")
-        self.io_reads += 1
-
-    async def io_stream(self, running, ident):
-        rng = self.rng
-        while running[0]:
-            line = rng.choice(self.io_own)
-            offset = rng.randrange(0, LINE_BYTES, 16)
-            length = rng.randrange(16, LINE_BYTES - offset + 1, 16)
-            addr = line * LINE_BYTES + offset
-            if rng.random() < 0.5:
-                await self.io_read(addr, length, ident)
-            else:
-                response = await self.env.io.write(addr, bytes(rng.getrandbits(8) for _ in range(length)),
-                                                   awid=ident)
-                assert response.resp == AxiResp.OKAY, f"I/O write of {addr:#x} answered {response.resp}"
-                self.io_writes += 1
-            await ClockCycles(self.env.dut.clk, rng.randrange(0, 30))
+    def io_access(self, rng):
+        line = rng.choice(self.io_own)
+        offset = rng.randrange(0, LINE_BYTES, 16)
+        return line * LINE_BYTES + offset, rng.randrange(16, LINE_BYTES - offset + 1, 16)
 
     # checks after the traffic
 
@@ -671,7 +641,8 @@ class RegisterChurn(BenchTest):
                                               stop=lambda index=cluster.index: not running[0] or index in self.paused)
         churner = cocotb.start_soon(self.churn(running))
         mover = cocotb.start_soon(self.move_at_request(running))
-        streams = [cocotb.start_soon(self.io_stream(running, ident)) for ident in range(self.io_streams)]
+        streams = [cocotb.start_soon(bench.io_stream(running, self.rng, self.io_access, axi_id))
+                   for axi_id in range(self.io_streams)]
         await ClockCycles(env.dut.clk, self.cycles)
         running[0] = False
         await churner
@@ -687,7 +658,7 @@ class RegisterChurn(BenchTest):
         self.logger.info("%d acceptances, %d refusals %s, %d grants checked, %d evictions, %d reads checked, "
                          "%d I/O reads, %d I/O writes, %d register writes, covered %s",
                          len(admission.acceptances), len(admission.refusals), dict(admission.refusal_reasons),
-                         self.grants_checked, self.evictions, bench.golden.checked, self.io_reads, self.io_writes,
+                         self.grants_checked, self.evictions, bench.golden.checked, bench.io_reads, bench.io_writes,
                          len(self.registers.writes), dict(self.covered))
         self.logger.info("cap-below-use episodes %s", dict(self.episodes))
         assert not self.grant_errors, self.grant_errors[0]
