@@ -50,6 +50,7 @@ def main():
         if shutil.which(tool) is None:
             stop(f"{tool} not found on PATH")
 
+    # compile the netlist
     runner = get_runner("icarus")
     started = time.monotonic()
     try:
@@ -67,6 +68,7 @@ def main():
     build_peak = peak_gb()
     print(f"gls: compiled {netlist.name} in {built:.0f} s, peak {build_peak:.1f} GB", flush=True)
 
+    # run the netlist test
     sys.path[:0] = [str(HERE), str(ROOT / "dv")]
     results = build_dir / "results.xml"
     results.unlink(missing_ok=True)
@@ -86,6 +88,8 @@ def main():
     except (RuntimeError, SystemExit):
         pass
     ran = time.monotonic() - started
+
+    # read the verdict
     if not results.exists():
         stop(f"the simulation left no results (log: {log_dir}/sim.log)")
     verdicts = [all(case.find(tag) is None for tag in ("failure", "error", "skipped"))

@@ -167,7 +167,7 @@ class WayMaskChangeUnderTraffic(PartitionTest):
         await ClockCycles(self.env.dut.clk, 1200)
         before = len(self.slot_victims())
 
-        # the victim of a lookup that meets the change is not known, so no miss spans it
+        # no miss spans the change, because the victim of a lookup that meets it is not known
         gate.closed = True
         await self.until(lambda: gate.allocating == 0, what="in-flight misses done")
         placed = {line: bench.model.filter.way_of(line) for line in self.working_set}
@@ -309,14 +309,14 @@ class WayMaskWriteMeetsLookups(PartitionTest):
             await bench.write_register(WAY_MASK, value)
 
         evicted = 0
-        for offset, (first, second, x, y) in zip(self.offsets, self.passes):
+        for offset, (first, second, first_miss, second_miss) in zip(self.offsets, self.passes):
             await bench.write_register(WAY_MASK, 0x0003)
             await bench.load(1, first)
             await bench.load(2, second)
             mark = self.cycle
 
             writer = cocotb.start_soon(write_mask(offset, 0x000C))
-            misses = [bench.start(3, Op("load", x)), bench.start(4, Op("load", y))]
+            misses = [bench.start(3, Op("load", first_miss)), bench.start(4, Op("load", second_miss))]
             for done in misses:
                 await done.wait()
             await writer

@@ -33,9 +33,9 @@ def word_at(data, offset, size):
 
 class AtomicStream:
     """Operation and size of each Atomic, taken in turn from a shuffled cycle
-    of all twenty, so that every pair is sent early in every run.
-    Compare-and-swap comes three times as often as the others, because on a
-    hot line other writes often change its word before it runs."""
+    of every pair to send each one early in every run. Compare-and-swap comes
+    three times as often as the others, because on a hot line other writes
+    often change its word before it runs."""
 
     def __init__(self, rng):
         pairs = [(op, size) for op in range(OPERATIONS) for size in (0, 1)] + [(CAS, 0), (CAS, 1)] * 2
@@ -44,10 +44,9 @@ class AtomicStream:
 
 
 class AtomicWorkload(RandomWorkload):
-    """RandomWorkload whose Atomics take every operation and size in turn.
-    Three in four compare-and-swaps compare with the newest value of the golden
-    history, so that both outcomes are frequent. Operand bits that the size
-    does not use are random."""
+    """Three in four compare-and-swaps compare with the newest value of the
+    golden history, to make both outcomes frequent. Operand bits that the
+    size does not use are random."""
 
     def __init__(self, rng, lines, stream, golden, results, **kwargs):
         super().__init__(rng, lines, **kwargs)
@@ -113,7 +112,6 @@ class AtomicProbe(BenchTest):
         self.bench.listeners.append(self.follow)
 
     def follow(self, kind, cycle, txn):
-        """Counts the meetings that the test is for, from the model's events."""
         if kind == "evict":
             self.evicted[txn.line].append(cycle)
             self.met["eviction"] += 1
@@ -163,8 +161,8 @@ class AtomicProbe(BenchTest):
                    for axi_id in range(self.io_streams)]
         await ClockCycles(self.env.dut.clk, self.cycles)
         running[0] = False
-        for io in streams:
-            await io
+        for task in streams:
+            await task
         await self.finish(limit=40000)
 
         accepted = len(bench.model.admission.acceptances)
@@ -174,6 +172,7 @@ class AtomicProbe(BenchTest):
                          len(bench.model.admission.refusals), atomics, self.results["cas hit"],
                          bench.golden.checked, bench.io_reads, bench.io_writes, dict(self.met),
                          dict(bench.checker.checks) | dict(bench.port_checker.checks))
+
         missing = [(op, size) for op in range(OPERATIONS) for size in (0, 1) if not self.results[(op, size)]]
         assert not missing, f"no Atomic completed for (operation, size) {missing}"
         assert self.results["cas hit"], "no compare-and-swap found its compare value"
@@ -182,6 +181,7 @@ class AtomicProbe(BenchTest):
             assert bench.io_reads and bench.io_writes, "the I/O master made no read or no write"
         unmet = [case for case in self.cases() if not self.met[case]]
         assert not unmet, f"the traffic never made {unmet}"
+
         self.logger.info("served by kind %s", dict(self.served))
         absent = [kind.name for kind in self.kinds() if not self.served[kind.name]]
         assert not absent, f"no {absent} was served"
@@ -208,7 +208,7 @@ class AtomicsHotLines(AtomicProbe):
     io_streams = IO_IDS
 
     def kinds(self):
-        # a hot line is seldom clean in its holder, so CleanEvict is counted but not required
+        # CleanEvict is counted but not required, because a hot line is seldom clean in its holder
         return [kind for kind in super().kinds() if kind != Kind.CLEAN_EVICT]
 
 
@@ -231,12 +231,13 @@ class AtomicsUnderEviction(AtomicProbe):
                                   "atomic on M, WriteBack in the chain"]
 
     async def directed(self):
-        """Cluster o holds the line in M, in E, or in S with cluster b.
-        Cluster a's Atomic and a request of the line are sent in either order,
-        from the request two cycles ahead to the Atomic 30 cycles ahead: o's
-        WriteBack (M), b's ReadShared (E) or o's Upgrade (S). With it, c fills the next line of the set, which
-        has one way, so that the line is evicted before, between or after
-        them."""
+        """The owner holds the line in M, in E, or in S with the other
+        cluster. An Atomic and a request of the line are sent in either order,
+        from the request two cycles ahead to the Atomic 30 cycles ahead: the
+        owner's WriteBack (M), the other cluster's ReadShared (E) or the
+        owner's Upgrade (S). With them the evictor fills the next line of the
+        set, which has one way, so the line is evicted before, between or
+        after them."""
         bench = self.bench
         env = self.env
         victims = self.same_set(len(SWEEP) * 3, set_index=41, first_tag=3)
@@ -379,6 +380,7 @@ class AtomicsThroughput(BenchTest):
     async def body(self):
         bench = self.bench
         build = self.env.build_config
+
         running = [True]
         tally = perf.MixTally(THROUGHPUT_MIX)
         for cluster in bench.clusters:
@@ -396,9 +398,11 @@ class AtomicsThroughput(BenchTest):
         counts = collections.Counter(kind.name for cycle, _, kind in admission.acceptances if start <= cycle <= end)
         total = sum(counts.values()) or 1
         shares = {name: round(counts[name] / total, 4) for name in KIND_NAMES.values()}
+
         reasons = collections.Counter(reason for cycle, _, _, reason in admission.decisions
                                       if reason is not None and start <= cycle <= end)
         refusals = sum(reasons.values())
+
         held = collections.defaultdict(list)
         for name, accepted_at, retired_at in self.held:
             if start <= accepted_at <= end:
@@ -411,12 +415,14 @@ class AtomicsThroughput(BenchTest):
         self.logger.info("refusals by reason %s; %.1f trackers in use on average, %d at most; mean cycles from "
                          "acceptance to retirement by type %s", dict(reasons), in_use, peak,
                          {name: round(sum(values) / len(values), 1) for name, values in held.items()})
+
         samples = self.port_samples
         cycles = samples["cycles"] or 1
         self.logger.info("memory port over the window: %.1f reads and %.1f writes outstanding on average, %.1f of 32 "
                          "IDs with neither, none such in %.1f%% of the cycles; %.3f lines per cycle left the data "
                          "buffer on DAT out and memory W", samples["reads"] / cycles, samples["writes"] / cycles,
                          samples["idle"] / cycles, 100 * samples["none idle"] / cycles, samples["lines out"] / cycles)
+
         latency = sorted(delay for sent, delay in self.latencies if start <= sent <= end)
         assert latency, "no Atomic was answered in the window"
         mean = sum(latency) / len(latency)

@@ -85,8 +85,8 @@ class ApbStrobesOnControl(CycleTest):
         both = Irq.PROTOCOL | Irq.TRACE_TRIGGERED
         status = await apb.read(IRQ_STATUS)
         assert status & both == both, f"IRQ_STATUS {status:#x} after a protocol error and a trigger"
-        proto = await apb.read(PROTO_STATUS)
-        assert proto == VALID | 1 << 16, f"PROTO_STATUS {proto:#x} after one protocol error"
+        protocol_status = await apb.read(PROTO_STATUS)
+        assert protocol_status == VALID | 1 << 16, f"PROTO_STATUS {protocol_status:#x} after one protocol error"
 
         # W1C lanes
         await self.raw_write(IRQ_STATUS, 0xFFFFFFFF, 0x2)
@@ -94,11 +94,12 @@ class ApbStrobesOnControl(CycleTest):
         assert status & Irq.PROTOCOL, f"IRQ_STATUS {status:#x}: a write with strobe 0x2 cleared bit 5 of lane 0"
         assert not status & Irq.TRACE_TRIGGERED, f"IRQ_STATUS {status:#x}: strobe 0x2 did not clear bit 8"
         await self.raw_write(PROTO_STATUS, 0xFFFFFFFF, 0xC)
-        proto = await apb.read(PROTO_STATUS)
-        assert proto == VALID | 1 << 16, f"PROTO_STATUS {proto:#x} after a write to the COUNT lanes only"
+        protocol_status = await apb.read(PROTO_STATUS)
+        assert protocol_status == VALID | 1 << 16, \
+            f"PROTO_STATUS {protocol_status:#x} after a write to the COUNT lanes only"
         await self.raw_write(PROTO_STATUS, 0xFFFFFFFF, 0x1)
-        proto = await apb.read(PROTO_STATUS)
-        assert proto == 0, f"PROTO_STATUS {proto:#x} after VALID was written 1 on lane 0"
+        protocol_status = await apb.read(PROTO_STATUS)
+        assert protocol_status == 0, f"PROTO_STATUS {protocol_status:#x} after VALID was written 1 on lane 0"
         await self.raw_write(IRQ_STATUS, 0xFFFFFFFF, 0x1)
         status = await apb.read(IRQ_STATUS)
         assert not status & Irq.PROTOCOL, f"IRQ_STATUS {status:#x}: PROTOCOL not cleared with strobe 0x1"
@@ -718,7 +719,8 @@ class IoSameIdReadsInOrder(ProbeTest):
     line, the first one the owner's dirty data. A one-line read with another
     ARID, of a line that no cluster holds, meets no hazard, so it must not
     wait for the owner. All its beats must leave while the snoop is held, and
-    its first beat within OTHER_ID_BOUND cycles of its AR handshake."""
+    its first beat within ACCEPT_BOUND, the memory read latency and
+    STAGE_ALLOWANCE cycles of its AR handshake."""
 
     HOLD = 200
     # the interface bounds acceptance at 14 cycles from the line request's
@@ -749,6 +751,7 @@ class IoSameIdReadsInOrder(ProbeTest):
         later = [cocotb.start_soon(env.io.read(line << 6, 64, arid=5)) for line in lines[1:3]]
         other = cocotb.start_soon(env.io.read(lines[3] << 6, 64, arid=6))
         await ClockCycles(env.dut.clk, self.HOLD)
+
         early = [cycle for cycle, axi_id in beats if axi_id == 5]
         assert not early, f"R beats of ARID 5 in cycles {early} while its first read waits for the owner"
         held_until = env.clock_reset.cycle

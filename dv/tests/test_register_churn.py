@@ -169,8 +169,9 @@ class RegisterChurn(BenchTest):
                 spread.append(candidate)
             candidate += 3 + (1 << set_bits)
         self.spread = spread
-        # the model cannot always order an I/O ReadOnce against a cluster read of one S line that it meets
-        # in the same cycles, so the I/O port keeps to lines of its own
+
+        # the I/O port keeps to lines of its own, because the model cannot always order a ReadOnce against a
+        # cluster read of the same S line in the same cycles
         self.io_own = self.spread[:self.io_lines]
         self.bench.init_lines(self.gated + self.spread)
         self.bench.io_enabled = True
@@ -228,7 +229,7 @@ class RegisterChurn(BenchTest):
             granted, requester, retry = self.grant_checks.popleft()
             self.grants_checked += 1
             legal = False
-            # the grant is made late in its window as a rule, so the search starts there
+            # search from the end of the window, where the grant is made as a rule
             for now in range(granted - 2, retry, -1):
                 counted = now - DECISION_DELAY
                 reserved_low, _, shared_low, _, _, _ = admission._counts(counted, requester)
@@ -258,12 +259,12 @@ class RegisterChurn(BenchTest):
 
     # register writes
 
-    def requester_value(self, requester, partition=None, klass=None):
+    def requester_value(self, requester, partition=None, qos_class=None):
         value = self.registers.now(REQUESTER_CFG + 4 * requester)
         if partition is not None:
             value = value & ~0x7 | partition
-        if klass is not None:
-            value = value & ~0x30 | klass << 4
+        if qos_class is not None:
+            value = value & ~0x30 | qos_class << 4
         return value
 
     def random_mask(self):
@@ -317,11 +318,11 @@ class RegisterChurn(BenchTest):
             return REQUESTER_CFG + 4 * requester, self.requester_value(requester, rng.randrange(self.partitions)), kind
         if kind == "class":
             requester = rng.randrange(CLUSTERS)
-            return REQUESTER_CFG + 4 * requester, self.requester_value(requester, klass=rng.randrange(4)), kind
+            return REQUESTER_CFG + 4 * requester, self.requester_value(requester, qos_class=rng.randrange(4)), kind
         if kind == "weights":
             value = self.registers.now(CLASS_WEIGHT)
-            for klass in rng.sample(range(4), rng.randint(1, 4)):
-                value = value & ~(0xF << 4 * klass) | rng.randint(1, 15) << 4 * klass
+            for qos_class in rng.sample(range(4), rng.randint(1, 4)):
+                value = value & ~(0xF << 4 * qos_class) | rng.randint(1, 15) << 4 * qos_class
             return CLASS_WEIGHT, value, kind
         if kind == "cap":
             partition = rng.randrange(self.partitions)
@@ -363,7 +364,7 @@ class RegisterChurn(BenchTest):
             if what != "cap below use":
                 self.covered[what] += 1
                 continue
-            # the mover never writes a cap, so the last write of the offset is this one
+            # the last write of the offset is this one, because the mover writes no cap
             cycle = next(cycle for cycle, written, _, _ in reversed(self.registers.writes) if written == offset)
             self.cap_written(cycle, (offset - SHARED_CAP) // 4, value)
         if len(writes) > 1:
@@ -395,10 +396,9 @@ class RegisterChurn(BenchTest):
         which the model cannot place in a pool. A cluster is therefore moved
         to an unused partition and kept quiet until the model counts none of
         its trackers as possibly in use. Its first load then takes its
-        reserved tracker and the later ones shared trackers that the model
-        counts in that partition, while the other caps leave room for them in
-        the pool. Its RSP in pipe is held, so the loads keep their trackers
-        until after the cap is written."""
+        reserved tracker and the later ones take shared trackers of that
+        partition, for which the other caps leave room in the pool. Its RSP in
+        pipe is held to keep the loads' trackers until the cap is written."""
         rng = self.rng
         env = self.env
         model = self.bench.model
@@ -502,7 +502,7 @@ class RegisterChurn(BenchTest):
             if rng.random() < 0.25:
                 await self.read_back(rng.choice(writes)[0])
 
-    # I/O traffic on lines of its own sets
+    # I/O traffic on its own lines
 
     def io_access(self, rng):
         line = rng.choice(self.io_own)
@@ -557,7 +557,8 @@ class RegisterChurn(BenchTest):
             hit, way, state, presence = await self.snapshot(line)
             expected_hit = model.filter.way_of(line) is not None
             if hit != expected_hit:
-                errors.append(f"line {line:#x}: DIR_HIT {int(hit)}, the model {'holds' if expected_hit else 'lacks'} it")
+                held = "holds" if expected_hit else "lacks"
+                errors.append(f"line {line:#x}: DIR_HIT {int(hit)}, the model {held} it")
                 continue
             if not hit:
                 continue
@@ -590,7 +591,7 @@ class RegisterChurn(BenchTest):
             if reason is None:
                 accepted[requester].add(cycle + DECISION_DELAY)
 
-        # the I/O port's acceptances are not seen at the ports, so the clusters' records set the time base
+        # time base from the clusters' records, because the I/O port's acceptances are not visible at the ports
         clusters = [record for record in accepts if record.src < CLUSTERS]
         offsets = collections.Counter()
         for record in clusters:
@@ -661,6 +662,7 @@ class RegisterChurn(BenchTest):
                          self.grants_checked, self.evictions, bench.golden.checked, bench.io_reads, bench.io_writes,
                          len(self.registers.writes), dict(self.covered))
         self.logger.info("cap-below-use episodes %s", dict(self.episodes))
+
         assert not self.grant_errors, self.grant_errors[0]
         assert not admission.unanswered_retries(), f"Retries without a CreditGrant {admission.unanswered_retries()}"
         for cluster in bench.clusters:
