@@ -2814,7 +2814,8 @@ not decided within 900 s (``FORMAL_TIME_LIMIT``) and on a missing tool.
 ``make formal-large`` runs the proofs of ``formal/large/`` through the same
 script, outside CI, because they take longer than the time CI allows for
 formal. They repeat the pool and tracker chain proofs at larger sizes (below).
-The wrappers of clocked blocks start with a reset. Beyond requester numbers
+The wrappers of clocked blocks start with a reset, which they take from
+``mhn_formal_reset``. Beyond requester numbers
 that exist, at most two flipped bits for SECDED, and a credit arbiter grant
 that the pool passes on or holds back, only the pool and tracker chain proofs
 constrain their inputs (below). The same properties run in simulation as
