@@ -5,7 +5,7 @@ import pyuvm
 from cocotb.triggers import ClockCycles, Event, RisingEdge
 from cocotbext.axi import AxiLockType, AxiProt, AxiResp
 from cocotbext.axi.axi_master import AxiReadCmd, AxiWriteCmd
-from test_cycles import APB_TRACE_WAIT, TRACE_BLOCK, CycleTest, stray_data, stray_response, unknown_request
+from test_cycles import APB_TRACE_WAIT, TRACE_BLOCK, CycleTest, unknown_request
 from test_io_race import IoRaceTest
 from test_trace import TraceTest
 
@@ -85,8 +85,8 @@ class ApbStrobesOnControl(CycleTest):
         both = Irq.PROTOCOL | Irq.TRACE_TRIGGERED
         status = await apb.read(IRQ_STATUS)
         assert status & both == both, f"IRQ_STATUS {status:#x} after a protocol error and a trigger"
-        proto = await apb.read(PROTO_STATUS)
-        assert proto == VALID | 1 << 16, f"PROTO_STATUS {proto:#x} after one protocol error"
+        protocol_status = await apb.read(PROTO_STATUS)
+        assert protocol_status == VALID | 1 << 16, f"PROTO_STATUS {protocol_status:#x} after one protocol error"
 
         # W1C lanes
         await self.raw_write(IRQ_STATUS, 0xFFFFFFFF, 0x2)
@@ -94,11 +94,12 @@ class ApbStrobesOnControl(CycleTest):
         assert status & Irq.PROTOCOL, f"IRQ_STATUS {status:#x}: a write with strobe 0x2 cleared bit 5 of lane 0"
         assert not status & Irq.TRACE_TRIGGERED, f"IRQ_STATUS {status:#x}: strobe 0x2 did not clear bit 8"
         await self.raw_write(PROTO_STATUS, 0xFFFFFFFF, 0xC)
-        proto = await apb.read(PROTO_STATUS)
-        assert proto == VALID | 1 << 16, f"PROTO_STATUS {proto:#x} after a write to the COUNT lanes only"
+        protocol_status = await apb.read(PROTO_STATUS)
+        assert protocol_status == VALID | 1 << 16, \
+            f"PROTO_STATUS {protocol_status:#x} after a write to the COUNT lanes only"
         await self.raw_write(PROTO_STATUS, 0xFFFFFFFF, 0x1)
-        proto = await apb.read(PROTO_STATUS)
-        assert proto == 0, f"PROTO_STATUS {proto:#x} after VALID was written 1 on lane 0"
+        protocol_status = await apb.read(PROTO_STATUS)
+        assert protocol_status == 0, f"PROTO_STATUS {protocol_status:#x} after VALID was written 1 on lane 0"
         await self.raw_write(IRQ_STATUS, 0xFFFFFFFF, 0x1)
         status = await apb.read(IRQ_STATUS)
         assert not status & Irq.PROTOCOL, f"IRQ_STATUS {status:#x}: PROTOCOL not cleared with strobe 0x1"
@@ -149,9 +150,7 @@ class RasClearMeetsErrors(CycleTest):
             sent[msg.addr] = count.at(cycle)
 
         env.monitors["req"].listeners.append(note)
-        self.stream(env.req, lambda i: unknown_request(3, i), cycles)
-        self.stream(env.rsp_in, stray_response, 2 * cycles)
-        self.stream(env.dat_in, stray_data, cycles)
+        self.protocol_errors(3, cycles)
         await env.cycles(300)
 
         await apb.write(PROTO_STATUS, VALID | OVERFLOW)
@@ -384,9 +383,7 @@ class TraceApbUnderFullCapture(CycleTest):
         apb = env.apb
         count = self.count
         cycles = 2500
-        self.stream(env.req, lambda i: unknown_request(7, i), cycles)
-        self.stream(env.rsp_in, stray_response, 2 * cycles)
-        self.stream(env.dat_in, stray_data, cycles)
+        self.protocol_errors(7, cycles)
         await apb.write(TRACE_PRE, 4096)
         await apb.write(TRACE_POST, 4096)
         await apb.write(TRACE_CTRL, 1)
@@ -722,7 +719,8 @@ class IoSameIdReadsInOrder(ProbeTest):
     line, the first one the owner's dirty data. A one-line read with another
     ARID, of a line that no cluster holds, meets no hazard, so it must not
     wait for the owner. All its beats must leave while the snoop is held, and
-    its first beat within OTHER_ID_BOUND cycles of its AR handshake."""
+    its first beat within ACCEPT_BOUND, the memory read latency and
+    STAGE_ALLOWANCE cycles of its AR handshake."""
 
     HOLD = 200
     # the interface bounds acceptance at 14 cycles from the line request's
@@ -753,6 +751,7 @@ class IoSameIdReadsInOrder(ProbeTest):
         later = [cocotb.start_soon(env.io.read(line << 6, 64, arid=5)) for line in lines[1:3]]
         other = cocotb.start_soon(env.io.read(lines[3] << 6, 64, arid=6))
         await ClockCycles(env.dut.clk, self.HOLD)
+
         early = [cycle for cycle, axi_id in beats if axi_id == 5]
         assert not early, f"R beats of ARID 5 in cycles {early} while its first read waits for the owner"
         held_until = env.clock_reset.cycle
