@@ -1,0 +1,571 @@
+import random
+
+import cocotb
+import pyuvm
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from mhn_tb import perf
+from mhn_tb.cluster import Op
+from mhn_tb.flows import FlowTest
+from mhn_tb.pacing import Pacing
+
+SEEDS = [7301]
+TIMEOUT = 1800
+
+IRQ_STATUS = 0x0008
+IRQ_ENABLE = 0x000C
+REQUESTER_CFG = 0x0100
+CLASS_WEIGHT = 0x0180
+BURST_ALLOWANCE = 0x0184
+WAY_MASK = 0x0200
+SHARED_CAP = 0x0220
+CFG_STATUS = 0x0440
+CFG_INFO = 0x0444
+CONFIG_IRQ = 1 << 6
+VALID = 1
+OVERFLOW = 2
+
+# cycles from an access phase to the cycle in which admission and the credit
+# arbiter use the new value, from a REQ handshake to its decision, and from a
+# grant to its CreditGrant on an idle RSP out
+ADMISSION_LAG = 2
+DECISION_DELAY = 3
+GRANT_TO_CREDIT = 2
+
+
+def high(signal):
+    value = signal.value
+    return value.is_resolvable and int(value) == 1
+
+
+def log_status(count, overflow=False):
+    return VALID | (OVERFLOW if overflow else 0) | count << 16
+
+
+def wait_anew_order(first_refused, refusals, classes, weights):
+    """Clusters in the order of their credits when each credit is granted
+    alone: weighted round-robin over the classes from class 0, oldest first
+    within a class, and a cluster with Retries left waits anew from its grant."""
+    waiting = list(first_refused)
+    left = dict(refusals)
+    turn, turn_grants = 0, 0
+    order = []
+    while waiting:
+        present = {classes[c] for c in waiting}
+        if turn in present and turn_grants < (weights[turn] or 1):
+            turn_grants += 1
+        else:
+            turn = next((turn + k) % 4 for k in range(1, 5) if (turn + k) % 4 in present)
+            turn_grants = 1
+        chosen = next(c for c in waiting if classes[c] == turn)
+        waiting.remove(chosen)
+        order.append(chosen)
+        left[chosen] -= 1
+        if left[chosen]:
+            waiting.append(chosen)
+    return order
+
+
+class AdmissionProbe(FlowTest):
+    base = 0x5A000
+
+    def prepare(self):
+        super().prepare()
+        self.bench.check_every_cycle()
+        self.reserved = self.env.build_config.reserved_per_requester
+        self.writes = []
+        self.env.clock_reset.on_edge(self._apb_edge, 0)
+
+    def _apb_edge(self):
+        dut = self.env.dut
+        if self.env.clock_reset.in_reset:
+            return
+        if all(high(signal) for signal in (dut.apb_psel, dut.apb_penable, dut.apb_pready, dut.apb_pwrite)):
+            self.writes.append((self.env.clock_reset.cycle, int(dut.apb_paddr.value) & 0xFFFC))
+
+    @property
+    def cycle(self):
+        return self.env.clock_reset.cycle
+
+    def access_phase(self, offset, since):
+        found = [cycle for cycle, written in self.writes if written == offset and cycle >= since]
+        assert found, f"no APB write of {offset:#06x} seen since {since}"
+        return found[0]
+
+    def rsp_out(self, cluster, name, since=0, txn_id=None):
+        return [entry for entry in self.messages("RSP_OUT", cluster=cluster, message=name)
+                if entry["cycle"] >= since and (txn_id is None or entry["txn_id"] == txn_id)]
+
+    def requests(self, cluster, line, since=0):
+        return [entry for entry in self.messages("REQ", cluster=cluster, line=line) if entry["cycle"] >= since]
+
+    def forwarded(self, holder, line, since=0):
+        return [entry for entry in self.messages("SNP", cluster=holder, line=line) if entry["cycle"] >= since]
+
+    async def holder_line(self, holder):
+        """A line that the holder takes in E, whose later snoops wait in its pipe."""
+        line = self.fresh()
+        await self.bench.load(holder, line)
+        self.env.interconnect.hold("snp", holder)
+        return line
+
+    async def park(self, cluster, holder):
+        """A ReadShared accepted at its first attempt and left open on a
+        forward held in the holder's snoop pipe."""
+        line = await self.holder_line(holder)
+        mark = self.cycle
+        done = self.bench.start(cluster, Op("load", line))
+        await self.until(lambda: self.forwarded(holder, line, mark) or self.rsp_out(cluster, "Retry", mark),
+                         what=f"cluster {cluster}'s ReadShared of {line:#x} answered")
+        assert not self.rsp_out(cluster, "Retry", mark), \
+            f"cluster {cluster}'s ReadShared of {line:#x} was refused while a tracker was free for it"
+        return done
+
+    async def accepted_at_once(self, cluster, what):
+        line = self.fresh()
+        mark = self.cycle
+        await self.bench.load(cluster, line)
+        assert not self.rsp_out(cluster, "Retry", mark), f"cluster {cluster}'s ReadShared was refused: {what}"
+
+    async def release(self, holder, parked):
+        self.env.interconnect.release("snp", holder)
+        for done in parked:
+            await done.wait()
+
+    async def retry_presented(self, cluster):
+        """Waits until RSP out presents a Retry to the cluster."""
+        dut = self.env.dut
+
+        def presented():
+            return high(dut.rsp_out_valid) and int(dut.rsp_out_opcode.value) == 0 and \
+                int(dut.rsp_out_dst.value) == cluster
+
+        await self.until(presented, limit=200, what=f"a Retry presented to cluster {cluster}")
+
+
+@pyuvm.test()
+class SharedCreditSpentFirst(AdmissionProbe):
+    """Rule: a credited request spends a shared credit of its requester before
+    a reserved one (Tracker accounting). Clusters 1 and 2 share partition 1
+    with a cap of one shared tracker. Cluster 1 is refused twice and holds its
+    re-sends back while it is granted a reserved credit and then a shared one.
+    Its first re-send reads memory and completes, the second stays open on a
+    held forward. The first took the shared credit, so partition 1 has its
+    shared tracker free again and cluster 2, whose reserved trackers are busy,
+    is accepted at its first attempt."""
+
+    async def body(self):
+        bench, env = self.bench, self.env
+        for cluster in (1, 2):
+            await bench.write_register(REQUESTER_CFG + 4 * cluster, 1)
+        await bench.write_register(SHARED_CAP + 4, 1)
+
+        own = [await self.park(1, 4 + k) for k in range(self.reserved)]
+        other = [await self.park(2, 6) for _ in range(self.reserved)]
+        other_shared = await self.park(2, 7)
+        quick = self.fresh()
+        slow = await self.holder_line(8)
+
+        mark = self.cycle
+        first = bench.start(1, Op("load", quick))
+        second = bench.start(1, Op("load", slow))
+        await self.until(lambda: len(self.rsp_out(1, "Retry", mark)) == 2, what="both requests of cluster 1 refused")
+        env.interconnect.hold("req", 1)
+
+        # a reserved credit, then a shared one
+        await self.release(4, own[:1])
+        await self.until(lambda: self.rsp_out(1, "CreditGrant", mark), what="cluster 1's first CreditGrant")
+        await ClockCycles(env.dut.clk, 40)
+        assert len(self.rsp_out(1, "CreditGrant", mark)) == 1, \
+            "cluster 1 got a second credit while partition 1 was at its cap"
+        await self.release(7, [other_shared])
+        await self.until(lambda: len(self.rsp_out(1, "CreditGrant", mark)) == 2, what="cluster 1's second CreditGrant")
+
+        spent = self.cycle
+        env.interconnect.release("req", 1)
+        await first.wait()
+        await self.until(lambda: self.forwarded(8, slow, spent), what="cluster 1's second re-send forwarded")
+        await ClockCycles(env.dut.clk, 20)
+        await self.accepted_at_once(2, "the first credited re-send took cluster 1's reserved credit, so its "
+                                       "open second re-send holds partition 1's only shared tracker")
+
+        for index, done in enumerate(own[1:]):
+            await self.release(5 + index, [done])
+        await self.release(6, other)
+        await self.release(8, [second])
+        await self.finish()
+
+
+@pyuvm.test()
+class CreditHeldRefusesRequest(AdmissionProbe):
+    """Rule 1 of admission: an uncredited request is refused while its
+    requester waits or holds a credit it has not spent. Cluster 1 is refused
+    with RSP out stalled while trackers free for it. Its next request is sent
+    from before to after the Retry leaves, so that it is decided before, in
+    and after the cycle of the grant, which comes the cycle after the Retry.
+    Every such request must be refused, although a tracker is free for it."""
+
+    offsets = range(-4, 3)
+    release_after = 8
+
+    async def body(self):
+        bench, env = self.bench, self.env
+        clock = env.dut.clk
+        await bench.write_register(REQUESTER_CFG + 4, 1)
+        await bench.write_register(SHARED_CAP + 4, 1)
+
+        windows = []
+        for offset in self.offsets:
+            parked = [await self.park(1, 4) for _ in range(self.reserved + 1)]
+            refused_line, probe_line = self.fresh(), self.fresh()
+            env.rsp_out.pacing = Pacing(stall=1.0)
+            mark = self.cycle
+            refused = bench.start(1, Op("load", refused_line))
+            await self.retry_presented(1)
+            await self.release(4, parked)
+            await ClockCycles(clock, 10)
+
+            probe = None
+            for step in range(max(self.release_after, self.release_after + offset) + 1):
+                if step == self.release_after + offset:
+                    probe = bench.start(1, Op("load", probe_line))
+                if step == self.release_after:
+                    env.rsp_out.pacing = Pacing()
+                await RisingEdge(clock)
+            await refused.wait()
+            await probe.wait()
+            await bench.quiesce()
+
+            first, resent = self.requests(1, refused_line, mark)[:2]
+            retry = self.rsp_out(1, "Retry", mark, txn_id=first["txn_id"])[0]["cycle"]
+            sent = self.requests(1, probe_line, mark)[0]
+            if sent["credited"]:
+                windows.append((offset, None))
+                continue
+            # the credit is spent when the credited re-send is decided
+            decided = sent["cycle"] - retry
+            spent = resent["cycle"] - retry
+            windows.append((offset, decided + DECISION_DELAY, spent + DECISION_DELAY))
+            if decided < spent:
+                assert self.rsp_out(1, "Retry", sent["cycle"], txn_id=sent["txn_id"]), \
+                    f"an uncredited ReadShared of cluster 1 decided {decided + DECISION_DELAY} cycles after the " \
+                    f"Retry of its refused request left RSP out, before the credited re-send, was accepted"
+
+        self.logger.info("probe decisions against the refused request's Retry (offset, cycles): %s", windows)
+        assert any(len(window) == 3 and 1 < window[1] < window[2] for window in windows), \
+            f"no probe was decided between the grant and the credited re-send: {windows}"
+        await self.finish()
+
+
+@pyuvm.test()
+class CapWriteCycles(AdmissionProbe):
+    """Rule: a SHARED_CAP or REQUESTER_CFG write takes effect in admission
+    and the credit arbiter in the second cycle after its access phase
+    (Admission registers). A cluster refused at a cap of 0 is granted in the
+    cycle a raise of the cap takes effect, or a move to a partition with room,
+    so its CreditGrant moves four cycles after the access phase. A request
+    sent around the raise is accepted when it is decided from that cycle on
+    and refused before it."""
+
+    sweep = range(-6, 3)
+
+    async def refused_then_granted(self, cluster, offset, value):
+        bench = self.bench
+        mark = self.cycle
+        line = self.fresh()
+        done = bench.start(cluster, Op("load", line))
+        await self.until(lambda: self.rsp_out(cluster, "Retry", mark), what=f"cluster {cluster} refused")
+        await ClockCycles(self.env.dut.clk, 20)
+        assert not self.rsp_out(cluster, "CreditGrant", mark), f"cluster {cluster} granted with no tracker free"
+
+        written = self.cycle
+        await bench.write_register(offset, value)
+        access = self.access_phase(offset, written)
+        await self.until(lambda: self.rsp_out(cluster, "CreditGrant", mark), limit=200,
+                         what=f"cluster {cluster}'s CreditGrant")
+        moved = self.rsp_out(cluster, "CreditGrant", mark)[0]["cycle"]
+        await self.until(done.is_set, limit=1000, what=f"cluster {cluster}'s credited ReadShared served")
+        return moved - access
+
+    async def body(self):
+        bench, env = self.bench, self.env
+        clock = env.dut.clk
+        expected = ADMISSION_LAG + GRANT_TO_CREDIT
+        await bench.write_register(REQUESTER_CFG + 4, 1)
+        await bench.write_register(SHARED_CAP + 4, 0)
+        parked = [await self.park(1, 4) for _ in range(self.reserved)]
+        self.logger.info("cluster 1's reserved trackers held")
+
+        delay = await self.refused_then_granted(1, SHARED_CAP + 4, 1)
+        assert delay == expected, \
+            f"CreditGrant {delay} cycles after the access phase that raised the cap, expected {expected}"
+        await ClockCycles(clock, 20)
+
+        outcomes = []
+        for lead in self.sweep:
+            await bench.write_register(SHARED_CAP + 4, 0)
+            await ClockCycles(clock, 10)
+            line = self.fresh()
+            mark = self.cycle
+            write_step = max(0, -lead)
+            writer = done = None
+            for step in range(max(write_step, write_step + lead) + 1):
+                if step == write_step:
+                    writer = cocotb.start_soon(bench.write_register(SHARED_CAP + 4, 1))
+                if step == write_step + lead:
+                    done = bench.start(1, Op("load", line))
+                await RisingEdge(clock)
+            await writer
+            self.logger.info("cap raised with a request %d cycles after the write started", lead)
+            await done.wait()
+            await ClockCycles(clock, 20)
+            sent = self.requests(1, line, mark)[0]
+            access = self.access_phase(SHARED_CAP + 4, mark)
+            decided = sent["cycle"] + DECISION_DELAY - access
+            refused = bool(self.rsp_out(1, "Retry", mark, txn_id=sent["txn_id"]))
+            outcomes.append((decided, refused))
+            assert refused == (decided < ADMISSION_LAG), \
+                f"a request decided {decided} cycles after the access phase of a cap raise from 0 was " \
+                f"{'refused' if refused else 'accepted'}"
+        self.logger.info("decision cycle after the access phase, refused: %s", outcomes)
+        assert {True, False} <= {refused for _, refused in outcomes}, f"the sweep missed the boundary: {outcomes}"
+
+        # a move to a partition with room
+        await bench.write_register(SHARED_CAP + 4, 0)
+        await ClockCycles(clock, 10)
+        delay = await self.refused_then_granted(1, REQUESTER_CFG + 4, 2)
+        assert delay == expected, \
+            f"CreditGrant {delay} cycles after the access phase of the partition move, expected {expected}"
+
+        await self.release(4, parked)
+        await self.finish()
+
+
+@pyuvm.test()
+class CreditOrderWaitAnew(AdmissionProbe):
+    """Rule: the credit arbiter serves the classes by weighted round-robin
+    and the oldest waiter within a class, and a cluster granted with Retries
+    still unanswered waits anew from its grant (Credit arbiter). Random
+    classes, weights and refusal order, with some clusters refused twice.
+    Partition 0's one shared tracker frees once per credit, so each credit is
+    granted alone and the order of the CreditGrants is the arbiter's."""
+
+    def configure(self):
+        return perf.perf_config(50, watchdog=8000)
+
+    async def body(self):
+        bench, env = self.bench, self.env
+        admission = bench.model.admission
+        rng = random.Random(bench.rng.getrandbits(32))
+        classes = [rng.randrange(4) for _ in range(16)]
+        weights = [rng.randint(1, 4) for _ in range(4)]
+        order = rng.sample(range(16), 16)
+        twice = set(rng.sample(range(16), 5))
+        self.logger.info("classes %s, weights %s, refusal order %s, refused twice %s", classes, weights, order,
+                         sorted(twice))
+
+        own = [self.fresh(2) for _ in range(16)]
+        held = [self.fresh(16) for _ in range(self.reserved)]
+        hot = self.fresh()
+        for cluster in range(16):
+            await bench.write_register(REQUESTER_CFG + 4 * cluster, classes[cluster] << 4)
+        await bench.write_register(CLASS_WEIGHT, sum(weight << (4 * k) for k, weight in enumerate(weights)))
+
+        # one request per cluster at a time, so that none is refused before the measurement
+        for index in range(2):
+            done = [bench.start(c, Op("load", own[c][index])) for c in range(16)]
+            for event in done:
+                await event.wait()
+        await bench.store(15, hot, 1, readexclusive=True)
+
+        # slow reads take every reserved tracker, and a held forward the shared one
+        env.memory.config.read_latency = (3000, 3000)
+        accepted = len(admission.acceptances)
+        for lines in held:
+            for c in range(16):
+                bench.start(c, Op("load", lines[c]))
+        await self.until(lambda: len(admission.acceptances) >= accepted + 16 * self.reserved, 400,
+                         "slow reads accepted")
+        await bench.write_register(SHARED_CAP, 1)
+        env.interconnect.hold("snp", 15)
+        holder = bench.start(0, Op("load", hot))
+        await self.until(lambda: len(admission.acceptances) > accepted + 16 * self.reserved, 200,
+                         "hot read accepted")
+
+        refused = len(admission.refusals)
+        decided = len(admission.decisions)
+        assert not any(admission.grants_sent), "credits were granted during the setup, so the class turn has moved"
+        evicts = []
+        for c in order:
+            for line in own[c][:2 if c in twice else 1]:
+                evicts.append(bench.start(c, Op("evict", line)))
+            await ClockCycles(env.dut.clk, 4)
+        await self.until(lambda: len(admission.refusals) >= refused + 16 + len(twice), 300,
+                         "every CleanEvict refused")
+        granted = sum(len(grants) for grants in admission.grants_sent)
+
+        env.interconnect.release("snp", 15)
+        for event in evicts + [holder]:
+            await event.wait()
+        await bench.quiesce(limit=10000)
+
+        refusals = [r for _, r, _, reason in admission.decisions[decided:] if reason is not None]
+        first = list(dict.fromkeys(refusals))
+        counts = {c: refusals.count(c) for c in first}
+        grants = sorted((cycle, r) for r in range(16) for cycle in admission.grants_sent[r])[granted:]
+        seen = [r for _, r in grants]
+        expected = wait_anew_order(first, counts, classes, weights)
+        self.logger.info("first refused in order %s, granted in order %s", first, seen)
+        assert first == order, f"first refusals in order {first}, CleanEvicts sent in order {order}"
+        assert all(counts[c] == (2 if c in twice else 1) for c in first), f"refusals per cluster {counts}"
+        assert seen == expected, f"CreditGrants in order {seen}, expected {expected}"
+        bench.final_checks()
+
+
+@pyuvm.test()
+class ResetClearsAdmission(AdmissionProbe):
+    """Rule: reset clears every credit count and virtual time (Reset). A
+    reset lands while clusters wait for credits, hold credits whose re-sends
+    are held back, hold every reserved tracker of a partition capped at 0 and
+    run ahead with a burst allowance of 0, with RSP out stalled. After the
+    init walk the same registers are written again. No Retry or CreditGrant
+    from before the reset reaches a cluster, the first requests of the capped
+    clusters take their reserved trackers at once, and a cluster that ran
+    ahead before the reset is not ahead of a cluster accepted just before it."""
+
+    capped = (1, 2, 3)
+
+    async def setup_registers(self):
+        bench = self.bench
+        for cluster in self.capped:
+            await bench.write_register(REQUESTER_CFG + 4 * cluster, 1)
+        await bench.write_register(SHARED_CAP + 4, 0)
+
+    async def body(self):
+        bench, env = self.bench, self.env
+        clock = env.dut.clk
+
+        # cluster 5 well ahead of a slower cluster 6
+        for _ in range(4):
+            await self.accepted_at_once(5, "the burst allowance is at its reset value")
+        await self.setup_registers()
+        for cluster in self.capped:
+            for _ in range(self.reserved):
+                await self.park(cluster, 4)
+
+        # refused requests, then credits whose re-sends are held
+        mark = self.cycle
+        waiting = [bench.start(cluster, Op("load", self.fresh())) for cluster in self.capped]
+        await self.until(lambda: all(self.rsp_out(c, "Retry", mark) for c in self.capped), what="capped refusals")
+        for cluster in self.capped:
+            env.interconnect.hold("req", cluster)
+        env.interconnect.release("snp", 4)
+        await self.until(lambda: all(self.rsp_out(c, "CreditGrant", mark) for c in self.capped), what="credits")
+        await self.park(7, 4)
+        await bench.write_register(BURST_ALLOWANCE, 0)
+        env.rsp_out.pacing = Pacing(stall=1.0)
+        more = [bench.start(6, Op("load", self.fresh())), bench.start(5, Op("load", self.fresh()))]
+        await ClockCycles(clock, 30)
+        self.logger.info("reset with %d cluster operations open", sum(not event.is_set() for event in waiting + more))
+
+        await env.clock_reset.reset(8, offset_ns=1.1)
+        env.rsp_out.pacing = Pacing()
+        await env.wait_init()
+        released = self.cycle
+        await ClockCycles(clock, 20)
+        stale = [entry for entry in self.messages("RSP_OUT") if entry["cycle"] >= released]
+        assert not stale, f"RSP out sent {stale[0]} after the reset, with no request since"
+
+        # cluster 5 is sent while cluster 6, accepted just before it, is active
+        await bench.write_register(BURST_ALLOWANCE, 0)
+        mark = self.cycle
+        slower = bench.start(6, Op("load", self.fresh()))
+        await ClockCycles(clock, 8)
+        ahead = bench.start(5, Op("load", self.fresh()))
+        await slower.wait()
+        await ahead.wait()
+        assert not self.rsp_out(6, "Retry", mark), "the first request after the reset was refused"
+        assert not self.rsp_out(5, "Retry", mark), \
+            "cluster 5 was refused with a burst allowance of 0, so it kept a lead from before the reset"
+        await bench.write_register(BURST_ALLOWANCE, 0xFFFF)
+
+        await self.setup_registers()
+        parked = []
+        for cluster in self.capped:
+            for _ in range(self.reserved):
+                parked.append(await self.park(cluster, 4))
+        mark = self.cycle
+        extra = bench.start(1, Op("load", self.fresh()))
+        await self.until(lambda: self.rsp_out(1, "Retry", mark), what="cluster 1 refused beyond its reserved trackers")
+        await self.release(4, parked + [extra])
+        await self.finish()
+
+
+@pyuvm.test()
+class ConfigErrorEveryWrite(AdmissionProbe):
+    """Rule: every write that leaves a class weight or a way mask at 0 logs
+    one configuration error, with the lowest class whose weight is 0, and
+    COUNT counts each such write (Class weight of 0, Empty way mask, RAS log).
+    The writes use byte strobes, so a weight of 0 that the write does not
+    touch is still left at 0. irq follows IRQ_STATUS.CONFIG when enabled."""
+
+    async def write_strobed(self, offset, value, strobe):
+        apb = self.env.apb
+        old = await apb.read(offset)
+        lanes = sum(0xFF << (8 * byte) for byte in range(4) if strobe >> byte & 1)
+        await apb.write(offset, value, strobe=strobe)
+        self.bench.apply_register(offset, old & ~lanes | value & lanes)
+
+    async def expect_log(self, status, index, kind, what):
+        apb = self.env.apb
+        await ClockCycles(self.env.dut.clk, 4)
+        got = await apb.read(CFG_STATUS)
+        info = await apb.read(CFG_INFO)
+        want = kind | index << 4
+        assert got == status and info == want, \
+            f"{what}: CFG_STATUS {got:#x} and CFG_INFO {info:#x}, expected {status:#x} and {want:#x}"
+
+    async def clear(self):
+        apb = self.env.apb
+        await apb.write(CFG_STATUS, VALID | OVERFLOW)
+        await apb.write(IRQ_STATUS, CONFIG_IRQ)
+        await ClockCycles(self.env.dut.clk, 3)
+        assert await apb.read(CFG_STATUS) == 0 and not high(self.env.dut.irq)
+
+    async def body(self):
+        apb = self.env.apb
+        dut = self.env.dut
+        await apb.write(IRQ_ENABLE, CONFIG_IRQ)
+
+        await self.write_strobed(CLASS_WEIGHT, 0x1101, 0xF)
+        await self.expect_log(log_status(1), 1, 1, "weight 1 written as 0")
+        assert high(dut.irq), "irq low with IRQ_STATUS.CONFIG set and enabled"
+
+        await self.write_strobed(CLASS_WEIGHT, 0x3200, 0x2)
+        await self.expect_log(log_status(2, True), 1, 1, "a write of weights 2 and 3 that leaves weight 1 at 0")
+        assert await apb.read(CLASS_WEIGHT) == 0x3201
+
+        await self.clear()
+        await self.write_strobed(CLASS_WEIGHT, 0x0000, 0x1)
+        await self.expect_log(log_status(1), 0, 1, "weights 0 and 1 written as 0 in one write")
+
+        await self.clear()
+        await self.write_strobed(CLASS_WEIGHT, 0x3211, 0x1)
+        await ClockCycles(dut.clk, 4)
+        assert await apb.read(CFG_STATUS) == 0, "a write that leaves every weight above 0 was logged"
+
+        for count in (1, 2, 3):
+            await self.write_strobed(WAY_MASK + 4 * 4, 0, 0x3)
+            await self.expect_log(log_status(count, count > 1), 4, 0, f"way mask 4 written as 0, write {count}")
+
+        await apb.write(CFG_STATUS, VALID)
+        await ClockCycles(dut.clk, 3)
+        got = await apb.read(CFG_STATUS)
+        assert got == OVERFLOW, f"CFG_STATUS {got:#x} after clearing VALID, expected OVERFLOW alone"
+        await self.clear()
+
+        await self.write_strobed(WAY_MASK + 4 * 4, 0xFFFF, 0x3)
+        await self.write_strobed(CLASS_WEIGHT, 0x1111, 0xF)
+        await ClockCycles(dut.clk, 4)
+        assert await apb.read(CFG_STATUS) == 0
+        await self.finish()
