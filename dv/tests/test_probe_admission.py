@@ -8,6 +8,8 @@ from mhn_tb import perf
 from mhn_tb.cluster import Op
 from mhn_tb.flows import FlowTest
 from mhn_tb.pacing import Pacing
+from mhn_tb.refmodel.trace import T_IO_CREDIT, T_IO_REFUSAL, TraceFilter
+from mhn_tb.tracereader import TraceReader
 
 SEEDS = [7301]
 TIMEOUT = 1800
@@ -22,6 +24,7 @@ SHARED_CAP = 0x0220
 CFG_STATUS = 0x0440
 CFG_INFO = 0x0444
 CONFIG_IRQ = 1 << 6
+IO_REQUESTER = 16
 VALID = 1
 OVERFLOW = 2
 
@@ -350,13 +353,29 @@ class CreditOrderWaitAnew(AdmissionProbe):
     Partition 0's one shared tracker frees once per credit, so each credit is
     granted alone and the order of the CreditGrants is the arbiter's."""
 
+    io_holder = None
+
     def configure(self):
         return perf.perf_config(50, watchdog=8000)
+
+    def prepare(self):
+        super().prepare()
+        self.bench.io_enabled = self.io_holder is not None
+
+    async def place_io_lines(self):
+        pass
+
+    async def hold_io_reserved(self):
+        pass
+
+    async def io_during_credits(self, expected, classes, weights, granted):
+        pass
 
     async def body(self):
         bench, env = self.bench, self.env
         admission = bench.model.admission
         rng = random.Random(bench.rng.getrandbits(32))
+        self.rng = rng
         classes = [rng.randrange(4) for _ in range(16)]
         weights = [rng.randint(1, 4) for _ in range(4)]
         order = rng.sample(range(16), 16)
@@ -377,6 +396,7 @@ class CreditOrderWaitAnew(AdmissionProbe):
             for event in done:
                 await event.wait()
         await bench.store(15, hot, 1, readexclusive=True)
+        await self.place_io_lines()
 
         # slow reads take every reserved tracker, and a held forward the shared one
         env.memory.config.read_latency = (3000, 3000)
@@ -386,6 +406,7 @@ class CreditOrderWaitAnew(AdmissionProbe):
                 bench.start(c, Op("load", lines[c]))
         await self.until(lambda: len(admission.acceptances) >= accepted + 16 * self.reserved, 400,
                          "slow reads accepted")
+        await self.hold_io_reserved()
         await bench.write_register(SHARED_CAP, 1)
         env.interconnect.hold("snp", 15)
         holder = bench.start(0, Op("load", hot))
@@ -403,23 +424,118 @@ class CreditOrderWaitAnew(AdmissionProbe):
         await self.until(lambda: len(admission.refusals) >= refused + 16 + len(twice), 300,
                          "every CleanEvict refused")
         granted = sum(len(grants) for grants in admission.grants_sent)
+        refusals = [r for _, r, _, reason in admission.decisions[decided:] if reason is not None]
+        first = list(dict.fromkeys(refusals))
+        counts = {c: refusals.count(c) for c in first}
+        assert first == order, f"first refusals in order {first}, CleanEvicts sent in order {order}"
+        assert all(counts[c] == (2 if c in twice else 1) for c in first), f"refusals per cluster {counts}"
+        expected = wait_anew_order(first, counts, classes, weights)
 
         env.interconnect.release("snp", 15)
+        await self.io_during_credits(expected, classes, weights, granted)
         for event in evicts + [holder]:
             await event.wait()
         await bench.quiesce(limit=10000)
 
-        refusals = [r for _, r, _, reason in admission.decisions[decided:] if reason is not None]
-        first = list(dict.fromkeys(refusals))
-        counts = {c: refusals.count(c) for c in first}
         grants = sorted((cycle, r) for r in range(16) for cycle in admission.grants_sent[r])[granted:]
         seen = [r for _, r in grants]
-        expected = wait_anew_order(first, counts, classes, weights)
         self.logger.info("first refused in order %s, granted in order %s", first, seen)
-        assert first == order, f"first refusals in order {first}, CleanEvicts sent in order {order}"
-        assert all(counts[c] == (2 if c in twice else 1) for c in first), f"refusals per cluster {counts}"
         assert seen == expected, f"CreditGrants in order {seen}, expected {expected}"
         bench.final_checks()
+
+
+@pyuvm.test()
+class IoGrantOutsideTurn(CreditOrderWaitAnew):
+    """Rule: a grant to the I/O port goes ahead of every cluster and leaves
+    the turn and count of the weighted round-robin unchanged, and the CLASS
+    field of the I/O port has no effect (Credit arbiter, Admission
+    registers). As CreditOrderWaitAnew, with the I/O port's reserved
+    trackers held by reads forwarded to cluster 14, whose snoops wait, and
+    an I/O read sent while the clusters' credits are granted one at a time,
+    between two grants to one class where the weights allow it. That read
+    finds its line clean at cluster 13. The clusters' CreditGrants keep the
+    order they have without the I/O port, and the I/O read returns the line."""
+
+    io_holder = 14
+    io_owner = 13
+
+    async def place_io_lines(self):
+        bench = self.bench
+        await bench.write_register(REQUESTER_CFG + 4 * IO_REQUESTER, self.rng.randrange(4) << 4)
+        self.io_lines = [self.fresh() for _ in range(self.reserved)]
+        for line in self.io_lines:
+            await bench.load(self.io_holder, line)
+        # the read between the credits is served by a clean owner, because memory is slow by then
+        self.io_line = self.fresh()
+        await bench.load(self.io_owner, self.io_line)
+
+    async def hold_io_reserved(self):
+        self.env.interconnect.hold("snp", self.io_holder)
+        mark = self.cycle
+        self.io_held = [cocotb.start_soon(self.env.io.read(line << 6, 64, arid=k))
+                        for k, line in enumerate(self.io_lines)]
+        await self.until(lambda: all(self.forwarded(self.io_holder, line, mark) for line in self.io_lines),
+                         limit=400, what="the I/O port's reserved trackers held by forwards")
+
+    async def io_during_credits(self, expected, classes, weights, granted):
+        admission = self.bench.model.admission
+        inside = [k for k in range(1, len(expected))
+                  if classes[expected[k - 1]] == classes[expected[k]] and weights[classes[expected[k]]] > 1]
+        after = inside[0] if inside else len(expected) // 2
+        line = self.io_line
+        await self.until(lambda: sum(len(grants) for grants in admission.grants_sent) >= granted + after,
+                         limit=2000, what=f"{after} CreditGrants")
+        self.logger.info("I/O read sent after %d CreditGrants, %s a turn", after,
+                         "inside" if inside else "not inside")
+        reader = TraceReader(self.env.apb, self.env.watchdog)
+        await reader.set_filter(TraceFilter(agents=1 << IO_REQUESTER))
+        await reader.start()
+        data = await self.env.io.read(line << 6, 64, arid=7)
+        assert bytes(data.data) == self.env.memory.read_line(line << 6).to_bytes(64, "little"), \
+            "the I/O read sent between the clusters' credits returned other data than the owner's clean line"
+        await reader.stop()
+        _, records = await reader.read_all()
+        kinds = [record.type for record in records]
+        self.logger.info("I/O records: %s", [hex(kind) for kind in kinds])
+        assert T_IO_REFUSAL in kinds and T_IO_CREDIT in kinds, \
+            "the I/O read between the clusters' credits was not refused and granted, so the test missed its case"
+        self.env.interconnect.release("snp", self.io_holder)
+        for task in self.io_held:
+            await task
+
+
+@pyuvm.test()
+class CappedWaiterHoldsBackNoOne(AdmissionProbe):
+    """Rule: a requester held by its cap is not active, even while it waits
+    for a credit, so it does not hold the system virtual time back (Virtual
+    time). With a burst allowance of 0, cluster 1 waits for a credit in
+    partition 1 with a cap of 0 and every reserved tracker in use, and its
+    virtual time lags. Cluster 2 then sends one request after another, each
+    of which must be accepted at its first attempt, since it is the only
+    active requester and never leads the system time for long."""
+
+    async def body(self):
+        bench, env = self.bench, self.env
+        await bench.write_register(REQUESTER_CFG + 4, 1)
+        await bench.write_register(SHARED_CAP + 4, 0)
+        parked = [await self.park(1, 4) for _ in range(self.reserved)]
+        await bench.write_register(BURST_ALLOWANCE, 0)
+        mark = self.cycle
+        waiting = bench.start(1, Op("load", self.fresh()))
+        await self.until(lambda: self.rsp_out(1, "Retry", mark), what="cluster 1 refused at its cap")
+        await ClockCycles(env.dut.clk, 40)
+
+        for index in range(8):
+            await self.accepted_at_once(2, f"request {index} of cluster 2 was refused while the only other "
+                                           f"requester with a recent request waits at its cap")
+            await ClockCycles(env.dut.clk, index % 3)
+        assert not self.rsp_out(1, "CreditGrant", mark), "cluster 1 was granted at a cap of 0"
+
+        await bench.write_register(BURST_ALLOWANCE, 0xFFFF)
+        await bench.write_register(SHARED_CAP + 4, 1)
+        await waiting.wait()
+        await self.release(4, parked)
+        await self.finish()
 
 
 @pyuvm.test()
