@@ -7,6 +7,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from mhn_tb import perf
 from mhn_tb.cluster import Op
 from mhn_tb.flows import FlowTest
+from mhn_tb.messages import ReqOp
 from mhn_tb.pacing import Pacing
 from mhn_tb.refmodel.trace import T_IO_CREDIT, T_IO_REFUSAL, TraceFilter
 from mhn_tb.tracereader import TraceReader
@@ -34,6 +35,14 @@ OVERFLOW = 2
 ADMISSION_LAG = 2
 DECISION_DELAY = 3
 GRANT_TO_CREDIT = 2
+# a transaction retires three cycles after its last CompAck, and its
+# tracker is available from the next cycle
+RETIRE_TO_AVAILABLE = 4
+
+# virtual time
+VT_STEP_WEIGHT_1 = 4096
+VT_LAG_LIMIT = 1 << 22
+ACTIVITY_WINDOW = 32
 
 
 def high(signal):
@@ -341,6 +350,143 @@ class CapWriteCycles(AdmissionProbe):
             f"CreditGrant {delay} cycles after the access phase of the partition move, expected {expected}"
 
         await self.release(4, parked)
+        await self.finish()
+
+
+@pyuvm.test()
+class GrantTakesLastTracker(AdmissionProbe):
+    """Rule: when a grant and a cluster's request would both take the last
+    shared tracker of a partition, the grant takes it and the request is
+    refused (Credit arbiter). Clusters 1, 2 and 3 share partition 1 with a
+    cap of one, and their reserved trackers are busy. Cluster 1 waits for a
+    credit while cluster 2 holds the shared tracker until its CompAck, and
+    cluster 3 sends a request from three cycles before to three after that
+    CompAck, so that it is decided before, in and after the cycle in which
+    the tracker becomes available and cluster 1 is granted. Cluster 3 is
+    refused every time, and cluster 1 gets the credit."""
+
+    sweep = range(-3, 4)
+
+    async def body(self):
+        bench, env = self.bench, self.env
+        clock = env.dut.clk
+        for cluster in (1, 2, 3):
+            await bench.write_register(REQUESTER_CFG + 4 * cluster, 1)
+        await bench.write_register(SHARED_CAP + 4, 1)
+        parked = [await self.park(cluster, 4) for cluster in (1, 2, 3) for _ in range(self.reserved)]
+
+        outcomes = []
+        for lead in self.sweep:
+            mark = self.cycle
+            env.interconnect.hold("rsp_in", 2)
+            holding = bench.start(2, Op("load", self.fresh()))
+            await self.until(lambda: self.messages("DAT_OUT", cluster=2) and
+                             self.messages("DAT_OUT", cluster=2)[-1]["cycle"] >= mark,
+                             what="cluster 2's shared tracker taken")
+            assert not self.rsp_out(2, "Retry", mark), "cluster 2 was refused with partition 1's tracker free"
+            waiting = bench.start(1, Op("load", self.fresh()))
+            await self.until(lambda: self.rsp_out(1, "Retry", mark), what="cluster 1 refused")
+            await ClockCycles(clock, 10)
+
+            line = self.fresh()
+            release_step = max(0, -lead)
+            probe = None
+            for step in range(max(release_step, release_step + lead) + 1):
+                if step == release_step:
+                    env.interconnect.release("rsp_in", 2)
+                if step == release_step + lead:
+                    probe = bench.start(3, Op("load", line))
+                await RisingEdge(clock)
+            for done in (holding, waiting, probe):
+                await done.wait()
+            await ClockCycles(clock, 10)
+
+            compack = [entry for entry in self.messages("RSP_IN", cluster=2, message="CompAck")
+                       if entry["cycle"] >= mark][-1]["cycle"]
+            sent = self.requests(3, line, mark)[0]
+            granted = self.rsp_out(1, "CreditGrant", mark)
+            refused = bool(self.rsp_out(3, "Retry", mark, txn_id=sent["txn_id"]))
+            outcomes.append((sent["cycle"] + DECISION_DELAY - compack, refused))
+            assert granted, "cluster 1 got no credit when partition 1's shared tracker was freed"
+            assert refused, \
+                f"cluster 3's request, decided {sent['cycle'] + DECISION_DELAY - compack} cycles after the CompAck " \
+                f"that freed partition 1's last shared tracker, was accepted while cluster 1 waited for it"
+
+        self.logger.info("cluster 3's decision after the CompAck, refused: %s", outcomes)
+        assert RETIRE_TO_AVAILABLE in [decided for decided, _ in outcomes], \
+            f"no request was decided in the cycle the freed tracker became available: {outcomes}"
+        await self.release(4, parked)
+        await self.finish()
+
+
+class EvictStream:
+    """CleanEvicts of lines the cluster does not hold, each answered with
+    Comp, with up to `depth` in flight."""
+
+    def __init__(self, lines, depth, stop):
+        self.lines = list(lines)
+        self.depth = depth
+        self.stop = stop
+        self.next = 0
+
+    def tick(self, cluster, credit=False):
+        if self.stop() or len(cluster.requests) >= self.depth or not cluster.can_request():
+            return
+        for _ in range(len(self.lines)):
+            line = self.lines[self.next]
+            self.next = (self.next + 1) % len(self.lines)
+            record = cluster.line(line)
+            if not record.ops and record.request is None:
+                cluster.submit(Op("raw", line, value=int(ReqOp.CLEAN_EVICT)))
+                return
+
+
+@pyuvm.test()
+class VirtualTimeWrap(AdmissionProbe):
+    """Rule: a requester whose virtual time lags the system time by more
+    than 2^22 is pulled up to 2^22 behind it, so that the 24-bit wrap never
+    turns a lag into a lead (Virtual time). Clusters 6 and 7 are accepted
+    once and fall silent while cluster 5 alone sends CleanEvicts, so the
+    system time follows cluster 5 by one step of 4096 per acceptance. Cluster
+    6 is sent a request when the system time has moved by about 2^23 + 2^22
+    and cluster 7 when it has moved by nearly 2^24, where a lag that was not
+    pulled up would read as a lead beyond the burst allowance. Both must be
+    accepted at their first attempt, and cluster 5 is never refused."""
+
+    probes = ((6, 3 << 22), (7, (1 << 24) - (1 << 20)))
+
+    async def body(self):
+        bench = self.bench
+        admission = bench.model.admission
+        for cluster, _ in self.probes:
+            await self.accepted_at_once(cluster, "the first request of the test")
+        await ClockCycles(self.env.dut.clk, 40)
+
+        lines = self.fresh(32)
+        running = [True]
+        bench.cluster(5).workload = EvictStream(lines, 8, lambda: not running[0])
+        accepted = len(admission.acceptances)
+
+        def own(count):
+            return sum(1 for _, r, _ in admission.acceptances[accepted:] if r == 5) >= count
+
+        windows = []
+        for cluster, moved in self.probes:
+            count = moved // VT_STEP_WEIGHT_1
+            await self.until(lambda: own(count), limit=20 * count, what=f"{count} acceptances of cluster 5")
+            start = self.cycle
+            await self.accepted_at_once(cluster, f"its virtual time lagged the system time by about {moved:#x}, "
+                                                 f"which reads as a lead unless it is pulled up to {VT_LAG_LIMIT:#x}")
+            windows.append((start, self.cycle + ACTIVITY_WINDOW + DECISION_DELAY))
+        running[0] = False
+
+        # a probe holds the system time back while it is active, so cluster 5 may then run ahead
+        refused = [cycle for cycle, r in admission.refusals
+                   if r == 5 and not any(first <= cycle <= last for first, last in windows)]
+        self.logger.info("cluster 5: %d acceptances, %d refusals, %d of them outside the probes' activity",
+                         sum(1 for _, r, _ in admission.acceptances[accepted:] if r == 5),
+                         sum(1 for _, r in admission.refusals if r == 5), len(refused))
+        assert not refused, f"cluster 5, the only active requester, was refused at {refused[:4]}"
         await self.finish()
 
 
