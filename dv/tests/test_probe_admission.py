@@ -209,6 +209,121 @@ class SharedCreditSpentFirst(AdmissionProbe):
 
 
 @pyuvm.test()
+class CreditReturnSpendsSharedFirst(AdmissionProbe):
+    """Rule: a CreditReturn spends a shared credit of its requester before a
+    reserved one (Tracker accounting). As SharedCreditSpentFirst, with two
+    refused WriteBacks of cluster 1 that are then sent again as the forced
+    answers to the Invalidates of two Atomics. Their first credit, the
+    reserved one, finds no refused request left and is returned, and the
+    second, the shared one, carries a ReadShared that stays open on a held
+    forward. The CreditReturn is decided first and gives back the shared
+    credit, so the ReadShared holds a reserved tracker and cluster 2 is
+    accepted on partition 1's shared tracker at its first attempt."""
+
+    async def body(self):
+        bench, env = self.bench, self.env
+        written = self.fresh(2)
+        for line in written:
+            await bench.store(1, line, 0x5EED_0000 + (line & 0xFFFF), readexclusive=True)
+        for cluster in (1, 2):
+            await bench.write_register(REQUESTER_CFG + 4 * cluster, 1)
+        await bench.write_register(SHARED_CAP + 4, 1)
+        own = [await self.park(1, 4 + k) for k in range(self.reserved)]
+        other = [await self.park(2, 6) for _ in range(self.reserved)]
+        other_shared = await self.park(2, 7)
+
+        mark = self.cycle
+        writebacks = [bench.start(1, Op("evict", line)) for line in written]
+        await self.until(lambda: len(self.rsp_out(1, "Retry", mark)) == 2, what="both WriteBacks refused")
+        atomics = [bench.start(9, Op("atomic", line, 0, size=1, amo_op=1, operand=1)) for line in written]
+        for done in writebacks + atomics:
+            await done.wait()
+        forced = [entry for entry in self.messages("REQ", cluster=1, message="WriteBack") if entry["cycle"] > mark]
+        assert len(forced) == 4 and not any(entry["credited"] for entry in forced), \
+            f"cluster 1's WriteBacks at the home: {forced}"
+
+        env.interconnect.hold("req", 1)
+        await self.release(4, own[:1])
+        await self.until(lambda: self.rsp_out(1, "CreditGrant", mark), what="cluster 1's first CreditGrant")
+        slow = await self.holder_line(8)
+        later = bench.start(1, Op("load", slow))
+        await ClockCycles(env.dut.clk, 40)
+        assert len(self.rsp_out(1, "CreditGrant", mark)) == 1, \
+            "cluster 1 got a second credit while partition 1 was at its cap"
+        await self.release(7, [other_shared])
+        await self.until(lambda: len(self.rsp_out(1, "CreditGrant", mark)) == 2, what="cluster 1's second CreditGrant")
+
+        spent = self.cycle
+        env.interconnect.release("req", 1)
+        await self.until(lambda: self.forwarded(8, slow, spent), what="cluster 1's credited ReadShared forwarded")
+        sent = [(entry["message"], entry["credited"]) for entry in self.messages("REQ", cluster=1)
+                if entry["cycle"] >= spent]
+        assert sent == [("CreditReturn", 1), ("ReadShared", 1)], f"cluster 1 spent its credits on {sent}"
+        await ClockCycles(env.dut.clk, 20)
+        await self.accepted_at_once(2, "the CreditReturn gave back cluster 1's reserved credit, so its credited "
+                                       "ReadShared holds partition 1's only shared tracker")
+
+        for index, done in enumerate(own[1:]):
+            await self.release(5 + index, [done])
+        await self.release(6, other)
+        await self.release(8, [later])
+        await self.finish()
+
+
+@pyuvm.test()
+class SharedCreditHoldsPartitionMove(AdmissionProbe):
+    """Rule: while a requester holds a shared credit counted in its old
+    partition, no tracker is available to it except a reserved one, so it
+    gets no shared credit in its new partition until that credit is spent
+    (Partition and cap writes). Cluster 1 is refused twice in partition 1,
+    is granted partition 1's shared tracker, and is moved to partition 2,
+    which has room, while its credited re-send is held back. The second
+    credit comes only after the re-send is accepted, whose tracker stays in
+    partition 1 and keeps cluster 2 of partition 1 out until it completes."""
+
+    async def body(self):
+        bench, env = self.bench, self.env
+        for cluster in (1, 2):
+            await bench.write_register(REQUESTER_CFG + 4 * cluster, 1)
+        await bench.write_register(SHARED_CAP + 4, 1)
+        own = [await self.park(1, 4) for _ in range(self.reserved)]
+        other = [await self.park(2, 6) for _ in range(self.reserved)]
+        other_shared = await self.park(2, 7)
+        kept = await self.holder_line(8)
+
+        mark = self.cycle
+        first = bench.start(1, Op("load", kept))
+        second = bench.start(1, Op("load", self.fresh()))
+        await self.until(lambda: len(self.rsp_out(1, "Retry", mark)) == 2, what="both requests of cluster 1 refused")
+        env.interconnect.hold("req", 1)
+        await self.release(7, [other_shared])
+        await self.until(lambda: self.rsp_out(1, "CreditGrant", mark), what="cluster 1's first CreditGrant")
+
+        moved = self.cycle
+        await bench.write_register(REQUESTER_CFG + 4, 2)
+        await ClockCycles(env.dut.clk, 60)
+        assert len(self.rsp_out(1, "CreditGrant", mark)) == 1, \
+            "cluster 1 got a shared credit in partition 2 while it held one counted in partition 1"
+
+        env.interconnect.release("req", 1)
+        await self.until(lambda: self.forwarded(8, kept, moved), what="cluster 1's first credited re-send accepted")
+        await self.until(lambda: len(self.rsp_out(1, "CreditGrant", mark)) == 2, what="cluster 1's second credit")
+        await second.wait()
+
+        probe = self.cycle
+        blocked = bench.start(2, Op("load", self.fresh()))
+        await self.until(lambda: self.rsp_out(2, "Retry", probe) or blocked.is_set(), what="cluster 2 answered")
+        assert self.rsp_out(2, "Retry", probe), \
+            "cluster 2 was accepted while cluster 1's re-send held partition 1's shared tracker"
+        await self.release(8, [first])
+        await blocked.wait()
+
+        await self.release(4, own)
+        await self.release(6, other)
+        await self.finish()
+
+
+@pyuvm.test()
 class CreditHeldRefusesRequest(AdmissionProbe):
     """Rule 1 of admission: an uncredited request is refused while its
     requester waits or holds a credit it has not spent. Cluster 1 is refused
