@@ -107,7 +107,9 @@ COMPLETION_FOR = {
     5: {"dat_out": (2,)},
 }
 WRITE_BACK = 3
+ATOMIC = 5
 CREDIT_RETURN = 6
+LAST_AMO_OP = 9
 INVALIDATE = 0
 INV_ACK = 0
 FWD_ACK_MISS = 3
@@ -234,6 +236,9 @@ class PortChecker:
 
     def _req(self, cycle, msg):
         if msg.opcode == CREDIT_RETURN:
+            return
+        # dropped without an answer
+        if msg.opcode > CREDIT_RETURN or (msg.opcode == ATOMIC and msg.amo_op > LAST_AMO_OP):
             return
         line = msg.addr >> 6
         request = {"opcode": msg.opcode, "line": line, "credited": msg.credited, "cycle": cycle,
