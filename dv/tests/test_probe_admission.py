@@ -2,12 +2,12 @@ import random
 
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
 from mhn_tb import perf
 from mhn_tb.cluster import Op
 from mhn_tb.flows import FlowTest
-from mhn_tb.messages import ReqOp
+from mhn_tb.messages import ReqMsg, ReqOp
 from mhn_tb.pacing import Pacing
 from mhn_tb.refmodel.trace import T_IO_CREDIT, T_IO_REFUSAL, TraceFilter
 from mhn_tb.tracereader import TraceReader
@@ -25,6 +25,11 @@ SHARED_CAP = 0x0220
 CFG_STATUS = 0x0440
 CFG_INFO = 0x0444
 CONFIG_IRQ = 1 << 6
+PROTOCOL_IRQ = 1 << 5
+STATUS = 0x0000
+PROTO_STATUS = 0x0430
+SLOT_BASE = 0x80
+UNKNOWN_OPCODE = 9
 IO_REQUESTER = 16
 VALID = 1
 OVERFLOW = 2
@@ -875,6 +880,66 @@ class ResetClearsAdmission(AdmissionProbe):
         extra = bench.start(1, Op("load", self.fresh()))
         await self.until(lambda: self.rsp_out(1, "Retry", mark), what="cluster 1 refused beyond its reserved trackers")
         await self.release(4, parked + [extra])
+        await self.finish()
+
+
+@pyuvm.test()
+class ConfigWrittenInWalk(AdmissionProbe):
+    """Rule: APB completes accesses from cycle 0 after the release of reset,
+    without wait states, and a write made during the init walk holds (Reset).
+    After a reset, WAY_MASK[0], SHARED_CAP[1], REQUESTER_CFG[1] and
+    IRQ_ENABLE are written back to back from cycle 0, before INIT_DONE. Once
+    REQ is ready, partition 0 allocates in one way, so a second line of a set
+    evicts the first, cluster 1 is refused beyond its reserved trackers, and
+    an unknown opcode raises irq."""
+
+    async def body(self):
+        bench, env = self.bench, self.env
+        dut = env.dut
+        set_lines = self.same_set(2, set_index=77, first_tag=21)
+        bench.init_lines(set_lines)
+        await env.clock_reset.reset(8)
+        edge_one = self.cycle
+        await Timer(1, "ns")
+
+        writes = [(WAY_MASK, 0x0001), (SHARED_CAP + 4, 0), (REQUESTER_CFG + 4, 1), (IRQ_ENABLE, PROTOCOL_IRQ)]
+        for offset, value in writes:
+            await bench.write_register(offset, value)
+        status = await env.apb.read(STATUS)
+        assert not status >> 8 & 1, "the writes did not all fall in the init walk"
+        # edge 1 is stamped edge_one, and cycle c is sampled at the edge that ends it, edge c + 3
+        access = self.access_phase(WAY_MASK, edge_one) - edge_one - 2
+        assert access == 1, f"the write offered in cycle 0 had its access phase in cycle {access}, expected 1"
+        await env.wait_init()
+        for offset, value in writes:
+            got = await env.apb.read(offset)
+            assert got == value, f"register {offset:#06x} reads {got:#x} after the init walk, written {value:#x}"
+
+        mark = self.cycle
+        await bench.load(2, set_lines[0])
+        await bench.load(3, set_lines[1])
+        await bench.quiesce()
+        evicted = [entry for entry in self.messages("SNP", cluster=2, line=set_lines[0])
+                   if entry["cycle"] >= mark and entry["txn_id"] >= SLOT_BASE]
+        assert evicted, "a second line of the set did not evict the first, so WAY_MASK[0] written in the walk was lost"
+
+        parked = [await self.park(1, 4) for _ in range(self.reserved)]
+        mark = self.cycle
+        refused = bench.start(1, Op("load", self.fresh()))
+        await self.until(lambda: self.rsp_out(1, "Retry", mark) or refused.is_set(), what="cluster 1 answered")
+        assert self.rsp_out(1, "Retry", mark), \
+            "cluster 1 was accepted beyond its reserved trackers, so SHARED_CAP[1] or REQUESTER_CFG[1] was lost"
+
+        env.cluster(5).send_req(ReqMsg(UNKNOWN_OPCODE, 5, 0x40, self.fresh() << 6))
+        await self.until(lambda: high(dut.irq), limit=40, what="irq after an unknown opcode")
+        await env.apb.write(PROTO_STATUS, VALID | OVERFLOW)
+        await env.apb.write(IRQ_STATUS, PROTOCOL_IRQ)
+        await ClockCycles(dut.clk, 3)
+        assert not high(dut.irq), "irq high after the protocol error was cleared"
+
+        await bench.write_register(SHARED_CAP + 4, 1)
+        await refused.wait()
+        await self.release(4, parked)
         await self.finish()
 
 
