@@ -35,9 +35,10 @@ VALID = 1
 OVERFLOW = 2
 
 # cycles from an access phase to the cycle in which admission and the credit
-# arbiter use the new value, from a REQ handshake to its decision, and from a
-# grant to its CreditGrant on an idle RSP out
+# arbiter use the new value (the allowance one later), from a REQ handshake
+# to its decision, and from a grant to its CreditGrant on an idle RSP out
 ADMISSION_LAG = 2
+ALLOWANCE_LAG = 3
 DECISION_DELAY = 3
 GRANT_TO_CREDIT = 2
 # a transaction retires three cycles after its last CompAck, and its
@@ -470,6 +471,69 @@ class CapWriteCycles(AdmissionProbe):
             f"CreditGrant {delay} cycles after the access phase of the partition move, expected {expected}"
 
         await self.release(4, parked)
+        await self.finish()
+
+
+@pyuvm.test()
+class AllowanceWriteCycles(AdmissionProbe):
+    """Rule: a BURST_ALLOWANCE write takes effect in the third cycle after
+    its access phase (Admission registers). Cluster 6, of weight 15, sends a
+    CleanEvict every ten cycles, so it stays active and the system time moves
+    by 273 per acceptance, while cluster 5, of weight 1, leads it by at least
+    one step of 4096. With the allowance at 0 cluster 5 is ahead. A request of
+    cluster 5 is sent from six cycles before to two after a write of the
+    allowance to 0xFFFF starts, and must be refused when it is decided before
+    the third cycle after the access phase and accepted from then on."""
+
+    sweep = range(-6, 3)
+
+    async def body(self):
+        bench, env = self.bench, self.env
+        clock = env.dut.clk
+        await bench.write_register(REQUESTER_CFG + 4 * 6, 1 << 4)
+        await bench.write_register(CLASS_WEIGHT, 0x11F1)
+        lines = self.fresh(len(self.sweep) + 2)
+        running = [True]
+
+        async def slow_cluster():
+            cluster = bench.cluster(6)
+            while running[0]:
+                if not cluster.requests:
+                    bench.start(6, Op("raw", lines[-1], value=int(ReqOp.CLEAN_EVICT)))
+                await ClockCycles(clock, 10)
+
+        sender = cocotb.start_soon(slow_cluster())
+        await ClockCycles(clock, 40)
+        await bench.run_op(5, Op("raw", lines[-2], value=int(ReqOp.CLEAN_EVICT)))
+
+        outcomes = []
+        for lead, line in zip(self.sweep, lines):
+            await bench.write_register(BURST_ALLOWANCE, 0)
+            await ClockCycles(clock, 8)
+            mark = self.cycle
+            write_step = max(0, -lead)
+            writer = done = None
+            for step in range(max(write_step, write_step + lead) + 1):
+                if step == write_step:
+                    writer = cocotb.start_soon(bench.write_register(BURST_ALLOWANCE, 0xFFFF))
+                if step == write_step + lead:
+                    done = bench.start(5, Op("raw", line, value=int(ReqOp.CLEAN_EVICT)))
+                await RisingEdge(clock)
+            await writer
+            await done.wait()
+            sent = self.requests(5, line, mark)[0]
+            decided = sent["cycle"] + DECISION_DELAY - self.access_phase(BURST_ALLOWANCE, mark)
+            refused = bool(self.rsp_out(5, "Retry", mark, txn_id=sent["txn_id"]))
+            outcomes.append((decided, refused))
+            assert refused == (decided < ALLOWANCE_LAG), \
+                f"a request of cluster 5, ahead, decided {decided} cycles after the access phase that raised the " \
+                f"allowance from 0 was {'refused' if refused else 'accepted'}"
+
+        running[0] = False
+        await sender
+        self.logger.info("decision cycle after the access phase, refused: %s", outcomes)
+        assert {True, False} <= {refused for _, refused in outcomes}, f"the sweep missed the boundary: {outcomes}"
+        assert not any(r == 6 for _, r in bench.model.admission.refusals), "cluster 6 was refused"
         await self.finish()
 
 
