@@ -675,6 +675,95 @@ class VirtualTimeWrap(AdmissionProbe):
 
 
 @pyuvm.test()
+class IoTakesLastTracker(AdmissionProbe):
+    """Rule: an I/O line request takes the last shared tracker of its
+    partition even when the grant of the same cycle needs it, and the grant
+    waits (Credit arbiter). As GrantTakesLastTracker, with the I/O port in
+    partition 1 and its reserved trackers held by reads forwarded to cluster
+    14, whose snoops wait, and with an I/O read in place of cluster 3's
+    request. The read is started from eight cycles before to four after the
+    CompAck that frees partition 1's shared tracker. It can be accepted only
+    when it is decided in the cycle the tracker becomes available, so exactly
+    one start must be accepted without a refusal, and cluster 1's CreditGrant
+    then comes after the read has returned."""
+
+    sweep = range(-8, 5)
+    io_holder = 14
+
+    def prepare(self):
+        super().prepare()
+        self.bench.io_enabled = True
+
+    async def body(self):
+        bench, env = self.bench, self.env
+        clock = env.dut.clk
+        for requester in (1, 2, IO_REQUESTER):
+            await bench.write_register(REQUESTER_CFG + 4 * requester, 1)
+        await bench.write_register(SHARED_CAP + 4, 1)
+        parked = [await self.park(cluster, 4) for cluster in (1, 2) for _ in range(self.reserved)]
+        io_lines = self.fresh(self.reserved) if self.reserved > 1 else [self.fresh()]
+        for line in io_lines:
+            await bench.load(self.io_holder, line)
+        env.interconnect.hold("snp", self.io_holder)
+        mark = self.cycle
+        held = [cocotb.start_soon(env.io.read(line << 6, 64, arid=k)) for k, line in enumerate(io_lines)]
+        await self.until(lambda: all(self.forwarded(self.io_holder, line, mark) for line in io_lines),
+                         limit=400, what="the I/O port's reserved trackers held by forwards")
+        reader = TraceReader(env.apb, env.watchdog)
+        await reader.set_filter(TraceFilter(agents=1 << IO_REQUESTER))
+
+        outcomes = []
+        for lead in self.sweep:
+            mark = self.cycle
+            env.interconnect.hold("rsp_in", 2)
+            holding = bench.start(2, Op("load", self.fresh()))
+            await self.until(lambda: self.messages("DAT_OUT", cluster=2) and
+                             self.messages("DAT_OUT", cluster=2)[-1]["cycle"] >= mark,
+                             what="cluster 2's shared tracker taken")
+            waiting = bench.start(1, Op("load", self.fresh()))
+            await self.until(lambda: self.rsp_out(1, "Retry", mark), what="cluster 1 refused")
+            line = self.fresh()
+            await reader.start()
+            await ClockCycles(clock, 10)
+
+            release_step = max(0, -lead)
+            read = None
+            for step in range(max(release_step, release_step + lead) + 1):
+                if step == release_step:
+                    env.interconnect.release("rsp_in", 2)
+                if step == release_step + lead:
+                    read = cocotb.start_soon(env.io.read(line << 6, 64, arid=8))
+                await RisingEdge(clock)
+            data = await read
+            assert bytes(data.data) == env.memory.read_line(line << 6).to_bytes(64, "little"), \
+                f"I/O read of line {line:#x} returned other data than memory holds"
+            await reader.stop()
+            _, records = await reader.read_all()
+            refused = any(record.type == T_IO_REFUSAL for record in records)
+            for done in (holding, waiting):
+                await done.wait()
+            compack = [entry for entry in self.messages("RSP_IN", cluster=2, message="CompAck")
+                       if entry["cycle"] >= mark][-1]["cycle"]
+            waited = self.rsp_out(1, "CreditGrant", mark)[0]["cycle"] - compack
+            outcomes.append((lead, refused, waited))
+            if not refused:
+                assert waited > RETIRE_TO_AVAILABLE + GRANT_TO_CREDIT, \
+                    f"cluster 1's CreditGrant came {waited} cycles after the CompAck that freed partition 1's " \
+                    f"shared tracker, which the I/O read took"
+            await ClockCycles(clock, 10)
+
+        self.logger.info("I/O read start after the CompAck release, refused, CreditGrant after the CompAck: %s",
+                         outcomes)
+        accepted = sum(not refused for _, refused, _ in outcomes)
+        assert accepted == 1, f"the I/O read was accepted without a refusal at {accepted} starts: {outcomes}"
+        env.interconnect.release("snp", self.io_holder)
+        for task in held:
+            await task
+        await self.release(4, parked)
+        await self.finish()
+
+
+@pyuvm.test()
 class CreditOrderWaitAnew(AdmissionProbe):
     """Rule: the credit arbiter serves the classes by weighted round-robin
     and the oldest waiter within a class, and a cluster granted with Retries
