@@ -58,7 +58,8 @@ lint-format:
 CI_SMALL :=
 CI_LONG := test_trace_drops.PerfTraceHotLine test_trace_drops.TraceOverflowFilterChange \
 	test_trace_controls.TraceFilters test_trace.TraceMixed test_perf_admission.Flood \
-	filter/test_filter.random_traffic test_probe_atomic.AtomicsUnderEviction
+	filter/test_filter.random_traffic test_probe_atomic.AtomicsUnderEviction \
+	test_probe_admission.VirtualTimeWrap
 CI_SMALL_OUT := $(filter-out $(CI_SMALL),$(basename $(notdir $(wildcard dv/tests/test_*.py))))
 comma := ,
 empty :=

@@ -163,14 +163,15 @@ class AdmissionProbe(FlowTest):
 
 @pyuvm.test()
 class SharedCreditSpentFirst(AdmissionProbe):
-    """Rule: a credited request spends a shared credit of its requester before
-    a reserved one (Tracker accounting). Clusters 1 and 2 share partition 1
-    with a cap of one shared tracker. Cluster 1 is refused twice and holds its
-    re-sends back while it is granted a reserved credit and then a shared one.
-    Its first re-send reads memory and completes, the second stays open on a
-    held forward. The first took the shared credit, so partition 1 has its
-    shared tracker free again and cluster 2, whose reserved trackers are busy,
-    is accepted at its first attempt."""
+    """Rule: a credited request spends a shared credit of its requester before a reserved one.
+
+    Clusters 1 and 2 share partition 1 with a cap of one shared tracker. Cluster
+    1 is refused twice and holds its re-sends back while it is granted a
+    reserved credit and then a shared one. Its first re-send reads memory and
+    completes, the second stays open on a held forward. The first took the
+    shared credit, so partition 1 has its shared tracker free again and cluster
+    2, whose reserved trackers are busy, is accepted at its first attempt. The
+    rule is stated under Tracker accounting."""
 
     async def body(self):
         bench, env = self.bench, self.env
@@ -216,15 +217,16 @@ class SharedCreditSpentFirst(AdmissionProbe):
 
 @pyuvm.test()
 class CreditReturnSpendsSharedFirst(AdmissionProbe):
-    """Rule: a CreditReturn spends a shared credit of its requester before a
-    reserved one (Tracker accounting). As SharedCreditSpentFirst, with two
-    refused WriteBacks of cluster 1 that are then sent again as the forced
-    answers to the Invalidates of two Atomics. Their first credit, the
-    reserved one, finds no refused request left and is returned, and the
-    second, the shared one, carries a ReadShared that stays open on a held
-    forward. The CreditReturn is decided first and gives back the shared
-    credit, so the ReadShared holds a reserved tracker and cluster 2 is
-    accepted on partition 1's shared tracker at its first attempt."""
+    """Rule: a CreditReturn spends a shared credit of its requester before a reserved one.
+
+    As SharedCreditSpentFirst, with two refused WriteBacks of cluster 1 that are
+    then sent again as the forced answers to the Invalidates of two Atomics.
+    Their first credit, the reserved one, finds no refused request left and is
+    returned, and the second, the shared one, carries a ReadShared that stays
+    open on a held forward. The CreditReturn is decided first and gives back the
+    shared credit, so the ReadShared holds a reserved tracker and cluster 2 is
+    accepted on partition 1's shared tracker at its first attempt. The rule is
+    stated under Tracker accounting."""
 
     async def body(self):
         bench, env = self.bench, self.env
@@ -278,14 +280,14 @@ class CreditReturnSpendsSharedFirst(AdmissionProbe):
 
 @pyuvm.test()
 class SharedCreditHoldsPartitionMove(AdmissionProbe):
-    """Rule: while a requester holds a shared credit counted in its old
-    partition, no tracker is available to it except a reserved one, so it
-    gets no shared credit in its new partition until that credit is spent
-    (Partition and cap writes). Cluster 1 is refused twice in partition 1,
-    is granted partition 1's shared tracker, and is moved to partition 2,
-    which has room, while its credited re-send is held back. The second
-    credit comes only after the re-send is accepted, whose tracker stays in
-    partition 1 and keeps cluster 2 of partition 1 out until it completes."""
+    """Rule: a shared credit counted in the old partition holds back shared credits in the new one.
+
+    Cluster 1 is refused twice in partition 1, is granted partition 1's shared
+    tracker, and is moved to partition 2, which has room, while its credited
+    re-send is held back. The second credit comes only after the re-send is
+    accepted, whose tracker stays in partition 1 and keeps cluster 2 of
+    partition 1 out until it completes. The rule is stated under Partition and
+    cap writes."""
 
     async def body(self):
         bench, env = self.bench, self.env
@@ -331,12 +333,13 @@ class SharedCreditHoldsPartitionMove(AdmissionProbe):
 
 @pyuvm.test()
 class CreditHeldRefusesRequest(AdmissionProbe):
-    """Rule 1 of admission: an uncredited request is refused while its
-    requester waits or holds a credit it has not spent. Cluster 1 is refused
-    with RSP out stalled while trackers free for it. Its next request is sent
-    from before to after the Retry leaves, so that it is decided before, in
-    and after the cycle of the grant, which comes the cycle after the Retry.
-    Every such request must be refused, although a tracker is free for it."""
+    """Rule: an uncredited request is refused while its requester waits or holds an unspent credit.
+
+    Cluster 1 is refused with RSP out stalled while trackers free for it. Its
+    next request is sent from before to after the Retry leaves, so that it is
+    decided before, in and after the cycle of the grant, which comes the cycle
+    after the Retry. Every such request must be refused, although a tracker is
+    free for it. The rule is stated under Admission of a request, rule 1."""
 
     offsets = range(-4, 3)
     release_after = 8
@@ -392,13 +395,13 @@ class CreditHeldRefusesRequest(AdmissionProbe):
 
 @pyuvm.test()
 class CapWriteCycles(AdmissionProbe):
-    """Rule: a SHARED_CAP or REQUESTER_CFG write takes effect in admission
-    and the credit arbiter in the second cycle after its access phase
-    (Admission registers). A cluster refused at a cap of 0 is granted in the
-    cycle a raise of the cap takes effect, or a move to a partition with room,
-    so its CreditGrant moves four cycles after the access phase. A request
-    sent around the raise is accepted when it is decided from that cycle on
-    and refused before it."""
+    """Rule: SHARED_CAP and REQUESTER_CFG writes act in admission two cycles after the access phase.
+
+    A cluster refused at a cap of 0 is granted in the cycle a raise of the cap
+    takes effect, or a move to a partition with room, so its CreditGrant moves
+    four cycles after the access phase. A request sent around the raise is
+    accepted when it is decided from that cycle on and refused before it. The
+    rule is stated under Admission registers."""
 
     sweep = range(-6, 3)
 
@@ -427,7 +430,6 @@ class CapWriteCycles(AdmissionProbe):
         await bench.write_register(REQUESTER_CFG + 4, 1)
         await bench.write_register(SHARED_CAP + 4, 0)
         parked = [await self.park(1, 4) for _ in range(self.reserved)]
-        self.logger.info("cluster 1's reserved trackers held")
 
         delay = await self.refused_then_granted(1, SHARED_CAP + 4, 1)
         assert delay == expected, \
@@ -449,7 +451,6 @@ class CapWriteCycles(AdmissionProbe):
                     done = bench.start(1, Op("load", line))
                 await RisingEdge(clock)
             await writer
-            self.logger.info("cap raised with a request %d cycles after the write started", lead)
             await done.wait()
             await ClockCycles(clock, 20)
             sent = self.requests(1, line, mark)[0]
@@ -476,14 +477,15 @@ class CapWriteCycles(AdmissionProbe):
 
 @pyuvm.test()
 class AllowanceWriteCycles(AdmissionProbe):
-    """Rule: a BURST_ALLOWANCE write takes effect in the third cycle after
-    its access phase (Admission registers). Cluster 6, of weight 15, sends a
-    CleanEvict every ten cycles, so it stays active and the system time moves
-    by 273 per acceptance, while cluster 5, of weight 1, leads it by at least
-    one step of 4096. With the allowance at 0 cluster 5 is ahead. A request of
-    cluster 5 is sent from six cycles before to two after a write of the
-    allowance to 0xFFFF starts, and must be refused when it is decided before
-    the third cycle after the access phase and accepted from then on."""
+    """Rule: a BURST_ALLOWANCE write acts in admission three cycles after its access phase.
+
+    Cluster 6, of weight 15, sends a CleanEvict every ten cycles, so it stays
+    active and the system time moves by 273 per acceptance, while cluster 5, of
+    weight 1, leads it by at least one step of 4096. With the allowance at 0
+    cluster 5 is ahead. A request of cluster 5 is sent from six cycles before to
+    two after a write of the allowance to 0xFFFF starts, and must be refused
+    when it is decided before the third cycle after the access phase and
+    accepted from then on. The rule is stated under Admission registers."""
 
     sweep = range(-6, 3)
 
@@ -539,15 +541,15 @@ class AllowanceWriteCycles(AdmissionProbe):
 
 @pyuvm.test()
 class GrantTakesLastTracker(AdmissionProbe):
-    """Rule: when a grant and a cluster's request would both take the last
-    shared tracker of a partition, the grant takes it and the request is
-    refused (Credit arbiter). Clusters 1, 2 and 3 share partition 1 with a
-    cap of one, and their reserved trackers are busy. Cluster 1 waits for a
-    credit while cluster 2 holds the shared tracker until its CompAck, and
-    cluster 3 sends a request from three cycles before to three after that
-    CompAck, so that it is decided before, in and after the cycle in which
-    the tracker becomes available and cluster 1 is granted. Cluster 3 is
-    refused every time, and cluster 1 gets the credit."""
+    """Rule: a grant takes the last shared tracker from a cluster's request of the same cycle.
+
+    Clusters 1, 2 and 3 share partition 1 with a cap of one, and their reserved
+    trackers are busy. Cluster 1 waits for a credit while cluster 2 holds the
+    shared tracker until its CompAck, and cluster 3 sends a request from three
+    cycles before to three after that CompAck, so that it is decided before, in
+    and after the cycle in which the tracker becomes available and cluster 1 is
+    granted. Cluster 3 is refused every time, and cluster 1 gets the credit. The
+    rule is stated under Credit arbiter."""
 
     sweep = range(-3, 4)
 
@@ -627,15 +629,16 @@ class EvictStream:
 
 @pyuvm.test()
 class VirtualTimeWrap(AdmissionProbe):
-    """Rule: a requester whose virtual time lags the system time by more
-    than 2^22 is pulled up to 2^22 behind it, so that the 24-bit wrap never
-    turns a lag into a lead (Virtual time). Clusters 6 and 7 are accepted
-    once and fall silent while cluster 5 alone sends CleanEvicts, so the
-    system time follows cluster 5 by one step of 4096 per acceptance. Cluster
-    6 is sent a request when the system time has moved by about 2^23 + 2^22
-    and cluster 7 when it has moved by nearly 2^24, where a lag that was not
-    pulled up would read as a lead beyond the burst allowance. Both must be
-    accepted at their first attempt, and cluster 5 is never refused."""
+    """Rule: a lag beyond 2^22 is pulled up, so the 24-bit wrap never turns a lag into a lead.
+
+    Clusters 6 and 7 are accepted once and fall silent while cluster 5 alone
+    sends CleanEvicts, so the system time follows cluster 5 by one step of 4096
+    per acceptance. Cluster 6 is sent a request when the system time has moved
+    by about 2^23 + 2^22 and cluster 7 when it has moved by nearly 2^24, where a
+    lag that was not pulled up would read as a lead beyond the burst allowance.
+    Both must be accepted at their first attempt, and cluster 5 is refused
+    only while a probe is active and holds the system time back. The rule is
+    stated under Virtual time."""
 
     probes = ((6, 3 << 22), (7, (1 << 24) - (1 << 20)))
 
@@ -676,16 +679,17 @@ class VirtualTimeWrap(AdmissionProbe):
 
 @pyuvm.test()
 class IoTakesLastTracker(AdmissionProbe):
-    """Rule: an I/O line request takes the last shared tracker of its
-    partition even when the grant of the same cycle needs it, and the grant
-    waits (Credit arbiter). As GrantTakesLastTracker, with the I/O port in
-    partition 1 and its reserved trackers held by reads forwarded to cluster
-    14, whose snoops wait, and with an I/O read in place of cluster 3's
-    request. The read is started from eight cycles before to four after the
-    CompAck that frees partition 1's shared tracker. It can be accepted only
-    when it is decided in the cycle the tracker becomes available, so exactly
-    one start must be accepted without a refusal, and cluster 1's CreditGrant
-    then comes after the read has returned."""
+    """Rule: an I/O line request takes the last shared tracker from the grant of the same cycle.
+
+    As GrantTakesLastTracker, with the I/O port in partition 1 and its reserved
+    trackers held by reads forwarded to cluster 14, whose snoops wait, and with
+    an I/O read in place of cluster 3's request. The read is started from eight
+    cycles before to four after the CompAck that frees partition 1's shared
+    tracker. It can be accepted only when it is decided in the cycle the tracker
+    becomes available, so exactly one start must be accepted without a refusal,
+    and cluster 1's CreditGrant then comes later than the six cycles after the
+    CompAck that it takes when the grant is not delayed. The rule is stated
+    under Credit arbiter."""
 
     sweep = range(-8, 5)
     io_holder = 14
@@ -765,12 +769,12 @@ class IoTakesLastTracker(AdmissionProbe):
 
 @pyuvm.test()
 class CreditOrderWaitAnew(AdmissionProbe):
-    """Rule: the credit arbiter serves the classes by weighted round-robin
-    and the oldest waiter within a class, and a cluster granted with Retries
-    still unanswered waits anew from its grant (Credit arbiter). Random
-    classes, weights and refusal order, with some clusters refused twice.
+    """Rule: credits go by weighted round-robin and age, and a waiter granted with Retries left waits anew.
+
+    Random classes, weights and refusal order, with some clusters refused twice.
     Partition 0's one shared tracker frees once per credit, so each credit is
-    granted alone and the order of the CreditGrants is the arbiter's."""
+    granted alone and the order of the CreditGrants is the arbiter's. The rule
+    is stated under Credit arbiter."""
 
     io_holder = None
 
@@ -865,15 +869,14 @@ class CreditOrderWaitAnew(AdmissionProbe):
 
 @pyuvm.test()
 class IoGrantOutsideTurn(CreditOrderWaitAnew):
-    """Rule: a grant to the I/O port goes ahead of every cluster and leaves
-    the turn and count of the weighted round-robin unchanged, and the CLASS
-    field of the I/O port has no effect (Credit arbiter, Admission
-    registers). As CreditOrderWaitAnew, with the I/O port's reserved
-    trackers held by reads forwarded to cluster 14, whose snoops wait, and
-    an I/O read sent while the clusters' credits are granted one at a time,
-    between two grants to one class where the weights allow it. That read
-    finds its line clean at cluster 13. The clusters' CreditGrants keep the
-    order they have without the I/O port, and the I/O read returns the line."""
+    """Rule: an I/O grant goes ahead of the clusters and leaves the turn and count of the classes unchanged.
+
+    As CreditOrderWaitAnew, with the I/O port's reserved trackers held by reads
+    forwarded to cluster 14, whose snoops wait, and an I/O read sent while the
+    clusters' credits are granted one at a time, between two grants to one class
+    where the weights allow it. That read finds its line clean at cluster 13.
+    The clusters' CreditGrants keep the order they have without the I/O port,
+    and the I/O read returns the line. The rule is stated under Credit arbiter."""
 
     io_holder = 14
     io_owner = 13
@@ -925,13 +928,13 @@ class IoGrantOutsideTurn(CreditOrderWaitAnew):
 
 @pyuvm.test()
 class CappedWaiterHoldsBackNoOne(AdmissionProbe):
-    """Rule: a requester held by its cap is not active, even while it waits
-    for a credit, so it does not hold the system virtual time back (Virtual
-    time). With a burst allowance of 0, cluster 1 waits for a credit in
-    partition 1 with a cap of 0 and every reserved tracker in use, and its
-    virtual time lags. Cluster 2 then sends one request after another, each
-    of which must be accepted at its first attempt, since it is the only
-    active requester and never leads the system time for long."""
+    """Rule: a requester held by its cap is not active, even while it waits for a credit.
+
+    With a burst allowance of 0, cluster 1 waits for a credit in partition 1
+    with a cap of 0 and every reserved tracker in use, and its virtual time
+    lags. Cluster 2 then sends one request after another, each of which must be
+    accepted at its first attempt, since it is the only active requester and
+    never leads the system time for long. The rule is stated under Virtual time."""
 
     async def body(self):
         bench, env = self.bench, self.env
@@ -959,14 +962,16 @@ class CappedWaiterHoldsBackNoOne(AdmissionProbe):
 
 @pyuvm.test()
 class ResetClearsAdmission(AdmissionProbe):
-    """Rule: reset clears every credit count and virtual time (Reset). A
-    reset lands while clusters wait for credits, hold credits whose re-sends
+    """Rule: reset clears every credit count and virtual time.
+
+    A reset lands while clusters wait for credits, hold credits whose re-sends
     are held back, hold every reserved tracker of a partition capped at 0 and
-    run ahead with a burst allowance of 0, with RSP out stalled. After the
-    init walk the same registers are written again. No Retry or CreditGrant
-    from before the reset reaches a cluster, the first requests of the capped
-    clusters take their reserved trackers at once, and a cluster that ran
-    ahead before the reset is not ahead of a cluster accepted just before it."""
+    run ahead with a burst allowance of 0, with RSP out stalled. After the init
+    walk the same registers are written again. No Retry or CreditGrant from
+    before the reset reaches a cluster, the first requests of the capped
+    clusters take their reserved trackers at once, and a cluster that ran ahead
+    before the reset is not ahead of a cluster accepted just before it. The rule
+    is stated under Reset."""
 
     capped = (1, 2, 3)
 
@@ -1038,13 +1043,13 @@ class ResetClearsAdmission(AdmissionProbe):
 
 @pyuvm.test()
 class ConfigWrittenInWalk(AdmissionProbe):
-    """Rule: APB completes accesses from cycle 0 after the release of reset,
-    without wait states, and a write made during the init walk holds (Reset).
-    After a reset, WAY_MASK[0], SHARED_CAP[1], REQUESTER_CFG[1] and
-    IRQ_ENABLE are written back to back from cycle 0, before INIT_DONE. Once
-    REQ is ready, partition 0 allocates in one way, so a second line of a set
-    evicts the first, cluster 1 is refused beyond its reserved trackers, and
-    an unknown opcode raises irq."""
+    """Rule: APB completes accesses from cycle 0 after reset, and writes made in the init walk hold.
+
+    After a reset, WAY_MASK[0], SHARED_CAP[1], REQUESTER_CFG[1] and IRQ_ENABLE
+    are written back to back from cycle 0, before INIT_DONE. Once REQ is ready,
+    partition 0 allocates in one way, so a second line of a set evicts the
+    first, cluster 1 is refused beyond its reserved trackers, and an unknown
+    opcode raises irq. The rule is stated under Reset."""
 
     async def body(self):
         bench, env = self.bench, self.env
@@ -1098,11 +1103,11 @@ class ConfigWrittenInWalk(AdmissionProbe):
 
 @pyuvm.test()
 class ConfigErrorEveryWrite(AdmissionProbe):
-    """Rule: every write that leaves a class weight or a way mask at 0 logs
-    one configuration error, with the lowest class whose weight is 0, and
-    COUNT counts each such write (Class weight of 0, Empty way mask, RAS log).
-    The writes use byte strobes, so a weight of 0 that the write does not
-    touch is still left at 0. irq follows IRQ_STATUS.CONFIG when enabled."""
+    """Rule: every write that leaves a class weight or a way mask at 0 logs one configuration error.
+
+    The writes use byte strobes, so a weight of 0 that the write does not touch
+    is still left at 0. irq follows IRQ_STATUS.CONFIG when enabled. The rule is
+    stated under Errors."""
 
     async def write_strobed(self, offset, value, strobe):
         apb = self.env.apb
