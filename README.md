@@ -151,7 +151,7 @@ What is measured:
 | Partitions, memory errors and the poison table, SECDED single and double errors | pass on both builds | `make test` (default build), `make regress` (both builds), `test_partitions`, `test_memory`, `test_secded` |
 | I/O port (WriteUnique merges, bursts, per-ID order, B after the memory B, errors, backpressure, I/O and cluster requests on the same lines, line request latency under full load), registers and header, RAS log and interrupt, reset on every port | pass on both builds except the tests listed in `dv/known_issues.txt` | `make test` (default build), `make regress` (both builds), `test_io_port`, `test_io_race`, `test_probe_io`, `test_registers`, `test_ras`, `test_ras_filter`, `test_reset`, `test_review_directed` |
 | Admission and way-mask register writes at random times (back to earlier values, in consecutive transfers, a cap below a shared-tracker use that the model establishes at the write, a partition moved between a Retry and its CreditGrant, a way mask shrunk while lines are cached) under random cluster and I/O traffic | pass on both builds (two tests, two fixed seeds each); 10 further seeds per test and build (300001 to 300010) found no design fault, and every run wrote at least two caps below use | `make test` (default build), `make regress` (both builds), `test_register_churn` |
-| Admission rules one at a time: the credit a credited request or a CreditReturn spends, refusal while a credit is held, the cycle in which cap, partition and allowance writes act, a grant against a cluster's request and an I/O line request on the last shared tracker, credit order with waiters granted anew and an I/O grant between the clusters, a waiter held by its cap, virtual times across the wrap, a partition move while a shared credit is held, admission state and register writes around reset, a configuration error on every write that leaves a zero | pass on both builds (15 tests, seeds 7301 to 7305) | `make test` (default build), `make regress` (both builds), `test_probe_admission` |
+| Admission rules one at a time: the credit a credited request or a CreditReturn spends, refusal while a credit is held, the cycle in which cap, partition and allowance writes act, a grant against a cluster's request and an I/O line request on the last shared tracker, credit order with waiters granted anew and an I/O grant between the clusters, a waiter held by its cap, virtual times across the wrap, a partition move while a shared credit is held, admission state and register writes around reset, a configuration error on every write that leaves a zero | pass on both builds (15 tests on their fixed seed 7301 and on seeds 7302 to 7305) | `make test` (default build), `make regress` (both builds), `test_probe_admission` |
 | Trace filters, trigger and freeze, snapshot, markers and drops, and each line's serialization rebuilt by the three passes against the model | pass on both builds | `make test` (default build), `make regress` (both builds), `test_trace`, `test_trace_controls`, `test_trace_drops`, `test_probe_io` |
 | Throughput, 16 clusters, 50-cycle memory, each request type within two points of the mix (target 0.9) | 0.957 accepted requests per cycle on the default build with no refusal (ReadShared 49.8%, ReadExclusive 20.3%, Upgrade 10.1%, WriteBack 9.9%, CleanEvict 9.9%), 0.450 on the reduced build | `make test` (default build), `make regress` (reduced build), `test_perf_throughput.Throughput` |
 | Partition 0 beside clusters 8 to 15 in partition 1 capped at 4 shared trackers and at full load, against partition 0 alone (target at least 95% of it, and no refusal of partition 0 for running ahead) | 0.552 against 0.944 accepted requests per cycle (58.5%) on the default build with no refusal of partition 0, 0.271 against 0.391 (69.4%) on the reduced build with none for running ahead | `make test`, `test_perf_throughput.ThroughputCappedPartition` |
