@@ -3349,6 +3349,16 @@ Blocks not reached
 Every point not reached lies in one of these blocks. A block is named by its
 file and the lines of its points.
 
+The report leaves out a block listed as unreachable by its lines, with every
+point on them, and fails when one of those points is counted. Two kinds of
+block that no run can reach after reset are therefore listed as not yet
+tested, with the reason they cannot be reached. In the first, another point on
+the same line is reached, such as the ``else`` point of an ``if``. In the
+second, the point can be counted before the first reset, because the counters
+also run while the model evaluates its random initial state. Seed 14 of
+``test_coverage_slots.EverySlotBusy``, which never starts the trace, counts the
+point at line 230 of ``mhn_trace_capture.sv`` in this way.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 14 56
@@ -3370,34 +3380,25 @@ file and the lines of its points.
      - ``row_masks`` is evaluated only during elaboration, for the ``ROW_MASKS`` constant.
    * - ``rtl/trace/mhn_trace_capture.sv`` line 230
      - Not yet tested
-     - A marker in the stage that limits the records written with it. No test writes a filter register while records fill the stage.
+     - A full FIFO without a marker in S2. Without a marker the limit keeps one entry free, so only a marker can take the last one, and only in a cycle in which the drain pops nothing. The drain stops only while the head pair holds a REQ record staged one or two cycles before, and every record behind it was staged in those cycles, so the FIFO then holds at most 33 records and the marker leaves room. The FIFO therefore never holds 64 records after reset.
    * - ``rtl/trace/mhn_trace_control.sv`` line 190
      - Not yet tested
      - Saturation of the 32-bit drop counter, which needs about 2^32 dropped records.
    * - ``rtl/trace/mhn_trace_info.sv`` lines 85, 93
      - Not yet tested
-     - An accept or a lookup result that names a back-invalidation slot. A slot's entry is written from the eviction tap, and no test has shown an accept or result record with a slot id, so these arms are probably unreachable in the slice, which is not proved.
+     - An accept or a lookup result that names a back-invalidation slot. The accept tap carries the index of the allocated tracker and the filter result the tracker index of the lookup arbiter, both zero-extended to the home txn_id, so neither names a slot after reset. A slot's entry is written from the eviction tap.
    * - ``rtl/trace/mhn_trace_info.sv`` lines 112, 115
      - Not yet tested
-     - The arms of ``info_read`` that return a tracker's or a slot's entry. Records carry those entries in every trace test, so the zero count is taken to come from Verilator's coverage of the function's inlined calls. This is not resolved.
+     - The arms of ``info_read`` that return a tracker's or a slot's entry. Verilator 5.052 does not count an ``if`` arm that ends in ``return`` inside a function. In the tests of ``test_coverage_points`` that send back-invalidation snoops, the ``else`` point at line 115 counts fewer calls than the one at line 112, by the calls that returned a slot's entry, while the ``if`` point at line 115 stays at 0. ``entry_hid`` in ``mhn_trk_pkg`` shows the same.
    * - ``rtl/trace/mhn_trace_regs.sv`` line 380
      - Unreachable
      - Default arm of the register write case. A write is applied only to an offset marked writable, and every such offset has an arm of its own.
-   * - ``rtl/trace/mhn_trace_snapshot.sv`` line 102
-     - Not yet tested
-     - A snapshot that completes after the capture was restarted while it was read, or in the cycle of a restart, and is dropped as stale.
-   * - ``rtl/tracker/mhn_trk_cam.sv`` line 232
-     - Not yet tested
-     - A snapshot request in the cycle of a slot creation, which the CAM holds pending for the next free search cycle. No test aims a snapshot at that cycle, and no random test of ``make test`` meets it by its timing.
-   * - ``rtl/tracker/mhn_trk_cam.sv`` line 463
-     - Not yet tested
-     - A WriteBack linked in i2 in the cycle of a chain search for its line, from a cluster that is not the recorded owner.
    * - ``rtl/tracker/mhn_trk_entry.sv`` line 213
      - Not yet tested
-     - A back-invalidation slot inserted ahead of a chain head that is waking, which demotes the head.
-   * - ``rtl/tracker/mhn_trk_entry.sv`` lines 230, 232, 234
+     - A back-invalidation slot inserted ahead of a chain head that is waking. A head wakes only after a lookup that found its line in a slot or found no free slot, and in both cases the line is not in the filter. Only that head's own lookup can place the line again, because the requests behind it do not look up and I/O requests and Atomics never allocate, so no eviction can make a slot for the line while the head waits to wake.
+   * - ``rtl/tracker/mhn_trk_entry.sv`` lines 230, 232
      - Not yet tested
-     - Lookup results behind a slot or without a free slot, for a tracker that is next in its chain or was pulled as a WriteBack.
+     - A lookup result behind a slot for a tracker that stays the head, and a result without a free slot for a tracker that is no longer the head or was pulled as a WriteBack. A lookup sees a slot of its line at S2 only after the eviction, and the slot is linked in the cycle of that lookup's result at the latest, as the head ahead of the tracker, which has not completed its lookup. Only a ReadShared or ReadExclusive miss finds no free slot. Such a tracker is never pulled, and no slot can be made for its line while the line is missing, so it stays the head.
 
 Cover points
 ^^^^^^^^^^^^
