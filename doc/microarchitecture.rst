@@ -2344,6 +2344,16 @@ changed since its commit.
      - BC hold (ps)
      - DRC
      - Result
+   * - ``mhn_ingress``
+     - 87b11c2
+     - 112
+     - 125.8
+     - 70.4
+     - 69.5
+     - 844.0
+     - 35.3
+     - 0
+     - clean, current, insertion check passed
    * - ``mhn_trk_search``
      - a52b8fe
      - 112
