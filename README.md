@@ -73,8 +73,9 @@ their line leaves unchanged.
 
 `make test` runs the first fixed seed of every unit and top-level test on
 the default build, found from the test modules, so a new test joins CI
-without a list. It leaves out the coherence and I/O probe modules
-(`test_probe_coherence`, `test_probe_io`, `test_probe_ioatomic`) and the
+without a list. It leaves out the coherence, I/O and filter probe modules
+(`test_probe_coherence`, `test_probe_io`, `test_probe_ioatomic`,
+`test_probe_filter`) and the
 long runs of `CI_LONG` in the `Makefile` (among them
 `test_probe_atomic.AtomicsUnderEviction`), none
 of which measures a target of its own (`test_perf_admission.Flood` cannot
@@ -99,7 +100,7 @@ the RTL lands. It adds what CI leaves out:
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint_waivers.vlt` with reasons |
-| `make test` | the first fixed seed of every unit and top-level test on the default build except the coherence and I/O probes and `CI_LONG`, and of the tracker unit tests on the reduced build, from random initial state with assertions on and line and cover-point coverage collected under `build/cov`, ending with `N passed, N failed` |
+| `make test` | the first fixed seed of every unit and top-level test on the default build except the coherence, I/O and filter probes and `CI_LONG`, and of the tracker unit tests on the reduced build, from random initial state with assertions on and line and cover-point coverage collected under `build/cov`, ending with `N passed, N failed` |
 | `make regress` | every fixed seed of every test on every build it names, outside CI, before a change to the RTL lands |
 | `make elab` | Yosys read_slang of both builds, failing on a latch, a loop, an undriven or a multiply driven net |
 | `make formal` | SymbiYosys proofs of the FIFO, the arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains (`formal/`), one line per proof, ending with `N passed, N failed` (kinds, depths and times in `doc/microarchitecture.rst`) |
