@@ -49,12 +49,12 @@ lint-format:
 	echo "lint-format: $(words $(FORMAT_FILES)) files formatted"
 
 # CI runs the first fixed seed of every test on the default build, except
-# the coherence and I/O probe modules and the long runs of CI_LONG, which
-# measure no target of their own (test_perf_admission.Flood cannot exercise
-# its bound on this build, so FloodBurst measures it). On the reduced build
-# it runs only the tracker table's unit tests, whose small pools reach two
-# demotion branches that no other test reaches. make regress runs every seed
-# of every test on both builds.
+# the coherence, I/O and trace probe modules and the long runs of CI_LONG,
+# which measure no target of their own (test_perf_admission.Flood cannot
+# exercise its bound on this build, so FloodBurst measures it). On the
+# reduced build it runs only the tracker table's unit tests, whose small
+# pools reach two demotion branches that no other test reaches. make regress
+# runs every seed of every test on both builds.
 CI_SMALL :=
 CI_LONG := test_trace_drops.PerfTraceHotLine test_trace_drops.TraceOverflowFilterChange \
 	test_trace_controls.TraceFilters test_trace.TraceMixed test_perf_admission.Flood \
@@ -63,7 +63,7 @@ CI_SMALL_OUT := $(filter-out $(CI_SMALL),$(basename $(notdir $(wildcard dv/tests
 comma := ,
 empty :=
 space := $(empty) $(empty)
-CI_EXCLUDE := small/filter/*,*/test_probe_coherence.*,*/test_probe_io.*,*/test_probe_ioatomic.*,$(subst $(space),$(comma),$(patsubst %,small/%.*,$(CI_SMALL_OUT)) \
+CI_EXCLUDE := small/filter/*,*/test_probe_coherence.*,*/test_probe_io.*,*/test_probe_ioatomic.*,*/test_probe_trace.*,$(subst $(space),$(comma),$(patsubst %,small/%.*,$(CI_SMALL_OUT)) \
 	$(CI_LONG))
 CI_SELECT := --first-seed --exclude '$(CI_EXCLUDE)'
 

@@ -233,11 +233,12 @@ class PortEvent:
     targets: int = None
 
 
-def compare_with_ports(records, port_log, window, trace_filter=None):
+def compare_with_ports(records, port_log, window, trace_filter=None, offset=None):
     """Every port event inside the window that passes the filter has its
     record, at its cycle plus one fixed offset, no record stands for an event
     that the filter refuses, and every in, out and memory record of the window
-    is such an event. Returns (offset, problems)."""
+    is such an event. The offset is found from a REQ record unless it is
+    given. Returns (offset, problems)."""
     trace_filter = trace_filter or TraceFilter()
     problems = []
     first, last = window
@@ -250,8 +251,7 @@ def compare_with_ports(records, port_log, window, trace_filter=None):
             return None
         return trace_filter.passes(event.line, event.type, event.src, event.dst, event.partition, event.targets)
 
-    offset = None
-    for event in expected:
+    for event in expected if offset is None else ():
         if event.type >= 0x10 or not verdict(event):
             continue
         for record in records:
