@@ -9,7 +9,7 @@ from test_cycles import CycleCount, CycleTest, stray_data, stray_response, unkno
 from mhn_tb.benchtest import BenchTest, busy_config
 from mhn_tb.cluster import Op, RandomWorkload
 from mhn_tb.flows import FlowTest
-from mhn_tb.messages import DatInMsg, ReqMsg, ReqOp, RspInMsg
+from mhn_tb.messages import DatInMsg, ReqMsg, ReqOp, RspInMsg, RspInOp, RspOutOp
 from mhn_tb.refmodel.trace import (AGENT_HOME, AGENT_IO, AGENT_MEMORY, FILTER_ADDR_HI, FILTER_ADDR_LO,
                                    FILTER_AGENT, FILTER_MASK_HI, FILTER_MASK_LO, FILTER_PARTITION, FILTER_TYPE_HI,
                                    FILTER_TYPE_LO, READ_DATA, READ_INDEX, T_ACCEPT, T_BI_ACCEPT, T_DAT_IN,
@@ -134,7 +134,7 @@ class ProbeTraceTest(BenchTest):
 
 @pyuvm.test()
 class TraceFilterChurn(ProbeTraceTest):
-    """Rule: a filter write while records fill the stage applies the new filter from its marker's cycle on and the old one before it."""
+    """A filter write applies the new filter from its marker's cycle on and the old one to records stamped before."""
 
     WRITES = 24
 
@@ -162,11 +162,11 @@ class TraceFilterChurn(ProbeTraceTest):
         # one filter register at a time, window and trigger registers between them
         choices = {
             FILTER_ADDR_LO: lambda: (rng.choice(own + rest) << 6) & 0xFFFFFFC0,
-            FILTER_ADDR_HI: lambda: 0,
+            FILTER_ADDR_HI: lambda: rng.choice([0, 0, rng.getrandbits(16)]),
             FILTER_MASK_LO: lambda: (LINE_MASK & ~rng.choice([0, 1, 3, 7, 0xF, 0x1FF, LINE_MASK])) << 6
             & 0xFFFFFFC0,
             FILTER_MASK_HI: lambda: rng.choice([0, 0xFFFF]),
-            FILTER_AGENT: lambda: rng.getrandbits(19) | 1 << rng.randrange(19),
+            FILTER_AGENT: lambda: rng.choice([rng.getrandbits(19), 1 << rng.randrange(16)]),
             FILTER_TYPE_LO: lambda: rng.getrandbits(32),
             FILTER_TYPE_HI: lambda: rng.getrandbits(32),
             FILTER_PARTITION: lambda: rng.choice([1 << 2, 1, 0xFF, rng.getrandbits(8)]),
@@ -175,8 +175,11 @@ class TraceFilterChurn(ProbeTraceTest):
         for _ in range(self.WRITES):
             await ClockCycles(env.dut.clk, rng.randint(15, 60))
             offset = rng.choice(list(choices))
-            registers[offset] = choices[offset]()
-            await self.reader.write(offset, registers[offset])
+            value = choices[offset]()
+            strobe = rng.choice([0xF, 0xF, 0x1, 0x2, 0x4, 0x8, 0x3, 0x6, 0xC, 0x7, 0xE])
+            lanes = sum(0xFF << (8 * lane) for lane in range(4) if strobe >> lane & 1)
+            registers[offset] = registers[offset] & ~lanes | value & lanes
+            await env.apb.write(offset, value, strobe=strobe)
             filters.append(TraceFilter.from_registers(registers))
             if rng.random() < 0.5:
                 quiet = rng.choice([(READ_INDEX, rng.getrandbits(12)), (TRIGGER_ADDR_LO, rng.getrandbits(32)),
@@ -221,7 +224,7 @@ class TraceFilterChurn(ProbeTraceTest):
 
 @pyuvm.test()
 class TraceRecordKinds(FlowTest):
-    """Rule: every request kind, snoop, answer and memory or I/O handshake leaves its record with the type table's capture point, agents and error flag."""
+    """Every message and event leaves one record with its type's capture point, agents and error flag."""
 
     def configure(self):
         return busy_config(stall=0.05)
@@ -385,7 +388,7 @@ class TraceRecordKinds(FlowTest):
 
 @pyuvm.test()
 class TraceMatchTrigger(ProbeTraceTest):
-    """Rule: a match trigger fires on the first written record after TRACE_PRE that matches the masked line, type or error flag, and snapshots that record's line."""
+    """A match after TRACE_PRE records triggers on the masked line, type or error flag and snapshots its line."""
 
     async def capture(self, plan, pre, post, between=None):
         await self.reader.set_filter(TraceFilter(types=REQ_TYPES | 1 << UNKNOWN_REQ))
@@ -479,7 +482,7 @@ class TraceMatchTrigger(ProbeTraceTest):
 
 @pyuvm.test()
 class TraceSnapshotSlotAndCompAck(ProbeTraceTest):
-    """Rule: the snapshot lists a back-invalidation slot after the trackers, and shows GRANTED and COMPACK_PENDING of an active transaction that waits for its CompAck."""
+    """The snapshot lists a slot after the trackers, and GRANTED and COMPACK_PENDING of a held CompAck."""
 
     async def body(self):
         bench = self.bench
@@ -520,6 +523,10 @@ class TraceSnapshotSlotAndCompAck(ProbeTraceTest):
         self.logger.info("snapshot %s, model entry %s, slots %s", snapshot, entry,
                          [hex(t.hid) for t in slots])
         assert len(slots) == 1 and slots[0].hid is not None, "the model holds no single slot for the victim"
+        placed = [r for r in records if r.type == T_BI_ACCEPT]
+        assert [(r.txn_id, r.before, r.after, r.partition) for r in placed] == [(home_ids[1][0], 2, 0, 0)], \
+            f"back-invalidation accept records {[str(r) for r in placed]}, the slot follows home txn_id " \
+            f"{home_ids[1][0]:#04x} and the victim goes from E to I"
         assert snapshot["valid"] and snapshot["line"] == victim, "snapshot not valid or of another line"
         assert not snapshot["dir_hit"] and int(entry.state) == 0, \
             f"DIR_HIT {snapshot['dir_hit']}, the victim's entry moved into the slot (model: {entry})"
@@ -542,7 +549,7 @@ class TraceSnapshotSlotAndCompAck(ProbeTraceTest):
 
 @pyuvm.test()
 class TraceMarkersPassFilters(ProbeTraceTest):
-    """Rule: markers and the pad pass a filter that passes nothing, and only filter writes while capture runs insert markers."""
+    """Markers and the pad pass every filter, and only filter writes while capture runs insert markers."""
 
     async def body(self):
         bench = self.bench
@@ -595,7 +602,7 @@ class TraceMarkersPassFilters(ProbeTraceTest):
 
 @pyuvm.test()
 class TraceRestartClearsOldCapture(ProbeTraceTest):
-    """Rule: a start clears the drop count of the next marker, and the window shows no record of an earlier capture."""
+    """A start clears the next marker's drop count, and the window shows nothing of an earlier capture."""
 
     def configure(self):
         config = busy_config(stall=0.02)
@@ -648,7 +655,7 @@ class TraceRestartClearsOldCapture(ProbeTraceTest):
 
 @pyuvm.test()
 class TraceDroppedRecordNoTrigger(CycleTest):
-    """Rule: a record dropped at the full stage cannot trigger, and the first matching record written does."""
+    """A record dropped at the full staging FIFO cannot trigger, and the first matching record written does."""
 
     BUDGET = 60000
     FILL = 120
@@ -689,3 +696,186 @@ class TraceDroppedRecordNoTrigger(CycleTest):
                 f"triggered with every DAT in record of the burst dropped: {during}, {quiet}"
         await env.apb.write(PROTO_STATUS, LOG_CLEAR)
         await env.apb.write(IRQ_STATUS, 0x7FF)
+
+
+@pyuvm.test()
+class TraceMarkersCountAsRecords(ProbeTraceTest):
+    """Markers are written records, so they count toward TRACE_PRE, TRACE_POST and TRIGGER_INDEX and can trigger."""
+
+    async def body(self):
+        bench = self.bench
+        env = self.env
+        lines = self.lines(14, base=0x5E900)
+        target = lines[13]
+        bench.init_lines(lines)
+        reader = self.reader
+        await reader.set_filter(TraceFilter(types=REQ_TYPES))
+
+        async def mark():
+            await reader.write(FILTER_PARTITION, 0xFF)
+            await ClockCycles(env.dut.clk, 4)
+
+        # two markers among the TRACE_PRE records, one among the TRACE_POST records
+        await reader.set_trigger(target, type_code=int(ReqOp.READ_SHARED))
+        await reader.start(4, 4)
+        await self.loads([(1, lines[0])])
+        await mark()
+        await self.loads([(2, lines[1])])
+        await mark()
+        await self.loads([(3, target)])
+        await mark()
+        await self.loads([(4, lines[2]), (5, lines[3]), (6, lines[4])])
+        status, records = await reader.read_all()
+        kinds = [r.type for r in records]
+        self.logger.info("markers among TRACE_PRE and TRACE_POST: %s, %s", status, [str(r) for r in records])
+        assert status["triggered"] and status["frozen"], f"status {status}"
+        assert (status["trigger_index"], status["count"]) == (4, 8), \
+            f"TRIGGER_INDEX {status['trigger_index']} and RECORD_COUNT {status['count']}, with two markers among " \
+            "the four records before the trigger request and one among the four from it"
+        assert kinds == [0, T_MARKER, 0, T_MARKER, 0, T_MARKER, 0, 0], f"record types {kinds}"
+
+        # a marker as the trigger record, and a register trigger whose next record is a marker
+        await reader.write(TRIGGER_MASK_LO, 0)
+        await reader.write(TRIGGER_MASK_HI, 0)
+        await reader.write(TRIGGER_CTRL, 1 | 2 | T_MARKER << 8)
+        await reader.start(2, 2)
+        await self.loads([(7, lines[5]), (8, lines[6])])
+        await mark()
+        await self.loads([(9, lines[7]), (10, lines[8])])
+        status, records = await reader.read_all()
+        snapshot = await self.valid_snapshot()
+        self.logger.info("marker trigger: %s, %s, snapshot line %#x", status, [str(r) for r in records],
+                         snapshot["line"])
+        assert (status["triggered"], status["trigger_index"], status["count"]) == (True, 2, 4), f"status {status}"
+        assert records[2].type == T_MARKER, f"record 2 is {records[2]}"
+        assert snapshot["valid"] and snapshot["line"] == 0, \
+            f"snapshot of line {snapshot['line']:#x}, the trigger marker carries a drop count of 0"
+
+        await reader.set_trigger(match=False)
+        await reader.start(0, 1)
+        await self.loads([(11, lines[9]), (12, lines[10])])
+        await reader.trigger()
+        await ClockCycles(env.dut.clk, 20)
+        await mark()
+        await self.loads([(13, lines[11])])
+        status, records = await reader.read_all()
+        self.logger.info("register trigger before a marker: %s, %s", status, [str(r) for r in records])
+        assert (status["trigger_index"], status["count"], status["frozen"]) == (2, 3, True), f"status {status}"
+        assert [r.type for r in records] == [0, 0, T_MARKER], f"records {[str(r) for r in records]}"
+        await self.finish()
+
+
+@pyuvm.test()
+class TraceNoDropsAfterCapture(CycleTest):
+    """After a freeze or a stop nothing is captured, so no drop, overflow or interrupt is added under full load."""
+
+    BUDGET = 20000
+
+    async def body(self):
+        env = self.env
+        apb = env.apb
+        reader = TraceReader(apb, env.watchdog)
+        self.stream(env.req, lambda i: unknown_request(3, i), 1 << 30)
+        self.stream(env.rsp_in, stray_response, 1 << 30)
+        self.stream(env.dat_in, stray_data, 1 << 30)
+        results = []
+        for how in ("freeze", "stop"):
+            await reader.set_trigger(match=False)
+            await reader.start(0, 40)
+            await env.cycles(150)
+            if how == "freeze":
+                await reader.trigger()
+            else:
+                await reader.write(TRACE_CTRL, 0)
+            await env.cycles(60)
+            first = await reader.status()
+            await apb.write(IRQ_STATUS, Irq.TRACE_OVERFLOW | Irq.TRACE_TRIGGERED | Irq.TRACE_FROZEN)
+            await env.cycles(300)
+            second = await reader.status()
+            irq = await apb.read(IRQ_STATUS)
+            results.append((how, first, second, irq))
+            self.logger.info("%s: %s, then %s, IRQ_STATUS %#x", how, first, second, irq)
+        self.quiet_inputs()
+        await env.cycles(40)
+        for how, first, second, irq in results:
+            assert first["drops"] and first["overflow"], f"{how}: nothing was dropped before it, {first}"
+            assert not first["running"] and first["frozen"] == (how == "freeze"), f"{how}: status {first}"
+            assert second == first, f"{how}: status {first} changed to {second} after capture ended"
+            assert not irq & Irq.TRACE_OVERFLOW, f"{how}: IRQ_STATUS {irq:#x} set again after capture ended"
+        await apb.write(PROTO_STATUS, LOG_CLEAR)
+        await apb.write(IRQ_STATUS, 0x7FF)
+
+
+@pyuvm.test()
+class TracePartitionOfRetries(CycleTest):
+    """Retry and CreditGrant records carry their cluster's partition register of their handshake cycle."""
+
+    BUDGET = 30000
+    REFUSED = 40
+
+    async def body(self):
+        env = self.env
+        apb = env.apb
+        count = self.count
+        reserved = env.build_config.reserved_per_requester
+        reader = TraceReader(apb, env.watchdog)
+        grants = self.timed("rsp_out")
+        held = self.collect("dat_out")
+
+        def spend(cycle, msg):
+            if msg.opcode == RspOutOp.CREDIT_GRANT:
+                env.req.put(ReqMsg(ReqOp.CREDIT_RETURN, msg.dst, 0, 0, credited=1))
+
+        env.monitors["rsp_out"].listeners.append(spend)
+        await apb.write(REQUESTER_CFG + 4 * 1, 1)
+        for partition in (1, 2):
+            await apb.write(SHARED_CAP + 4 * partition, 0)
+        for index in range(reserved):
+            env.req.put(ReqMsg(ReqOp.READ_SHARED, 1, index, (0x7A000 + index) << 6))
+        await env.cycles(200)
+        assert len(held) == reserved, f"{len(held)} grants for the reserved trackers"
+
+        await reader.set_filter(TraceFilter(types=1 << 0x20 | 1 << 0x21))
+        await reader.start()
+        self.stream(env.req, lambda i: ReqMsg(ReqOp.CLEAN_EVICT, 1, 0x40 + i, (0x7A100 + i) << 6), self.REFUSED)
+        await env.cycles(20)
+        await apb.write(REQUESTER_CFG + 4 * 1, 2)
+        first = count.last_access(REQUESTER_CFG + 4 * 1)["done"]
+        await env.cycles(150)
+        self.quiet_inputs()
+
+        for msg in held:
+            env.rsp_in.put(RspInMsg(RspInOp.COMP_ACK, 1, msg.home_txn_id))
+        for _ in range(2000):
+            if sum(1 for _, msg in grants if msg.opcode == RspOutOp.CREDIT_GRANT) >= self.REFUSED // 2:
+                break
+            await RisingEdge(env.dut.clk)
+        await apb.write(REQUESTER_CFG + 4 * 1, 3)
+        second = count.last_access(REQUESTER_CFG + 4 * 1)["done"]
+        for _ in range(4000):
+            if sum(1 for _, msg in grants if msg.opcode == RspOutOp.CREDIT_GRANT) >= self.REFUSED:
+                break
+            await RisingEdge(env.dut.clk)
+        await env.cycles(40)
+        await reader.write(TRACE_CTRL, 0)
+        await env.cycles(40)
+        status, records = await reader.read_all()
+
+        def register(time):
+            return 1 if time <= first else 2 if time <= second else 3
+
+        kinds = [(r.type, register(r.time)) for r in records]
+        near = [(r.type, r.time) for r in records if abs(r.time - first) <= 3 or abs(r.time - second) <= 3]
+        self.logger.info("writes done in cycles %d and %d, records (type, time) near them %s", first, second, near)
+        assert status["drops"] == 0 and len(records) == 2 * self.REFUSED, \
+            f"{len(records)} Retry and CreditGrant records for {self.REFUSED} refusals, status {status}"
+        retried = {r.time for r in records if r.type == 0x20}
+        assert {first, first + 1} <= retried, f"no Retry in cycle {first} or {first + 1}, around the first write"
+        for wanted in ((0x20, 1), (0x20, 2), (0x21, 2), (0x21, 3)):
+            assert wanted in kinds, f"no record of type {wanted[0]:#x} with the register at {wanted[1]}"
+        wrong = [f"{r} partition {r.partition}" for r in records if r.partition != register(r.time)]
+        assert not wrong, f"register written in cycles {first} and {second}: " + "; ".join(wrong[:4])
+        await apb.write(REQUESTER_CFG + 4 * 1, 0)
+        shared = env.build_config.trackers - 17 * reserved
+        for partition in (1, 2):
+            await apb.write(SHARED_CAP + 4 * partition, shared)
