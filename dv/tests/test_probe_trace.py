@@ -688,12 +688,12 @@ class TraceDroppedRecordNoTrigger(CycleTest):
                          status["drops"], len(data), status["trigger_index"])
         assert status["drops"] >= self.BURST, f"{status['drops']} drops, the DAT in burst was not dropped"
         assert status["triggered"] and data, f"status {status}, DAT in records {len(data)}"
+        assert len(data) == 1, f"{len(data) - 1} DAT in records of the burst were kept, so the case did not run"
+        assert not during["triggered"] and not quiet["triggered"], \
+            f"triggered with every DAT in record of the burst dropped: {during}, {quiet}"
         first = records.index(data[0])
         assert status["trigger_index"] == first, \
-            f"TRIGGER_INDEX {status['trigger_index']}, the first DAT in record written is record {first}"
-        if len(data) == 1:
-            assert not during["triggered"] and not quiet["triggered"], \
-                f"triggered with every DAT in record of the burst dropped: {during}, {quiet}"
+            f"TRIGGER_INDEX {status['trigger_index']}, the DAT in record written is record {first}"
         await env.apb.write(PROTO_STATUS, LOG_CLEAR)
         await env.apb.write(IRQ_STATUS, 0x7FF)
 
