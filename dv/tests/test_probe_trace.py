@@ -1,6 +1,7 @@
 import dataclasses
 import random
 
+import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.axi import AxiResp
@@ -9,7 +10,7 @@ from test_cycles import CycleCount, CycleTest, stray_data, stray_response, unkno
 from mhn_tb.benchtest import BenchTest, busy_config
 from mhn_tb.cluster import Op, RandomWorkload
 from mhn_tb.flows import FlowTest
-from mhn_tb.messages import DatInMsg, ReqMsg, ReqOp, RspInMsg, RspInOp, RspOutOp
+from mhn_tb.messages import DatInMsg, ReqMsg, ReqOp, RspInMsg, RspInOp, RspOutOp, SnpOp
 from mhn_tb.refmodel.trace import (AGENT_HOME, AGENT_IO, AGENT_MEMORY, FILTER_ADDR_HI, FILTER_ADDR_LO,
                                    FILTER_AGENT, FILTER_MASK_HI, FILTER_MASK_LO, FILTER_PARTITION, FILTER_TYPE_HI,
                                    FILTER_TYPE_LO, READ_DATA, READ_INDEX, T_ACCEPT, T_BI_ACCEPT, T_DAT_IN,
@@ -879,3 +880,69 @@ class TracePartitionOfRetries(CycleTest):
         shared = env.build_config.trackers - 17 * reserved
         for partition in (1, 2):
             await apb.write(SHARED_CAP + 4 * partition, shared)
+
+
+@pyuvm.test()
+class TraceIoRefusalRecords(CycleTest):
+    """I/O refusal and credit records run from home to the I/O port with the refused ID, line and partition."""
+
+    BUDGET = 20000
+    LINE = 0x7B000
+    IO_PARTITION = 7
+    READS = 6
+
+    async def body(self):
+        env = self.env
+        apb = env.apb
+        reserved = env.build_config.reserved_per_requester
+        snoops = self.collect("snp")
+        self.acknowledge_grants()
+        await apb.write(REQUESTER_CFG + 4 * 16, self.IO_PARTITION)
+        await apb.write(SHARED_CAP + 4 * self.IO_PARTITION, 0)
+        env.req.put(ReqMsg(ReqOp.READ_SHARED, 1, 1, self.LINE << 6))
+        await env.cycles(100)
+        env.req.put(ReqMsg(ReqOp.READ_SHARED, 2, 1, self.LINE << 6))
+        await env.cycles(60)
+        assert [msg.opcode for msg in snoops] == [SnpOp.FWD_SHARED], f"snoops {snoops}"
+
+        reader = TraceReader(apb, env.watchdog)
+        await reader.set_filter(TraceFilter(agents=1 << AGENT_IO))
+        await reader.start()
+        blocked = [cocotb.start_soon(env.io.read(self.LINE << 6, 8, arid=k)) for k in range(reserved)]
+        await env.cycles(60)
+        others = [0x7B100 + 2 * k for k in range(self.READS)]
+        reads = [cocotb.start_soon(env.io.read(line << 6, 8, arid=0x10 + k)) for k, line in enumerate(others)]
+        await env.cycles(200)
+        env.rsp_in.put(RspInMsg(RspInOp.FWD_ACK_CLEAN, 1, snoops[0].txn_id))
+        env.rsp_in.put(RspInMsg(RspInOp.COMP_ACK, 2, snoops[0].txn_id))
+        for task in blocked + reads:
+            await task
+        await env.cycles(40)
+        await reader.write(TRACE_CTRL, 0)
+        await env.cycles(40)
+        status, records = await reader.read_all()
+
+        presented = [r for r in records if r.type in (T_IO_READ, T_IO_WRITE)]
+        outcomes = [r for r in records if (r.type == T_ACCEPT and r.src == AGENT_IO) or r.type == T_IO_REFUSAL]
+        credits = [r for r in records if r.type == T_IO_CREDIT]
+        refusals = [r for r in records if r.type == T_IO_REFUSAL]
+        self.logger.info("%d presentations, %d refusals, %d credit grants", len(presented), len(refusals),
+                         len(credits))
+        assert refusals and len(credits) == len(refusals), f"{len(refusals)} refusals, {len(credits)} credit grants"
+        assert len(presented) == len(outcomes), f"{len(presented)} presentations, {len(outcomes)} outcomes"
+        wrong = []
+        for request, outcome in zip(presented, outcomes):
+            if outcome.type != T_IO_REFUSAL:
+                continue
+            fields = (outcome.point, outcome.src, outcome.dst, outcome.txn_id, outcome.line, outcome.partition,
+                      outcome.error, outcome.targets)
+            wanted = (OUT, AGENT_HOME, AGENT_IO, request.txn_id, request.line, self.IO_PARTITION, 0, 0)
+            if fields != wanted:
+                wrong.append(f"refusal {outcome} of {request}: fields {fields}, expected {wanted}")
+        for credit in credits:
+            fields = (credit.point, credit.src, credit.dst, credit.txn_id, credit.partition, credit.error)
+            if fields != (OUT, AGENT_HOME, AGENT_IO, 0, self.IO_PARTITION, 0):
+                wrong.append(f"credit grant {credit}: point, agents, txn_id, partition and error {fields}")
+        assert not wrong, "; ".join(wrong[:4])
+        await apb.write(REQUESTER_CFG + 4 * 16, 0)
+        await apb.write(SHARED_CAP + 4 * self.IO_PARTITION, env.build_config.trackers - 17 * reserved)
