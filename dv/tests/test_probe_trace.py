@@ -91,8 +91,7 @@ async def window_words(reader, index):
 
 async def check_after_end(reader, status, what):
     """The record at WRITE_INDEX is the pad or reads 0, and the next one reads 0."""
-    if status["count"] >= RECORDS - 2:
-        return
+    assert status["count"] < RECORDS - 2, f"{what}: the capture wrapped, so no index lies past its records"
     at_end = await reader.read_record(status["write_index"])
     words = await window_words(reader, status["write_index"] + 1)
     blank = not any(await window_words(reader, status["write_index"]))
