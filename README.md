@@ -73,11 +73,10 @@ their line leaves unchanged.
 
 `make test` runs the first fixed seed of every unit and top-level test on
 the default build, found from the test modules, so a new test joins CI
-without a list. It leaves out the coherence, I/O and filter probe modules
-(`test_probe_coherence`, `test_probe_io`, `test_probe_ioatomic`,
-`test_probe_filter`) and the
-long runs of `CI_LONG` in the `Makefile` (among them
-`test_probe_atomic.AtomicsUnderEviction` and
+without a list. It leaves out the probe modules of `CI_PROBES_OUT` in the
+`Makefile` (`test_probe_coherence`, `test_probe_io`, `test_probe_ioatomic`,
+`test_probe_filter` and `test_probe_trace`) and the long runs of `CI_LONG`
+(among them `test_probe_atomic.AtomicsUnderEviction` and
 `test_probe_admission.VirtualTimeWrap`), none
 of which measures a target of its own (`test_perf_admission.Flood` cannot
 exercise its bound on the default build, so `FloodBurst` measures it). On
