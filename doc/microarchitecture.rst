@@ -1695,13 +1695,11 @@ Reduced build
 ~~~~~~~~~~~~~
 
 ``make synth-small`` takes the reduced build (256 sets, 32 trackers) through
-the same synthesis and timing. On commit ab2a8a0 it gives 479,142 cells with
-every endpoint met, in 36 min 53 s on the shared machine. The figures are not
-rerun on the current RTL, which differs from that commit in the I/O slave and
-the trace. The trace, the data buffer, the atomics ALU and the I/O slave
-do not shrink with the sets and trackers. The macros are 16
-``fakeram7_64x256``, 8 ``fakeram7_2048x39``, 8 ``fakeregfile_64x64`` and 23
-``fakeregfile_32x46``.
+the same synthesis and timing. On commit 87b11c2, the current RTL, it gives
+480,716 cells with every endpoint met. The trace, the data buffer, the
+atomics ALU and the I/O slave do not shrink with the sets and trackers. The
+macros are 16 ``fakeram7_64x256``, 8 ``fakeram7_2048x39``, 8
+``fakeregfile_64x64`` and 23 ``fakeregfile_32x46``.
 
 .. list-table::
    :header-rows: 1
@@ -1711,56 +1709,54 @@ do not shrink with the sets and trackers. The macros are 16
      - Cells
      - Worst setup slack (ps)
    * - ``u_trace``
-     - 97,360
-     - 849.8
+     - 97,956
+     - 821.4
    * - ``u_data_buffer``
-     - 69,684
-     - 451.4
+     - 69,223
+     - 532.2
    * - ``u_tracker_table``
-     - 65,902
-     - 449.6
+     - 65,579
+     - 411.9
    * - ``u_sf_pipeline``
-     - 63,349
-     - 1,238.2
+     - 64,056
+     - 1,241.6
    * - ``u_mem_master``
-     - 50,994
-     - 1,245.0
+     - 50,980
+     - 1,213.4
    * - ``u_io_slave``
-     - 47,728
-     - 711.7
+     - 49,300
+     - 622.7
    * - ``u_ingress``
-     - 39,793
-     - 573.7
+     - 40,196
+     - 337.9
    * - ``u_atomic_alu``
      - 16,466
-     - 1,147.9
+     - 1,240.3
    * - ``u_snoop``
-     - 13,952
-     - 1,710.8
+     - 13,125
+     - 1,698.8
    * - ``u_regs``
-     - 6,660
-     - 1,147.0
+     - 6,581
+     - 1,166.2
    * - ``u_bi_engine``
      - 4,583
-     - 1,481.0
+     - 1,335.3
    * - Output ports
      -
-     - 1,091.5
+     - 1,083.6
    * - Whole slice
-     - 479,142
-     - 449.6
+     - 480,716
+     - 337.9
 
-The worst path (449.6 ps) runs from the partition free flags of the ingress
-pool (``u_ingress/u_pool/partition_free_q``) through the credit arbiter and
-the allocation of I2, then through the CAM's chain link into the lookup count
-of a tracker (``u_progress/g_entry[*].u_entry.lk_q``). The data buffer follows
-at 451.4 ps, where the free lines are counted after the DAT in match from the
-home id copy in ``mhn_db_lines`` (``match_hid_q`` to ``free_count_q``). On
-commit 60de895, whose data buffer RTL is the current one, the same synthesis
-gives 347.5 ps on that data buffer path and 494.9 ps on the worst path of the
-tracker table. The lookup order applies the allocation valid last (Lookup
-order), because on commit a55b7e4, which applies it early, the same synthesis
-fails one endpoint of the lookup count path by 5.7 ps.
+The worst path (337.9 ps) runs from the partition free flags of the ingress
+pool (``u_ingress/u_pool/partition_free_q``) through the pool logic and the
+credit arbiter into the arbiter's age order (``u_credit_arb/first_older_q``).
+The tracker table follows at 411.9 ps, on the path from the same flags
+through the allocation of I2 and the CAM's chain link into the lookup count
+of a tracker (``u_progress/g_entry[*].u_entry.lk_q``). The lookup order
+applies the allocation valid last (Lookup order), because on commit a55b7e4,
+which applies it early, the same synthesis fails one endpoint of the lookup
+count path by 5.7 ps.
 
 The reduced build is far past the 40,000 cells that the layout flow takes
 whole, so ``make pnr`` lays out each unit on its own (``make pnr-<module>``),
