@@ -173,7 +173,7 @@ What is measured:
 | CI on eight cores, fresh clone, empty HOME, commit f398b2a (the current RTL, tests and test list), while two layouts ran | passed, 1,379 s in all: `make test` 804 s (337 tests with coverage, 335 passed, 2 failed as listed), `make mutants` 351 s (52 of 52), `make formal` 76 s (13 of 13), `make coverage` 52 s (passed), `make lint` 48 s, `make elab` 40 s | `.ci/run` |
 | Line and branch coverage per unit, every test of `make test` (target 90%) | at least 97.2% of the lines and 97.4% of the branches of every unit (trace lowest), after 51 points excluded as unreachable with reasons; all 125 cover points reached; 12 code points not reached, each listed with its reason; measured by the two-core `.ci/run` of commit 56bc5a7 | `make test`, `make coverage` |
 | Full-size synthesis at 3.0 ns, slow corner, data pins, commit c130460 (before the I/O slave's R order per ARID and the trace capture and staging split by field, not rerun) | 728,904 cells, every endpoint met, worst slack 215.2 ps (filter S2 op through the write queue match to the bank macro addresses), 338.8 ps in the data buffer, 496.0 ps in ingress, 514.0 ps in the tracker table; 2 h 33 min | `make synth` |
-| Reduced build after synthesis, commit ab2a8a0 (before the I/O slave and trace changes named below the table) | 479,142 cells, every endpoint met, worst slack 449.6 ps (ingress partition free flags through the I2 allocation and the CAM chain link to a tracker's lookup count), 451.4 ps in the data buffer (free-line count after the DAT in match); 36 min 53 s on the shared machine | `make synth-small` |
+| Reduced build after synthesis, commit 87b11c2 (the current RTL) | 480,716 cells, every endpoint met, worst slack 337.9 ps (ingress partition free flags through the pool and the credit arbiter to its age order), 411.9 ps in the tracker table (the same flags through the I2 allocation and the CAM chain link to a tracker's lookup count), 532.2 ps in the data buffer; 68 min on the shared machine while layouts, a second synthesis and simulations ran | `make synth-small` |
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
 | Netlist of `make synth-small` of commit ab2a8a0 (as above) in Icarus 13 with the ASAP7 cell models, the same test | pass, every control output known in all 293 cycles from reset release; 54 s to compile and 96 s to simulate on the shared machine, 5.0 GB | `make gls` |
 | Layout of the reduced build, module by module, slow and fast corners, each module with its minimum input delay (the SDC's 112 ps or its own figure) | 13 of 21 modules (`mhn_trk_search`, `mhn_trk_progress`, `mhn_sf_write`, `mhn_snoop`, `mhn_bi_engine`, `mhn_db_write`, `mhn_db_read`, `mhn_db_dat_out`, `mhn_atomic_alu`, `mhn_trace_info`, `mhn_trace_stage`, `mhn_trace_regs` and `mhn_regs`) are routed with no DRC or antenna violation, setup and hold met at both corners, the routed insertion check passed, and current; `mhn_trace_control` and `mhn_trace_snapshot` are misses (Known issues); six modules over 30,000 cells are not laid out (`doc/microarchitecture.rst`, Layout) | `make pnr-<module>`, `make pnr-table` |
