@@ -175,15 +175,15 @@ What is measured:
 | Full-size synthesis at 3.0 ns, slow corner, data pins, commit c130460 (before the I/O slave's R order per ARID and the trace capture and staging split by field, not rerun) | 728,904 cells, every endpoint met, worst slack 215.2 ps (filter S2 op through the write queue match to the bank macro addresses), 338.8 ps in the data buffer, 496.0 ps in ingress, 514.0 ps in the tracker table; 2 h 33 min | `make synth` |
 | Reduced build after synthesis, commit 87b11c2 (the current RTL) | 480,716 cells, every endpoint met, worst slack 337.9 ps (ingress partition free flags through the pool and the credit arbiter to its age order), 411.9 ps in the tracker table (the same flags through the I2 allocation and the CAM chain link to a tracker's lookup count), 532.2 ps in the data buffer; 68 min on the shared machine while layouts, a second synthesis and simulations ran | `make synth-small` |
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
-| Netlist of `make synth-small` of commit ab2a8a0 (as above) in Icarus 13 with the ASAP7 cell models, the same test | pass, every control output known in all 293 cycles from reset release; 54 s to compile and 96 s to simulate on the shared machine, 5.0 GB | `make gls` |
+| Netlist of `make synth-small` of commit 87b11c2 (the current RTL) in Icarus 13 with the ASAP7 cell models, the same test | pass, every control output known in all 293 cycles from reset release; 86 s to compile and 248 s to simulate on the shared machine, 5.0 GB | `make gls` |
 | Layout of the reduced build, module by module, slow and fast corners, each module with its minimum input delay (the SDC's 112 ps or its own figure) | 13 of 21 modules (`mhn_trk_search`, `mhn_trk_progress`, `mhn_sf_write`, `mhn_snoop`, `mhn_bi_engine`, `mhn_db_write`, `mhn_db_read`, `mhn_db_dat_out`, `mhn_atomic_alu`, `mhn_trace_info`, `mhn_trace_stage`, `mhn_trace_regs` and `mhn_regs`) are routed with no DRC or antenna violation, setup and hold met at both corners, the routed insertion check passed, and current; `mhn_trace_control` and `mhn_trace_snapshot` are misses (Known issues); six modules over 30,000 cells are not laid out (`doc/microarchitecture.rst`, Layout) | `make pnr-<module>`, `make pnr-table` |
 | Synthesis for layout of the modules not yet laid out, reduced build, slow corner, commit ab2a8a0, commit 6d271c6 for `mhn_trace_capture` and `mhn_trace_stage`, and commit 076babb for `mhn_io_slave` (each the module's current RTL) | `mhn_ingress`, `mhn_trk_progress`, `mhn_sf_read`, `mhn_trace_capture`, `mhn_trace_stage`, `mhn_db_lines`, `mhn_io_slave` and `mhn_mem_master` meet every endpoint, worst slack 275.0 ps (`mhn_ingress`, configuration flops to `ing_io_admit`), none under 150 ps; 31,167 to 52,751 cells each, 339,568 in all (`doc/microarchitecture.rst`, Layout) | `make pnr-synth-<module>` |
 
 The figures of the performance tests are also written to `build/results/`.
-`make synth` ran on commit c130460, and `make synth-small` and `make gls` on
-commit ab2a8a0. Neither was rerun after the I/O slave came to return R data
-per ARID (commit 5576a7b) and the trace capture and staging were split by
-record field (commit 11f83e5).
+`make synth-small` and `make gls` ran on commit 87b11c2, the current RTL.
+`make synth` ran on commit c130460, before the I/O slave came to return R
+data per ARID (commit 5576a7b) and the trace capture and staging were split
+by record field (commit 11f83e5).
 
 ## Known issues
 
