@@ -3399,6 +3399,9 @@ point at line 230 of ``mhn_trace_capture.sv`` in this way.
    * - ``rtl/trace/mhn_trace_regs.sv`` line 380
      - Unreachable
      - Default arm of the register write case. A write is applied only to an offset marked writable, and every such offset has an arm of its own.
+   * - ``rtl/trace/mhn_trace_stage.sv`` line 160
+     - Not yet tested
+     - The ``else`` arm of ``TRACE_STATE_FIELDS``, a constant of ``mhn_trace_pkg`` that is set in both builds unless ``MHN_TRACE_NO_STATE`` is defined, which no test build does. The reached ``if`` point shares the line.
    * - ``rtl/tracker/mhn_trk_entry.sv`` line 213
      - Not yet tested
      - A back-invalidation slot inserted ahead of a chain head that is waking. A head wakes only after a lookup that found its line in a slot or found no free slot, and in both cases the line is not in the filter. Only that head's own lookup can place the line again, because the requests behind it do not look up and I/O requests and Atomics never allocate, so no eviction can make a slot for the line while the head waits to wake.
