@@ -26,7 +26,8 @@ def merge_bytes(line, offset, data):
 @dataclass
 class MemoryConfig:
     """Read and write latency ranges in cycles (AR to R, last of AW and W to B)
-    and handshake pacing of each AXI channel."""
+    and handshake pacing of each AXI channel. A latency given as a list of
+    ranges draws one of them for each access."""
 
     read_latency: tuple = (20, 20)
     write_latency: tuple = (10, 10)
@@ -141,6 +142,8 @@ class MemoryModel(uvm_component):
         return resp
 
     def _latency(self, window):
+        if isinstance(window, list):
+            window = random.choice(window)
         low, high = window
         return low if low == high else random.randint(low, high)
 

@@ -86,6 +86,8 @@ class SliceModel:
         self.log = log or logging.getLogger("refmodel")
         self.raise_errors = raise_errors
         self.errors = []
+        # longer than the slowest memory read, whose R decides most ambiguities
+        self.ambiguity_limit = AMBIGUITY_LIMIT
         self.filter = SnoopFilter(build.sf_sets)
         self.admission = Admission(build, self.fail)
         self.listeners = []
@@ -779,7 +781,7 @@ class SliceModel:
         the ports. Each is tried on a copy of the model against the line's
         queued events, and the one that fits alone is taken. While more than
         one fits, the event is held until an I/O R beat or B shows which was
-        served, or for at most AMBIGUITY_LIMIT cycles."""
+        served, or for at most ambiguity_limit cycles."""
         if self.trial_depth >= TRIAL_DEPTH:
             return []
         trials = [(candidate, self._fits_first(record.line, candidates.index(candidate))) for candidate in matching]
@@ -800,7 +802,7 @@ class SliceModel:
             return matching[:1]
         if record.ambiguous_since is None:
             record.ambiguous_since = self.cycle
-        if self.cycle - record.ambiguous_since >= AMBIGUITY_LIMIT:
+        if self.cycle - record.ambiguous_since >= self.ambiguity_limit:
             record.ambiguous_since = None
             return survivors[:1]
         return []
