@@ -49,7 +49,7 @@ lint-format:
 	echo "lint-format: $(words $(FORMAT_FILES)) files formatted"
 
 # CI runs the first fixed seed of every test on the default build, except
-# the coherence and I/O probe modules and the long runs of CI_LONG, which
+# the coherence, I/O and memory probe modules and the long runs of CI_LONG, which
 # measure no target of their own (test_perf_admission.Flood cannot exercise
 # its bound on this build, so FloodBurst measures it). On the reduced build
 # it runs only the tracker table's unit tests, whose small pools reach two
@@ -64,7 +64,7 @@ CI_SMALL_OUT := $(filter-out $(CI_SMALL),$(basename $(notdir $(wildcard dv/tests
 comma := ,
 empty :=
 space := $(empty) $(empty)
-CI_EXCLUDE := small/filter/*,*/test_probe_coherence.*,*/test_probe_io.*,*/test_probe_ioatomic.*,$(subst $(space),$(comma),$(patsubst %,small/%.*,$(CI_SMALL_OUT)) \
+CI_EXCLUDE := small/filter/*,*/test_probe_coherence.*,*/test_probe_io.*,*/test_probe_ioatomic.*,*/test_probe_memory.*,$(subst $(space),$(comma),$(patsubst %,small/%.*,$(CI_SMALL_OUT)) \
 	$(CI_LONG))
 CI_SELECT := --first-seed --exclude '$(CI_EXCLUDE)'
 
