@@ -64,7 +64,8 @@ CI_SMALL_OUT := $(filter-out $(CI_SMALL),$(basename $(notdir $(wildcard dv/tests
 comma := ,
 empty :=
 space := $(empty) $(empty)
-CI_PROBES_OUT := test_probe_coherence test_probe_io test_probe_ioatomic test_probe_filter test_probe_trace
+CI_PROBES_OUT := test_probe_coherence test_probe_io test_probe_ioatomic test_probe_filter test_probe_trace \
+	test_probe_memory
 CI_EXCLUDE := small/filter/*,$(subst $(space),$(comma),$(patsubst %,*/%.*,$(CI_PROBES_OUT)) $(patsubst %,small/%.*,$(CI_SMALL_OUT)) \
 	$(CI_LONG))
 CI_SELECT := --first-seed --exclude '$(CI_EXCLUDE)'

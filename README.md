@@ -75,7 +75,7 @@ their line leaves unchanged.
 the default build, found from the test modules, so a new test joins CI
 without a list. It leaves out the probe modules of `CI_PROBES_OUT` in the
 `Makefile` (`test_probe_coherence`, `test_probe_io`, `test_probe_ioatomic`,
-`test_probe_filter` and `test_probe_trace`) and the long runs of `CI_LONG`
+`test_probe_filter`, `test_probe_trace` and `test_probe_memory`) and the long runs of `CI_LONG`
 (among them `test_probe_atomic.AtomicsUnderEviction` and
 `test_probe_admission.VirtualTimeWrap`), none
 of which measures a target of its own (`test_perf_admission.Flood` cannot
