@@ -246,6 +246,17 @@ the reason. Beyond those tests:
 - The I/O port takes no part in virtual time and is granted ahead of the
   clusters, so its share of the acceptances is not weighted. Its demand is
   bounded by the 16 data buffer lines that its line requests hold.
+- Memory reads stall behind a held DAT out. With `dat_out_ready` low,
+  `m_axi_rready` falls once about 10 fills have been taken, although most
+  data buffer lines are free, which the interface does not allow
+  (`test_probe_memory.ReadsFillBufferWithDatOutHeld` and
+  `ForwardReservationsTakeTheirReads` in `make regress`, listed). Every read
+  completes once DAT out moves again, so nothing hangs. The RTL points to the
+  four-entry direct queue of DAT out (`DIRECT_QUEUE_DEPTH`), behind which the
+  memory master's three-entry fill queue backs up. A fill that finds the queue
+  full would have to take a line and send its DAT out later from the line,
+  which changes `mhn_db_write` and `mhn_db_dat_out`, both laid out. The fix
+  is not made in this release.
 - A WriteUnique holds its I/O entry until its memory B, so I/O write
   throughput is at most 16 lines per memory write latency.
 - The reference model keeps every order of a filter set's lookups that the
