@@ -251,9 +251,10 @@ the reason. Beyond those tests:
   data buffer lines are free, which the interface does not allow
   (`test_probe_memory.ReadsFillBufferWithDatOutHeld` and
   `ForwardReservationsTakeTheirReads` in `make regress`, listed). Every read
-  completes once DAT out moves again, so nothing hangs. The RTL points to the
-  four-entry direct queue of DAT out (`DIRECT_QUEUE_DEPTH`), behind which the
-  memory master's three-entry fill queue backs up. A fill that finds the queue
+  completes once DAT out moves again, so nothing hangs. From a reading of the
+  RTL, not confirmed by a run, the cause is the four-entry direct queue of
+  DAT out (`DIRECT_QUEUE_DEPTH`), behind which the memory master's
+  three-entry fill queue backs up. A fill that finds the queue
   full would have to take a line and send its DAT out later from the line,
   which changes `mhn_db_write` and `mhn_db_dat_out`, both laid out. The fix
   is not made in this release.
