@@ -183,10 +183,16 @@ class SliceModel:
         return [step for pending in self.unsettled.values() for step in pending["steps"]
                 if step["txn"].first_output is None and step["txn"].cycle + OPEN_LOOKUP >= self.cycle]
 
-    @staticmethod
-    def _add_mask(step, mask):
-        if mask not in step["masks"]:
-            step["masks"].append(mask)
+    def _add_mask(self, step, mask):
+        """A mask that the lookup may also have used. When it evicts nothing
+        and the slot of the lookup has not acted, the model takes it, as it
+        does at the lookup, and the slot is not made."""
+        if mask in step["masks"]:
+            return
+        step["masks"].append(mask)
+        slot = step["slot"]
+        if slot is not None and not slot.retired and not self._slot_acted(slot):
+            self._settle_masks(slot.line, self.cycle, evicted=False)
 
     def set_weights(self, weights, cycle=None):
         self.admission.set_weights(weights, self.cycle if cycle is None else cycle)
@@ -691,12 +697,21 @@ class SliceModel:
         self._run(record)
 
     def _run(self, record):
-        while record.queue:
-            kind, cycle, payload = record.queue[0]
-            handler = getattr(self, f"_on_{kind}")
-            if not handler(record, cycle, payload):
-                break
-            record.queue.popleft()
+        # a handler can run its own line again through an eviction, and the
+        # event it is handling must not be taken a second time
+        if getattr(record, "running", False):
+            self._advance(record, self.cycle)
+            return
+        record.running = True
+        try:
+            while record.queue:
+                kind, cycle, payload = record.queue[0]
+                handler = getattr(self, f"_on_{kind}")
+                if not handler(record, cycle, payload):
+                    break
+                record.queue.popleft()
+        finally:
+            record.running = False
         self._advance(record, self.cycle)
 
     def _advance(self, record, cycle):
@@ -822,6 +837,9 @@ class SliceModel:
         trial.in_trial = True
         trial.trial_depth = self.trial_depth + 1
         trial.trial_pick = (line, index)
+        # the copy is taken while a handler of this model runs, and the trial runs its lines from the start
+        for record in trial.lines.values():
+            record.running = False
         try:
             trial._run(trial.lines[line])
         except ModelError:
@@ -1300,7 +1318,13 @@ class SliceModel:
                 return evictions[line] > acted[line]
             return evictions[line] == acted[line] and row.find(line) is not None
 
-        found = self._search_rows(pending, steps, goal)
+        # a slot acts only once the transaction it follows has retired, so
+        # while the line's active transaction has not, its lookup came behind
+        # the eviction and the only orders left are those without it
+        active = self._line(line).active
+        ahead = evicted and active is not None and not active.is_slot and not active.retired and \
+            active.state == "active"
+        found = None if ahead else self._search_rows(pending, steps, goal)
         unsent = self._unsent_lookup(line, steps) if evicted and found is None else None
         if unsent is not None:
             found = self._search_rows(pending, [step for step in steps if step is not unsent], goal)
@@ -1760,6 +1784,9 @@ class SliceModel:
         if msg.inv_valid:
             target = (getattr(wb, "forced_for", None) or getattr(wb, "assumed_forced", None)
                       or getattr(wb, "maybe_forced", None))
+            if target is not None and not target.retired and target.decision is None:
+                # its lookup was made again behind a slot, so the Invalidate it answers is the slot's
+                target = None
             if target is None:
                 target = record.hids.get(msg.inv_txn_id)
                 if target is not None and target.retired:
@@ -1801,6 +1828,8 @@ class SliceModel:
             self._emit("forced", cycle, (wb, target))
             self._try_retire(record, target, cycle)
             return True
+        if SLOT_BASE <= msg.home_txn_id < NO_HID:
+            return self._slot_standin(record, cycle, msg, wb)
         current = self._current(record, ("rsp_out", cycle, (msg, wb)))
         if current is wb:
             d = wb.decision
@@ -1825,6 +1854,21 @@ class SliceModel:
             if slot is None:
                 self.fail(f"WbPull for {wb.describe()} while {target.describe()} needs no answer from {c}")
             target = slot
+        return self._stand_in(record, cycle, msg, wb, target)
+
+    def _slot_standin(self, record, cycle, msg, wb):
+        """A WbPull without inv_valid whose data goes to a slot: the WriteBack
+        waits in the chain and stands in for that slot's Invalidate, so its
+        own lookup, if the model made one, came behind the eviction."""
+        slot = self._slot_event(record, msg.home_txn_id, cycle)
+        if slot is None:
+            return False
+        if wb not in record.chain or slot.decision is None or slot.answers.get(wb.requester, 0) is not PENDING:
+            self.fail(f"WbPull for {wb.describe()} names slot {msg.home_txn_id:#04x}, which it cannot stand in for")
+        return self._stand_in(record, cycle, msg, wb, slot)
+
+    def _stand_in(self, record, cycle, msg, wb, target):
+        c = wb.requester
         presented = self._first_presented(record, target)
         if presented is not None and wb.cycle + CROSSING >= presented:
             self.fail(f"{wb.describe()} moved on REQ {presented - wb.cycle} cycles before the snoop of "
