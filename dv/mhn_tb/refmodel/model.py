@@ -184,9 +184,10 @@ class SliceModel:
                 if step["txn"].first_output is None and step["txn"].cycle + OPEN_LOOKUP >= self.cycle]
 
     def _add_mask(self, step, mask):
-        """A mask that the lookup may also have used. When it evicts nothing
-        and the slot of the lookup has not acted, the model takes it, as it
-        does at the lookup, and the slot is not made."""
+        """A mask that the lookup may also have used. While the slot of the
+        lookup has not acted, the model takes an order and masks that keep
+        the slot's line, as it takes the mask that evicts nothing at the
+        lookup, and the slot is not made when one is found."""
         if mask in step["masks"]:
             return
         step["masks"].append(mask)
