@@ -160,7 +160,7 @@ What is measured:
 | Shares under weights 8, 4, 2 and 1 (target within 10%) | within 10% on the default build (worst cluster 2.2% over its share) at 0.688 accepted requests per cycle, a weight-1 cluster at 1.87/60 against 1/60 on the reduced build | `make test` (default build), `make regress` (reduced build), `test_second_review.SharesUnderWeights` |
 | Dropped trace records, single-line filter on a hot line at full load, 20,000 cycles (target 0) | 0 on both builds | `make test` (default build), `make regress` (reduced build), `test_trace_drops.TraceZeroDropHotLine` |
 | Atomics at half the requests and the throughput mix in the other half, 16 clusters at full load, 50-cycle memory, 6,000 cycles after a 1,000-cycle warm-up (no target) | 0.542 accepted requests per cycle on the default build (2,603 refusals), Atomic latency from REQ to AtomicData 135.1 cycles mean, 104 median, 493 at the 99th percentile and 870 worst; 0.368 on the reduced build, latency 83.6 mean, 82 median, 132 at the 99th percentile and 205 worst (Known issues) | `make test` (default build), `make regress` (both builds), `test_probe_atomic.AtomicsThroughput` |
-| Atomics of every operation and both sizes from 16 clusters on four hot lines beside every other cluster request and I/O ReadOnce and WriteUnique of the same lines, on lines of one set that evict each other, and against owners' WriteBacks, forwards and Upgrades, values checked against the golden history and the model and the four invariants every cycle | `AtomicsHotLines`, `AtomicsUnderEvictionGated` and `AtomicsThroughput` pass on three fixed seeds and ten soak seeds each on both builds; `AtomicsUnderEviction`, without a limit on overlapping operations in its set, passes 12 of 13 seeds of the default build and 1 of 13 of the reduced build, and stops in the reference model on the others with no check of the design failing (listed) | `make test` (default build), `make regress` (both builds), `make soak`, `test_probe_atomic` |
+| Atomics of every operation and both sizes from 16 clusters on four hot lines beside every other cluster request and I/O ReadOnce and WriteUnique of the same lines, on lines of one set that evict each other, and against owners' WriteBacks, forwards and Upgrades, values checked against the golden history and the model and the four invariants every cycle | `AtomicsHotLines`, `AtomicsUnderEvictionGated` and `AtomicsThroughput` pass on three fixed seeds and ten soak seeds each on both builds; `AtomicsUnderEviction`, without a limit on overlapping operations in its set, passes all 13 seeds (3301 to 3303 and 300001 to 300010) on both builds, commit 80d8879 (the current RTL and reference model) | `make test` (default build), `make regress` (both builds), `make soak`, `test_probe_atomic` |
 | Protocol models, the pipeline model with the filter's direct S3 write | no error in the three configurations, each within five minutes, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
 | Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains (4 trackers, 1 slot, 2 lines) | 14 of 14 pass, all unbounded, the tracker chains by k-induction of depth 1 with their walk task proved and every cover reached; 114 s under `taskset -c 0,1` on the shared machine at a load average near 27, commit 50a3914 | `make formal` |
 | The pool proof at 12 trackers, 5 requesters and 3 partitions, and the tracker chain proofs at 6 trackers, 2 slots and 3 lines | 4 of 4 pass, all unbounded, the pool by k-induction of depth 3 and the tracker chains by k-induction of depth 1 with their walk task proved and every cover reached (every tracker and both slots valid at step 8); 778 s under `taskset -c 2,3` on the shared machine at a load average between 15 and 27, commit 50a3914 | `make formal-large` |
@@ -268,16 +268,19 @@ the reason. Beyond those tests:
   lookups with any slot it made. The search still keeps the hit or miss of
   every active lookup, and a slot that it made in one order and that never
   acts still keeps older lookups open.
+  A WbPull whose WriteBack stands in for a slot is given to the slot and
+  the lookup it was placed with is made again behind it, and a lookup of a
+  line whose active transaction has not retired is placed after a slot that
+  acts on that line. The model does not check that the lookup that made a
+  slot came before the slot's first message. With that check added, four
+  runs of `AtomicsUnderEviction` stop, because the model keeps one choice of
+  which lookup made which slot and cannot revisit it.
   `test_probe_coherence.SetStorm` (sixteen clusters on ten lines of one
-  two-way set) passes on all three seeds of both builds in `make regress`.
+  two-way set) passes on all three seeds of both builds in `make regress`,
   `test_probe_atomic.AtomicsUnderEviction` (Atomics among loads, stores and
-  evictions on eight lines of one two-way set) stops in the model on one of
-  13 seeds of the default build and on 12 of 13 seeds of the reduced build,
-  with no other check failing (`dv/known_issues.txt`), and
-  `AtomicsUnderEvictionGated` runs the same kind of traffic with one
-  operation per set at a time. These runs were made before the model's
-  changes of this tree (waiter floors, replays behind a slot, the eight-slot
-  bound).
+  evictions on eight lines of one two-way set) on all 13 seeds of both
+  builds, and `test_register_churn` on seeds 300001 to 300010 of the reduced
+  build, commit 80d8879.
   Other tests that evict keep one operation per set at a time.
 - A multi-line I/O read burst whose first line has gone to R while a later
   line waits for a slow owner holds R for every ARID until that line is
