@@ -1268,11 +1268,9 @@ Only data pins are timed. Paths from the reset synchronizer are left out
 because the reset net is not buffered before placement. ``syn/units.sh``
 prints the tables below from the flow's reports, which stay in ``build/``.
 
-The figures below are of commit c130460. Synthesis took 2 h 33 min on the
-shared machine, and every endpoint meets 3.0 ns. They are not rerun on the
-current RTL, which differs from that commit in the I/O slave (R data returned
-per ARID) and the trace (capture and staging split by field). The RTL of the
-other units is the same.
+The figures below are of commit 87b11c2, the current RTL. Synthesis took
+92 min on the shared machine while layouts and simulations ran, and every
+endpoint meets 3.0 ns.
 
 .. list-table::
    :header-rows: 1
@@ -1283,55 +1281,55 @@ other units is the same.
      - Worst setup slack (ps)
      - Failing endpoints
    * - ``u_tracker_table``
-     - 236,286
-     - 514.0
+     - 234,519
+     - 454.7
      - 0
    * - ``u_trace``
-     - 124,912
-     - 850.2
+     - 126,267
+     - 821.8
      - 0
    * - ``u_sf_pipeline``
-     - 87,726
+     - 87,292
      - 215.2
      - 0
    * - ``u_data_buffer``
-     - 69,276
-     - 338.8
+     - 69,392
+     - 319.6
      - 0
    * - ``u_mem_master``
-     - 51,487
-     - 1,176.7
+     - 51,411
+     - 1,245.0
      - 0
    * - ``u_io_slave``
-     - 47,301
-     - 664.7
+     - 48,459
+     - 563.2
      - 0
    * - ``u_ingress``
-     - 43,104
-     - 496.0
+     - 43,314
+     - 346.7
      - 0
    * - ``u_snoop``
-     - 38,207
-     - 1,521.0
+     - 40,047
+     - 1,553.6
      - 0
    * - ``u_atomic_alu``
      - 16,466
-     - 1,162.6
+     - 1,203.8
      - 0
    * - ``u_regs``
-     - 6,708
-     - 1,249.6
+     - 6,630
+     - 1,159.6
      - 0
    * - ``u_bi_engine``
      - 4,760
-     - 1,308.8
+     - 1,436.4
      - 0
    * - Output ports
      -
      - 1,132.5
      - 0
    * - Whole slice
-     - 728,904
+     - 731,228
      - 215.2
      - 0
 
@@ -1347,10 +1345,10 @@ through the write queue's match and the S0 source choice of
 (215.2 ps of slack at the worst). Two gates on it each drive all 16 macros
 and take 540 ps apiece before placement, when the netlist is not yet
 buffered. The next units are the data buffer, whose worst endpoint is its
-free-line count (``u_data_buffer.u_lines/free_count_q``, 338.8 ps), ingress,
+free-line count (``u_data_buffer.u_lines/free_count_q``, 319.6 ps), ingress,
 at the credit arbiter's age flops (``u_credit_arb/first_older_q``,
-496.0 ps), and the tracker table, at the lookup state of an entry
-(``u_progress/g_entry[*].u_entry.lk_q``, 514.0 ps). Only the 20 worst paths
+346.7 ps), and the tracker table, at the lookup state of an entry
+(``u_progress/g_entry[*].u_entry.lk_q``, 454.7 ps). Only the 20 worst paths
 were reported in full on this run.
 
 The memory master alone (``make synth-unit UNIT=mhn_mem_master``, flat,

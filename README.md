@@ -172,7 +172,7 @@ What is measured:
 | CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, commit 56bc5a7 (the current RTL, tests and test list), while layouts and simulations ran on the other six cores and compiles were paused for a few minutes while memory was short | passed, 3,197 s in all: `make test` 2,298 s (337 tests with coverage, 335 passed, 2 failed as listed), `make mutants` 633 s (52 of 52), `make formal` 91 s (13 of 13), `make coverage` 65 s (passed), `make lint` 54 s, `make elab` 43 s | `.ci/run` |
 | CI on eight cores, fresh clone, empty HOME, commit f398b2a (the current RTL, tests and test list), while two layouts ran | passed, 1,379 s in all: `make test` 804 s (337 tests with coverage, 335 passed, 2 failed as listed), `make mutants` 351 s (52 of 52), `make formal` 76 s (13 of 13), `make coverage` 52 s (passed), `make lint` 48 s, `make elab` 40 s | `.ci/run` |
 | Line and branch coverage per unit, every test of `make test` (target 90%) | at least 97.2% of the lines and 97.4% of the branches of every unit (trace lowest), after 51 points excluded as unreachable with reasons; all 125 cover points reached; 12 code points not reached, each listed with its reason; measured by the two-core `.ci/run` of commit 56bc5a7 | `make test`, `make coverage` |
-| Full-size synthesis at 3.0 ns, slow corner, data pins, commit c130460 (before the I/O slave's R order per ARID and the trace capture and staging split by field, not rerun) | 728,904 cells, every endpoint met, worst slack 215.2 ps (filter S2 op through the write queue match to the bank macro addresses), 338.8 ps in the data buffer, 496.0 ps in ingress, 514.0 ps in the tracker table; 2 h 33 min | `make synth` |
+| Full-size synthesis at 3.0 ns, slow corner, data pins, commit 87b11c2 (the current RTL) | 731,228 cells, every endpoint met, worst slack 215.2 ps (filter S2 op through the write queue match to the bank macro addresses), 319.6 ps in the data buffer, 346.7 ps in ingress, 454.7 ps in the tracker table; 92 min on the shared machine | `make synth` |
 | Reduced build after synthesis, commit 87b11c2 (the current RTL) | 480,716 cells, every endpoint met, worst slack 337.9 ps (ingress partition free flags through the pool and the credit arbiter to its age order), 411.9 ps in the tracker table (the same flags through the I2 allocation and the CAM chain link to a tracker's lookup count), 532.2 ps in the data buffer; 68 min on the shared machine while layouts, a second synthesis and simulations ran | `make synth-small` |
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
 | Netlist of `make synth-small` of commit 87b11c2 (the current RTL) in Icarus 13 with the ASAP7 cell models, the same test | pass, every control output known in all 293 cycles from reset release; 86 s to compile and 248 s to simulate on the shared machine, 5.0 GB | `make gls` |
@@ -180,10 +180,8 @@ What is measured:
 | Synthesis for layout of the modules not yet laid out, reduced build, slow corner, commit ab2a8a0, commit 6d271c6 for `mhn_trace_capture` and `mhn_trace_stage`, and commit 076babb for `mhn_io_slave` (each the module's current RTL) | `mhn_ingress`, `mhn_trk_progress`, `mhn_sf_read`, `mhn_trace_capture`, `mhn_trace_stage`, `mhn_db_lines`, `mhn_io_slave` and `mhn_mem_master` meet every endpoint, worst slack 275.0 ps (`mhn_ingress`, configuration flops to `ing_io_admit`), none under 150 ps; 31,167 to 52,751 cells each, 339,568 in all (`doc/microarchitecture.rst`, Layout) | `make pnr-synth-<module>` |
 
 The figures of the performance tests are also written to `build/results/`.
-`make synth-small` and `make gls` ran on commit 87b11c2, the current RTL.
-`make synth` ran on commit c130460, before the I/O slave came to return R
-data per ARID (commit 5576a7b) and the trace capture and staging were split
-by record field (commit 11f83e5).
+`make synth`, `make synth-small` and `make gls` ran on commit 87b11c2, the
+current RTL.
 
 ## Known issues
 
