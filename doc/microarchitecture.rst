@@ -2565,6 +2565,14 @@ the one that recorded the result where the run's own commit is not stated.
      - 50 ps minimum delays, on the ingress RTL that precedes commit
        6b9b622. Global routing with -1.3 ps of setup slack, stopped in
        detailed routing for time.
+   * - ``mhn_sf_read``
+     - 87b11c2
+     - After placement the worst setup path runs from the S1 op register
+       through the SECDED decode of the bank rows to the output
+       ``s1_row_decoded`` (-692.7 ps, 897 failing endpoints). Setup repair
+       left -428.6 ps, hold repair then inserted 28,381 buffers, and
+       detailed placement failed for 150 of them (DPL-0036), which ended
+       the run in clock tree synthesis after 47 minutes.
    * - ``mhn_atomic_alu`` (whole-line form)
      - recorded at e362dcc
      - 50 ps minimum delays. Stopped in clock tree synthesis at the buffer
@@ -2581,13 +2589,15 @@ the one that recorded the result where the run's own commit is not stated.
        limit met hold after 5,287 buffers, floorplanned at 18% for its 3,420
        port bits and at 25.4% after hold repair.
 
-``mhn_ingress``, ``mhn_io_slave``, ``mhn_mem_master``, ``mhn_sf_read``,
-``mhn_trace_capture`` and ``mhn_db_lines`` are not laid out on the current
-RTL. Each is over 30,000 cells and so is laid out alone. With
-``mhn_trk_progress`` and ``mhn_trace_stage``, which are laid out (table
-above), the eight modules of the synthesis for layout above hold about
-340,000 cells, and at about 30,000 cells routed an hour on an idle machine
-they need about 11 hours in all.
+``mhn_io_slave``, ``mhn_mem_master`` and ``mhn_db_lines`` are not laid out
+on the current RTL. Each is over 30,000 cells and so is laid out alone, at
+about an hour each on the shared machine (``mhn_ingress``, 39,425 cells,
+took 61 minutes). ``mhn_sf_read`` failed its first layout on the current
+RTL (table above). Its decoded rows leave the module as ports, so in a
+layout of the module alone the decode of a row and its wire across the
+16 macros share the 2,100 ps that the SDC's output delay leaves. A flop
+stage on the decoded rows inside ``mhn_sf_read`` would cut the path at the
+cost of a pipeline cycle. It is not made in this tree.
 
 Layout by submodule
 ~~~~~~~~~~~~~~~~~~~
