@@ -190,6 +190,55 @@ class CycleTest(MhnTest):
         env.monitors["dat_out"].listeners.append(
             lambda cycle, msg: env.rsp_in.put(RspInMsg(RspInOp.COMP_ACK, msg.dst, msg.home_txn_id)))
 
+    async def hold_io_partition(self, line, partition):
+        """Puts the I/O port in a partition with a shared cap of 0 and
+        forwards a ReadShared of line from cluster 2 to cluster 1, which does
+        not answer. Returns the list that collects the snoops."""
+        env = self.env
+        snoops = self.collect("snp")
+        self.acknowledge_grants()
+        await env.apb.write(REQUESTER_CFG + 4 * 16, partition)
+        await env.apb.write(SHARED_CAP + 4 * partition, 0)
+        env.req.put(ReqMsg(ReqOp.READ_SHARED, 1, 1, line << 6))
+        await env.cycles(100)
+        env.req.put(ReqMsg(ReqOp.READ_SHARED, 2, 1, line << 6))
+        await env.cycles(60)
+        return snoops
+
+    async def refuse_io_reads(self, reader, line, others):
+        """Starts the capture, fills the I/O port's reserved trackers with
+        reads of the held line and presents reads of others behind them."""
+        env = self.env
+        await reader.start()
+        reserved = env.build_config.reserved_per_requester
+        blocked = [cocotb.start_soon(env.io.read(line << 6, 8, arid=k)) for k in range(reserved)]
+        await env.cycles(60)
+        reads = [cocotb.start_soon(env.io.read(other << 6, 8, arid=0x10 + k)) for k, other in enumerate(others)]
+        await env.cycles(200)
+        return blocked, reads
+
+    async def release_io_reads(self, reader, forward, tasks):
+        """Answers the held forward, waits for the I/O reads and reads the capture back."""
+        env = self.env
+        env.rsp_in.put(RspInMsg(RspInOp.FWD_ACK_CLEAN, 1, forward.txn_id))
+        env.rsp_in.put(RspInMsg(RspInOp.COMP_ACK, 2, forward.txn_id))
+        for task in tasks:
+            await task
+        await env.cycles(40)
+        await reader.write(TRACE_CTRL, 0)
+        await env.cycles(40)
+        return await reader.read_all()
+
+
+async def end_capture(test):
+    """Closes the test's port log, stops its capture and reads the records back."""
+    end = test.env.clock_reset.cycle
+    log = test.bench.port_log
+    test.bench.port_log = None
+    await test.reader.stop()
+    status, records = await test.reader.read_all()
+    return end, log, status, records
+
 
 class TraceBenchTest(BenchTest):
 
@@ -615,11 +664,7 @@ class TraceTimestamps(TraceBenchTest):
         await bench.store(7, lines[5], 0x77)
         await bench.atomic(9, lines[6], 16, 1, 5)
         await bench.quiesce()
-        end = env.clock_reset.cycle
-        log = bench.port_log
-        bench.port_log = None
-        await self.reader.stop()
-        status, records = await self.reader.read_all()
+        end, log, status, records = await end_capture(self)
         assert not status["overflow"] and status["count"] == len(records)
 
         offset, problems = compare_with_ports(records, log, (start, end))
@@ -2104,38 +2149,19 @@ class IoRefusalOrder(CycleTest):
     async def body(self):
         env = self.env
         apb = env.apb
-        reserved = env.build_config.reserved_per_requester
-        snoops = self.collect("snp")
-        self.acknowledge_grants()
-        await apb.write(REQUESTER_CFG + 4 * 16, self.IO_PARTITION)
-        await apb.write(SHARED_CAP + 4 * self.IO_PARTITION, 0)
-        env.req.put(ReqMsg(ReqOp.READ_SHARED, 1, 1, self.LINE << 6))
-        await env.cycles(100)
-        env.req.put(ReqMsg(ReqOp.READ_SHARED, 2, 1, self.LINE << 6))
-        await env.cycles(60)
+        snoops = await self.hold_io_partition(self.LINE, self.IO_PARTITION)
         assert [(msg.opcode, msg.targets) for msg in snoops] == [(SnpOp.FWD_SHARED, 1 << 1)], f"snoops {snoops}"
         forward = snoops[0]
 
         reader = TraceReader(apb)
         await reader.set_filter(TraceFilter(agents=1 << 16))
-        await reader.start()
-        blocked = [cocotb.start_soon(env.io.read(self.LINE << 6, 8, arid=k)) for k in range(reserved)]
-        await env.cycles(60)
         others = [0x53900 + 2 * k for k in range(self.READS)]
         for line in others:
             env.memory.write_line(line << 6, line)
-        reads = [cocotb.start_soon(env.io.read(line << 6, 8, arid=0x10 + k)) for k, line in enumerate(others)]
-        await env.cycles(200)
+        blocked, reads = await self.refuse_io_reads(reader, self.LINE, others)
         assert not any(task.done() for task in reads), "an I/O read completed while no tracker was available"
 
-        env.rsp_in.put(RspInMsg(RspInOp.FWD_ACK_CLEAN, 1, forward.txn_id))
-        env.rsp_in.put(RspInMsg(RspInOp.COMP_ACK, 2, forward.txn_id))
-        for task in blocked + reads:
-            await task
-        await env.cycles(40)
-        await reader.write(TRACE_CTRL, 0)
-        await env.cycles(40)
-        _, records = await reader.read_all()
+        _, records = await self.release_io_reads(reader, forward, blocked + reads)
         for k, line in enumerate(others):
             data = bytes(reads[k].result().data)
             assert data == line.to_bytes(8, "little"), f"I/O read of line {line:#x} returned {data.hex()}"

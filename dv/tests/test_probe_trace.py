@@ -1,11 +1,10 @@
 import dataclasses
 import random
 
-import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.axi import AxiResp
-from test_cycles import CycleCount, CycleTest, stray_data, stray_response, unknown_request
+from test_cycles import CycleCount, CycleTest, end_capture, stray_data, stray_response, unknown_request
 
 from mhn_tb.benchtest import BenchTest, busy_config
 from mhn_tb.cluster import Op, RandomWorkload
@@ -189,11 +188,7 @@ class TraceFilterChurn(ProbeTraceTest):
         await ClockCycles(env.dut.clk, 60)
         running[0] = False
         await bench.quiesce()
-        end = env.clock_reset.cycle
-        log = bench.port_log
-        bench.port_log = None
-        await self.reader.stop()
-        status, records = await self.reader.read_all()
+        end, log, status, records = await end_capture(self)
         assert status["count"] < RECORDS, "the capture wrapped"
         assert status["drops"] == 0, f"{status['drops']} records dropped, so the intervals cannot be compared"
 
@@ -338,11 +333,7 @@ class TraceRecordKinds(FlowTest):
         await ClockCycles(env.dut.clk, 40)
         await bench.quiesce()
 
-        end = env.clock_reset.cycle
-        log = bench.port_log
-        bench.port_log = None
-        await self.reader.stop()
-        status, records = await self.reader.read_all()
+        end, log, status, records = await end_capture(self)
         assert status["count"] < RECORDS and status["drops"] == 0, f"status {status}"
 
         # point, agents and error flag of every record
@@ -894,32 +885,14 @@ class TraceIoRefusalRecords(CycleTest):
         env = self.env
         apb = env.apb
         reserved = env.build_config.reserved_per_requester
-        snoops = self.collect("snp")
-        self.acknowledge_grants()
-        await apb.write(REQUESTER_CFG + 4 * 16, self.IO_PARTITION)
-        await apb.write(SHARED_CAP + 4 * self.IO_PARTITION, 0)
-        env.req.put(ReqMsg(ReqOp.READ_SHARED, 1, 1, self.LINE << 6))
-        await env.cycles(100)
-        env.req.put(ReqMsg(ReqOp.READ_SHARED, 2, 1, self.LINE << 6))
-        await env.cycles(60)
+        snoops = await self.hold_io_partition(self.LINE, self.IO_PARTITION)
         assert [msg.opcode for msg in snoops] == [SnpOp.FWD_SHARED], f"snoops {snoops}"
 
         reader = TraceReader(apb, env.watchdog)
         await reader.set_filter(TraceFilter(agents=1 << AGENT_IO))
-        await reader.start()
-        blocked = [cocotb.start_soon(env.io.read(self.LINE << 6, 8, arid=k)) for k in range(reserved)]
-        await env.cycles(60)
         others = [0x7B100 + 2 * k for k in range(self.READS)]
-        reads = [cocotb.start_soon(env.io.read(line << 6, 8, arid=0x10 + k)) for k, line in enumerate(others)]
-        await env.cycles(200)
-        env.rsp_in.put(RspInMsg(RspInOp.FWD_ACK_CLEAN, 1, snoops[0].txn_id))
-        env.rsp_in.put(RspInMsg(RspInOp.COMP_ACK, 2, snoops[0].txn_id))
-        for task in blocked + reads:
-            await task
-        await env.cycles(40)
-        await reader.write(TRACE_CTRL, 0)
-        await env.cycles(40)
-        status, records = await reader.read_all()
+        blocked, reads = await self.refuse_io_reads(reader, self.LINE, others)
+        status, records = await self.release_io_reads(reader, snoops[0], blocked + reads)
 
         presented = [r for r in records if r.type in (T_IO_READ, T_IO_WRITE)]
         outcomes = [r for r in records if (r.type == T_ACCEPT and r.src == AGENT_IO) or r.type == T_IO_REFUSAL]
