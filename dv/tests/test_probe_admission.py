@@ -150,6 +150,43 @@ class AdmissionProbe(FlowTest):
         for done in parked:
             await done.wait()
 
+    async def fill_partition_one(self, own_holders):
+        """Clusters 1 and 2 share partition 1 with a cap of one shared
+        tracker. Cluster 1 parks a ReadShared on each of its holders, and
+        cluster 2 parks its reserved trackers and the shared one."""
+        bench = self.bench
+        for cluster in (1, 2):
+            await bench.write_register(REQUESTER_CFG + 4 * cluster, 1)
+        await bench.write_register(SHARED_CAP + 4, 1)
+        own = [await self.park(1, holder) for holder in own_holders]
+        other = [await self.park(2, 6) for _ in range(self.reserved)]
+        other_shared = await self.park(2, 7)
+        return own, other, other_shared
+
+    async def shared_credit_after_cap(self, mark, other_shared):
+        """Cluster 1 holds its reserved credit only, until partition 1's shared tracker is freed."""
+        await ClockCycles(self.env.dut.clk, 40)
+        assert len(self.rsp_out(1, "CreditGrant", mark)) == 1, \
+            "cluster 1 got a second credit while partition 1 was at its cap"
+        await self.release(7, [other_shared])
+        await self.until(lambda: len(self.rsp_out(1, "CreditGrant", mark)) == 2, what="cluster 1's second CreditGrant")
+
+    async def release_and_finish(self, own, other, last):
+        for index, done in enumerate(own[1:]):
+            await self.release(5 + index, [done])
+        await self.release(6, other)
+        await self.release(8, [last])
+        await self.finish()
+
+    async def hold_shared_tracker(self, mark):
+        """Cluster 2 takes partition 1's shared tracker and keeps it while its CompAck is held."""
+        self.env.interconnect.hold("rsp_in", 2)
+        holding = self.bench.start(2, Op("load", self.fresh()))
+        await self.until(lambda: self.messages("DAT_OUT", cluster=2) and
+                         self.messages("DAT_OUT", cluster=2)[-1]["cycle"] >= mark,
+                         what="cluster 2's shared tracker taken")
+        return holding
+
     async def retry_presented(self, cluster):
         """Waits until RSP out presents a Retry to the cluster."""
         dut = self.env.dut
@@ -175,13 +212,7 @@ class SharedCreditSpentFirst(AdmissionProbe):
 
     async def body(self):
         bench, env = self.bench, self.env
-        for cluster in (1, 2):
-            await bench.write_register(REQUESTER_CFG + 4 * cluster, 1)
-        await bench.write_register(SHARED_CAP + 4, 1)
-
-        own = [await self.park(1, 4 + k) for k in range(self.reserved)]
-        other = [await self.park(2, 6) for _ in range(self.reserved)]
-        other_shared = await self.park(2, 7)
+        own, other, other_shared = await self.fill_partition_one([4 + k for k in range(self.reserved)])
         quick = self.fresh()
         slow = await self.holder_line(8)
 
@@ -194,11 +225,7 @@ class SharedCreditSpentFirst(AdmissionProbe):
         # a reserved credit, then a shared one
         await self.release(4, own[:1])
         await self.until(lambda: self.rsp_out(1, "CreditGrant", mark), what="cluster 1's first CreditGrant")
-        await ClockCycles(env.dut.clk, 40)
-        assert len(self.rsp_out(1, "CreditGrant", mark)) == 1, \
-            "cluster 1 got a second credit while partition 1 was at its cap"
-        await self.release(7, [other_shared])
-        await self.until(lambda: len(self.rsp_out(1, "CreditGrant", mark)) == 2, what="cluster 1's second CreditGrant")
+        await self.shared_credit_after_cap(mark, other_shared)
 
         spent = self.cycle
         env.interconnect.release("req", 1)
@@ -208,11 +235,7 @@ class SharedCreditSpentFirst(AdmissionProbe):
         await self.accepted_at_once(2, "the first credited re-send took cluster 1's reserved credit, so its "
                                        "open second re-send holds partition 1's only shared tracker")
 
-        for index, done in enumerate(own[1:]):
-            await self.release(5 + index, [done])
-        await self.release(6, other)
-        await self.release(8, [second])
-        await self.finish()
+        await self.release_and_finish(own, other, second)
 
 
 @pyuvm.test()
@@ -233,12 +256,7 @@ class CreditReturnSpendsSharedFirst(AdmissionProbe):
         written = self.fresh(2)
         for line in written:
             await bench.store(1, line, 0x5EED_0000 + (line & 0xFFFF), readexclusive=True)
-        for cluster in (1, 2):
-            await bench.write_register(REQUESTER_CFG + 4 * cluster, 1)
-        await bench.write_register(SHARED_CAP + 4, 1)
-        own = [await self.park(1, 4 + k) for k in range(self.reserved)]
-        other = [await self.park(2, 6) for _ in range(self.reserved)]
-        other_shared = await self.park(2, 7)
+        own, other, other_shared = await self.fill_partition_one([4 + k for k in range(self.reserved)])
 
         mark = self.cycle
         writebacks = [bench.start(1, Op("evict", line)) for line in written]
@@ -255,11 +273,7 @@ class CreditReturnSpendsSharedFirst(AdmissionProbe):
         await self.until(lambda: self.rsp_out(1, "CreditGrant", mark), what="cluster 1's first CreditGrant")
         slow = await self.holder_line(8)
         later = bench.start(1, Op("load", slow))
-        await ClockCycles(env.dut.clk, 40)
-        assert len(self.rsp_out(1, "CreditGrant", mark)) == 1, \
-            "cluster 1 got a second credit while partition 1 was at its cap"
-        await self.release(7, [other_shared])
-        await self.until(lambda: len(self.rsp_out(1, "CreditGrant", mark)) == 2, what="cluster 1's second CreditGrant")
+        await self.shared_credit_after_cap(mark, other_shared)
 
         spent = self.cycle
         env.interconnect.release("req", 1)
@@ -271,11 +285,7 @@ class CreditReturnSpendsSharedFirst(AdmissionProbe):
         await self.accepted_at_once(2, "the CreditReturn gave back cluster 1's reserved credit, so its credited "
                                        "ReadShared holds partition 1's only shared tracker")
 
-        for index, done in enumerate(own[1:]):
-            await self.release(5 + index, [done])
-        await self.release(6, other)
-        await self.release(8, [later])
-        await self.finish()
+        await self.release_and_finish(own, other, later)
 
 
 @pyuvm.test()
@@ -291,12 +301,7 @@ class SharedCreditHoldsPartitionMove(AdmissionProbe):
 
     async def body(self):
         bench, env = self.bench, self.env
-        for cluster in (1, 2):
-            await bench.write_register(REQUESTER_CFG + 4 * cluster, 1)
-        await bench.write_register(SHARED_CAP + 4, 1)
-        own = [await self.park(1, 4) for _ in range(self.reserved)]
-        other = [await self.park(2, 6) for _ in range(self.reserved)]
-        other_shared = await self.park(2, 7)
+        own, other, other_shared = await self.fill_partition_one([4] * self.reserved)
         kept = await self.holder_line(8)
 
         mark = self.cycle
@@ -564,11 +569,7 @@ class GrantTakesLastTracker(AdmissionProbe):
         outcomes = []
         for lead in self.sweep:
             mark = self.cycle
-            env.interconnect.hold("rsp_in", 2)
-            holding = bench.start(2, Op("load", self.fresh()))
-            await self.until(lambda: self.messages("DAT_OUT", cluster=2) and
-                             self.messages("DAT_OUT", cluster=2)[-1]["cycle"] >= mark,
-                             what="cluster 2's shared tracker taken")
+            holding = await self.hold_shared_tracker(mark)
             assert not self.rsp_out(2, "Retry", mark), "cluster 2 was refused with partition 1's tracker free"
             waiting = bench.start(1, Op("load", self.fresh()))
             await self.until(lambda: self.rsp_out(1, "Retry", mark), what="cluster 1 refused")
@@ -719,11 +720,7 @@ class IoTakesLastTracker(AdmissionProbe):
         outcomes = []
         for lead in self.sweep:
             mark = self.cycle
-            env.interconnect.hold("rsp_in", 2)
-            holding = bench.start(2, Op("load", self.fresh()))
-            await self.until(lambda: self.messages("DAT_OUT", cluster=2) and
-                             self.messages("DAT_OUT", cluster=2)[-1]["cycle"] >= mark,
-                             what="cluster 2's shared tracker taken")
+            holding = await self.hold_shared_tracker(mark)
             waiting = bench.start(1, Op("load", self.fresh()))
             await self.until(lambda: self.rsp_out(1, "Retry", mark), what="cluster 1 refused")
             line = self.fresh()
