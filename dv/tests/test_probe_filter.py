@@ -13,7 +13,7 @@ from mhn_tb.messages import ReqOp
 from mhn_tb.refmodel import Grant, Kind, Snoop
 from mhn_tb.refmodel.directory import HSIAO_COLUMNS
 from mhn_tb.tracereader import TraceReader
-from test_secded import filter_macros, snapshot
+from test_secded import filter_macros, flip_bits, snapshot
 
 SEEDS = [9411]
 EXTRA_SEEDS = {"PlruRandomSequence": [9412, 9413], "IoMeetsEvictionSweep": [9412]}
@@ -151,17 +151,7 @@ class FilterProbe(FlowTest):
         if (word >> bit & 1) != value:
             mem[addr].value = word ^ (1 << bit)
 
-    @staticmethod
-    def flip(*locations):
-        # bits of one word are flipped together, because writes land at the end of the time step
-        words = {}
-        for mem, addr, bit in locations:
-            key = (id(mem), addr)
-            if key not in words:
-                words[key] = [mem, addr, 0]
-            words[key][2] ^= 1 << bit
-        for mem, addr, mask in words.values():
-            mem[addr].value = int(mem[addr].value) ^ mask
+    flip = staticmethod(flip_bits)
 
     async def clear_logs(self):
         await self.env.apb.write(SF_CE_STATUS, VALID | OVERFLOW)
@@ -797,6 +787,20 @@ class SlotsBusy(FilterProbe):
         await ClockCycles(env.dut.clk, 40)
         return victims, newcomers, reads
 
+    async def wait_for_slot(self, held, newcomer):
+        """Cluster 2 holds a line, every slot is taken, and cluster 8's miss
+        in the same set waits for a slot."""
+        bench = self.bench
+        bench.init_lines([held, newcomer])
+        await bench.load(2, held)
+        await bench.quiesce()
+        _, _, reads = await self.fill_slots()
+        mark = self.cycle
+        waiting = self.start(8, "load", newcomer)
+        await ClockCycles(self.env.dut.clk, 60)
+        assert not waiting.is_set(), "a miss that needs a slot was served with every slot busy"
+        return reads, mark, waiting
+
 
 @pyuvm.test()
 class SlotWaitSeesRowChange(SlotsBusy):
@@ -805,14 +809,7 @@ class SlotWaitSeesRowChange(SlotsBusy):
     async def body(self):
         bench, env = self.bench, self.env
         victim, newcomer = self.same_set(2, set_index=60, first_tag=11)
-        bench.init_lines([victim, newcomer])
-        await bench.load(2, victim)
-        await bench.quiesce()
-        _, _, reads = await self.fill_slots()
-        mark = self.cycle
-        waiting = self.start(8, "load", newcomer)
-        await ClockCycles(env.dut.clk, 60)
-        assert not waiting.is_set(), "a miss that needs a slot was served with every slot busy"
+        reads, mark, waiting = await self.wait_for_slot(victim, newcomer)
         assert len(self.seen("evict")) == SLOTS
         evicted = self.start(2, "evict", victim)
         for _ in range(300):
@@ -839,14 +836,7 @@ class SlotWaitSeesMaskChange(SlotsBusy):
     async def body(self):
         bench, env = self.bench, self.env
         held, newcomer = self.same_set(2, set_index=61, first_tag=11)
-        bench.init_lines([held, newcomer])
-        await bench.load(2, held)
-        await bench.quiesce()
-        _, _, reads = await self.fill_slots()
-        mark = self.cycle
-        waiting = self.start(8, "load", newcomer)
-        await ClockCycles(env.dut.clk, 60)
-        assert not waiting.is_set(), "a miss that needs a slot was served with every slot busy"
+        reads, mark, waiting = await self.wait_for_slot(held, newcomer)
         await bench.write_register(WAY_MASK, 0x0003)
         await ClockCycles(env.dut.clk, 60)
         env.interconnect.release("snp", 6)

@@ -41,6 +41,18 @@ def snapshot(macros):
     return [[int(word.value) for word in mem] for mem in macros]
 
 
+def flip_bits(*locations):
+    # writes take effect at the end of the time step, so bits of one word are flipped together
+    words = {}
+    for mem, addr, bit in locations:
+        key = (id(mem), addr)
+        if key not in words:
+            words[key] = [mem, addr, 0]
+        words[key][2] ^= 1 << bit
+    for mem, addr, mask in words.values():
+        mem[addr].value = int(mem[addr].value) ^ mask
+
+
 class SecdedTest(BenchTest):
     """Errors are put into the filter rows through the RAM models. The row
     layout is not assumed: the bits that a known allocation sets are found by
@@ -75,17 +87,7 @@ class SecdedTest(BenchTest):
         assert changed, "the allocation changed no RAM bit"
         return changed
 
-    @staticmethod
-    def flip(*locations):
-        # writes take effect at the end of the time step, so bits of one word are flipped together
-        words = {}
-        for mem, addr, bit in locations:
-            key = (id(mem), addr)
-            if key not in words:
-                words[key] = [mem, addr, 0]
-            words[key][2] ^= 1 << bit
-        for mem, addr, mask in words.values():
-            mem[addr].value = int(mem[addr].value) ^ mask
+    flip = staticmethod(flip_bits)
 
     def entry_word(self):
         build = self.env.build_config
