@@ -85,6 +85,25 @@ class BenchTest(MhnTest):
         await self.bench.quiesce(limit)
         self.bench.final_checks()
 
+    def send_directly(self, cluster, op):
+        """Starts the op with its REQ put straight into the REQ source, not
+        through the interconnect, so that it is driven from a known cycle."""
+        model = self.bench.cluster(cluster)
+        port = model.port
+        source = self.env.req
+
+        class Direct:
+            def __getattr__(self, name):
+                return getattr(port, name)
+
+            def send_req(self, msg):
+                source.put(msg)
+
+        model.port = Direct()
+        done = self.bench.start(cluster, op)
+        model.port = port
+        return done
+
 
 def build_name():
     return os.environ.get("MHN_BUILD", "default")

@@ -928,22 +928,3 @@ class ResetWithSlotsBusy(SlotsBusy):
         logs = await self.logs()
         assert logs["ce"] == 0 and logs["ue"] == 0, logs
         await self.finish()
-
-    def send_directly(self, cluster, op):
-        """Puts the op's REQ straight into the REQ source, so that it waits
-        through the init walk and meets the first cycle of REQ ready."""
-        model = self.bench.cluster(cluster)
-        port = model.port
-        source = self.env.req
-
-        class Direct:
-            def __getattr__(self, name):
-                return getattr(port, name)
-
-            def send_req(self, msg):
-                source.put(msg)
-
-        model.port = Direct()
-        done = self.bench.start(cluster, op)
-        model.port = port
-        return done

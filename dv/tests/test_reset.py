@@ -50,25 +50,6 @@ class FirstCycleTest(BenchTest):
         self.line = self.lines(1)[0]
         self.bench.init_lines([self.line])
 
-    def send_directly(self, cluster, op):
-        """Send the op's REQ straight into the REQ source, not through the
-        interconnect, so that it is driven from a known cycle."""
-        model = self.bench.cluster(cluster)
-        port = model.port
-        source = self.env.req
-
-        class Direct:
-            def __getattr__(self, name):
-                return getattr(port, name)
-
-            def send_req(self, msg):
-                source.put(msg)
-
-        model.port = Direct()
-        done = self.bench.start(cluster, op)
-        model.port = port
-        return done
-
 
 @pyuvm.test()
 class RequestAtResetRelease(FirstCycleTest):
