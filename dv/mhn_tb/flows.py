@@ -65,6 +65,20 @@ class FlowTest(BenchTest):
         if grant is not None:
             assert grant in (d.grant, d.grant_on_miss), f"{d.describe()}, expected grant {grant.name}"
 
+    async def own_one_per_set(self, owner, sets, first_tag=1):
+        """Two lines in each set, of which the owner loads the first. Returns
+        the owned lines and the others."""
+        victims, newcomers = [], []
+        for set_index in sets:
+            victim, newcomer = self.same_set(2, set_index=set_index, first_tag=first_tag)
+            victims.append(victim)
+            newcomers.append(newcomer)
+        self.bench.init_lines(victims + newcomers)
+        for line in victims:
+            await self.bench.load(owner, line)
+        await self.bench.quiesce()
+        return victims, newcomers
+
     async def share(self, line, clusters):
         for cluster in clusters:
             await self.bench.load(cluster, line)

@@ -22,15 +22,7 @@ class EverySlotBusy(FlowTest):
         env = self.env
         await bench.write_register(WAY_MASK, 0x0001)
         owner, reader = 6, 7
-        victims, newcomers = [], []
-        for set_index in range(40, 40 + BI_SLOTS + 1):
-            victim, newcomer = self.same_set(2, set_index=set_index)
-            victims.append(victim)
-            newcomers.append(newcomer)
-        bench.init_lines(victims + newcomers)
-        for line in victims:
-            await bench.load(owner, line)
-        await bench.quiesce()
+        victims, newcomers = await self.own_one_per_set(owner, range(40, 40 + BI_SLOTS + 1))
 
         env.interconnect.hold("rsp_in", owner)
         reads = [self.start(reader, "load", line) for line in newcomers]

@@ -772,15 +772,7 @@ class SlotsBusy(FilterProbe):
         take every back-invalidation slot."""
         bench, env = self.bench, self.env
         await bench.write_register(WAY_MASK, 0x0001)
-        victims, newcomers = [], []
-        for set_index in range(set_base, set_base + SLOTS):
-            victim, newcomer = self.same_set(2, set_index=set_index, first_tag=11)
-            victims.append(victim)
-            newcomers.append(newcomer)
-        bench.init_lines(victims + newcomers)
-        for line in victims:
-            await bench.load(owner, line)
-        await bench.quiesce()
+        victims, newcomers = await self.own_one_per_set(owner, range(set_base, set_base + SLOTS), first_tag=11)
         env.interconnect.hold("snp", owner)
         reads = [self.start(reader, "load", line) for line in newcomers]
         await self.until(lambda: len(self.seen("evict")) >= SLOTS, what="eight evictions")
