@@ -1,5 +1,6 @@
 import collections
 import dataclasses
+import random
 
 from cocotb.triggers import Event
 from pyuvm import uvm_analysis_port, uvm_component
@@ -226,6 +227,8 @@ class RspInSource(uvm_component):
     """Drives RSP in: up to two responses per beat, lane 0 first, one ready.
 
     supplier(count), when set, returns a list of at most count responses.
+    lone_second_lane is the chance that a beat with one response carries it
+    on lane 1, with lane 0 idle.
     """
 
     LANES = 2
@@ -235,6 +238,7 @@ class RspInSource(uvm_component):
         self.clock_reset = clock_reset
         self.lanes = lanes
         self.pacing = pacing or Pacing()
+        self.lone_second_lane = 0.0
         self.supplier = None
         self.queue = collections.deque()
         self.current = []
@@ -283,9 +287,12 @@ class RspInSource(uvm_component):
         else:
             msgs = self._take(1 if self.pacing.stalled() else self.LANES)
         self.current = msgs
+        placed = list(msgs)
+        if len(placed) == 1 and self.lone_second_lane > 0.0 and random.random() < self.lone_second_lane:
+            placed.insert(0, None)
         for index, lane in enumerate(self.lanes):
-            if index < len(msgs):
-                lane.drive(msgs[index])
+            if index < len(placed) and placed[index] is not None:
+                lane.drive(placed[index])
                 lane.valid.value = 1
             else:
                 lane.valid.value = 0
