@@ -1611,6 +1611,13 @@ class SliceModel:
 
     def _on_snp(self, record, cycle, payload):
         msg, presented = payload
+        late = self._late_invalidate(record, msg)
+        if late is not None:
+            late.forced_unsent = getattr(late, "forced_unsent", 0) & ~msg.targets
+            late.snooped |= msg.targets
+            record.presented = [(c, m) for c, m in record.presented if m != msg]
+            self._emit("snp", cycle, (late, msg))
+            return True
         if msg.txn_id >= SLOT_BASE:
             txn = self._slot_event(record, msg.txn_id, cycle)
         else:
@@ -1658,6 +1665,20 @@ class SliceModel:
                 self._forced_by_snoop(record, c, presented)
         self._emit("snp", cycle, (txn, msg))
         return True
+
+    def _late_invalidate(self, record, msg):
+        """The retired transaction or slot whose Invalidate is only now taken
+        on SNP. Each target it names answered with a forced WriteBack whose
+        WbPull left first, so the transaction could retire while the
+        Invalidate waited for snp_ready (interface, WriteBack classification)."""
+        if msg.opcode != Snoop.INVALIDATE:
+            return None
+        for txn in self.hid_users.get(msg.txn_id, ()):
+            if txn.line != record.line or not txn.retired or msg.targets & txn.snooped:
+                continue
+            if all(txn.answers.get(c) == FORCED for c in bits(msg.targets)):
+                return txn
+        return None
 
     def _crossed_presented(self, txn, cluster, presented):
         """A WriteBack that arrived while this Invalidate waited on SNP, or
