@@ -305,7 +305,8 @@ class SnoopPortStalled(SnoopProbe):
     forced WbPull leaves within its bound although its Invalidate still
     waits, and the cluster drops that Invalidate when it arrives. Once the
     first Atomic is done, its owner takes the line again and another Atomic
-    invalidates it behind the first Invalidate."""
+    invalidates it behind the first Invalidate, and the second owner takes
+    its line again and writes it back, which is voluntary."""
 
     async def run(self):
         bench = self.bench
@@ -339,6 +340,13 @@ class SnoopPortStalled(SnoopProbe):
             await self.until(lambda: len(self.messages("REQ", cluster=0, line=first)) == 2, what="the next Atomic")
         else:
             self.logger.info("AtomicData waits for its Invalidate to move, so the line is not used again meanwhile")
+        written_back = atomic_second.is_set() and writebacks[1].is_set()
+        if written_back:
+            await bench.store(3, second, 0x3333, offset=16, readexclusive=True)
+            await bench.evict(3, second)
+        else:
+            self.logger.info("the second Atomic waits for its Invalidate to move, so its line is not written back "
+                             "again meanwhile")
         await ClockCycles(env.dut.clk, 60)
         assert len(self.snoop_log) == before, f"a snoop moved while snp_ready was low: {self.snoop_log[before:]}"
         assert int(env.dut.snp_valid.value), "SNP dropped valid while it waited for ready"
@@ -370,12 +378,19 @@ class SnoopPortStalled(SnoopProbe):
             assert invalidate[1][2].txn_id == later.hid and invalidate[1][1] > invalidate[0][1], invalidate
             assert self.memory(first) >> 64 & WORD == 0x2223, f"line {self.memory(first):#x}"
             self.logger.info("the next Atomic has home txn_id %#x, the first %#x", later.hid, atomic.hid)
+        if written_back:
+            voluntary = self.last_lookup(second, Kind.WRITE_BACK, 3)
+            self.expect(voluntary, "E{3}", "I", grant=Grant.WB_PULL_OWN)
+            pull = self.messages("RSP_OUT", cluster=3, message="WbPull", line=second)[-1]
+            assert pull["inv_valid"] == 0 and pull["home_txn_id"] == voluntary.hid, pull
+            assert pull["cycle"] < released, "the voluntary WbPull waited for the queued Invalidate"
+            assert self.memory(second) >> 128 & WORD == 0x3333, f"line {self.memory(second):#x}"
 
         outcomes = {}
         for owner, line, kind in ((3, second, Kind.ATOMIC), (4, shared, Kind.READ_SHARED)):
             txn = self.last_lookup(line, kind)
             pulls = self.messages("RSP_OUT", cluster=owner, message="WbPull", line=line)
-            assert len(pulls) == 1, pulls
+            assert len(pulls) == (2 if owner == 3 and written_back else 1), pulls
             sent = self.moved("REQ", cluster=owner, line=line, message="WriteBack")
             answer = txn.answers[owner]
             if answer == FORCED:
