@@ -179,6 +179,10 @@ class ClusterModel:
             return self._request(record, ReqOp.ATOMIC, op)
         if op.kind == "evict":
             if record.state == M:
+                # the line stays in M while admission holds the cluster back, so that a snoop meanwhile
+                # still finds its data
+                if not self.can_request() or not self.free_ids:
+                    return False
                 data = record.data
                 self._set_state(line, record, I)
                 return self._request(record, ReqOp.WRITE_BACK, op, writeback_data=data)
