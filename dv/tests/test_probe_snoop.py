@@ -1,3 +1,4 @@
+import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles
 
@@ -593,7 +594,7 @@ class UpgradeAgainstEachRequest(SnoopProbe):
 
 @pyuvm.test()
 class DatOutStalled(SnoopProbe):
-    """Rule: RSP in and DAT in stay ready while DAT out holds every buffer line.
+    """Rule: RSP in and DAT in stay ready while DAT out is held and buffer lines run out.
 
     DAT out is held not ready for 400 cycles while fills, forwards that
     bring a home copy, forwards answered with a miss, forwards whose data
@@ -624,17 +625,30 @@ class DatOutStalled(SnoopProbe):
         env.clock_reset.on_edge(lambda: waited.append(1) if int(rvalid.value) and not int(rready.value) else None, 0)
         env.dat_out.pacing = Pacing(stall=1.0)
         start = env.clock_reset.cycle
-        done = [self.start(8 + index % 8, "load", line) for index, line in enumerate(dirty)]
-        done += [self.start(8 + index, "store", line, offset=8, value=0xE0E0, mode="readexclusive")
-                 for index, line in enumerate(clean)]
+        done = [self.start(8 + index, "store", line, offset=8, value=0xE0E0, mode="readexclusive")
+                for index, line in enumerate(clean)]
         done += [self.start(12 + index, "load", line) for index, line in enumerate(gone)]
         done += [self.start(6, "atomic", line, offset=0, size=1, amo_op=ADD, operand=0x10) for line in atomic_lines]
         done += [self.start(index % 16, "load", line) for index, line in enumerate(misses)]
-        await ClockCycles(env.dut.clk, 400)
-        assert not self.since(start + 1, "DAT_OUT"), "DAT out moved while dat_out_ready was low"
-        if env.build_config.trackers > 64:
-            assert waited, "memory read data never waited for a data buffer line"
+
+        # the forwards that need a buffer line for the home copy come once memory read data waits for
+        # a line, and half of their owners write the line back meanwhile
+        full = env.build_config.trackers > 64
+        if full:
+            await self.until(lambda: waited, limit=300, what="memory read data waiting for a buffer line")
         else:
+            await ClockCycles(env.dut.clk, 200)
+        done += [self.start(8 + index % 8, "load", line) for index, line in enumerate(dirty)]
+        # a reader held back by its Retries sends its read only after DAT out moves again
+        for _ in range(300):
+            if all(self.messages("REQ", cluster=8 + index % 8, line=line) for index, line in enumerate(dirty)):
+                break
+            await ClockCycles(env.dut.clk, 1)
+        await ClockCycles(env.dut.clk, 30)
+        done += [self.start(index, "evict", line) for index, line in enumerate(dirty[:4])]
+        await ClockCycles(env.dut.clk, max(1, start + 400 - env.clock_reset.cycle))
+        assert not self.since(start + 1, "DAT_OUT"), "DAT out moved while dat_out_ready was low"
+        if not full:
             self.logger.info("the %d trackers of this build cannot hold every data buffer line",
                              env.build_config.trackers)
         env.dat_out.pacing = Pacing(stall=0.3, delay=(0, 2))
@@ -643,9 +657,32 @@ class DatOutStalled(SnoopProbe):
 
         self.logger.info("memory R waited for a buffer line in %d cycles", len(waited))
         for index, line in enumerate(dirty):
+            owner = index % 4
             txn = self.last_lookup(line, Kind.READ_SHARED)
-            assert txn.answers == {index % 4: FWD_DIRTY}, txn.answers
-            assert self.memory(line) & WORD == 0xD000 + index
+            answer = txn.answers.get(owner)
+            assert self.memory(line) & WORD == 0xD000 + index, f"line {line:#x}: {self.memory(line):#x}"
+            assert self.data(8 + index % 8, line) & WORD == 0xD000 + index
+            if index >= 4:
+                assert answer == FWD_DIRTY, f"{txn.describe()}: {answer}"
+                continue
+            evicted = [e for e in self.messages("REQ", cluster=owner, line=line) if e["cycle"] > start][-1:]
+            assert evicted, f"no eviction of line {line:#x} by {owner}"
+            pulls = self.messages("RSP_OUT", cluster=owner, message="WbPull", line=line)
+            if answer is None:
+                assert str(txn.decision.before) == "I", txn.decision.describe()
+                outcome = "the WriteBack looked up first"
+            elif answer == STAND_IN:
+                assert pulls[-1]["inv_valid"] == 0 and pulls[-1]["home_txn_id"] == txn.hid, pulls
+                outcome = "stood in"
+            else:
+                assert answer == FWD_DIRTY, f"{txn.describe()}: {answer}"
+                if evicted[0]["message"] == "WriteBack":
+                    assert pulls[-1]["home_txn_id"] == 0xFF, pulls
+                    snoop = self.snoops_to(owner, line, since=start)[0]
+                    outcome = f"stale, the WriteBack {snoop[0] - evicted[0]['cycle']} cycles before the FwdShared"
+                else:
+                    outcome = f"{evicted[0]['message']} after the FwdShared"
+            self.logger.info("%s against the owner's eviction: %s", txn.describe(), outcome)
         for line in clean:
             assert self.last_lookup(line, Kind.READ_EXCLUSIVE).answers == {4: FWD_CLEAN}
         for line in gone:
@@ -653,6 +690,52 @@ class DatOutStalled(SnoopProbe):
         for index, line in enumerate(atomic_lines):
             assert self.last_lookup(line, Kind.ATOMIC).answers == {5: FORCED}
             assert self.memory(line) & WORD == 0xA010 + index
+
+
+@pyuvm.test()
+class DataBufferFill(SnoopProbe):
+    """Rule: memory read data waits for a buffer line only while every line is in use.
+
+    DAT out is held not ready while 40 ReadShared misses (28 on the reduced
+    build) fill from memory, and then an I/O read of a line in I. Each fill
+    keeps its line until its DataE leaves and the I/O read holds one more, so
+    fewer than 64 lines are in use. Memory R must take every beat, and the
+    I/O read must complete, while DAT out is still held."""
+
+    async def run(self):
+        bench = self.bench
+        env = self.env
+        dut = env.dut
+        bench.io_enabled = True
+        count = min(40, env.build_config.trackers - 4)
+        misses = self.fresh(count)
+        uncached = self.fresh()
+        taken, waiting = [], []
+
+        def sample():
+            if not env.clock_reset.in_reset and int(dut.m_axi_rvalid.value):
+                (taken if int(dut.m_axi_rready.value) else waiting).append(env.clock_reset.cycle)
+
+        env.clock_reset.on_edge(sample, 0)
+        env.dat_out.pacing = Pacing(stall=1.0)
+        done = [self.start(index % 16, "load", line) for index, line in enumerate(misses)]
+        await self.until(lambda: len([e for e in self.messages("REQ") if e["line"] in misses]) == count,
+                         what="every miss on REQ")
+        await ClockCycles(env.dut.clk, 150)
+        read = cocotb.start_soon(bench.io_read(uncached << 6, 64, arid=1))
+        await ClockCycles(env.dut.clk, 200)
+        read_done = read.done()
+        beats, waited = len(taken), list(waiting)
+        env.dat_out.pacing = Pacing()
+        await self.until(lambda: all(event.is_set() for event in done), limit=4000, what="every miss")
+        await read
+        await bench.quiesce()
+
+        self.logger.info("%d misses: memory R took %d beats and waited in %d cycles while DAT out was held, "
+                         "the I/O read %s", count, beats, len(waited), "completed" if read_done else "waited")
+        assert not waited, f"memory R waited from cycle {waited[0]} after {beats} beats, with {count} misses " \
+                           f"and one I/O read holding buffer lines"
+        assert read_done, "the I/O read of a line in I waited for DAT out"
 
 
 @pyuvm.test()
