@@ -246,16 +246,19 @@ the reason. Beyond those tests:
   bounded by the 16 data buffer lines that its line requests hold.
 - Memory reads stall behind a held DAT out. With `dat_out_ready` low,
   `m_axi_rready` falls once about 10 fills have been taken, although most
-  data buffer lines are free, which the interface does not allow
-  (`test_probe_memory.ReadsFillBufferWithDatOutHeld` and
-  `ForwardReservationsTakeTheirReads` in `make regress`, listed). Every read
-  completes once DAT out moves again, so nothing hangs. From a reading of the
-  RTL, not confirmed by a run, the cause is the four-entry direct queue of
-  DAT out (`DIRECT_QUEUE_DEPTH`), behind which the memory master's
-  three-entry fill queue backs up. A fill that finds the queue
-  full would have to take a line and send its DAT out later from the line,
-  which changes `mhn_db_write` and `mhn_db_dat_out`, both laid out. The fix
-  is not made in this release.
+  data buffer lines are free, and an I/O read of an uncached line then waits
+  for DAT out too. The interface lets `m_axi_rready` fall only while the
+  buffer has no line for the data (`test_probe_memory.ReadsFillBufferWithDatOutHeld`,
+  `test_probe_memory.ForwardReservationsTakeTheirReads` and
+  `test_probe_snoop.DataBufferFill`, listed). Every read completes once DAT
+  out moves again, so nothing hangs. The memory master holds R while its
+  three-entry queue to the buffer is full (`doc/microarchitecture.rst`,
+  Memory master), and from a reading of the RTL, not confirmed by a run, that
+  queue stops behind a fill that goes straight to DAT out and finds the
+  four-entry direct queue of DAT out (`DIRECT_QUEUE_DEPTH`) full. A fill that
+  finds the queue full would have to take a line and send its DAT out later
+  from the line, which changes `mhn_db_write` and `mhn_db_dat_out`, both laid
+  out. The fix is not made in this release.
 - A WriteUnique holds its I/O entry until its memory B, so I/O write
   throughput is at most 16 lines per memory write latency.
 - The reference model keeps every order of a filter set's lookups that the
