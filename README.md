@@ -100,7 +100,7 @@ the RTL lands. It adds what CI leaves out:
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint_waivers.vlt` with reasons |
-| `make test` | the first fixed seed of every unit and top-level test on the default build except the coherence, I/O and filter probes and `CI_LONG`, and of the tracker unit tests on the reduced build, from random initial state with assertions on and line and cover-point coverage collected under `build/cov`, ending with `N passed, N failed` |
+| `make test` | the first fixed seed of every unit and top-level test on the default build except the probe modules of `CI_PROBES_OUT` and the runs of `CI_LONG`, and of the tracker unit tests on the reduced build, from random initial state with assertions on and line and cover-point coverage collected under `build/cov`, ending with `N passed, N failed` |
 | `make regress` | every fixed seed of every test on every build it names, outside CI, before a change to the RTL lands |
 | `make elab` | Yosys read_slang of both builds, failing on a latch, a loop, an undriven or a multiply driven net |
 | `make formal` | SymbiYosys proofs of the FIFO, the arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains (`formal/`), one line per proof, ending with `N passed, N failed` (kinds, depths and times in `doc/microarchitecture.rst`) |
@@ -153,6 +153,11 @@ What is measured:
 | I/O port (WriteUnique merges, bursts, per-ID order, B after the memory B, errors, backpressure, I/O and cluster requests on the same lines, line request latency under full load), registers and header, RAS log and interrupt, reset on every port | pass on both builds except the tests listed in `dv/known_issues.txt` | `make test` (default build), `make regress` (both builds), `test_io_port`, `test_io_race`, `test_probe_io`, `test_registers`, `test_ras`, `test_ras_filter`, `test_reset`, `test_review_directed` |
 | Admission and way-mask register writes at random times (back to earlier values, in consecutive transfers, a cap below a shared-tracker use that the model establishes at the write, a partition moved between a Retry and its CreditGrant, a way mask shrunk while lines are cached) under random cluster and I/O traffic | pass on both builds (two tests, two fixed seeds each); 10 further seeds per test and build (300001 to 300010) found no design fault, and every run wrote at least two caps below use | `make test` (default build), `make regress` (both builds), `test_register_churn` |
 | Admission rules one at a time: the credit a credited request or a CreditReturn spends, refusal while a credit is held, the cycle in which cap, partition and allowance writes act, a grant against a cluster's request and an I/O line request on the last shared tracker, credit order with waiters granted anew and an I/O grant between the clusters, a waiter held by its cap, virtual times across the wrap, a partition move while a shared credit is held, admission state and register writes around reset, a configuration error on every write that leaves a zero | pass on both builds (15 tests on their fixed seed 7301 and on seeds 7302 to 7305) | `make test` (default build), `make regress` (both builds), `test_probe_admission` |
+| I/O port and Atomics where they meet cluster traffic and memory errors: all 16 lanes of narrow and unaligned beats, a same-AWID burst behind a held line, poison by request shape, ReadOnce against the owner's WriteBack or CleanEvict, Atomics against partial I/O writes and cluster stores, RRESP per line, a slow memory B, R data held across writes | pass on both builds (9 tests on seeds 7141 and 7142, four of them also on 7143 to 7148), commit a88d93d | `make regress`, `test_probe_ioatomic` |
+| Snoop filter and back-invalidation: SECDED errors in two ways of one lookup, a triple error, a double error freeing its way, a corrected victim, the snapshot's debug read, pseudo-LRU against a model of the test's own over random masks, evictions ahead of and behind I/O waiters, I/O against an eviction, a slot wait that sees a row or mask change, reset with every slot busy | pass on both builds (12 tests on their fixed seeds, the two random ones also on 9411 to 9416), commit cbfad87 | `make regress`, `test_probe_filter` |
+| Trace: filter writes under traffic, records of every kind, match triggers, the snapshot with a slot and a held CompAck, markers through filters, restart, drops and triggers, markers as records, no drops after capture ends, partition of Retry records, I/O refusal records | pass on both builds (12 tests, 30 runs), commit d51d18f | `make regress`, `test_probe_trace` |
+| Memory master: AW and W ready only together, write IDs under slow reordered B, the poison table's reuse, two errors per cycle, bimodal latency on hot lines, reads while DAT out is held | 5 of 7 tests pass on both builds (seeds 8311 and 8320); `ReadsFillBufferWithDatOutHeld` and `ForwardReservationsTakeTheirReads` fail (Known issues), commit bec10ae | `make regress`, `test_probe_memory` |
+| Snoops and forwarding: the five-cycle stand-in boundary of a WriteBack against FwdShared, FwdExclusive and Invalidate, CompAck and FwdAck order, SNP held for 300 cycles, 15 and 16 sharers with mixed answers, an Upgrade against each request, DAT out held, a snoop storm | 9 of 10 tests pass on both builds on all their seeds and on 10 further seeds of three of them; `DataBufferFill` fails (Known issues), commit ba75220 | `make test` (default build), `make regress`, `test_probe_snoop` |
 | Trace filters, trigger and freeze, snapshot, markers and drops, and each line's serialization rebuilt by the three passes against the model | pass on both builds | `make test` (default build), `make regress` (both builds), `test_trace`, `test_trace_controls`, `test_trace_drops`, `test_probe_io` |
 | Throughput, 16 clusters, 50-cycle memory, each request type within two points of the mix (target 0.9) | 0.957 accepted requests per cycle on the default build with no refusal (ReadShared 49.8%, ReadExclusive 20.3%, Upgrade 10.1%, WriteBack 9.9%, CleanEvict 9.9%), 0.450 on the reduced build | `make test` (default build), `make regress` (reduced build), `test_perf_throughput.Throughput` |
 | Partition 0 beside clusters 8 to 15 in partition 1 capped at 4 shared trackers and at full load, against partition 0 alone (target at least 95% of it, and no refusal of partition 0 for running ahead) | 0.552 against 0.944 accepted requests per cycle (58.5%) on the default build with no refusal of partition 0, 0.271 against 0.391 (69.4%) on the reduced build with none for running ahead | `make test`, `test_perf_throughput.ThroughputCappedPartition` |
