@@ -140,7 +140,9 @@ Every unit is written in its final microarchitecture and connected in
 registers run at the top level. The ID register reads version 0.9, because
 release 1.0 still lacks a `make pnr-table` row for every unit or submodule of
 the reduced build that is clean at both corners, current, and passes the
-insertion check (13 of 21 do, Known issues).
+insertion check (14 of 21 do, Known issues), and because memory reads stall
+behind a held DAT out while data buffer lines are free, which the interface
+does not allow (Known issues).
 
 What is measured:
 
@@ -181,8 +183,8 @@ What is measured:
 | Reduced build after synthesis, commit 87b11c2 (the current RTL) | 480,716 cells, every endpoint met, worst slack 337.9 ps (ingress partition free flags through the pool and the credit arbiter to its age order), 411.9 ps in the tracker table (the same flags through the I2 allocation and the CAM chain link to a tracker's lookup count), 532.2 ps in the data buffer; 68 min on the shared machine while layouts, a second synthesis and simulations ran | `make synth-small` |
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
 | Netlist of `make synth-small` of commit 87b11c2 (the current RTL) in Icarus 13 with the ASAP7 cell models, the same test | pass, every control output known in all 293 cycles from reset release; 86 s to compile and 248 s to simulate on the shared machine, 5.0 GB | `make gls` |
-| Layout of the reduced build, module by module, slow and fast corners, each module with its minimum input delay (the SDC's 112 ps or its own figure) | 13 of 21 modules (`mhn_trk_search`, `mhn_trk_progress`, `mhn_sf_write`, `mhn_snoop`, `mhn_bi_engine`, `mhn_db_write`, `mhn_db_read`, `mhn_db_dat_out`, `mhn_atomic_alu`, `mhn_trace_info`, `mhn_trace_stage`, `mhn_trace_regs` and `mhn_regs`) are routed with no DRC or antenna violation, setup and hold met at both corners, the routed insertion check passed, and current; `mhn_trace_control` and `mhn_trace_snapshot` are misses (Known issues); six modules over 30,000 cells are not laid out (`doc/microarchitecture.rst`, Layout) | `make pnr-<module>`, `make pnr-table` |
-| Synthesis for layout of the modules not yet laid out, reduced build, slow corner, commit ab2a8a0, commit 6d271c6 for `mhn_trace_capture` and `mhn_trace_stage`, and commit 076babb for `mhn_io_slave` (each the module's current RTL) | `mhn_ingress`, `mhn_trk_progress`, `mhn_sf_read`, `mhn_trace_capture`, `mhn_trace_stage`, `mhn_db_lines`, `mhn_io_slave` and `mhn_mem_master` meet every endpoint, worst slack 275.0 ps (`mhn_ingress`, configuration flops to `ing_io_admit`), none under 150 ps; 31,167 to 52,751 cells each, 339,568 in all (`doc/microarchitecture.rst`, Layout) | `make pnr-synth-<module>` |
+| Layout of the reduced build, module by module, slow and fast corners, each module with its minimum input delay (the SDC's 112 ps or its own figure) | 14 of 21 modules (`mhn_ingress`, `mhn_trk_search`, `mhn_trk_progress`, `mhn_sf_write`, `mhn_snoop`, `mhn_bi_engine`, `mhn_db_write`, `mhn_db_read`, `mhn_db_dat_out`, `mhn_atomic_alu`, `mhn_trace_info`, `mhn_trace_stage`, `mhn_trace_regs` and `mhn_regs`) are routed with no DRC or antenna violation, setup and hold met at both corners, the routed insertion check passed, and current; `mhn_trace_control` and `mhn_trace_snapshot` are misses, and `mhn_sf_read` failed its first layout of the current RTL (Known issues); `mhn_trace_capture`, `mhn_io_slave`, `mhn_mem_master` and `mhn_db_lines` are not laid out on the current RTL (`doc/microarchitecture.rst`, Layout) | `make pnr-<module>`, `make pnr-table` |
+| Synthesis for layout of the modules over 30,000 cells, reduced build, slow corner, commit ab2a8a0, commit 6d271c6 for `mhn_trace_capture` and `mhn_trace_stage`, and commit 076babb for `mhn_io_slave` (each the module's current RTL) | `mhn_ingress`, `mhn_trk_progress`, `mhn_sf_read`, `mhn_trace_capture`, `mhn_trace_stage`, `mhn_db_lines`, `mhn_io_slave` and `mhn_mem_master` meet every endpoint, worst slack 275.0 ps (`mhn_ingress`, configuration flops to `ing_io_admit`), none under 150 ps; 31,167 to 52,751 cells each, 339,568 in all (`doc/microarchitecture.rst`, Layout) | `make pnr-synth-<module>` |
 
 The figures of the performance tests are also written to `build/results/`.
 `make synth`, `make synth-small` and `make gls` ran on commit 87b11c2, the
@@ -211,11 +213,15 @@ the reason. Beyond those tests:
   112 ps but with a routed tree of 67.5 ps, and 5.3 ps short of hold at the
   slow corner with its own figure. Several smaller modules have routed trees
   (63 to 76 ps) shallower than the 80 ps behind the SDC's default, so they
-  are laid out with their own figure. `mhn_ingress`, `mhn_io_slave`, `mhn_mem_master`,
-  `mhn_trk_progress`, `mhn_sf_read`, `mhn_trace_capture`, `mhn_trace_stage`
-  and `mhn_db_lines` have never been laid out on the current RTL. Each is
-  over 30,000 cells and runs alone, about 340,000 cells and 11 hours of
-  layout in all. `mhn_db_write` (3,420 port bits) is pin-limited and is
+  are laid out with their own figure. `mhn_sf_read` failed its first layout
+  on the current RTL: its decoded filter rows leave the module as ports, and
+  after placement the decode and its wires miss setup by 692.7 ps (428.6 ps
+  after repair), after which 28,381 hold buffers did not fit in detailed
+  placement. A flop stage on the decoded rows would cut the path at the cost
+  of a pipeline cycle, and is not made in this release. `mhn_io_slave`,
+  `mhn_mem_master` and `mhn_db_lines` have not been laid out on the current
+  RTL. Each is over 30,000 cells and runs alone, about an hour each.
+  `mhn_db_write` (3,420 port bits) is pin-limited and is
   floorplanned at 18% utilization.
 - The trace keeps five copies of its tracker line table, because all five
   queries can be asked in one cycle and each macro has one read port
