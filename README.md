@@ -140,7 +140,7 @@ Every unit is written in its final microarchitecture and connected in
 registers run at the top level. The ID register reads version 0.9, because
 release 1.0 still lacks a `make pnr-table` row for every unit or submodule of
 the reduced build that is clean at both corners, current, and passes the
-insertion check (14 of 21 do, Known issues), and because memory reads stall
+insertion check (15 of 21 do, Known issues), and because memory reads stall
 behind a held DAT out while data buffer lines are free, which the interface
 does not allow (Known issues).
 
@@ -183,7 +183,7 @@ What is measured:
 | Reduced build after synthesis, commit 87b11c2 (the current RTL) | 480,716 cells, every endpoint met, worst slack 337.9 ps (ingress partition free flags through the pool and the credit arbiter to its age order), 411.9 ps in the tracker table (the same flags through the I2 allocation and the CAM chain link to a tracker's lookup count), 532.2 ps in the data buffer; 68 min on the shared machine while layouts, a second synthesis and simulations ran | `make synth-small` |
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
 | Netlist of `make synth-small` of commit 87b11c2 (the current RTL) in Icarus 13 with the ASAP7 cell models, the same test | pass, every control output known in all 293 cycles from reset release; 86 s to compile and 248 s to simulate on the shared machine, 5.0 GB | `make gls` |
-| Layout of the reduced build, module by module, slow and fast corners, each module with its minimum input delay (the SDC's 112 ps or its own figure) | 14 of 21 modules (`mhn_ingress`, `mhn_trk_search`, `mhn_trk_progress`, `mhn_sf_write`, `mhn_snoop`, `mhn_bi_engine`, `mhn_db_write`, `mhn_db_read`, `mhn_db_dat_out`, `mhn_atomic_alu`, `mhn_trace_info`, `mhn_trace_stage`, `mhn_trace_regs` and `mhn_regs`) are routed with no DRC or antenna violation, setup and hold met at both corners, the routed insertion check passed, and current; `mhn_trace_control` and `mhn_trace_snapshot` are misses, and `mhn_sf_read` failed its first layout of the current RTL (Known issues); `mhn_trace_capture`, `mhn_io_slave`, `mhn_mem_master` and `mhn_db_lines` are not laid out on the current RTL (`doc/microarchitecture.rst`, Layout) | `make pnr-<module>`, `make pnr-table` |
+| Layout of the reduced build, module by module, slow and fast corners, each module with its minimum input delay (the SDC's 112 ps or its own figure) | 15 of 21 modules (`mhn_ingress`, `mhn_trk_search`, `mhn_trk_progress`, `mhn_sf_write`, `mhn_snoop`, `mhn_bi_engine`, `mhn_db_write`, `mhn_db_read`, `mhn_db_dat_out`, `mhn_atomic_alu`, `mhn_trace_info`, `mhn_trace_capture`, `mhn_trace_stage`, `mhn_trace_regs` and `mhn_regs`) are routed with no DRC or antenna violation, setup and hold met at both corners, the routed insertion check passed, and current; `mhn_trace_control` and `mhn_trace_snapshot` are misses, and `mhn_sf_read` failed its first layout of the current RTL (Known issues); `mhn_io_slave`, `mhn_mem_master` and `mhn_db_lines` are not laid out on the current RTL (`doc/microarchitecture.rst`, Layout) | `make pnr-<module>`, `make pnr-table` |
 | Synthesis for layout of the modules over 30,000 cells, reduced build, slow corner, commit ab2a8a0, commit 6d271c6 for `mhn_trace_capture` and `mhn_trace_stage`, and commit 076babb for `mhn_io_slave` (each the module's current RTL) | `mhn_ingress`, `mhn_trk_progress`, `mhn_sf_read`, `mhn_trace_capture`, `mhn_trace_stage`, `mhn_db_lines`, `mhn_io_slave` and `mhn_mem_master` meet every endpoint, worst slack 275.0 ps (`mhn_ingress`, configuration flops to `ing_io_admit`), none under 150 ps; 31,167 to 52,751 cells each, 339,568 in all (`doc/microarchitecture.rst`, Layout) | `make pnr-synth-<module>` |
 
 The figures of the performance tests are also written to `build/results/`.
