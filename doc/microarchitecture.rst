@@ -2602,8 +2602,8 @@ the one that recorded the result where the run's own commit is not stated.
 ``mhn_io_slave``, ``mhn_mem_master`` and ``mhn_db_lines`` are not laid out
 on the current RTL. Each is over 30,000 cells and so is laid out alone, at
 about an hour each on the shared machine (``mhn_ingress``, 39,425 cells,
-took 61 minutes and ``mhn_trace_capture`` 73 minutes). ``mhn_sf_read`` failed its first layout on the current
-RTL (table above). Its decoded rows leave the module as ports, so in a
+took 61 minutes and ``mhn_trace_capture`` 73 minutes). ``mhn_sf_read``
+failed its first layout on the current RTL (table above). Its decoded rows leave the module as ports, so in a
 layout of the module alone the decode of a row and its wire across the
 16 macros share the 2,100 ps that the SDC's output delay leaves. A flop
 stage on the decoded rows inside ``mhn_sf_read`` would cut the path at the
