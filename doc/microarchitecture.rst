@@ -3273,15 +3273,12 @@ not yet tested stay in the figures.
 Results
 ^^^^^^^
 
-The figures below were measured by the two-core ``.ci/run`` of commit c99ca47
-(``make test`` and then ``make coverage``), with 426 tests, of which 423
-passed and 3 failed as listed in ``dv/known_issues.txt``. They are not rerun
-on the current RTL. The current test list of ``make test`` leaves out 91 of
-those runs, and ``make coverage`` with that list, on the coverage files of the
-eight-core ``.ci/run`` of commit 9567890 (the RTL of c99ca47), gives the same
-figures. Lines and branches are given after the exclusion of the blocks listed
-as unreachable, most of them in ``rtl/common`` functions that run only during
-elaboration. All 125 cover points were reached.
+The figures below were measured by the eight-core ``.ci/run`` of commit
+da745bd, the current RTL and tests (``make test`` and then ``make coverage``),
+with 370 tests, of which 367 passed and 3 failed as listed in
+``dv/known_issues.txt``. Lines and branches are given after the exclusion of
+the blocks listed as unreachable, most of them in ``rtl/common`` functions
+that run only during elaboration. All 125 cover points were reached.
 
 .. list-table::
    :header-rows: 1
@@ -3309,15 +3306,15 @@ elaboration. All 125 cover points were reached.
      - 0
    * - ``filter``
      - 347 of 347 (100.0%)
-     - 131 of 131 (100.0%)
+     - 130 of 130 (100.0%)
      - 0
    * - ``ingress``
      - 461 of 461 (100.0%)
-     - 147 of 147 (100.0%)
+     - 146 of 146 (100.0%)
      - 0
    * - ``io``
-     - 360 of 360 (100.0%)
-     - 189 of 189 (100.0%)
+     - 377 of 377 (100.0%)
+     - 197 of 197 (100.0%)
      - 0
    * - ``memory``
      - 338 of 338 (100.0%)
@@ -3332,12 +3329,12 @@ elaboration. All 125 cover points were reached.
      - 49 of 49 (100.0%)
      - 0
    * - ``trace``
-     - 585 of 602 (97.2%)
-     - 264 of 271 (97.4%)
+     - 669 of 684 (97.8%)
+     - 275 of 281 (97.9%)
      - 1
    * - ``tracker``
-     - 794 of 803 (98.9%)
-     - 290 of 295 (98.3%)
+     - 800 of 803 (99.6%)
+     - 293 of 295 (99.3%)
      - 0
    * - ``top``
      - no point
