@@ -177,7 +177,7 @@ What is measured:
 | Every fixed seed of every test on both builds except `test_io_race`, commit 3448a1e (the current RTL and reference model) | 691 runs, 669 passed, 22 failed as listed, 0 unexpected; 44 min at JOBS=3 | `make regress` less `test_io_race` |
 | `test_io_race`, every fixed seed and the 20 soak seeds of each test, both builds, commit b2f2479 (the current RTL, model and test) | 26 of 26 fixed-seed runs passed, and 120 of 120 soak runs | `make regress TESTS=test_io_race`, `make soak SOAK_TESTS=` |
 | CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, commit a48cdb5 (the current RTL; later commits add the snoop probe module and factor shared test helpers), while a layout, a synthesis and simulations ran on the other cores | passed, 4,086 s in all: `make test` 2,805 s (360 tests with coverage, 358 passed, 2 failed as listed), `make mutants` 1,018 s (52 of 52), `make formal` 87 s (14 of 14), `make coverage` 72 s (passed), `make lint` 56 s, `make elab` 36 s | `.ci/run` |
-| CI on eight cores, fresh clone, empty HOME, commit f398b2a (the current RTL, tests and test list), while two layouts ran | passed, 1,379 s in all: `make test` 804 s (337 tests with coverage, 335 passed, 2 failed as listed), `make mutants` 351 s (52 of 52), `make formal` 76 s (13 of 13), `make coverage` 52 s (passed), `make lint` 48 s, `make elab` 40 s | `.ci/run` |
+| CI on the eight-core machine at JOBS=6, fresh clone, empty HOME, cold ccache, commit da745bd (the current RTL, tests and test list), while a layout ran for its first 25 minutes | passed, 2,339 s in all: `make test` 1,618 s (370 tests with coverage, 367 passed, 3 failed as listed), `make mutants` 326 s (52 of 52), `make formal` 91 s (14 of 14), `make coverage` 68 s (passed), `make lint` 165 s, `make elab` 39 s | `.ci/run` |
 | Line and branch coverage per unit, every test of `make test` (target 90%) | at least 97.8% of the lines and 97.9% of the branches of every unit (trace lowest), after 51 points excluded as unreachable with reasons; all 125 cover points reached; 8 code points not reached, each listed with its reason; measured by the eight-core `.ci/run` of commit da745bd (the current RTL and tests) | `make test`, `make coverage` |
 | Full-size synthesis at 3.0 ns, slow corner, data pins, commit 87b11c2 (the current RTL) | 731,228 cells, every endpoint met, worst slack 215.2 ps (filter S2 op through the write queue match to the bank macro addresses), 319.6 ps in the data buffer, 346.7 ps in ingress, 454.7 ps in the tracker table; 92 min on the shared machine | `make synth` |
 | Reduced build after synthesis, commit 87b11c2 (the current RTL) | 480,716 cells, every endpoint met, worst slack 337.9 ps (ingress partition free flags through the pool and the credit arbiter to its age order), 411.9 ps in the tracker table (the same flags through the I2 allocation and the CAM chain link to a tracker's lookup count), 532.2 ps in the data buffer; 68 min on the shared machine while layouts, a second synthesis and simulations ran | `make synth-small` |
@@ -198,7 +198,7 @@ the reason. Beyond those tests:
 
 - CI misses the requirements' aim of ten minutes. `.ci/run` took 4,086 s
   (68 minutes) on two cores at commit a48cdb5, with a layout and simulations
-  on the other cores, EIGHT_CORE_FIGURE, within CI's limit of 120 minutes.
+  on the other cores, and 2,339 s (39 minutes) at JOBS=6 on the eight-core machine at commit da745bd while a layout ran, within CI's limit of 120 minutes.
   `make test` builds 13 coverage models, and `make mutants` builds a whole
   slice for each of its four rows of `rtl/top`.
 - Layout. `make pnr-table` fails. A row passes when the module is clean at
