@@ -170,7 +170,7 @@ What is measured:
 | Atomics of every operation and both sizes from 16 clusters on four hot lines beside every other cluster request and I/O ReadOnce and WriteUnique of the same lines, on lines of one set that evict each other, and against owners' WriteBacks, forwards and Upgrades, values checked against the golden history and the model and the four invariants every cycle | `AtomicsHotLines`, `AtomicsUnderEvictionGated` and `AtomicsThroughput` pass on three fixed seeds and ten soak seeds each on both builds; `AtomicsUnderEviction`, without a limit on overlapping operations in its set, passes all 13 seeds (3301 to 3303 and 300001 to 300010) on both builds, commit 80d8879 (the current RTL) | `make test` (default build), `make regress` (both builds), `make soak`, `test_probe_atomic` |
 | Protocol models, the pipeline model with the filter's direct S3 write | no error in the three configurations, each within five minutes, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
 | Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains (4 trackers, 1 slot, 2 lines) | 14 of 14 pass, all unbounded, the tracker chains by k-induction of depth 1 with their walk task proved and every cover reached; 91 s in the eight-core `.ci/run` of commit da745bd (the current proofs), 87 s in the two-core one of commit a48cdb5 | `make formal` |
-| The pool proof at 12 trackers, 5 requesters and 3 partitions, and the tracker chain proofs at 6 trackers, 2 slots and 3 lines | 4 of 4 pass, all unbounded, the pool by k-induction of depth 3 and the tracker chains by k-induction of depth 1 with their walk task proved and every cover reached (every tracker and both slots valid at step 8); 778 s under `taskset -c 2,3` on the shared machine at a load average between 15 and 27, commit 50a3914 | `make formal-large` |
+| The pool proof at 12 trackers, 5 requesters and 3 partitions, and the tracker chain proofs at 6 trackers, 2 slots and 3 lines | 4 of 4 pass, all unbounded, the pool by k-induction of depth 3 and the tracker chains by k-induction of depth 1 with their walk task proved and every cover reached (every tracker and both slots valid at step 8); 532 s under `taskset -c 0,1` on the shared machine while simulations ran on the other cores, commit ca93d3f (the current proofs) | `make formal-large` |
 | Tracker table checker with the local chain invariants of the tracker chain proofs, commit ea53b0d: the tracker unit tests, `test_cases`, `test_random` and `test_probe_coherence`, every fixed seed, default build, and the tracker unit tests on the reduced build | 81 runs on the default build, 80 passed, 1 failed as listed (`test_cases.Dr5WbpullOvertakesInvalidate`), about 25 min at JOBS=2; 21 of 21 on the reduced build | `make regress BUILDS=default JOBS=2 TESTS='tracker/*,test_cases.*,test_random.*,test_probe_coherence.*'`, `make regress BUILDS=small TESTS='tracker/*'` |
 | Mutants of all twelve units, each against the test that kills it soonest | 51 of 52 killed, M18 waived as equivalent | `make mutants` |
 | Every fixed seed of every test on both builds, commit c130460 (before the I/O slave's R order per ARID, the trace capture and staging split by field, and the later reference model changes) | 709 runs, 687 passed, 22 failed as listed in `dv/known_issues.txt`, 0 unexpected; 42 min 43 s at JOBS=3 | `make regress` |
