@@ -176,6 +176,7 @@ What is measured:
 | Every fixed seed of every test on both builds, commit c130460 (before the I/O slave's R order per ARID, the trace capture and staging split by field, and the later reference model changes) | 709 runs, 687 passed, 22 failed as listed in `dv/known_issues.txt`, 0 unexpected; 42 min 43 s at JOBS=3 | `make regress` |
 | Every fixed seed of every test on both builds except `test_io_race`, commit 3448a1e (before the same I/O slave and trace changes and the later reference model changes) | 691 runs, 669 passed, 22 failed as listed, 0 unexpected; 44 min at JOBS=3 | `make regress` less `test_io_race` |
 | `test_io_race`, every fixed seed and the 20 soak seeds of each test, both builds, commit b2f2479 (before the same RTL and model changes) | 26 of 26 fixed-seed runs passed, and 120 of 120 soak runs | `make regress TESTS=test_io_race`, `make soak SOAK_TESTS=` |
+| Every fixed seed of every test on the reduced build, commit 9a803b2 (the current RTL, tests and reference model) | 424 runs, 406 passed, 18 failed as listed in `dv/known_issues.txt` (the reduced build's throughput, flood and share misses, `Dr5WbpullOvertakesInvalidate` and the three runs of the memory read stall), 0 unexpected; 713 s at JOBS=6 on six cores | `make regress BUILDS=small` |
 | CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, commit a48cdb5 (the current RTL; later commits add the snoop probe module and factor shared test helpers), while a layout, a synthesis and simulations ran on the other cores | passed, 4,086 s in all: `make test` 2,805 s (360 tests with coverage, 358 passed, 2 failed as listed), `make mutants` 1,018 s (52 of 52), `make formal` 87 s (14 of 14), `make coverage` 72 s (passed), `make lint` 56 s, `make elab` 36 s | `.ci/run` |
 | CI on the eight-core machine at JOBS=6, fresh clone, empty HOME, cold ccache, commit da745bd (the current RTL, tests and test list), while a layout ran for its first 25 minutes | passed, 2,339 s in all: `make test` 1,618 s (370 tests with coverage, 367 passed, 3 failed as listed), `make mutants` 326 s (52 of 52), `make formal` 91 s (14 of 14), `make coverage` 68 s (passed), `make lint` 165 s, `make elab` 39 s | `.ci/run` |
 | Line and branch coverage per unit, every test of `make test` (target 90%) | at least 97.8% of the lines and 97.9% of the branches of every unit (trace lowest), after 51 points excluded as unreachable with reasons; all 125 cover points reached; 8 code points not reached, each listed with its reason; measured by the eight-core `.ci/run` of commit da745bd (the current RTL and tests) | `make test`, `make coverage` |
