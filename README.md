@@ -343,5 +343,10 @@ the reason. Beyond those tests:
 - The rumur models bound each check by a request budget and leave out the
   I/O port, more than one partition, exact virtual time, buffer capacity,
   memory errors, SECDED, trace, registers and reset.
+- `make regress` on the default build was not rerun on the current tree. Its
+  last full runs are of commits c130460 and 3448a1e, before the I/O slave's R
+  order per ARID and the trace split; on the current tree the default build
+  ran the first seed of every test in `make test` (`.ci/run` of commit
+  da745bd), and the reduced build every fixed seed of every test.
 - Eight code points are not reached and are listed with their reasons in
   `doc/microarchitecture.rst`, Coverage.
