@@ -1388,11 +1388,11 @@ Credit arbiter
 The credit arbiter grants at most one credit per cycle. When the I/O port is
 eligible, the grant goes to it, ahead of every cluster and outside the
 weighted round-robin below, whose turn and count it leaves unchanged.
-Otherwise a grant goes to an eligible cluster, or, when REQ carried no
-message (``req_valid`` low) in the previous cycle, to a waiting cluster that
-would be eligible but for being ahead. This keeps the arbiter
-work-conserving while the credit of a cluster that runs ahead is otherwise
-withheld until it is back within its allowance.
+Otherwise the candidates are the eligible clusters and, when REQ carried no
+message (``req_valid`` low) in the previous cycle, also the waiting clusters
+that would be eligible but for being ahead. The weighted round-robin below
+chooses among them. While REQ carries a message in every cycle, the credit of
+a cluster that runs ahead is withheld until it is back within its allowance.
 
 The class is chosen by weighted round-robin. The classes take turns in the
 order 0, 1, 2, 3. A class keeps the turn while it has a candidate and has had
@@ -1759,7 +1759,9 @@ that an Invalidate to one cluster can be told from one to another
 (Trace-First Coherence Debug, source and destination field).
 
 Every record carries the value of TRACE_TIME in the cycle of its handshake,
-or of its event for accept records. A REQ record thus carries the cycle in
+or of its event for accept records. An I/O write response record carries the
+cycle before its response is first presented on B, however long BREADY stays
+low. A REQ record thus carries the cycle in
 which its message moved on REQ, and the tracker accept record of the same
 request the cycle of its acceptance, three cycles later.
 
@@ -1863,6 +1865,9 @@ Trigger and freeze
 Capture starts when TRACE_CTRL.ENABLE is written from 0 to 1. The start
 clears RECORD_COUNT, WRITE_INDEX, TRIGGER_INDEX, TRACE_DROPS, the drop count
 of the next marker, TRACE_STATUS.TRIGGERED, FROZEN, OVERFLOW and SNAP_VALID.
+A capture holds the records stamped from the cycle of the access phase of the
+write that sets ENABLE up to the cycle before the access phase of the write
+that clears it.
 
 The trace triggers on the first of these while capture runs and has not
 triggered:
@@ -2138,7 +2143,8 @@ The line, partition and state fields are filled as below, whether or not
 the message itself carries the line. An RSP out or DAT out record other than
 Retry and CreditGrant takes them from the transaction that sends the
 message, which for the WbPull of a forced WriteBack is the transaction that
-sent the Invalidate. A memory AW or B record takes them from the transaction
+sent the Invalidate, and for the WbPull of a WriteBack that waits in the chain
+is that WriteBack's own transaction, with states 0. A memory AW or B record takes them from the transaction
 that handed the write to the memory port, as they stood when it did, because
 that transaction may retire before its AW and B. An SNP, RSP in, DAT in, or
 memory AR or R record takes them from the transaction most recently given its
@@ -2238,6 +2244,8 @@ to the APB master. It is not logged and sets no interrupt status bit.
 Every access outside the trace block (offsets 0x1000 to 0x1FFF) completes
 without wait states. An access to the trace block may hold ``apb_pready`` low
 for up to four cycles. A write takes effect in the cycle after its access
+phase. A read returns the register as it stands in the cycle before the one in
+which ``apb_pready`` is high, which outside the trace block is the setup
 phase.
 
 Overview
