@@ -1,10 +1,13 @@
 import pyuvm
+from cocotb.triggers import ClockCycles
 from cocotbext.axi import AxiResp
 
 from mhn_tb.benchtest import BenchTest
-from mhn_tb.cluster import E, M, S
+from mhn_tb.cluster import E, M, Op, S
 from mhn_tb.env import TbConfig
 from mhn_tb.memory import MemoryConfig
+from mhn_tb.messages import CLUSTERS
+from mhn_tb.pacing import Pacing
 
 SEEDS = [4507]
 
@@ -339,4 +342,54 @@ class PoisonedLinePartialWrite(MemoryTest):
         assert await self.io_write(0, bytes(range(200, 255)) + bytes(9)) == AxiResp.OKAY
         await bench.load(3, self.line)
         assert not bench.cluster(3).line(self.line).poisoned, "a full-line write did not clear the poison"
+        await self.finish()
+
+
+@pyuvm.test()
+class ReadDataTakenWithDatOutHeld(MemoryTest):
+    """DAT out is held from reset while ReadShared misses, one per cycle from
+    clusters 0 to 15 in turn, fill from a memory that answers in 10 cycles.
+    Each fill has a free data buffer line, so every R beat is taken while
+    DAT out is still held, and each requester gets its line once it moves."""
+
+    def configure(self):
+        return TbConfig(dat_out=Pacing(stall=1.0),
+                        memory=MemoryConfig(read_latency=(10, 10), write_latency=self.write_latency))
+
+    def prepare(self):
+        super().prepare()
+        self.taken = 0
+        self.bench.message_hooks.append(self.count_taken)
+
+    def count_taken(self, cycle, pending):
+        self.taken += len(pending.get("m_r", ()))
+
+    async def body(self):
+        bench, env = self.bench, self.env
+        build = env.build_config
+
+        # as many misses as the clusters' trackers hold at once, at most 40
+        count = min(40, build.trackers - build.reserved_per_requester)
+        lines = self.lines(count, base=0x40B00, stride=3)
+        bench.init_lines(lines)
+        values = {line: env.memory.read_line(line << 6) for line in lines}
+        mark = self.cycle
+        loads = [self.send_directly(index % CLUSTERS, Op("load", line)) for index, line in enumerate(lines)]
+        await ClockCycles(env.dut.clk, 400)
+
+        refused = [c for c in range(CLUSTERS) if bench.cluster(c).retries]
+        issued = [line for cycle, line in self.reads if cycle >= mark]
+        self.logger.info("%d misses, %d reads issued, %d R beats taken while DAT out is held", count, len(issued),
+                         self.taken)
+        assert not refused, f"clusters {refused} were refused"
+        assert sorted(issued) == sorted(lines), f"{len(issued)} reads issued for {count} misses"
+        assert self.taken == len(issued), \
+            f"{self.taken} of {len(issued)} issued reads had their R beat taken 400 cycles after the first REQ"
+
+        env.dat_out.pacing = Pacing()
+        for done in loads:
+            await done.wait()
+        for index, line in enumerate(lines):
+            data = bench.cluster(index % CLUSTERS).line(line).data
+            assert data == values[line], f"cluster {index % CLUSTERS} read {data:#x} from line {line:#x}"
         await self.finish()

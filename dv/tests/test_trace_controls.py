@@ -4,8 +4,8 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from mhn_tb.benchtest import BenchTest, busy_config
 from mhn_tb.cluster import Op, RandomWorkload
-from mhn_tb.refmodel.trace import (AGENT_IO, FILTER_AGENT, FILTER_PARTITION, T_ACCEPT, T_MARKER, TraceFilter,
-                                   compare_with_ports)
+from mhn_tb.refmodel.trace import (AGENT_IO, FILTER_AGENT, FILTER_PARTITION, T_ACCEPT, T_MARKER, T_MEM_AR, TRACE_CTRL,
+                                   TRACE_POST, TRIGGER_ADDR_HI, TRIGGER_ADDR_LO, TraceFilter, compare_with_ports)
 from mhn_tb.tracecheck import TraceCheck
 from mhn_tb.tracereader import TraceReader
 
@@ -18,6 +18,12 @@ IRQ_TRACE_OVERFLOW = 1 << 10
 REQUESTER_CFG = 0x0100
 REQ_TYPES = 0x3F
 LOAD_MIX = {"load": 60, "store": 10, "evict": 15, "silent": 15}
+READ_EXCLUSIVE = 1
+DATA_E = 1
+READ_ONCE = 8
+WRITE_UNIQUE = 9
+INVALIDATE_RECORD = 0x10
+FWD_SHARED_RECORD = 0x11
 
 
 class ControlTest(BenchTest):
@@ -394,3 +400,102 @@ class Sp10SnapshotManyWaiters(ControlTest):
         assert not slots, "a back-invalidation slot holds the line"
         waiting = [txn for txn in record.chain if txn.fate != "refused"]
         return active + waiting, sorted(request.axi_id for request in record.io_pending)
+
+
+@pyuvm.test()
+class SnapshotIoLineRequests(ControlTest):
+    """A register trigger while an I/O ReadOnce and WriteUnique wait behind
+    cluster 3's ReadExclusive, whose CompAck is held. Every SNAP_ENTRY field
+    follows the interface, with the AXI ID in TXN_ID of each I/O entry, and
+    both I/O requests complete with their IDs and data once the CompAck
+    moves. The I/O home txn_ids are those of the snoops and memory reads
+    that the requests make later."""
+
+    READ_ID = 0x2B
+    WRITE_ID = 0x5C
+
+    def prepare(self):
+        super().prepare()
+        self.bench.io_enabled = True
+        self.seen = {"req": [], "dat_out": [], "s_ar": [], "s_aw": [], "s_w": [], "s_r": [], "s_b": []}
+        self.bench.message_hooks.append(self.keep)
+
+    def keep(self, cycle, pending):
+        for name, kept in self.seen.items():
+            kept.extend(pending.get(name, ()))
+
+    async def body(self):
+        bench, env = self.bench, self.env
+        line = 0x40F00
+        initial = bench.rng.getrandbits(512)
+        stored = 0x3C3C_0000_0000_0003
+        written = bytes(range(0xA0, 0xB0))
+        bench.init_lines([line], {line: initial})
+
+        # cluster 3 takes the line and keeps its CompAck
+        env.interconnect.hold("rsp_in", 3)
+        await bench.store(3, line, stored, readexclusive=True)
+        request = [m for m in self.seen["req"] if m.src == 3 and m.opcode == READ_EXCLUSIVE and m.addr >> 6 == line]
+        grant = [m for m in self.seen["dat_out"] if m.dst == 3 and m.opcode == DATA_E]
+        assert len(request) == 1 and len(grant) == 1, f"ReadExclusive {request}, DataE {grant}"
+
+        # one beat of each I/O request, waiting behind the ReadExclusive
+        read = cocotb.start_soon(bench.io_read(line << 6, 16, self.READ_ID))
+        write = cocotb.start_soon(bench.io_write((line << 6) + 16, written, self.WRITE_ID))
+        await self.until(lambda: self.seen["s_ar"] and self.seen["s_aw"] and self.seen["s_w"], limit=200,
+                         what="the I/O address and data handshakes")
+        await ClockCycles(env.dut.clk, 60)
+
+        # register trigger on the line
+        await self.reader.write(TRIGGER_ADDR_LO, line << 6 & 0xFFFFFFC0)
+        await self.reader.write(TRIGGER_ADDR_HI, line >> 26 & 0xFFFF)
+        await self.reader.write(TRACE_POST, 10)
+        await self.reader.write(TRACE_CTRL, 1)
+        await self.reader.write(TRACE_CTRL, 3)
+        await ClockCycles(env.dut.clk, 90)
+        snapshot = await self.reader.snapshot()
+        self.logger.info("snapshot %s", snapshot)
+        assert not self.seen["s_r"] and not self.seen["s_b"], "an I/O request completed before the CompAck"
+        assert snapshot["valid"] and snapshot["matches"] == 3 and snapshot["entries"] == 3, \
+            f"SNAP_STATUS valid {snapshot['valid']}, {snapshot['matches']} matches, {snapshot['entries']} entries"
+        self.check_directory(snapshot, line, bench.model.entry(line), bench.model.filter.way_of(line))
+
+        # a capture of the line shows the I/O home txn_ids once they act
+        await self.reader.stop()
+        await self.reader.set_filter(TraceFilter.line(line))
+        await self.reader.start()
+        env.interconnect.release("rsp_in", 3)
+        await self.until(lambda: read.done() and write.done(), limit=1000, what="both I/O requests")
+        await bench.quiesce()
+        await self.reader.stop()
+        _, records = await self.reader.read_all()
+        reads = [r.txn_id for r in records if r.type in (FWD_SHARED_RECORD, T_MEM_AR)]
+        invalidates = [r.txn_id for r in records if r.type == INVALIDATE_RECORD]
+        assert len(reads) == 1 and len(invalidates) == 1, \
+            f"home txn_ids of the ReadOnce's snoop or read {reads}, of the WriteUnique's Invalidate {invalidates}"
+
+        # I/O responses
+        beats, responses = self.seen["s_r"], self.seen["s_b"]
+        assert [(b["id"], b["resp"], b["last"]) for b in beats] == [(self.READ_ID, 0, 1)], f"R beats {beats}"
+        assert [(b["id"], b["resp"]) for b in responses] == [(self.WRITE_ID, 0)], f"B responses {responses}"
+        line_value = (initial & ~((1 << 64) - 1) | stored).to_bytes(64, "little")
+        data = bytes((await read).data)
+        assert data == line_value[:16], f"ReadOnce read {data.hex()}, expected {line_value[:16].hex()}"
+        await write
+        memory = env.memory.read_line(line << 6).to_bytes(64, "little")
+        assert memory == line_value[:16] + written + line_value[32:], f"memory holds {memory.hex()}"
+
+        # every field of every entry
+        expected = sorted([
+            (grant[0].home_txn_id, 3, READ_EXCLUSIVE, request[0].txn_id, 1, 1, 1, 1),
+            (reads[0], AGENT_IO, READ_ONCE, self.READ_ID, 0, 0, 0, 0),
+            (invalidates[0], AGENT_IO, WRITE_UNIQUE, self.WRITE_ID, 0, 0, 0, 0),
+        ])
+        fields = ("home_id", "requester", "opcode", "txn_id", "active", "looked_up", "granted", "compack_pending")
+        seen = [tuple(entry[name] for name in fields) for entry in snapshot["entry_list"]]
+        expected_match = sum(1 << home_id for home_id, *_ in expected)
+        assert snapshot["match"] == expected_match, f"SNAP_MATCH {snapshot['match']:#x}, expected {expected_match:#x}"
+        wrong = [f"SNAP_ENTRY[{index}] {dict(zip(fields, got))}, expected {dict(zip(fields, wanted))}"
+                 for index, (got, wanted) in enumerate(zip(seen, expected)) if got != wanted]
+        assert not wrong, "; ".join(wrong)
+        await self.finish()
