@@ -648,10 +648,24 @@ RAM word, and returns one read word with a valid per client.
 ``mhn_data_buffer`` builds the three client read structs from that word and
 the bypass entry from the fill by field assignments only.
 
-DAT out takes commands from the tracker table and direct fills from W2 in
-turn, reads the line in O1 and queues the message in O2 (three entries). A
-direct fill that arrives while the port and its queue are empty goes straight
-to the queue without a line. A command may release its line after the send.
+DAT out takes commands from the tracker table and from the direct queue in
+turn, reads the line in O1 and places the message in the three-entry output
+queue in O2. A command may release its line after the send.
+
+A direct fill is written into its line like any other fill and enters the
+direct queue from W2. Its message is later read from the line. The direct
+queue has one entry per buffer line, because every direct command holds a line
+of its own until its message is sent. A fill without a line takes a free one,
+and a direct read that names its transaction's line hands that line over with
+the read, so only the send releases it. The queue can therefore never be full
+when pushed, and a fill waits only for a line and never for DAT out. An entry
+keeps the opcode, destination, txn_id, home id, line, error and release flag,
+because a direct command always sends the word of its line.
+
+A direct fill without a line goes straight to the output queue when DAT out
+is idle, which means that the output queue, O2, the direct queue and the
+tracker command are empty and no direct fill is in W1 or W2. A bypassed fill
+therefore never overtakes a queued command.
 
 Area
 ~~~~
@@ -716,16 +730,14 @@ The structures, with their flop bits counted from the RTL:
   the I/O slave and O2 without a copy. The read port (``mhn_db_read``) adds
   a 4-way arbiter and the 65-bit mask and error register.
 * DAT out staging is three 550-bit entries of the output queue, the O2
-  command, four direct commands, the selects in front of the queue (RAM word
-  or immediate, O2 or bypass) and the 32-bit hash of the sent word.
+  command, 64 direct commands of 30 bits, the selects in front of the queue
+  (RAM word or immediate, O2 or bypass) and the 32-bit hash of the sent word.
 * The free-line search is four 16-line priority encoders and the ranking of
   the fill and three reservations, and the two free counts are 64-bit
   population counts.
 
 Every structure of the data buffer has a use. Synthesis removes the constant
-bits that the RTL carries along, such as the immediate field of a direct
-command (``make synth-unit`` keeps 30 of its 96 bits in each direct queue
-entry) and the W2 copy of the write mask.
+bits that the RTL carries along, such as the W2 copy of the write mask.
 
 A write that follows W2 on the same line takes W2's bytes in W1, as above.
 The alternative, keeping the word that W2 wrote in a 512-bit register and
@@ -775,8 +787,10 @@ command, because the rest of the command is its own home id and buffer line.
 The poison table is checked as the read leaves, which is after the B it
 waited for has updated the table. An R beat is registered for one cycle while
 its context is read from the RAM, and then enters a three-entry queue to the
-buffer. ``m_axi_rready`` is low while that queue has no place for the beat
-and the one registered before it, or while the error queue is full.
+buffer. The buffer takes the head of that queue as soon as the fill has a
+line, its own or a free one, whatever DAT out does. ``m_axi_rready`` is low
+while that queue has no place for the beat and the one registered before it,
+or while the error queue is full.
 
 The B port is registered before the per-ID tables, so ``m_axi_bvalid`` drives
 one flop and ``m_axi_bready`` stays high. A write completes in the cycle after

@@ -93,12 +93,11 @@ module mhn_data_buffer
 
   // write pipeline and dat out
   logic dat_out_idle;
-  logic [DIRECT_COUNT_W-1:0] direct_count;
   logic bypass_valid;
   logic bypass_error;
   out_entry_t bypass_entry;
   logic direct_push;
-  dat_out_cmd_t direct_cmd;
+  direct_cmd_t direct_cmd;
   logic merge_read;
   logic [DB_LINE_W-1:0] merge_read_line;
   logic ram_write;
@@ -196,7 +195,6 @@ module mhn_data_buffer
       .fill_alloc_line  (fill_alloc_line),
       .fill_alloc_take  (fill_alloc_take),
       .dat_out_idle     (dat_out_idle),
-      .direct_count     (direct_count),
       .bypass_valid     (bypass_valid),
       .bypass_error     (bypass_error),
       .direct_push      (direct_push),
@@ -299,7 +297,6 @@ module mhn_data_buffer
       .db_trk_sent         (db_trk_sent),
       .direct_push         (direct_push),
       .direct_cmd          (direct_cmd),
-      .direct_count        (direct_count),
       .bypass_valid        (bypass_valid),
       .bypass_entry        (bypass_entry),
       .dat_out_idle        (dat_out_idle),

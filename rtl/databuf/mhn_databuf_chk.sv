@@ -49,7 +49,10 @@ module mhn_databuf_chk
     input logic [DB_LINE_W-1:0] w2_line,
     input logic [DB_LINE_W-1:0] ram_read_line,
     input logic direct_push,
+    input direct_cmd_t direct_cmd,
     input logic direct_in_ready,
+    input logic direct_pop,
+    input direct_cmd_t direct_head,
     input logic out_push,
     input logic out_in_ready,
     input logic bypass_valid,
@@ -73,6 +76,7 @@ module mhn_databuf_chk
   logic [ALLOC_PORTS-1:0] reserve_fire;
   logic [DB_LINES-1:0] taken_now;
   logic taken_twice;
+  logic [DB_LINES-1:0] direct_queued_q;
 
   /* verilator lint_off SYNCASYNCNET */
 
@@ -193,9 +197,31 @@ module mhn_databuf_chk
       io_q
   ) <= IO_DB_LINES);
 
-  // queues
+  // lines with a command in the direct queue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      direct_queued_q <= '0;
+    end else begin
+      if (direct_pop) begin
+        direct_queued_q[direct_head.line] <= 1'b0;
+      end
+      if (direct_push) begin
+        direct_queued_q[direct_cmd.line] <= 1'b1;
+      end
+    end
+  end
+
+  // queues, where the direct queue has a place for every line
   direct_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) direct_push |-> direct_in_ready);
+
+  direct_line_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    direct_push |-> !line_free[direct_cmd.line]);
+
+  direct_line_once :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    direct_push |-> !direct_queued_q[direct_cmd.line]);
 
   out_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_push |-> out_in_ready);
@@ -264,7 +290,10 @@ bind mhn_data_buffer mhn_databuf_chk u_databuf_chk (
     .w2_line(w2_line),
     .ram_read_line(ram_read_line),
     .direct_push(u_dat_out.direct_push),
+    .direct_cmd(u_dat_out.direct_cmd),
     .direct_in_ready(u_dat_out.direct_in_ready),
+    .direct_pop(u_dat_out.direct_pop),
+    .direct_head(u_dat_out.direct_head),
     .out_push(u_dat_out.out_push),
     .out_in_ready(u_dat_out.out_in_ready),
     .bypass_valid(u_dat_out.bypass_valid),

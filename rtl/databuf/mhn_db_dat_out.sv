@@ -13,8 +13,7 @@ module mhn_db_dat_out
 
     // direct fills
     input logic direct_push,
-    input dat_out_cmd_t direct_cmd,
-    output logic [DIRECT_COUNT_W-1:0] direct_count,
+    input direct_cmd_t direct_cmd,
     input logic bypass_valid,
     input out_entry_t bypass_entry,
     output logic dat_out_idle,
@@ -39,8 +38,9 @@ module mhn_db_dat_out
 
   logic direct_valid;
   logic direct_pop;
-  dat_out_cmd_t direct_head;
-  // the queue is only pushed for a fill that reserved room in it
+  direct_cmd_t direct_head;
+  dat_out_cmd_t direct_command;
+  // neither queue can be full when pushed
   /* verilator lint_off UNUSEDSIGNAL */
   logic direct_in_ready;
   logic out_in_ready;
@@ -73,7 +73,7 @@ module mhn_db_dat_out
 
   // direct fill commands, each for a line that already holds its data
   mhn_fifo #(
-      .WIDTH($bits(dat_out_cmd_t)),
+      .WIDTH($bits(direct_cmd_t)),
       .DEPTH(DIRECT_QUEUE_DEPTH)
   ) u_direct_queue (
       .clk      (clk),
@@ -84,8 +84,22 @@ module mhn_db_dat_out
       .out_valid(direct_valid),
       .out_ready(direct_pop),
       .out_data (direct_head),
-      .count    (direct_count)
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  always_comb begin
+    direct_command = '0;
+    direct_command.opcode = direct_head.opcode;
+    direct_command.dst = direct_head.dst;
+    direct_command.txn_id = direct_head.txn_id;
+    direct_command.hid = direct_head.hid;
+    direct_command.source = DATSRC_LINE;
+    direct_command.line = direct_head.line;
+    direct_command.error = direct_head.error;
+    direct_command.release_line = direct_head.release_line;
+  end
 
   // o1: pick a command, read its line
   assign source_request = {direct_valid, trk_db_datout_valid};
@@ -104,7 +118,7 @@ module mhn_db_dat_out
       .grant_valid(source_grant_valid)
   );
 
-  assign command_o1 = source_grant_index ? direct_head : trk_db_datout;
+  assign command_o1 = source_grant_index ? direct_command : trk_db_datout;
   assign needs_read = (command_o1.source == DATSRC_LINE);
   assign read_request = source_grant_valid && out_room && needs_read;
   assign read_line = command_o1.line;

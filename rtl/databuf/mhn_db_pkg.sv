@@ -36,8 +36,9 @@ package mhn_db_pkg;
   localparam int unsigned WRITE_ALU = 1;
   localparam int unsigned WRITE_IO = 2;
 
-  localparam int unsigned DIRECT_QUEUE_DEPTH = 4;
-  localparam int unsigned DIRECT_COUNT_W = $clog2(DIRECT_QUEUE_DEPTH + 1);
+  // every direct command holds a line of its own until its DAT out is sent,
+  // so a queue of one entry per line never fills
+  localparam int unsigned DIRECT_QUEUE_DEPTH = DB_LINES;
   localparam int unsigned OUT_QUEUE_DEPTH = 3;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_QUEUE_DEPTH + 1);
 
@@ -54,6 +55,17 @@ package mhn_db_pkg;
     SOURCE_CLIENT = 2'd2
   } write_source_e;
 
+  // a direct command always sends the word of its line
+  typedef struct packed {
+    dat_out_op_e          opcode;
+    logic [CLUSTER_W-1:0] dst;
+    logic [TXN_W-1:0]     txn_id;
+    logic [TXN_W-1:0]     hid;
+    logic [DB_LINE_W-1:0] line;
+    logic                 error;
+    logic                 release_line;
+  } direct_cmd_t;
+
   // under: only bytes not yet valid are written, else the mask wins
   typedef struct packed {
     write_source_e        source;
@@ -64,7 +76,7 @@ package mhn_db_pkg;
     logic                 error;
     logic [TXN_W-1:0]     hid;
     logic                 direct;
-    dat_out_cmd_t         direct_cmd;
+    direct_cmd_t          direct_cmd;
   } write_op_t;
 
   typedef struct packed {

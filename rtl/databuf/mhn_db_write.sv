@@ -29,11 +29,10 @@ module mhn_db_write
 
     // direct fills to dat out
     input logic dat_out_idle,
-    input logic [DIRECT_COUNT_W-1:0] direct_count,
     output logic bypass_valid,
     output logic bypass_error,
     output logic direct_push,
-    output dat_out_cmd_t direct_cmd,
+    output direct_cmd_t direct_cmd,
 
     // client writes
     input db_write_t alu_db_wr,
@@ -74,13 +73,11 @@ module mhn_db_write
 
   // fill decision
   logic fill_bypass;
-  logic fill_direct_room;
   logic [WRITE_SOURCES-1:0] source_request;
   logic [WRITE_SOURCES-1:0] source_grant;
   logic [$clog2(WRITE_SOURCES)-1:0] source_grant_index;
   logic source_grant_valid;
   logic source_accept;
-  logic [DIRECT_COUNT_W:0] direct_claimed;
   write_op_t fill_op;
   write_op_t client_op;
   write_op_t op_w0;
@@ -141,11 +138,6 @@ module mhn_db_write
   // reservation ports
   assign fill_alloc_want = mem_db_fill_valid && !mem_db_fill.line_valid;
 
-  assign direct_claimed = (DIRECT_COUNT_W + 1)'(direct_count) +
-      (DIRECT_COUNT_W + 1)'(w1_valid_q && w1_op_q.direct) +
-      (DIRECT_COUNT_W + 1)'(w2_valid_q && w2_op_q.direct);
-  assign fill_direct_room = direct_claimed < (DIRECT_COUNT_W + 1)'(DIRECT_QUEUE_DEPTH);
-
   always_comb begin
     fill_op = '0;
     fill_op.source = SOURCE_FILL;
@@ -156,10 +148,11 @@ module mhn_db_write
     fill_op.error = mem_db_fill.error;
     fill_op.hid = mem_db_fill.hid;
     fill_op.direct = mem_db_fill.direct;
-    fill_op.direct_cmd = mem_db_fill.direct_cmd;
-    fill_op.direct_cmd.source = DATSRC_LINE;
+    fill_op.direct_cmd.opcode = mem_db_fill.direct_cmd.opcode;
+    fill_op.direct_cmd.dst = mem_db_fill.direct_cmd.dst;
+    fill_op.direct_cmd.txn_id = mem_db_fill.direct_cmd.txn_id;
+    fill_op.direct_cmd.hid = mem_db_fill.direct_cmd.hid;
     fill_op.direct_cmd.line = fill_op.line;
-    fill_op.direct_cmd.immediate = '0;
     fill_op.direct_cmd.error = mem_db_fill.direct_cmd.error || mem_db_fill.error;
     fill_op.direct_cmd.release_line = !mem_db_fill.line_valid || mem_db_fill.direct_cmd.release_line;
   end
@@ -168,7 +161,7 @@ module mhn_db_write
   always_comb begin
     source_request = '0;
     source_request[WRITE_FILL] = mem_db_fill_valid && !fill_bypass &&
-        (mem_db_fill.line_valid || fill_alloc_ok) && (!mem_db_fill.direct || fill_direct_room);
+        (mem_db_fill.line_valid || fill_alloc_ok);
     source_request[WRITE_ALU] = alu_db_wr.valid;
     source_request[WRITE_IO] = io_db_wr.valid;
   end

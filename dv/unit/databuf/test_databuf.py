@@ -453,6 +453,56 @@ async def direct_fills(dut):
 
 
 @cocotb.test()
+async def direct_fills_wait_only_for_a_line(dut):
+    """With DAT out held, direct fills are taken while a line is free and are sent from their lines later.
+
+    The first fill takes the bypass, one fills its reserved line, and the rest take every free line, far more than
+    the port and its queue hold, so only the last fill waits for a line."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 6)
+    rng = bench.rng
+    own = await bench.reserve(0x10)
+
+    fills = [(0x80, None), (0x10, own)] + [(0x81 + index, None) for index in range(DB_LINES - 1)]
+    expected = []
+    for hid, line in fills:
+        command = {"opcode": rng.choice((DATA_S, DATA_E)), "dst": rng.randrange(16), "txn_id": rng.randrange(256),
+                   "hid": hid, "source": SOURCE_LINE, "line": 0}
+        data = rng.getrandbits(512)
+        await bench.fill(hid, data, line=line, direct_cmd=command)
+        expected.append({"opcode": command["opcode"], "dst": command["dst"], "txn_id": command["txn_id"],
+                         "hid": hid, "data": data, "error": 0})
+    await bench.idle(4)
+    assert int(dut.u_lines.free_q.value) == 0, "the direct fills did not take every free line"
+    assert not bench.dat_out, "DAT out sent while held"
+
+    # one fill more, which has no line until DAT out moves
+    command = {"opcode": DATA_E, "dst": 3, "txn_id": 0x44, "hid": 0xC0, "source": SOURCE_LINE, "line": 0}
+    data = rng.getrandbits(512)
+    request = {"hid": 0xC0, "data": data, "direct": 1, "direct_cmd": pack(DAT_OUT_CMD, command)}
+    bench.direct_hids.add(0xC0)
+    expected.append({"opcode": DATA_E, "dst": 3, "txn_id": 0x44, "hid": 0xC0, "data": data, "error": 0})
+    taken = False
+    for cycle in range(400):
+        if not taken:
+            dut.mem_db_fill.value = pack(FILL, request)
+            dut.mem_db_fill_valid.value = 1
+        dut.dat_out_ready.value = int(cycle >= 20)
+        await bench.settle()
+        if not taken and int(dut.db_mem_fill_ready.value):
+            assert cycle >= 20, f"a fill was taken in cycle {cycle} with every line held"
+            taken = True
+        await bench.edge()
+        if taken and len(bench.dat_out) == len(expected):
+            break
+    await bench.idle(3)
+    assert taken, "the last fill was not taken after DAT out moved"
+    assert bench.dat_out == expected, f"DAT out {bench.dat_out[:4]}, expected {expected[:4]}"
+    free = int(dut.u_lines.free_q.value)
+    assert bin(free).count("1") == DB_LINES - 1, "the lines of the direct fills were not released"
+    assert not free >> own & 1, "the reserved line was released by its direct fill"
+
+
+@cocotb.test()
 async def reserve_refused_while_full(dut):
     """Once the fills have taken the fill reserve, every line is held and a reservation is refused."""
     bench = await start(dut, cocotb.RANDOM_SEED)
