@@ -857,10 +857,12 @@ the read and the write splitter.
        previous burst of that ID has committed every line. Lines whose turn
        has come are offered round-robin, so one ID does not hold up another.
    * - Admission
-     - A line request register feeds ingress. A refused line waits in a
-       16-entry queue and is offered again, credited, for each
-       ``ing_io_credit``. While any refused line waits, no new line is
-       offered.
+     - A line request register feeds ingress. A request carries its entry
+       number as the I/O tag, which names it in admission and completion,
+       and its burst's AXI ID, which the tracker keeps as its txn_id. A
+       refused line waits in a 16-entry queue and is offered again, credited,
+       for each ``ing_io_credit``. While any refused line waits, no new line
+       is offered.
    * - B
      - Each burst slot counts its lines still to commit and its lines still
        without a memory B. A burst whose counts are both zero enters the B

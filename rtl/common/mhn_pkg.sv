@@ -518,6 +518,7 @@ package mhn_pkg;
     req_op_e                opcode;
     logic [LINE_ADDR_W-1:0] line_addr;
     logic [IO_TAG_W-1:0]    io_tag;
+    logic [IO_ID_W-1:0]     axi_id;
     logic [DB_LINE_W-1:0]   db_line;
     logic                   credited;
   } io_req_t;

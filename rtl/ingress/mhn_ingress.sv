@@ -186,7 +186,7 @@ module mhn_ingress
       entry_msg.from_io = 1'b1;
       entry_msg.opcode = io_ing_req.opcode;
       entry_msg.requester = REQUESTER_W'(IO_REQUESTER);
-      entry_msg.txn_id = TXN_W'(io_ing_req.io_tag);
+      entry_msg.txn_id = io_ing_req.axi_id;
       entry_msg.addr = {io_ing_req.line_addr, LINE_OFFSET_W'(0)};
       entry_msg.credited = io_ing_req.credited;
       entry_msg.io_tag = io_ing_req.io_tag;

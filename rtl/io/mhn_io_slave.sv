@@ -422,7 +422,6 @@ module mhn_io_slave
   // every refused line has been re-sent with its credit.
   logic present_valid_q;
   io_req_t present_q;
-  logic [IO_ID_W-1:0] present_id_q;
   logic [HASH_W-1:0] present_hash_q;
   logic present_space;
   logic hold_new;
@@ -471,9 +470,9 @@ module mhn_io_slave
       present_q.opcode <= present_write ? REQ_WRITE_UNIQUE : REQ_READ_ONCE;
       present_q.line_addr <= entry_line_q[present_entry];
       present_q.io_tag <= IO_TAG_W'(present_entry);
+      present_q.axi_id <= entry_id_q[present_entry];
       present_q.db_line <= entry_db_line_q[present_entry];
       present_q.credited <= present_credited;
-      present_id_q <= entry_id_q[present_entry];
       present_hash_q <= present_write ? entry_hash_q[present_entry] : '0;
     end
   end
@@ -742,7 +741,7 @@ module mhn_io_slave
       io_trc_tap_req.point <= POINT_IN;
       io_trc_tap_req.src <= AGENT_IO;
       io_trc_tap_req.dst <= AGENT_HOME;
-      io_trc_tap_req.txn_id <= present_id_q;
+      io_trc_tap_req.txn_id <= present_q.axi_id;
       io_trc_tap_req.hash <= present_hash_q;
 
       io_trc_tap_rsp <= data_tap;

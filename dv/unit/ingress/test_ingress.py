@@ -43,7 +43,7 @@ STEP = [4096, 4096, 2048, 1365, 1024, 819, 682, 585, 512, 455, 409, 372, 341, 31
 
 REQ_MSG = [("opcode", 4), ("requester", 5), ("txn_id", 8), ("addr", 48), ("credited", 1),
            ("amo_op", 4), ("amo_size", 1), ("operand", 128)]
-IO_REQ = [("opcode", 4), ("line_addr", 42), ("io_tag", 5), ("db_line", 6), ("credited", 1)]
+IO_REQ = [("opcode", 4), ("line_addr", 42), ("io_tag", 5), ("axi_id", 8), ("db_line", 6), ("credited", 1)]
 IO_ADMIT = [("valid", 1), ("accepted", 1), ("io_tag", 5)]
 CAM_SEARCH = [("valid", 1), ("line_addr", 42), ("requester", 5), ("opcode", 4)]
 CAM_RESULT = [("hit", 1), ("head_hid", 8), ("tail_hid", 8), ("duplicate", 1), ("free_valid", 1),
@@ -449,7 +449,9 @@ class IoPort:
         tag = self.next_tag
         self.next_tag = (self.next_tag + 1) % 32
         opcode = self.rng.choice([READ_ONCE, WRITE_UNIQUE])
-        return Message(IO, opcode, tag, self.rng.randrange(1 << 48) & ~0x3F, 0, io_tag=tag,
+        # the tracker keeps the AXI ID as the txn_id
+        axi_id = self.rng.randrange(256)
+        return Message(IO, opcode, axi_id, self.rng.randrange(1 << 48) & ~0x3F, 0, io_tag=tag,
                        db_line=self.rng.randrange(64))
 
 
@@ -580,7 +582,7 @@ class Bench:
             msg = self.io_msg
             dut.io_ing_req_valid.value = 1
             dut.io_ing_req.value = pack(IO_REQ, {
-                "opcode": msg.opcode, "line_addr": msg.addr >> 6, "io_tag": msg.io_tag,
+                "opcode": msg.opcode, "line_addr": msg.addr >> 6, "io_tag": msg.io_tag, "axi_id": msg.txn_id,
                 "db_line": msg.db_line, "credited": msg.credited})
         else:
             dut.io_ing_req_valid.value = 0

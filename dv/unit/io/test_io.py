@@ -17,7 +17,7 @@ DB_LINES = 64
 FILL_RESERVE = 4
 LANES = 16
 
-IO_REQ = [("opcode", 4), ("line_addr", 42), ("io_tag", 5), ("db_line", 6), ("credited", 1)]
+IO_REQ = [("opcode", 4), ("line_addr", 42), ("io_tag", 5), ("axi_id", 8), ("db_line", 6), ("credited", 1)]
 ADMIT = [("valid", 1), ("accepted", 1), ("io_tag", 5)]
 DONE = [("valid", 1), ("io_tag", 5), ("error", 1)]
 MEM_B = [("valid", 1), ("io_tag", 5), ("error", 1)]
@@ -117,6 +117,8 @@ class Bench:
         self.b_pending = {}
         self.r_pending = {}
         self.r_current = None
+        # lines of every burst given to an ID, by opcode and ID
+        self.id_lines = {}
         self.completed_writes = 0
         self.completed_reads = 0
         self.read_log = []
@@ -173,6 +175,7 @@ class Bench:
                     self.expected.bytes[base + lane] = (data >> (8 * lane)) & 0xFF
                     touched.add((base + lane) // 64)
         error = any(line in self.error_lines for line in touched)
+        self.note_lines(WRITE_UNIQUE, awid, addr, length, size, burst)
         self.aw_queue.append((awid, addr, length, size, burst))
         for index, (data, strobe) in enumerate(beats):
             self.w_queue.append((data, strobe, index == length))
@@ -187,8 +190,13 @@ class Bench:
                 data |= self.expected.read(base + lane) << (8 * lane)
             resp = SLVERR if (address // 64) in self.error_lines else OKAY
             beats.append((data, resp, address))
+        self.note_lines(READ_ONCE, arid, addr, length, size, burst)
         self.ar_queue.append((arid, addr, length, size, burst))
         self.r_pending.setdefault(arid, deque()).append(deque(beats))
+
+    def note_lines(self, opcode, axi_id, addr, length, size, burst):
+        lines = self.id_lines.setdefault((opcode, axi_id), set())
+        lines.update(address // 64 for address in beat_addresses(addr, length, size, burst))
 
     def outstanding(self):
         return (sum(len(q) for q in self.b_pending.values()) + sum(len(q) for q in self.r_pending.values())
@@ -345,9 +353,12 @@ class Bench:
         if int(dut.io_ing_req_valid.value) and int(dut.ing_io_req_ready.value):
             request = unpack(IO_REQ, int(dut.io_ing_req.value))
             self.owed_taps["req"].append((self.cycle + 1, 0x1D if request["opcode"] == WRITE_UNIQUE else 0x1C,
-                                          request["line_addr"]))
+                                          request["line_addr"], request["axi_id"]))
             self.requests_seen += 1
             self.check(request["opcode"] in (READ_ONCE, WRITE_UNIQUE), "unknown I/O opcode")
+            self.check(request["line_addr"] in self.id_lines.get((request["opcode"], request["axi_id"]), ()),
+                       f"line request {request['line_addr']:#x} names AXI ID {request['axi_id']:#x}, "
+                       "whose bursts do not touch it")
             self.check(request["db_line"] in self.io_lines, "line request on a line it does not hold")
             if request["credited"]:
                 self.credited_seen += 1
@@ -436,9 +447,10 @@ class Bench:
             allowed = {"req": (0x1C, 0x1D), "rsp": (0x1E, 0x33), "b": (0x1F, 0x34)}[name]
             self.check(kind in allowed, f"type {kind:#x} on the {name} tap")
         if records["req"]["valid"]:
-            due, kind, line = self.owed_taps["req"].popleft()
+            due, kind, line, axi_id = self.owed_taps["req"].popleft()
             self.check(due == self.cycle and records["req"]["msg_type"] == kind
-                       and records["req"]["line_addr"] == line, "request record")
+                       and records["req"]["line_addr"] == line and records["req"]["txn_id"] == axi_id,
+                       "request record")
         else:
             self.check(not self.owed_taps["req"] or self.owed_taps["req"][0][0] > self.cycle,
                        "presented request without a record")
