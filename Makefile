@@ -139,19 +139,28 @@ formal-large:
 # synthesis, make pnr takes the reduced build to a routed layout.
 FLOW_MAKE = env TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$$(nproc)
 
+# timing of a synthesized netlist for flow command $(1), design $(2), results
+# folder $(3) and reports folder $(4)
+define SYNTH_TIMING
+	rm -f $(4)/endpoints.txt
+	env LIB_FILES="$$($(1) -s --no-print-directory print-LIB_FILES | sed 's/^LIB_FILES: //')" \
+		DONT_USE_CELLS="$$($(1) -s --no-print-directory print-DONT_USE_CELLS | sed 's/^DONT_USE_CELLS: //')" \
+		RESULTS_DIR=$(3) REPORTS_DIR=$(4) SDC_FILE=$(CURDIR)/syn/constraint.sdc DESIGN_NAME=$(2) \
+		openroad -no_init -no_splash -exit syn/timing.tcl > $(4)/timing.txt || { cat $(4)/timing.txt; exit 1; }
+endef
+
 .PHONY: synth synth-small pnr
 SYNTH_BUILD ?= default
 SYNTH_WORK = $(CURDIR)/build/syn/$(SYNTH_BUILD)
 SYNTH_BASE = asap7/$(if $(filter small,$(SYNTH_BUILD)),mhn_slice_small,mhn_slice)/base
+SYNTH_FLOW = $(FLOW_MAKE) BUILD=$(SYNTH_BUILD) WORK_HOME=$(SYNTH_WORK)
+SYNTH_REPORTS = $(SYNTH_WORK)/reports/$(SYNTH_BASE)
 
 synth:
-	$(FLOW_MAKE) BUILD=$(SYNTH_BUILD) WORK_HOME=$(SYNTH_WORK) synth-report
-	rm -f $(SYNTH_WORK)/reports/$(SYNTH_BASE)/endpoints.txt
-	env LIB_FILES="$$($(FLOW_MAKE) -s --no-print-directory BUILD=$(SYNTH_BUILD) WORK_HOME=$(SYNTH_WORK) print-LIB_FILES | sed 's/^LIB_FILES: //')" \
-		RESULTS_DIR=$(SYNTH_WORK)/results/$(SYNTH_BASE) REPORTS_DIR=$(SYNTH_WORK)/reports/$(SYNTH_BASE) \
-		DESIGN_NAME=mhn_slice sta -no_init -no_splash -exit syn/timing.tcl \
-		| grep -v 'Warning 1212' | tee $(SYNTH_WORK)/reports/$(SYNTH_BASE)/timing.txt
-	syn/units.sh $(SYNTH_WORK)/reports/$(SYNTH_BASE)
+	$(SYNTH_FLOW) synth-report
+	$(call SYNTH_TIMING,$(SYNTH_FLOW),mhn_slice,$(SYNTH_WORK)/results/$(SYNTH_BASE),$(SYNTH_REPORTS))
+	cat $(SYNTH_REPORTS)/timing.txt
+	syn/units.sh $(SYNTH_REPORTS)
 
 # the reduced build through the same synthesis, for its size
 synth-small:
@@ -187,11 +196,8 @@ UNIT_FLOW = $(FLOW_MAKE) BUILD=default WORK_HOME=$(UNIT_WORK) DESIGN_NAME=$(UNIT
 .PHONY: synth-unit
 synth-unit:
 	$(UNIT_FLOW) synth
-	rm -f $(UNIT_WORK)/reports/$(UNIT_BASE)/endpoints.txt
-	env LIB_FILES="$$($(UNIT_FLOW) -s --no-print-directory print-LIB_FILES | sed 's/^LIB_FILES: //')" \
-		RESULTS_DIR=$(UNIT_WORK)/results/$(UNIT_BASE) REPORTS_DIR=$(UNIT_WORK)/reports/$(UNIT_BASE) \
-		DESIGN_NAME=$(UNIT) sta -no_init -no_splash -exit syn/timing.tcl \
-		| grep -v 'Warning 1212' | tee $(UNIT_WORK)/reports/$(UNIT_BASE)/timing.txt
+	$(call SYNTH_TIMING,$(UNIT_FLOW),$(UNIT),$(UNIT_WORK)/results/$(UNIT_BASE),$(UNIT_WORK)/reports/$(UNIT_BASE))
+	cat $(UNIT_WORK)/reports/$(UNIT_BASE)/timing.txt
 	grep -E 'cells$$' $(UNIT_WORK)/reports/$(UNIT_BASE)/synth_stat.txt | tail -1
 	test -s $(UNIT_WORK)/reports/$(UNIT_BASE)/endpoints.txt
 
@@ -226,23 +232,26 @@ PNR_DATA_BUFFER = mhn_db_lines mhn_db_write mhn_db_read mhn_db_dat_out
 PNR_UNITS = mhn_ingress $(PNR_TRACKER) $(PNR_FILTER) mhn_snoop mhn_bi_engine \
 	$(PNR_DATA_BUFFER) mhn_mem_master mhn_atomic_alu mhn_io_slave $(PNR_TRACE) mhn_regs
 
-.PHONY: $(addprefix pnr-,$(PNR_UNITS)) pnr-table pnr-record
+.PHONY: $(addprefix pnr-,$(PNR_UNITS)) pnr-table pnr-slice pnr-record
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	$(MAKE) pnr-table
 
 # Each layout goes into PNR_BUILD/<module>. make pnr-table prints a row per
 # module from there or, where the layout is not there, from syn/pnr_rows.tsv,
-# and fails unless every row is clean, current, and its routed tree's
-# smallest fast-corner insertion delay plus 32 ps reaches the minimum input
-# delay it was laid out with. make pnr-record MODULES="..." writes the rows of
-# finished layouts into syn/pnr_rows.tsv, and make pnr-insertion-<module>
-# prints a module's own line of syn/insertion_delay.tsv from its routed tree, or
-# from its 4_1_cts.odb before it is routed.
+# and fails unless every row is clean and current and make pnr-slice passes.
+# make pnr-slice assembles the slice from the routed modules in PNR_BUILD and
+# times it at both corners, so paths that cross modules and the reset from
+# the synchronizer are timed whole. It fails on a violation and on a module
+# without a current routed layout. make pnr-record MODULES="..." writes the
+# rows of finished layouts into syn/pnr_rows.tsv.
 PNR_BUILD ?= $(CURDIR)/build/pnr
 PNR_TABLE = python3 syn/pnr_table.py --build $(PNR_BUILD)
 
 pnr-table:
-	$(PNR_TABLE) $(PNR_UNITS)
+	status=0; $(PNR_TABLE) $(PNR_UNITS) || status=1; $(PNR_TABLE) --slice $(PNR_UNITS) || status=1; exit $$status
+
+pnr-slice:
+	$(PNR_TABLE) --slice $(PNR_UNITS)
 
 pnr-record:
 	$(PNR_TABLE) --record $(MODULES)
@@ -270,10 +279,6 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	$(PNR_COMMIT)
 	$(PNR_FLOW) finish
 
-.PHONY: $(addprefix pnr-insertion-,$(PNR_UNITS))
-$(addprefix pnr-insertion-,$(PNR_UNITS)): pnr-insertion-%:
-	$(PNR_TABLE) --insertion $*
-
 # only the synthesis step of a layout, which the layout then reuses, timed
 # like synth-unit, for the cells it will place and the paths through it
 PNR_BASE = $(PNR_BUILD)/$*/%s/asap7/$*/base
@@ -282,10 +287,6 @@ PNR_BASE = $(PNR_BUILD)/$*/%s/asap7/$*/base
 $(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
 	$(PNR_COMMIT)
 	$(PNR_FLOW) synth
-	rm -f $(subst %s,reports,$(PNR_BASE))/endpoints.txt
-	env LIB_FILES="$$($(PNR_FLOW) -s --no-print-directory print-LIB_FILES | sed 's/^LIB_FILES: //')" \
-		RESULTS_DIR=$(subst %s,results,$(PNR_BASE)) REPORTS_DIR=$(subst %s,reports,$(PNR_BASE)) \
-		DESIGN_NAME=$* sta -no_init -no_splash -exit syn/timing.tcl \
-		| grep -v 'Warning 1212' > $(subst %s,reports,$(PNR_BASE))/timing.txt
+	$(call SYNTH_TIMING,$(PNR_FLOW),$*,$(subst %s,results,$(PNR_BASE)),$(subst %s,reports,$(PNR_BASE)))
 	grep -E 'cells$$' $(subst %s,reports,$(PNR_BASE))/synth_stat.txt | tail -1
 	test -s $(subst %s,reports,$(PNR_BASE))/endpoints.txt
