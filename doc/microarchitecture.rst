@@ -1262,13 +1262,36 @@ Synthesis
 
 ``make synth`` synthesizes the full-size build (4,096 sets, 128 trackers) for
 ASAP7 with the hierarchy kept per unit, then times the netlist at the slow
-corner against ``syn/constraint.sdc`` (3.0 ns, input and output delays of 0.9
-ns maximum on every data port, and the minimum delays given under Layout).
-Only data pins are timed. Paths from the reset synchronizer are left out
-because the reset net is not buffered before placement. ``syn/units.sh``
-prints the tables below from the flow's reports, which stay in ``build/``.
+corner with OpenROAD (``syn/timing.tcl``) against ``syn/constraint.sdc`` (3.0
+ns and the port delays given under Layout). The target fails when the SDC
+cannot be read, when no recovery or no removal check is found, and on a
+recovery or removal violation. ``syn/units.sh`` prints the tables below from
+the flow's reports, which stay in ``build/``.
 
-The figures below are of commit 87b11c2, the current RTL. Synthesis took
+Synthesis leaves the nets unbuffered. The reset synchronizer alone would then
+drive the reset pins of all flops, and the delay of that one gate would mean
+nothing. Before timing, ``syn/timing.tcl`` therefore buffers the ports
+(``buffer_ports``) and then all nets by gain without placement
+(``repair_design -pre_placement``), with the cells the flow may use, as the
+layout flow buffers them after placement. The path from the synchronizer to
+each reset pin then runs through a buffer tree, and its recovery and removal
+are timed like any other path, with no exception. ``make synth-unit`` and
+``make pnr-synth-<module>`` time a module the same way, with its reset from
+the ``rst_n`` port. These figures have limits:
+
+- The tree has no wires, and its depth follows the fanout alone, not the
+  distance to the flops. A placed tree of the full-size build adds wire delay
+  at each level.
+- The clock is ideal. The synchronizer and all flops see the same clock edge,
+  and clock skew does not enter recovery or removal.
+- The buffering also changes the data paths (ports and nets of large fanout).
+  The setup figures are of the buffered netlist, not of the one the flow
+  writes.
+
+The figures below are of commit 87b11c2, the current RTL, from the earlier
+timing script, which left out the reset synchronizer, did not buffer the
+netlist and read the earlier SDC. They are not rerun with the current one,
+and neither are the other synthesis figures of this document. Synthesis took
 92 min on the shared machine while layouts and simulations ran, and every
 endpoint meets 3.0 ns.
 
@@ -1770,22 +1793,48 @@ and detailed routing, fill), with the unit's ports under the same SDC as the
 slice's ports. The commit it runs on is written into
 ``build/pnr/<module>/commit.txt`` before the flow starts, and the layout is
 refused when the tracked tree has uncommitted changes or the folder holds a
-run of another commit. ``make pnr-table`` (``syn/pnr_table.py``) reads the
-flow's reports of each unit, times the routed netlist with its parasitics at
-the slow (WC) and fast (BC) corners with OpenSTA (``syn/pnr_timing.tcl``),
-measures the routed clock tree with OpenROAD (``syn/pnr_insertion.tcl``),
-and prints the table below. A missing report, an unparsed line or a tool
-error fails the row.
+run of another commit.
 
-A row is clean when every net is routed, no DRC or antenna violation is
-left, and setup and hold slack are not negative at either corner. It also
-passes the insertion check when the smallest clock insertion delay of the
-routed tree at the fast corner, plus 32 ps, is at least the minimum input
-delay the module was laid out with (read from ``6_final.sdc``). That
-insertion delay is the smallest propagated clock arrival at a clock pin of
-any register or macro of the module, on ``6_final.odb`` with
-``6_final.spef`` and the BC libraries. A row without it fails as not
-measured.
+A module is laid out against ``syn/constraint.sdc`` with the one clock of 3.0
+ns. Each input of the module, ``rst_n`` included, has a maximum input delay of
+900 ps and a minimum of 112 ps, and each output a maximum output delay of 900
+ps and a minimum of -112 ps. A module's reset input is timed like its other
+inputs, with recovery and removal checks at its flops. Only the slice's own
+``rst_n`` is false-pathed, because it is asynchronous to ``clk`` and reaches
+only the two flops of the reset synchronizer.
+
+The minimum delays are one hold budget of 112 ps on both sides of each module
+boundary. A sender keeps each output stable until 112 ps after the clock at
+its port, and a receiver takes its inputs as changing no earlier than that. A
+path from a flop of one module to a flop of another then meets hold when both
+modules meet their constraints. The budget is the fast corner's smallest clock
+insertion delay of an early ``mhn_bi_engine`` tree (80.1 ps) plus the fast
+clock-to-output of ``DFFHQNx1`` at its smallest slew and load (32.2 ps),
+rounded down. A flop that drives an output directly meets it behind a tree of
+that depth.
+
+The maximum delays only steer the optimization of each module. A path from a
+flop to an output may take 2.1 ns in the sender and the path from the input to
+a flop another 2.1 ns in the receiver, and the valid and ready paths of
+several modules run from input to output and chain across the slice. The
+module constraints therefore do not bound a path that crosses modules. Setup
+across module boundaries, and recovery and removal from the reset synchronizer
+to the flops, are signed off on the assembled layouts by ``make pnr-slice``
+(Slice timing).
+
+``make pnr-table`` (``syn/pnr_table.py``) reads the flow's reports of each
+module, checks with OpenROAD that all nets of ``6_final.odb`` are routed,
+times the routed netlist (``6_final.v`` with ``6_final.spef``) at the slow
+(WC) and fast (BC) corners with OpenSTA (``syn/pnr_timing.tcl``) with a
+propagated clock, and prints a row per module. The netlist is timed against
+the project's ``syn/constraint.sdc`` rather than the flow's copy
+(``6_final.sdc``). The rows and the slice timing then read the same
+constraints, and the currency check below keeps them the constraints the
+layout was made with. A missing report, an unparsed line, a check (setup,
+hold, recovery or removal) with no path, an OpenSTA warning or a tool error
+fails the row. A row is clean when all nets are routed, no DRC or antenna
+violation is left, and no setup, hold, recovery or removal slack is negative
+at either corner.
 
 The flow's reports stay in ``build/pnr``, so the figures of each finished
 layout are kept in ``syn/pnr_rows.tsv``, which ``make pnr-record
@@ -1797,167 +1846,15 @@ it uses (slang's dependency list of the reduced build), ``syn/config.mk``,
 ``syn/hold_repair.tcl``, the module's ``PNR_UTILIZATION_<module>`` in the
 ``Makefile``, and the constraints the SDC gives the module. The constraints
 are compared by running the SDC of both versions under ``tclsh`` with every
-constraint command recorded with its values, so an edit of the SDC or of
-its table that leaves a module's constraints as they were keeps the row
-current. The files are compared with ``git diff`` against the row's commit,
-uncommitted changes included. ``make pnr-table`` fails unless every module
-of ``PNR_UNITS`` has a row that is clean, current and passes the insertion
-check.
+constraint command recorded with its values, so an edit of the SDC that
+leaves a module's constraints as they were keeps the row current. The files
+are compared with ``git diff`` against the row's commit, uncommitted changes
+included. ``make pnr-table`` fails unless every module of ``PNR_UNITS`` has
+a row that is clean and current and ``make pnr-slice`` passes.
 
-The minimum port delays stand for the neighbouring unit on the same clock
-tree. An input is launched no earlier than the fast corner's smallest clock
-insertion delay plus the fast clock-to-output of the smallest flop, and an
-output must hold past the largest insertion delay plus the receiving flop's
-hold time. The figures come from the clock tree of ``mhn_bi_engine`` after
-clock tree synthesis (``make pnr-mhn_bi_engine`` recorded at commit 9adbe0e,
-stage ``4_cts``, timed at the BC corner with placement parasitics) and from
-the BC library of the ASAP7 flops.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 20 30
-
-   * - Figure
-     - Value (ps)
-     - Source
-   * - Smallest clock insertion delay, BC
-     - 80.1
-     - ``report_clock_latency``, ``4_cts.odb``
-   * - Largest clock insertion delay, BC
-     - 94.3
-     - ``report_clock_latency``, ``4_cts.odb``
-   * - Clock-to-output of ``DFFHQNx1``, BC, smallest slew and load
-     - 32.2
-     - SEQ RVT FF library
-   * - Hold time of the receiving flop, BC
-     - 12.3
-     - ``report_checks -path_delay min``
-   * - Minimum input delay
-     - 112
-     - 80.1 + 32.2, rounded down
-   * - Minimum output delay
-     - -107
-     - -(94.3 + 12.3), rounded up in size
-
-A module laid out alone can have a clock tree much deeper or shallower than
-the tree of ``mhn_bi_engine``, while in the slice its inputs are launched by
-flops at about its own insertion delay. Such a module may take its own
-smallest clock insertion delay at the fast corner, plus 32 ps, as its minimum
-input delay. ``make pnr-insertion-<module>`` prints the figure as a line of
-``syn/insertion_delay.tsv`` (the module name and the figure in picoseconds,
-separated by a tab). It measures the routed tree of an earlier layout of the
-module (``6_final.odb`` with its extracted parasitics, BC libraries,
-propagated clock) where there is one, and otherwise the tree after clock
-tree synthesis with placement parasitics. The entered figure is 5 ps less
-than a routed one, for the small changes that hold repair makes to the tree,
-and 10 ps less than one after clock tree synthesis. The placement estimate
-comes out deeper than the routed tree (below), so a figure taken from it can
-still fail the routed check. The SDC reads the line whose module is the
-flow's ``DESIGN_NAME``. A module without a line, and the whole slice, keep
-112 ps. The minimum output delay, the maximum delays and the clock are the
-same for every module.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 18 18 42
-
-   * - Module
-     - After clock tree synthesis, BC (ps)
-     - Routed, BC (ps)
-     - Layout measured
-   * - ``mhn_regs``
-     - 74.6
-     - 63.7
-     - Commit f4cd9f4, minimum input delay 112
-   * - ``mhn_bi_engine``
-     -
-     - 70.4
-     - Commit f4cd9f4, minimum input delay 112
-   * - ``mhn_trace_snapshot``
-     -
-     - 67.5
-     - Commit f4cd9f4, minimum input delay 112
-   * - ``mhn_trace_regs``
-     -
-     - 69.7
-     - Commit 7a4f7e8, minimum input delay 112
-   * - ``mhn_trace_info``
-     -
-     - 75.9
-     - Commit a52b8fe, minimum input delay 112
-   * - ``mhn_snoop``
-     - 111.7
-     - 89.7
-     - Commit 982cb58, minimum input delay 112
-   * - ``mhn_sf_write``
-     - 133.6
-     - 100.7
-     - Commit c130460, minimum input delay 112
-   * - ``mhn_trace_control``
-     - 210.0
-     - 155.8
-     - Commit f4cd9f4, minimum input delay 232
-   * - ``mhn_trace_info``
-     -
-     - 76.2
-     - Commit ab2a8a0, minimum input delay 102.9
-   * - ``mhn_db_write``
-     -
-     - 100.2
-     - Commit ab2a8a0, minimum input delay 112
-   * - ``mhn_db_read``
-     -
-     - 66.8
-     - Commit ab2a8a0, minimum input delay 112
-   * - ``mhn_db_read``
-     -
-     - 66.6
-     - Commit aa4c26f, minimum input delay 93.8
-   * - ``mhn_db_dat_out``
-     -
-     - 89.9
-     - Commit ab2a8a0, minimum input delay 112
-
-The modules with their own line are these.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 16 16 44
-
-   * - Module
-     - Table figure (ps)
-     - Minimum input delay (ps)
-     - Source
-   * - ``mhn_trace_control``
-     - 200.0
-     - 232
-     - 210.0 after clock tree synthesis (a clock pin of a record buffer
-       macro), commit 982cb58, the flow to ``cts`` with
-       ``SKIP_CTS_REPAIR_TIMING=1``
-   * - ``mhn_regs``
-     - 58.7
-     - 90.7
-     - 63.7 on the routed tree of commit f4cd9f4
-   * - ``mhn_bi_engine``
-     - 65.4
-     - 97.4
-     - 70.4 on the routed tree of commit f4cd9f4
-   * - ``mhn_trace_snapshot``
-     - 62.5
-     - 94.5
-     - 67.5 on the routed tree of commit f4cd9f4
-   * - ``mhn_trace_regs``
-     - 64.7
-     - 96.7
-     - 69.7 on the routed tree of commit 7a4f7e8
-   * - ``mhn_trace_info``
-     - 70.9
-     - 102.9
-     - 75.9 on the routed tree of commit a52b8fe
-   * - ``mhn_db_read``
-     - 61.8
-     - 93.8
-     - 66.8 on the routed tree of commit ab2a8a0
+No module has been laid out under the current constraints. ``make pnr-table``
+therefore prints no row and fails, and ``make pnr-slice`` has not run on
+routed layouts.
 
 A unit laid out alone registers many inputs straight from its ports. Its
 own clock tree can be much deeper than the tree of ``mhn_bi_engine`` that
@@ -2316,245 +2213,9 @@ delays leave.
      - 228.5
      - 971.5
 
-The rows below are those of ``make pnr-table`` on the current tree, from
-the build folders of this tree's layouts or from ``syn/pnr_rows.tsv``. Each
-module was laid out by ``make pnr-<module>`` on the commit given, one at a
-time or, below 30,000 cells, two at once. A row passes when every net is
-routed with no DRC or antenna violation, setup and hold are met at both
-corners, the routed insertion check holds and nothing the layout read has
-changed since its commit.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 8 8 8 8 8 8 8 5 21
-
-   * - Module
-     - Commit
-     - Min. input (ps)
-     - Routed insertion, BC (ps)
-     - WC setup (ps)
-     - WC hold (ps)
-     - BC setup (ps)
-     - BC hold (ps)
-     - DRC
-     - Result
-   * - ``mhn_ingress``
-     - 87b11c2
-     - 112
-     - 125.8
-     - 70.4
-     - 69.5
-     - 844.0
-     - 35.3
-     - 0
-     - clean, current, insertion check passed
-   * - ``mhn_trk_search``
-     - a52b8fe
-     - 112
-     - 123.8
-     - 14.3
-     - 22.9
-     - 610.7
-     - 19.5
-     - 0
-     - clean, current, insertion check passed
-   * - ``mhn_trk_progress``
-     - aa4c26f
-     - 112
-     - 150.3
-     - 675.2
-     - 74.5
-     - 989.9
-     - 38.2
-     - 0
-     - clean, current, insertion check passed
-   * - ``mhn_sf_write``
-     - c130460
-     - 112
-     - 100.7
-     - 128.6
-     - 27.6
-     - 843.5
-     - 19.6
-     - 0
-     - clean, current, insertion check passed
-   * - ``mhn_snoop``
-     - 982cb58
-     - 112
-     - 89.7
-     - 156.9
-     - 31.5
-     - 636.5
-     - 35.3
-     - 0
-     - clean, current, insertion check passed
-   * - ``mhn_bi_engine``
-     - 3f93cae
-     - 97.4
-     - 70.4
-     - 704.5
-     - 12.0
-     - 1420.1
-     - 21.1
-     - 0
-     - clean, current, insertion check passed
-   * - ``mhn_db_write``
-     - ab2a8a0
-     - 112
-     - 100.2
-     - 561.1
-     - 29.3
-     - 907.6
-     - 27.5
-     - 0
-     - clean, current, insertion check passed
-   * - ``mhn_db_read``
-     - aa4c26f
-     - 93.8
-     - 66.6
-     - 598.6
-     - 0.5
-     - 902.9
-     - 6.9
-     - 0
-     - clean, current, insertion check passed
-   * - ``mhn_db_dat_out``
-     - ab2a8a0
-     - 112
-     - 89.9
-     - 721.8
-     - 26.6
-     - 981.0
-     - 41.6
-     - 0
-     - clean, current, insertion check passed
-   * - ``mhn_atomic_alu``
-     - a52b8fe
-     - 112
-     - 91.1
-     - 1040.4
-     - 36.1
-     - 1532.8
-     - 43.3
-     - 0
-     - clean, current, insertion check passed
-   * - ``mhn_trace_info``
-     - ab2a8a0
-     - 102.9
-     - 76.2
-     - 486.1
-     - 23.6
-     - 809.5
-     - 19.3
-     - 0
-     - clean, current, insertion check passed
-   * - ``mhn_trace_capture``
-     - 87b11c2
-     - 112
-     - 135.4
-     - 310.3
-     - 5.0
-     - 728.7
-     - 5.0
-     - 0
-     - clean, current, insertion check passed
-   * - ``mhn_trace_stage``
-     - aa4c26f
-     - 112
-     - 125.5
-     - 101.5
-     - 64.1
-     - 580.6
-     - 47.1
-     - 0
-     - clean, current, insertion check passed
-   * - ``mhn_trace_control``
-     - f4cd9f4
-     - 232
-     - 155.8
-     - 157.8
-     - 26.9
-     - 644.0
-     - -17.1
-     - 0
-     - fail: bc_hold_ps -17.1, insertion delay 155.8 + 32 below 232; current
-   * - ``mhn_trace_regs``
-     - a52b8fe
-     - 96.7
-     - 69.8
-     - 704.4
-     - 6.3
-     - 963.3
-     - 18.9
-     - 0
-     - clean, current, insertion check passed
-   * - ``mhn_trace_snapshot``
-     - 3f93cae
-     - 94.5
-     - 67.4
-     - 1540.6
-     - -5.3
-     - 1781.8
-     - 16.4
-     - 0
-     - fail: wc_hold_ps -5.3; current
-   * - ``mhn_regs``
-     - 7a4f7e8
-     - 90.7
-     - 63.6
-     - 858.6
-     - 17.9
-     - 1135.6
-     - 14.3
-     - 0
-     - clean, current, insertion check passed
-
-``mhn_trace_control`` and ``mhn_trace_snapshot`` miss in every layout
-below (README, Known issues). The rows of commit f4cd9f4 for
-``mhn_trace_control`` and 3f93cae for ``mhn_trace_snapshot`` are those of the
-table above.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 12 30 38
-
-   * - Module
-     - Commit
-     - Laid out with
-     - Result
-   * - ``mhn_trace_control``
-     - b850fe6
-     - The SDC's minimum input delay, with the macro address and data pins
-       driven from the module's inputs
-     - Setup repair left -387.1 ps, and hold repair stopped at the flow's
-       buffer limit with -118.3 ps.
-   * - ``mhn_trace_control``
-     - 2cc8d35
-     - The SDC's minimum input delay, with every macro pin driven from a
-       flop
-     - Setup met. Hold repair stopped at the buffer limit after 1,902
-       buffers, with -200.0 ps left at the buffer registers that the inputs
-       load.
-   * - ``mhn_trace_control``
-     - f4cd9f4
-     - Its own minimum input delay of 232 ps, taken after clock tree
-       synthesis, and the raised buffer limit
-     - Routed with no DRC violation. Setup met at both corners and hold at
-       the slow corner, hold missed at the fast corner by 17.1 ps (total
-       -366.7 ps). The routed tree is 54 ps shallower than the estimate the
-       figure came from, so the insertion check fails (155.8 plus 32 is
-       below 232).
-   * - ``mhn_trace_snapshot``
-     - f4cd9f4
-     - 112 ps
-     - Clean, but the routed tree (67.5 ps) fails the insertion check.
-   * - ``mhn_trace_snapshot``
-     - 3f93cae
-     - Its own figure, 94.5 ps
-     - Hold at the slow corner missed by 5.3 ps.
-
-The layouts below did not complete. The commit is the one the run used, or
-the one that recorded the result where the run's own commit is not stated.
+The layouts below, all under earlier constraints, did not complete. The
+commit is the one the run used, or the one that recorded the result where
+the run's own commit is not stated.
 
 .. list-table::
    :header-rows: 1
@@ -2590,8 +2251,8 @@ the one that recorded the result where the run's own commit is not stated.
    * - ``mhn_atomic_alu`` (whole-line form)
      - recorded at 870d13c
      - The SDC's minimum delays. Passed clock tree synthesis after 3,744
-       hold buffers and global routing. Stopped in detailed routing,
-       because the ALU writes back only its word (row in the table above).
+       hold buffers and global routing. Stopped in detailed routing. The
+       current ALU writes back only its word.
    * - ``mhn_db_write``
      - c90e3d2
      - Stopped in clock tree synthesis at the flow's default buffer limit
@@ -2599,15 +2260,49 @@ the one that recorded the result where the run's own commit is not stated.
        limit met hold after 5,287 buffers, floorplanned at 18% for its 3,420
        port bits and at 25.4% after hold repair.
 
-``mhn_io_slave``, ``mhn_mem_master`` and ``mhn_db_lines`` are not laid out
-on the current RTL. Each is over 30,000 cells and so is laid out alone, at
-about an hour each on the shared machine (``mhn_ingress``, 39,425 cells,
-took 61 minutes and ``mhn_trace_capture`` 73 minutes). ``mhn_sf_read``
-failed its first layout on the current RTL (table above). Its decoded rows leave the module as ports, so in a
-layout of the module alone the decode of a row and its wire across the
-16 macros share the 2,100 ps that the SDC's output delay leaves. A flop
-stage on the decoded rows inside ``mhn_sf_read`` would cut the path at the
-cost of a pipeline cycle. It is not made in this tree.
+A module of more than 30,000 cells is laid out alone, at about an hour on the
+shared machine (``mhn_ingress``, 39,425 cells, took 61 minutes and
+``mhn_trace_capture`` 73 minutes). ``mhn_sf_read`` failed its first layout on
+the current RTL (table above). Its decoded rows leave the module as ports, so
+in a layout of the module alone the decode of a row and its wire across the 16
+macros share the 2,100 ps that the SDC's output delay leaves. A flop stage on
+the decoded rows inside ``mhn_sf_read`` would cut the path at the cost of a
+pipeline cycle. It is not made in this tree.
+
+Slice timing
+~~~~~~~~~~~~
+
+``make pnr-slice`` assembles the reduced build from the routed modules in
+``build/pnr`` and times it with OpenSTA at both corners
+(``syn/pnr_timing.tcl``, the script of the table rows). A path that crosses
+modules is timed whole, from its launching flop to its capturing flop. Each
+module is its ``6_final.v`` with its ``6_final.spef``, read at its one
+instance (``read_spef -path``). Outside the 21 modules the slice is wiring and
+the reset synchronizer (``u_reset_sync``, two flops): the top, and the unit
+tops ``mhn_tracker_table``, ``mhn_sf_pipeline``, ``mhn_trace`` and
+``mhn_data_buffer``, which hold no logic. Yosys maps them from the RTL of the
+reduced build onto ASAP7 cells, with the 21 modules as black boxes, and fails
+on any cell outside the modules other than those of the synchronizer. The
+slice is timed with a propagated clock against the SDC of ``mhn_slice`` at its
+ports.
+
+The target prints the worst setup, hold, recovery and removal slack at each
+corner with the worst endpoints of each path group, and writes the worst
+paths in full to ``build/pnr/slice``. It fails on a negative slack at either
+corner, on a module without a routed layout or with a layout that is not
+current (the check of the table rows), and on any read or link error or
+OpenSTA warning. The assembly leaves out what lies between the modules:
+
+- The wires between modules are not extracted and are ideal. A net that
+  crosses a module boundary takes no parasitics, including its part inside
+  each module, which is the short wire from the port to the port buffer that
+  the flow inserts at each module port.
+- The clock reaches the ``clk`` port of each module and the clock pins of the
+  synchronizer flops at the same time. The skew of a top-level clock tree is
+  not modelled. The synchronizer flops have no insertion delay, which makes
+  recovery from them optimistic, and removal pessimistic, by the insertion
+  delay they would have.
+- The synchronizer and the wiring of the unit tops are not placed.
 
 Layout by submodule
 ~~~~~~~~~~~~~~~~~~~
