@@ -1852,9 +1852,9 @@ are compared with ``git diff`` against the row's commit, uncommitted changes
 included. ``make pnr-table`` fails unless every module of ``PNR_UNITS`` has
 a row that is clean and current and ``make pnr-slice`` passes.
 
-No module has been laid out under the current constraints. ``make pnr-table``
-therefore prints no row and fails, and ``make pnr-slice`` has not run on
-routed layouts.
+``syn/pnr_rows.tsv`` holds no row under the current constraints, so ``make
+pnr-table`` without layouts in ``build/pnr`` prints no row and fails, and
+``make pnr-slice`` has not run on a full set of routed layouts.
 
 A unit laid out alone registers many inputs straight from its ports. Its
 own clock tree can be much deeper than the tree of ``mhn_bi_engine`` that
@@ -2303,6 +2303,17 @@ OpenSTA warning. The assembly leaves out what lies between the modules:
   recovery from them optimistic, and removal pessimistic, by the insertion
   delay they would have.
 - The synchronizer and the wiring of the unit tops are not placed.
+
+The synchronizer is not laid out, so nothing holds its outputs until 112 ps
+after the clock, as the budget promises their receivers. Its flops launch at
+the port time and drive ``rst_sync_n`` after their clock-to-output and one
+inverter, about 40 ps at the fast corner. The slice of commit cfb2397
+assembled with only the routed ``mhn_db_dat_out`` of that commit shows the
+effect. The hold of ``dat_in_ready``, which ``mhn_data_buffer`` wires straight
+from the synchronizer to the slice port, misses by 72.2 ps at the fast corner
+and 29.5 ps at the slow corner, and the removal of ``mhn_db_dat_out`` misses
+by 3.1 ps at the fast corner. ``make pnr-slice`` fails on these paths until
+the synchronizer meets the budget like the other senders.
 
 Layout by submodule
 ~~~~~~~~~~~~~~~~~~~
