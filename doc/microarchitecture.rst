@@ -1304,7 +1304,8 @@ the ``rst_n`` port. These figures have limits:
   The setup figures are of the buffered netlist, not of the one the flow
   writes.
 
-The figures below are of commit 87b11c2, the current RTL, from the earlier
+The figures below are of commit 87b11c2, before the data buffer's direct queue of one entry per line and the AXI ID
+in I/O line requests, from the earlier
 timing script, which left out the reset synchronizer, did not buffer the
 netlist and read the earlier SDC. They are not rerun with the current one,
 and neither are the other synthesis figures of this document. Synthesis took
@@ -1732,7 +1733,8 @@ Reduced build
 ~~~~~~~~~~~~~
 
 ``make synth-small`` takes the reduced build (256 sets, 32 trackers) through
-the same synthesis and timing. On commit 87b11c2, the current RTL, it gives
+the same synthesis and timing. On commit 87b11c2, before the data buffer's direct queue of one entry per line and the AXI ID
+in I/O line requests, it gives
 480,716 cells with every endpoint met. The trace, the data buffer, the
 atomics ALU and the I/O slave do not shrink with the sets and trackers. The
 macros are 16 ``fakeram7_64x256``, 8 ``fakeram7_2048x39``, 8
@@ -1919,7 +1921,8 @@ at 9% did not converge in global placement (below).
 The modules below are taken through ``make pnr-synth-<module>`` one at a time
 on commit ab2a8a0, except ``mhn_trace_capture`` and ``mhn_trace_stage``, which
 are taken on commit 6d271c6. These commits hold the current RTL of each module
-except ``mhn_io_slave`` (below), and the port bits are counted in the reduced
+except ``mhn_io_slave`` (below) and ``mhn_ingress``, which now carry the AXI ID
+of an I/O line request, and the port bits are counted in the reduced
 build. The pins at 40% are what the die edge of the module's area holds at 40%
 utilization. No module has more port bits than that. No path of these modules
 has negative setup slack or less than 150 ps. The worst endpoint is an output
@@ -2996,7 +2999,8 @@ Results
 ^^^^^^^
 
 The figures below were measured by the eight-core ``.ci/run`` of commit
-da745bd, the current RTL and tests (``make test`` and then ``make coverage``),
+da745bd, before the data buffer's direct queue of one entry per line and the AXI ID
+in I/O line requests (``make test`` and then ``make coverage``),
 with 370 tests, of which 367 passed and 3 failed as listed in
 ``dv/known_issues.txt``. Lines and branches are given after the exclusion of
 the blocks listed as unreachable, most of them in ``rtl/common`` functions

@@ -109,7 +109,7 @@ the RTL lands. It adds what CI leaves out:
 | `make coverage` | the coverage files that `make test` left, merged and reported per unit by `dv/coverage_report.py`, run by CI after `make test`. It fails below 90% of the lines or branches of a unit, on a cover point neither reached nor listed with its reason, and on a missing, stale or unparsable coverage file. |
 | `make model` | both rumur models, outside CI (installs rumur) |
 | `make soak` | `test_random`, `test_io_race` and `test_probe_atomic` over seeds of their own, outside CI (seed ranges in `dv/README.rst`) |
-| `make synth` | ASAP7 synthesis of the full size with the OpenROAD flow (`$FLOW_HOME`), then OpenSTA (`sta`) times data pins at the slow corner and `syn/units.sh` prints cells, macros and worst slack per unit, outside CI |
+| `make synth` | ASAP7 synthesis of the full size with the OpenROAD flow (`$FLOW_HOME`), then OpenROAD buffers the netlist's ports and nets by gain without placement and times it against `syn/constraint.sdc` at the slow corner, setup on data pins and recovery and removal from the reset synchronizer, failing on a recovery or removal violation or an unread SDC, and `syn/units.sh` prints cells, macros and worst slack per unit, outside CI |
 | `make synth-small` | the same for the reduced build |
 | `make synth-unit UNIT=<module>` | one unit of the full size alone, flat, from the same configuration and SDC |
 | `make generic-stat UNIT=<module>` | Yosys generic gates and flops of one module of the full size (or of the reduced build with `GENERIC_BUILD=small`), flat, macros as black boxes, for comparing two versions of a unit |
@@ -117,9 +117,9 @@ the RTL lands. It adds what CI leaves out:
 | `make gls-elab` | the same test on the reduced build elaborated by Yosys without synthesis, a check of the test itself in minutes, outside CI |
 | `make pnr` | layout of the reduced build module by module (`make pnr-<module>`, into `build/pnr/<module>`), because it is past 40,000 cells, outside CI. A layout is refused on uncommitted changes, and its commit is written beside it |
 | `make pnr-synth-<module>` | only the synthesis step of that layout, for the cells it will place |
-| `make pnr-table` | commit, minimum input delay, smallest routed clock insertion delay at the fast corner, die and core area, utilization, setup and hold slack at the slow and fast corners, total negative slack, DRC and antenna counts and power of each module, from `build/pnr` or else from `syn/pnr_rows.tsv`, and whether the row is still current (`syn/pnr_table.py`). It fails unless every row is clean, current and passes the insertion check |
+| `make pnr-table` | commit, die and core area, utilization, setup, hold, recovery and removal slack at the slow and fast corners, total negative slack, DRC and antenna counts and power of each module, from `build/pnr` or else from `syn/pnr_rows.tsv`, and whether the row is still current (`syn/pnr_table.py`), then `make pnr-slice`. It fails unless every row is clean and current and the slice passes |
+| `make pnr-slice` | the slice assembled from the routed modules in `build/pnr` with its wiring and reset synchronizer mapped by Yosys, timed by OpenSTA at both corners with each module's parasitics, so that paths between modules and the reset from the synchronizer are timed whole. It fails on a violation, on a read or link error and on a module without a current routed layout |
 | `make pnr-record MODULES="..."` | writes the rows of finished layouts into `syn/pnr_rows.tsv` |
-| `make pnr-insertion-<module>` | the smallest clock insertion delay at the fast corner of a layout after clock tree synthesis, as a line of `syn/insertion_delay.tsv` |
 
 `make pnr` lays out every unit whole except the four below, which are past
 about 55,000 cells after synthesis of the reduced build and are laid out as
@@ -138,11 +138,10 @@ their submodules, each from the same configuration and SDC
 Every unit is written in its final microarchitecture and connected in
 `mhn_slice`, and every cluster request, the I/O port, the trace and the
 registers run at the top level. The ID register reads version 0.9, because
-release 1.0 still lacks a `make pnr-table` row for every unit or submodule of
-the reduced build that is clean at both corners, current, and passes the
-insertion check (15 of 21 do, Known issues), and because memory reads stall
-behind a held DAT out while data buffer lines are free, which the interface
-does not allow (Known issues).
+release 1.0 still lacks a layout of the reduced build that `make pnr-table`
+signs off: a current row, clean at both corners, for every unit or submodule,
+and the slice assembled from them timed whole by `make pnr-slice` (Known
+issues).
 
 What is measured:
 
@@ -158,8 +157,8 @@ What is measured:
 | I/O port and Atomics where they meet cluster traffic and memory errors: all 16 lanes of narrow and unaligned beats, a same-AWID burst behind a held line, poison by request shape, ReadOnce against the owner's WriteBack or CleanEvict, Atomics against partial I/O writes and cluster stores, RRESP per line, a slow memory B, R data held across writes | pass on both builds (9 tests on seeds 7141 and 7142, four of them also on 7143 to 7148), commit a88d93d | `make regress`, `test_probe_ioatomic` |
 | Snoop filter and back-invalidation: SECDED errors in two ways of one lookup, a triple error, a double error freeing its way, a corrected victim, the snapshot's debug read, pseudo-LRU against a model of the test's own over random masks, evictions ahead of and behind I/O waiters, I/O against an eviction, a slot wait that sees a row or mask change, reset with every slot busy | pass on both builds (12 tests on their fixed seeds, the two random ones also on 9411 to 9416), commit cbfad87 | `make regress`, `test_probe_filter` |
 | Trace: filter writes under traffic, records of every kind, match triggers, the snapshot with a slot and a held CompAck, markers through filters, restart, drops and triggers, markers as records, no drops after capture ends, partition of Retry records, I/O refusal records | pass on both builds (12 tests, 30 runs), commit d51d18f | `make regress`, `test_probe_trace` |
-| Memory master: AW and W ready only together, write IDs under slow reordered B, the poison table's reuse, two errors per cycle, bimodal latency on hot lines, reads while DAT out is held | 5 of 7 tests pass on both builds (seeds 8311 and 8320); `ReadsFillBufferWithDatOutHeld` and `ForwardReservationsTakeTheirReads` fail (Known issues), commit bec10ae | `make regress`, `test_probe_memory` |
-| Snoops and forwarding: the five-cycle stand-in boundary of a WriteBack against FwdShared, FwdExclusive and Invalidate, CompAck and FwdAck order, SNP held for 300 cycles, 15 and 16 sharers with mixed answers, an Upgrade against each request, DAT out held, a snoop storm | 9 of 10 tests pass on both builds on all their seeds and on 10 further seeds of three of them; `DataBufferFill` fails (Known issues), commit ba75220 | `make test` (default build), `make regress`, `test_probe_snoop` |
+| Memory master: AW and W ready only together, write IDs under slow reordered B, the poison table's reuse, two errors per cycle, bimodal latency on hot lines, reads while DAT out is held, and R taken for every fill with a free data buffer line while DAT out is held (`test_memory.ReadDataTakenWithDatOutHeld`) | the two DAT out tests of `test_probe_memory` and `test_memory.ReadDataTakenWithDatOutHeld` pass on both builds, commit cfb2397; the other five of `test_probe_memory` pass on both builds (seeds 8311 and 8320), commit bec10ae | `make test` (default build), `make regress`, `test_probe_memory`, `test_memory` |
+| Snoops and forwarding: the five-cycle stand-in boundary of a WriteBack against FwdShared, FwdExclusive and Invalidate, CompAck and FwdAck order, SNP held for 300 cycles, 15 and 16 sharers with mixed answers, an Upgrade against each request, DAT out held, a snoop storm, memory R while DAT out is held | `DataBufferFill` passes on both builds, commit cfb2397; the other 9 tests pass on both builds on all their seeds and on 10 further seeds of three of them, commit ba75220 | `make test` (default build), `make regress`, `test_probe_snoop` |
 | Trace filters, trigger and freeze, snapshot, markers and drops, and each line's serialization rebuilt by the three passes against the model | pass on both builds | `make test` (default build), `make regress` (both builds), `test_trace`, `test_trace_controls`, `test_trace_drops`, `test_probe_io` |
 | Throughput, 16 clusters, 50-cycle memory, each request type within two points of the mix (target 0.9) | 0.957 accepted requests per cycle on the default build with no refusal (ReadShared 49.8%, ReadExclusive 20.3%, Upgrade 10.1%, WriteBack 9.9%, CleanEvict 9.9%), 0.450 on the reduced build | `make test` (default build), `make regress` (reduced build), `test_perf_throughput.Throughput` |
 | Partition 0 beside clusters 8 to 15 in partition 1 capped at 4 shared trackers and at full load, against partition 0 alone (target at least 95% of it, and no refusal of partition 0 for running ahead) | 0.552 against 0.944 accepted requests per cycle (58.5%) on the default build with no refusal of partition 0, 0.271 against 0.391 (69.4%) on the reduced build with none for running ahead | `make test`, `test_perf_throughput.ThroughputCappedPartition` |
@@ -256,21 +255,6 @@ the reason. Beyond those tests:
 - The I/O port takes no part in virtual time and is granted ahead of the
   clusters, so its share of the acceptances is not weighted. Its demand is
   bounded by the 16 data buffer lines that its line requests hold.
-- Memory reads stall behind a held DAT out. With `dat_out_ready` low,
-  `m_axi_rready` falls once about 10 fills have been taken, although most
-  data buffer lines are free, and an I/O read of an uncached line then waits
-  for DAT out too. The interface lets `m_axi_rready` fall only while the
-  buffer has no line for the data (`test_probe_memory.ReadsFillBufferWithDatOutHeld`,
-  `test_probe_memory.ForwardReservationsTakeTheirReads` and
-  `test_probe_snoop.DataBufferFill`, listed). Every read completes once DAT
-  out moves again, so nothing hangs. The memory master holds R while its
-  three-entry queue to the buffer is full (`doc/microarchitecture.rst`,
-  Memory master), and from a reading of the RTL, not confirmed by a run, that
-  queue stops behind a fill that goes straight to DAT out and finds the
-  four-entry direct queue of DAT out (`DIRECT_QUEUE_DEPTH`) full. A fill that
-  finds the queue full would have to take a line and send its DAT out later
-  from the line, which changes `mhn_db_write` and `mhn_db_dat_out`, both laid
-  out. The fix is not made in this release.
 - A WriteUnique holds its I/O entry until its memory B, so I/O write
   throughput is at most 16 lines per memory write latency.
 - The reference model keeps every order of a filter set's lookups that the
