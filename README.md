@@ -166,7 +166,7 @@ What is measured:
 | Shares under weights 8, 4, 2 and 1 (target within 10%) | within 10% on the default build (worst cluster 2.2% over its share) at 0.688 accepted requests per cycle, a weight-1 cluster at 1.87/60 against 1/60 on the reduced build | `make test` (default build), `make regress` (reduced build), `test_second_review.SharesUnderWeights` |
 | Dropped trace records, single-line filter on a hot line at full load, 20,000 cycles (target 0) | 0 on both builds | `make test` (default build), `make regress` (reduced build), `test_trace_drops.TraceZeroDropHotLine` |
 | Atomics at half the requests and the throughput mix in the other half, 16 clusters at full load, 50-cycle memory, 6,000 cycles after a 1,000-cycle warm-up (no target) | 0.542 accepted requests per cycle on the default build (2,603 refusals), Atomic latency from REQ to AtomicData 135.1 cycles mean, 104 median, 493 at the 99th percentile and 870 worst; 0.368 on the reduced build, latency 83.6 mean, 82 median, 132 at the 99th percentile and 205 worst (Known issues) | `make test` (default build), `make regress` (both builds), `test_probe_atomic.AtomicsThroughput` |
-| Atomics of every operation and both sizes from 16 clusters on four hot lines beside every other cluster request and I/O ReadOnce and WriteUnique of the same lines, on lines of one set that evict each other, and against owners' WriteBacks, forwards and Upgrades, values checked against the golden history and the model and the four invariants every cycle | `AtomicsHotLines`, `AtomicsUnderEvictionGated` and `AtomicsThroughput` pass on three fixed seeds and ten soak seeds each on both builds; `AtomicsUnderEviction`, without a limit on overlapping operations in its set, passes all 13 seeds (3301 to 3303 and 300001 to 300010) on both builds, commit 80d8879 (the current RTL) | `make test` (default build), `make regress` (both builds), `make soak`, `test_probe_atomic` |
+| Atomics of every operation and both sizes from 16 clusters on four hot lines beside every other cluster request and I/O ReadOnce and WriteUnique of the same lines, on lines of one set that evict each other, and against owners' WriteBacks, forwards and Upgrades, values checked against the golden history and the model and the four invariants every cycle | `AtomicsHotLines`, `AtomicsUnderEvictionGated` and `AtomicsThroughput` pass on three fixed seeds and ten soak seeds each on both builds; `AtomicsUnderEviction`, without a limit on overlapping operations in its set, passes all 13 seeds (3301 to 3303 and 300001 to 300010) on both builds, commit 80d8879 (before the data buffer's direct queue of one entry per line and the AXI ID in I/O line requests) | `make test` (default build), `make regress` (both builds), `make soak`, `test_probe_atomic` |
 | Protocol models, the pipeline model with the filter's direct S3 write | no error in the three configurations, each within five minutes, and each of the 16 replays finds its counterexample | `make model`, `make -C model replay` |
 | Formal proofs of the FIFO, the round-robin and lowest-bit arbiters, SECDED, the credit arbiter, the wait order, the tracker pools and the tracker chains (4 trackers, 1 slot, 2 lines) | 14 of 14 pass, all unbounded, the tracker chains by k-induction of depth 1 with their walk task proved and every cover reached; 91 s in the eight-core `.ci/run` of commit da745bd (the current proofs), 87 s in the two-core one of commit a48cdb5 | `make formal` |
 | The pool proof at 12 trackers, 5 requesters and 3 partitions, and the tracker chain proofs at 6 trackers, 2 slots and 3 lines | 4 of 4 pass, all unbounded, the pool by k-induction of depth 3 and the tracker chains by k-induction of depth 1 with their walk task proved and every cover reached (every tracker and both slots valid at step 8); 532 s under `taskset -c 0,1` on the shared machine while simulations ran on the other cores, commit ca93d3f (the current proofs) | `make formal-large` |
@@ -175,10 +175,10 @@ What is measured:
 | Every fixed seed of every test on both builds, commit c130460 (before the I/O slave's R order per ARID, the trace capture and staging split by field, and the later reference model changes) | 709 runs, 687 passed, 22 failed as listed in `dv/known_issues.txt`, 0 unexpected; 42 min 43 s at JOBS=3 | `make regress` |
 | Every fixed seed of every test on both builds except `test_io_race`, commit 3448a1e (before the same I/O slave and trace changes and the later reference model changes) | 691 runs, 669 passed, 22 failed as listed, 0 unexpected; 44 min at JOBS=3 | `make regress` less `test_io_race` |
 | `test_io_race`, every fixed seed and the 20 soak seeds of each test, both builds, commit b2f2479 (before the same RTL and model changes) | 26 of 26 fixed-seed runs passed, and 120 of 120 soak runs | `make regress TESTS=test_io_race`, `make soak SOAK_TESTS=` |
-| Every fixed seed of every test on the reduced build, commit 9a803b2 (the current RTL, tests and reference model) | 424 runs, 406 passed, 18 failed as listed in `dv/known_issues.txt` (the reduced build's throughput, flood and share misses, `Dr5WbpullOvertakesInvalidate` and the three runs of the memory read stall), 0 unexpected; 713 s at JOBS=6 on six cores | `make regress BUILDS=small` |
-| CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, commit a48cdb5 (the current RTL; later commits add the snoop probe module and factor shared test helpers), while a layout, a synthesis and simulations ran on the other cores | passed, 4,086 s in all: `make test` 2,805 s (360 tests with coverage, 358 passed, 2 failed as listed), `make mutants` 1,018 s (52 of 52), `make formal` 87 s (14 of 14), `make coverage` 72 s (passed), `make lint` 56 s, `make elab` 36 s | `.ci/run` |
-| CI on the eight-core machine at JOBS=6, fresh clone, empty HOME, cold ccache, commit da745bd (the current RTL, tests and test list), while a layout ran for its first 25 minutes | passed, 2,339 s in all: `make test` 1,618 s (370 tests with coverage, 367 passed, 3 failed as listed), `make mutants` 326 s (52 of 52), `make formal` 91 s (14 of 14), `make coverage` 68 s (passed), `make lint` 165 s, `make elab` 39 s | `.ci/run` |
-| Line and branch coverage per unit, every test of `make test` (target 90%) | at least 97.8% of the lines and 97.9% of the branches of every unit (trace lowest), after 51 points excluded as unreachable with reasons; all 125 cover points reached; 8 code points not reached, each listed with its reason; measured by the eight-core `.ci/run` of commit da745bd (the current RTL and tests) | `make test`, `make coverage` |
+| The first fixed seed of every test on the reduced build, commit cfb2397 (the current RTL, tests and reference model) | 349 runs, 343 passed, 6 failed as listed in `dv/known_issues.txt` (the reduced build's throughput, flood and share misses, `ThroughputCappedPartition` and `Dr5WbpullOvertakesInvalidate`), 0 unexpected; at JOBS=2 beside layouts and a synthesis | `make regress BUILDS=small FIRST_SEED=1` |
+| CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, commit a48cdb5 (before the data buffer's direct queue of one entry per line and the AXI ID in I/O line requests, the snoop probe module and the shared test helpers), while a layout, a synthesis and simulations ran on the other cores | passed, 4,086 s in all: `make test` 2,805 s (360 tests with coverage, 358 passed, 2 failed as listed), `make mutants` 1,018 s (52 of 52), `make formal` 87 s (14 of 14), `make coverage` 72 s (passed), `make lint` 56 s, `make elab` 36 s | `.ci/run` |
+| CI on the eight-core machine at JOBS=6, fresh clone, empty HOME, cold ccache, commit da745bd (before the data buffer's direct queue of one entry per line and the AXI ID in I/O line requests), while a layout ran for its first 25 minutes | passed, 2,339 s in all: `make test` 1,618 s (370 tests with coverage, 367 passed, 3 failed as listed), `make mutants` 326 s (52 of 52), `make formal` 91 s (14 of 14), `make coverage` 68 s (passed), `make lint` 165 s, `make elab` 39 s | `.ci/run` |
+| Line and branch coverage per unit, every test of `make test` (target 90%) | at least 97.8% of the lines and 97.9% of the branches of every unit (trace lowest), after 51 points excluded as unreachable with reasons; all 125 cover points reached; 8 code points not reached, each listed with its reason; measured by the eight-core `.ci/run` of commit da745bd (before the data buffer's direct queue of one entry per line and the AXI ID in I/O line requests) | `make test`, `make coverage` |
 | Full-size synthesis at 3.0 ns, slow corner, data pins, commit 87b11c2 (the current RTL) | 731,228 cells, every endpoint met, worst slack 215.2 ps (filter S2 op through the write queue match to the bank macro addresses), 319.6 ps in the data buffer, 346.7 ps in ingress, 454.7 ps in the tracker table; 92 min on the shared machine | `make synth` |
 | Reduced build after synthesis, commit 87b11c2 (the current RTL) | 480,716 cells, every endpoint met, worst slack 337.9 ps (ingress partition free flags through the pool and the credit arbiter to its age order), 411.9 ps in the tracker table (the same flags through the I2 allocation and the CAM chain link to a tracker's lookup count), 532.2 ps in the data buffer; 68 min on the shared machine while layouts, a second synthesis and simulations ran | `make synth-small` |
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
