@@ -2998,11 +2998,10 @@ not yet tested stay in the figures.
 Results
 ^^^^^^^
 
-The figures below were measured by the eight-core ``.ci/run`` of commit
-da745bd, before the data buffer's direct queue of one entry per line and the AXI ID
-in I/O line requests (``make test`` and then ``make coverage``),
-with 370 tests, of which 367 passed and 3 failed as listed in
-``dv/known_issues.txt``. Lines and branches are given after the exclusion of
+The figures below were measured by the ``.ci/run`` of commit cfb2397, the
+current RTL (``make test`` and then ``make coverage``), with 373 tests, of
+which 370 passed, 2 failed as listed in ``dv/known_issues.txt`` and
+``test_register_churn.ChurnMixed`` failed (README, Known issues). Lines and branches are given after the exclusion of
 the blocks listed as unreachable, most of them in ``rtl/common`` functions
 that run only during elaboration. All 125 cover points were reached.
 
@@ -3027,7 +3026,7 @@ that run only during elaboration. All 125 cover points were reached.
      - 29 of 29 (100.0%)
      - 49
    * - ``databuf``
-     - 343 of 343 (100.0%)
+     - 353 of 353 (100.0%)
      - 94 of 94 (100.0%)
      - 0
    * - ``filter``

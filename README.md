@@ -178,17 +178,17 @@ What is measured:
 | The first fixed seed of every test on the reduced build, commit cfb2397 (the current RTL, tests and reference model) | 349 runs, 343 passed, 6 failed as listed in `dv/known_issues.txt` (the reduced build's throughput, flood and share misses, `ThroughputCappedPartition` and `Dr5WbpullOvertakesInvalidate`), 0 unexpected; at JOBS=2 beside layouts and a synthesis | `make regress BUILDS=small FIRST_SEED=1` |
 | CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, commit a48cdb5 (before the data buffer's direct queue of one entry per line and the AXI ID in I/O line requests, the snoop probe module and the shared test helpers), while a layout, a synthesis and simulations ran on the other cores | passed, 4,086 s in all: `make test` 2,805 s (360 tests with coverage, 358 passed, 2 failed as listed), `make mutants` 1,018 s (52 of 52), `make formal` 87 s (14 of 14), `make coverage` 72 s (passed), `make lint` 56 s, `make elab` 36 s | `.ci/run` |
 | CI on the eight-core machine at JOBS=6, fresh clone, empty HOME, cold ccache, commit da745bd (before the data buffer's direct queue of one entry per line and the AXI ID in I/O line requests), while a layout ran for its first 25 minutes | passed, 2,339 s in all: `make test` 1,618 s (370 tests with coverage, 367 passed, 3 failed as listed), `make mutants` 326 s (52 of 52), `make formal` 91 s (14 of 14), `make coverage` 68 s (passed), `make lint` 165 s, `make elab` 39 s | `.ci/run` |
-| Line and branch coverage per unit, every test of `make test` (target 90%) | at least 97.8% of the lines and 97.9% of the branches of every unit (trace lowest), after 51 points excluded as unreachable with reasons; all 125 cover points reached; 8 code points not reached, each listed with its reason; measured by the eight-core `.ci/run` of commit da745bd (before the data buffer's direct queue of one entry per line and the AXI ID in I/O line requests) | `make test`, `make coverage` |
-| Full-size synthesis at 3.0 ns, slow corner, data pins, commit 87b11c2 (the current RTL) | 731,228 cells, every endpoint met, worst slack 215.2 ps (filter S2 op through the write queue match to the bank macro addresses), 319.6 ps in the data buffer, 346.7 ps in ingress, 454.7 ps in the tracker table; 92 min on the shared machine | `make synth` |
-| Reduced build after synthesis, commit 87b11c2 (the current RTL) | 480,716 cells, every endpoint met, worst slack 337.9 ps (ingress partition free flags through the pool and the credit arbiter to its age order), 411.9 ps in the tracker table (the same flags through the I2 allocation and the CAM chain link to a tracker's lookup count), 532.2 ps in the data buffer; 68 min on the shared machine while layouts, a second synthesis and simulations ran | `make synth-small` |
+| CI on the eight-core machine at JOBS=4, fresh clone, empty HOME, cold ccache, commit cfb2397 (the current RTL), beside two layouts, two syntheses and simulations | 5,705 s in all: `make test` 4,324 s (373 tests with coverage, 370 passed, 2 failed as listed, and `test_register_churn.ChurnMixed` failed, Known issues), `make mutants` 691 s (52 of 52), `make formal` 185 s (14 of 14), `make coverage` 130 s (passed), `make lint` 238 s, `make elab` 77 s | `.ci/run` |
+| Line and branch coverage per unit, every test of `make test` (target 90%) | at least 97.8% of the lines and 97.9% of the branches of every unit (trace lowest), after 51 points excluded as unreachable with reasons; all 125 cover points reached; 8 code points not reached, each listed with its reason; measured by the `.ci/run` of commit cfb2397 (the current RTL) | `make test`, `make coverage` |
+| Full-size synthesis at 3.0 ns, slow corner, data pins, commit 87b11c2 (before the data buffer's direct queue of one entry per line and the AXI ID in I/O line requests), timed by the earlier script, which left out the reset synchronizer and did not buffer the netlist | 731,228 cells, every endpoint met, worst slack 215.2 ps (filter S2 op through the write queue match to the bank macro addresses), 319.6 ps in the data buffer, 346.7 ps in ingress, 454.7 ps in the tracker table; 92 min on the shared machine | `make synth` |
+| Reduced build after synthesis, commit cfb2397 (the current RTL), netlist buffered by gain without placement, slow corner | 490,101 cells, every endpoint met, worst setup slack 26.0 ps (data buffer, the DAT in match to the free-line count), 477.7 ps in ingress, 613.5 ps in the tracker table; recovery 2,734.8 ps and removal 185.6 ps from the reset synchronizer | `make synth-small` |
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
-| Netlist of `make synth-small` of commit 87b11c2 (the current RTL) in Icarus 13 with the ASAP7 cell models, the same test | pass, every control output known in all 293 cycles from reset release; 86 s to compile and 248 s to simulate on the shared machine, 5.0 GB | `make gls` |
-| Layout of the reduced build, module by module, slow and fast corners, each module with its minimum input delay (the SDC's 112 ps or its own figure) | 15 of 21 modules (`mhn_ingress`, `mhn_trk_search`, `mhn_trk_progress`, `mhn_sf_write`, `mhn_snoop`, `mhn_bi_engine`, `mhn_db_write`, `mhn_db_read`, `mhn_db_dat_out`, `mhn_atomic_alu`, `mhn_trace_info`, `mhn_trace_capture`, `mhn_trace_stage`, `mhn_trace_regs` and `mhn_regs`) are routed with no DRC or antenna violation, setup and hold met at both corners, the routed insertion check passed, and current; `mhn_trace_control` and `mhn_trace_snapshot` are misses, and `mhn_sf_read` failed its first layout of the current RTL (Known issues); `mhn_io_slave`, `mhn_mem_master` and `mhn_db_lines` are not laid out on the current RTL (`doc/microarchitecture.rst`, Layout) | `make pnr-<module>`, `make pnr-table` |
-| Synthesis for layout of the modules over 30,000 cells, reduced build, slow corner, commit ab2a8a0, commit 6d271c6 for `mhn_trace_capture` and `mhn_trace_stage`, and commit 076babb for `mhn_io_slave` (each the module's current RTL) | `mhn_ingress`, `mhn_trk_progress`, `mhn_sf_read`, `mhn_trace_capture`, `mhn_trace_stage`, `mhn_db_lines`, `mhn_io_slave` and `mhn_mem_master` meet every endpoint, worst slack 275.0 ps (`mhn_ingress`, configuration flops to `ing_io_admit`), none under 150 ps; 31,167 to 52,751 cells each, 339,568 in all (`doc/microarchitecture.rst`, Layout) | `make pnr-synth-<module>` |
+| Netlist of `make synth-small` of commit cfb2397 (the current RTL) in Icarus 13 with the ASAP7 cell models, the same test | pass, every control output known in all 293 cycles from reset release; 117 s to compile and 432 s to simulate on the shared machine, 5.0 GB | `make gls` |
+| Layout of the reduced build, module by module, slow and fast corners, commit cfb2397 (the current RTL and constraints) | LAYOUT_ROWS | `make pnr-<module>`, `make pnr-table` |
+| Synthesis for layout of the modules over 30,000 cells, reduced build, slow corner, commit ab2a8a0, commit 6d271c6 for `mhn_trace_capture` and `mhn_trace_stage`, and commit 076babb for `mhn_io_slave` (each the module's RTL before the data buffer's direct queue of one entry per line and the AXI ID in I/O line requests, and the earlier constraints) | `mhn_ingress`, `mhn_trk_progress`, `mhn_sf_read`, `mhn_trace_capture`, `mhn_trace_stage`, `mhn_db_lines`, `mhn_io_slave` and `mhn_mem_master` meet every endpoint, worst slack 275.0 ps (`mhn_ingress`, configuration flops to `ing_io_admit`), none under 150 ps; 31,167 to 52,751 cells each, 339,568 in all (`doc/microarchitecture.rst`, Layout) | `make pnr-synth-<module>` |
 
 The figures of the performance tests are also written to `build/results/`.
-`make synth`, `make synth-small` and `make gls` ran on commit 87b11c2, the
-current RTL.
+`make synth-small` and `make gls` ran on commit cfb2397, the current RTL.
 
 ## Known issues
 
@@ -201,28 +201,28 @@ the reason. Beyond those tests:
   on the other cores, and 2,339 s (39 minutes) at JOBS=6 on the eight-core machine at commit da745bd while a layout ran, within CI's limit of 120 minutes.
   `make test` builds 13 coverage models, and `make mutants` builds a whole
   slice for each of its four rows of `rtl/top`.
-- Layout. `make pnr-table` fails. A row passes when the module is clean at
-  both corners, nothing its layout read has changed since its commit, and its
-  routed clock tree at the fast corner, plus 32 ps, reaches the minimum input
-  delay it was laid out with. The rows that pass are listed in the results
-  above. `mhn_trace_control` missed in three layouts. The third, with its own
-  minimum input delay of 232 ps from its tree after clock tree synthesis,
-  routed clean and met setup, but missed hold at the fast corner by 17.1 ps,
-  and its routed tree (155.8 ps) is 54 ps shallower than that estimate, so it
-  also fails the insertion check. `mhn_trace_snapshot` missed in two: clean at
-  112 ps but with a routed tree of 67.5 ps, and 5.3 ps short of hold at the
-  slow corner with its own figure. Several smaller modules have routed trees
-  (63 to 76 ps) shallower than the 80 ps behind the SDC's default, so they
-  are laid out with their own figure. `mhn_sf_read` failed its first layout
-  on the current RTL: its decoded filter rows leave the module as ports, and
-  after placement the decode and its wires miss setup by 692.7 ps (428.6 ps
-  after repair), after which 28,381 hold buffers did not fit in detailed
-  placement. A flop stage on the decoded rows would cut the path at the cost
-  of a pipeline cycle, and is not made in this release. `mhn_io_slave`,
-  `mhn_mem_master` and `mhn_db_lines` have not been laid out on the current
-  RTL. Each is over 30,000 cells and runs alone, about an hour each.
-  `mhn_db_write` (3,420 port bits) is pin-limited and is
-  floorplanned at 18% utilization.
+- Layout. `make pnr-table` fails, because the layout under the current
+  constraints is not complete. Every module takes a minimum input delay of
+  112 ps and holds its outputs for 112 ps, and crossing paths are signed off
+  whole by `make pnr-slice`, so no row of an earlier SDC is current. LAYOUT_DONE
+  The other modules are not laid out under these constraints yet. Each
+  layout runs alone or beside one other, because a router takes 7 to 13 GB
+  (`mhn_ingress` took 2 h 20 min beside other runs).
+- `make pnr-slice` cannot pass yet, because the reset synchronizer is part of
+  the wiring that Yosys maps for the slice timing and is not laid out. With
+  no clock tree and no hold buffers its output changes about 40 ps after the
+  clock, against the 112 ps that receivers assume. Assembled with the routed
+  `mhn_db_dat_out` alone, `dat_in_ready` (driven by the synchronized reset in
+  `mhn_data_buffer`) misses hold by 72.2 ps at the fast corner and
+  `mhn_db_dat_out` misses removal by 3.1 ps. The synchronizer must be laid
+  out as a module of its own or moved into a laid-out module.
+- `mhn_sf_read` failed its layout under the earlier constraints: its decoded
+  filter rows leave the module as ports, and after placement the decode and
+  its wires missed setup by 692.7 ps (428.6 ps after repair), after which
+  28,381 hold buffers did not fit in detailed placement. A flop stage on the
+  decoded rows would cut the path at the cost of a pipeline cycle, and is not
+  made in this release. `mhn_db_write` (3,420 port bits) is pin-limited and
+  is floorplanned at 18% utilization.
 - The trace keeps five copies of its tracker line table, because all five
   queries can be asked in one cycle and each macro has one read port
   (`doc/microarchitecture.rst`, Line copies).
@@ -327,10 +327,10 @@ the reason. Beyond those tests:
 - The rumur models bound each check by a request budget and leave out the
   I/O port, more than one partition, exact virtual time, buffer capacity,
   memory errors, SECDED, trace, registers and reset.
-- `make regress` on the default build was not rerun on the current tree. Its
-  last full runs are of commits c130460 and 3448a1e, before the I/O slave's R
-  order per ARID and the trace split; on the current tree the default build
-  ran the first seed of every test in `make test` (`.ci/run` of commit
-  da745bd), and the reduced build every fixed seed of every test.
+- `make regress` on the default build was not rerun on the current RTL. Its
+  last full runs are of commits c130460 and 3448a1e. On commit cfb2397 the
+  default build ran the first seed of every test of `make test` (`.ci/run`)
+  and of the probe modules and long runs that CI leaves out (66 of 66
+  passed), and the reduced build the first seed of every test.
 - Eight code points are not reached and are listed with their reasons in
   `doc/microarchitecture.rst`, Coverage.
