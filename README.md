@@ -256,6 +256,14 @@ the reason. Beyond those tests:
 - The I/O port takes no part in virtual time and is granted ahead of the
   clusters, so its share of the acceptances is not weighted. Its demand is
   bounded by the 16 data buffer lines that its line requests hold.
+- `test_register_churn.ChurnMixed` fails on seed 6121 of the default build
+  (listed). The reference model reports a ReadShared accepted while its
+  cluster was ahead of the system virtual time, at a cycle in which the model
+  counts no requester as certainly active under the test's cap writes. The
+  run passed before the data buffer took fills without waiting for DAT out,
+  which changes its timing, and it passes with the I/O AXI ID change alone.
+  Whether the slice or the model's bounds on virtual time are at fault is not
+  decided.
 - A WriteUnique holds its I/O entry until its memory B, so I/O write
   throughput is at most 16 lines per memory write latency.
 - The reference model keeps every order of a filter set's lookups that the
