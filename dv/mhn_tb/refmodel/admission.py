@@ -236,21 +236,33 @@ class Admission:
         Two times are kept because the ports bound the tracker counts but do
         not give them. In the low pair only the requesters certainly held by
         their cap are held, and in the high pair every requester that may be
-        held is. The slice's times lie between the two pairs, because holding
-        more requesters never lowers vt_sys or any vt.
+        held is. Holding more requesters raises the minimum, unless it leaves
+        none active and vt_sys holds. So the low pair moves only while some
+        requester is certainly active, and the high pair, while none is,
+        moves to the largest vt that may be active. The slice's times lie
+        between the two pairs.
         """
         first = cycle if self.vt_cycle is None else self.vt_cycle + 1
         for now in range(first, cycle + 1):
             held = [self._cap_held(r, now) for r in range(REQUESTERS)]
             recent = [self._recent(r, now) for r in range(REQUESTERS)]
+            certain = any(recent[r] and held[r] is False for r in range(REQUESTERS))
             worlds = ((self.vt, "vt_sys", lambda h: h is True), (self.vt_high, "vt_sys_high", lambda h: h is not False))
             for vt, name, is_held in worlds:
                 vt_sys = getattr(self, name)
                 leads = [vt_diff(vt[r], vt_sys) for r in range(REQUESTERS) if recent[r] and not is_held(held[r])]
-                if leads and min(leads) > 0:
-                    if min(leads) > STEP[1]:
+                if name == "vt_sys":
+                    lead = min(leads) if certain else None
+                elif leads:
+                    lead = min(leads)
+                else:
+                    # none certainly active: any that may be bounds the minimum from above
+                    possible = [vt_diff(vt[r], vt_sys) for r in range(REQUESTERS) if recent[r] and held[r] is None]
+                    lead = max(possible) if possible else None
+                if lead is not None and lead > 0:
+                    if lead > STEP[1]:
                         self.vt_jump = now
-                    vt_sys = (vt_sys + min(leads)) & VT_MASK
+                    vt_sys = (vt_sys + lead) & VT_MASK
                     setattr(self, name, vt_sys)
                 for other in range(REQUESTERS):
                     if vt_diff(vt_sys, vt[other]) > 0 and is_held(held[other]):
