@@ -178,7 +178,7 @@ What is measured:
 | The first fixed seed of every test on the reduced build, commit cfb2397 (the current RTL, tests and reference model) | 349 runs, 343 passed, 6 failed as listed in `dv/known_issues.txt` (the reduced build's throughput, flood and share misses, `ThroughputCappedPartition` and `Dr5WbpullOvertakesInvalidate`), 0 unexpected; at JOBS=2 beside layouts and a synthesis | `make regress BUILDS=small FIRST_SEED=1` |
 | CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, commit a48cdb5 (before the data buffer's direct queue of one entry per line and the AXI ID in I/O line requests, the snoop probe module and the shared test helpers), while a layout, a synthesis and simulations ran on the other cores | passed, 4,086 s in all: `make test` 2,805 s (360 tests with coverage, 358 passed, 2 failed as listed), `make mutants` 1,018 s (52 of 52), `make formal` 87 s (14 of 14), `make coverage` 72 s (passed), `make lint` 56 s, `make elab` 36 s | `.ci/run` |
 | CI on the eight-core machine at JOBS=6, fresh clone, empty HOME, cold ccache, commit da745bd (before the data buffer's direct queue of one entry per line and the AXI ID in I/O line requests), while a layout ran for its first 25 minutes | passed, 2,339 s in all: `make test` 1,618 s (370 tests with coverage, 367 passed, 3 failed as listed), `make mutants` 326 s (52 of 52), `make formal` 91 s (14 of 14), `make coverage` 68 s (passed), `make lint` 165 s, `make elab` 39 s | `.ci/run` |
-| CI on the eight-core machine at JOBS=4, fresh clone, empty HOME, cold ccache, commit cfb2397 (the current RTL), beside two layouts, two syntheses and simulations | 5,705 s in all: `make test` 4,324 s (373 tests with coverage, 370 passed, 2 failed as listed, and `test_register_churn.ChurnMixed` failed, Known issues), `make mutants` 691 s (52 of 52), `make formal` 185 s (14 of 14), `make coverage` 130 s (passed), `make lint` 238 s, `make elab` 77 s | `.ci/run` |
+| CI on the eight-core machine at JOBS=4, fresh clone, empty HOME, cold ccache, commit cfb2397 (the current RTL), beside two layouts, two syntheses and simulations | 5,705 s in all: `make test` 4,324 s (373 tests with coverage, 370 passed, 2 failed as listed, and `test_register_churn.ChurnMixed` failed on the earlier reference model, Known issues), `make mutants` 691 s (52 of 52), `make formal` 185 s (14 of 14), `make coverage` 130 s (passed), `make lint` 238 s, `make elab` 77 s | `.ci/run` |
 | Line and branch coverage per unit, every test of `make test` (target 90%) | at least 97.8% of the lines and 97.9% of the branches of every unit (trace lowest), after 51 points excluded as unreachable with reasons; all 125 cover points reached; 8 code points not reached, each listed with its reason; measured by the `.ci/run` of commit cfb2397 (the current RTL) | `make test`, `make coverage` |
 | Full-size synthesis at 3.0 ns, slow corner, data pins, commit 87b11c2 (before the data buffer's direct queue of one entry per line and the AXI ID in I/O line requests), timed by the earlier script, which left out the reset synchronizer and did not buffer the netlist | 731,228 cells, every endpoint met, worst slack 215.2 ps (filter S2 op through the write queue match to the bank macro addresses), 319.6 ps in the data buffer, 346.7 ps in ingress, 454.7 ps in the tracker table; 92 min on the shared machine | `make synth` |
 | Reduced build after synthesis, commit cfb2397 (the current RTL), netlist buffered by gain without placement, slow corner | 490,101 cells, every endpoint met, worst setup slack 26.0 ps (data buffer, the DAT in match to the free-line count), 477.7 ps in ingress, 613.5 ps in the tracker table; recovery 2,734.8 ps and removal 185.6 ps from the reset synchronizer | `make synth-small` |
@@ -257,14 +257,12 @@ the reason. Beyond those tests:
 - The I/O port takes no part in virtual time and is granted ahead of the
   clusters, so its share of the acceptances is not weighted. Its demand is
   bounded by the 16 data buffer lines that its line requests hold.
-- `test_register_churn.ChurnMixed` fails on seed 6121 of the default build
-  (listed). The reference model reports a ReadShared accepted while its
-  cluster was ahead of the system virtual time, at a cycle in which the model
-  counts no requester as certainly active under the test's cap writes. The
-  run passed before the data buffer took fills without waiting for DAT out,
-  which changes its timing, and it passes with the I/O AXI ID change alone.
-  Whether the slice or the model's bounds on virtual time are at fault is not
-  decided.
+- `test_register_churn.ChurnMixed` on seed 6121 of the default build stays
+  listed. It failed in the reference model, whose upper pair of virtual
+  times held while no requester was certainly active under the test's cap
+  writes, and the slice's own lead was within the allowance. With the
+  changed model it passed on seeds 6121 and 8447 of both builds, but the full
+  regression with that model has not run.
 - A WriteUnique holds its I/O entry until its memory B, so I/O write
   throughput is at most 16 lines per memory write latency.
 - The reference model keeps every order of a filter set's lookups that the
