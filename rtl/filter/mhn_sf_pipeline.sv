@@ -30,17 +30,18 @@ module mhn_sf_pipeline
     output ras_event_t sf_reg_ras
 );
 
-  // the read side hands its S1 row to the S2 registers of the update side,
-  // and the later stages come back from flops
+  // the read side decodes the S1 row into its S2 registers and hands them to
+  // the update side, and the later stages come back from flops, so every
+  // signal between the two sides leaves a flop
   sf_op_t s1_op_q;
-  logic s1_from_s3_q;
   logic s1_from_s3_at_s2_q;
-  sf_plain_row_t s1_row_decoded;
-  sf_row_errors_t s1_errors_decoded;
+  sf_plain_row_t s2_row_q;
+  sf_row_errors_t s2_errors_q;
   sf_op_t s2_op_q;
   sf_op_t s3_op_q;
   logic s3_row_write_q;
   sf_plain_row_t s3_row_q;
+  sf_row_errors_t s3_errors_q;
   logic [SF_RAS_COUNT_W-1:0] ras_count;
 
   // S0 and S1
@@ -53,14 +54,14 @@ module mhn_sf_pipeline
       .sf_init_done       (sf_init_done),
       .trc_sf_debug_req   (trc_sf_debug_req),
       .s1_op_q            (s1_op_q),
-      .s1_from_s3_q       (s1_from_s3_q),
       .s1_from_s3_at_s2_q (s1_from_s3_at_s2_q),
-      .s1_row_decoded     (s1_row_decoded),
-      .s1_errors_decoded  (s1_errors_decoded),
+      .s2_row_q           (s2_row_q),
+      .s2_errors_q        (s2_errors_q),
       .s2_op_q            (s2_op_q),
       .s3_op_q            (s3_op_q),
       .s3_row_write_q     (s3_row_write_q),
       .s3_row_q           (s3_row_q),
+      .s3_errors_q        (s3_errors_q),
       .ras_count          (ras_count)
   );
 
@@ -69,14 +70,14 @@ module mhn_sf_pipeline
       .clk               (clk),
       .rst_n             (rst_n),
       .s1_op_q           (s1_op_q),
-      .s1_from_s3_q      (s1_from_s3_q),
       .s1_from_s3_at_s2_q(s1_from_s3_at_s2_q),
-      .s1_row_decoded    (s1_row_decoded),
-      .s1_errors_decoded (s1_errors_decoded),
+      .s2_row_q          (s2_row_q),
+      .s2_errors_q       (s2_errors_q),
       .s2_op_q           (s2_op_q),
       .s3_op_q           (s3_op_q),
       .s3_row_write_q    (s3_row_write_q),
       .s3_row_q          (s3_row_q),
+      .s3_errors_q       (s3_errors_q),
       .ras_count         (ras_count),
       .sf_trk_result     (sf_trk_result),
       .sf_trc_debug_rsp  (sf_trc_debug_rsp),

@@ -14,12 +14,11 @@ module mhn_sf_read
     // debug read
     input line_req_t trc_sf_debug_req,
 
-    // S1 row to the update side
+    // S1 op and the S2 row to the update side
     output sf_op_t s1_op_q,
-    output logic s1_from_s3_q,
     output logic s1_from_s3_at_s2_q,
-    output sf_plain_row_t s1_row_decoded,
-    output sf_row_errors_t s1_errors_decoded,
+    output sf_plain_row_t s2_row_q,
+    output sf_row_errors_t s2_errors_q,
 
     // later stages from the update side, of whose ops S0 reads only the valid
     // bit and the set
@@ -29,6 +28,7 @@ module mhn_sf_read
     /* verilator lint_on UNUSEDSIGNAL */
     input logic s3_row_write_q,
     input sf_plain_row_t s3_row_q,
+    input sf_row_errors_t s3_errors_q,
     input logic [SF_RAS_COUNT_W-1:0] ras_count
 );
 
@@ -122,6 +122,7 @@ module mhn_sf_read
   assign s0_capture = !s0_match_s1 && !s0_match_s2 && (s0_match_s3 || s0_wq_hit);
   assign s0_read = s0_op.valid && !s0_match_s1 && !s0_match_s2 && !s0_match_s3 && !s0_wq_hit;
 
+  logic s1_from_s3_q;
   logic s1_from_ram_q;
   sf_row_t s1_row_q;
 
@@ -196,6 +197,8 @@ module mhn_sf_read
 
   // S1 decode and correction
   sf_row_t s1_row_encoded;
+  sf_plain_row_t s1_row_decoded;
+  sf_row_errors_t s1_errors_decoded;
 
   assign s1_row_encoded = s1_from_ram_q ? bank_rows[set_bank(
       line_set(s1_op_q.req.line_addr)
@@ -206,5 +209,23 @@ module mhn_sf_read
       .plain (s1_row_decoded),
       .errors(s1_errors_decoded)
   );
+
+  // S2 row registers. the decode ends at a flop on this side, so the row
+  // crosses to the update side from flops. a row taken from an op that wrote
+  // it back is clean. a row taken from an op that wrote nothing (a debug
+  // read) still has its errors in the bank, so they are taken along and
+  // logged again.
+  always_ff @(posedge clk) begin
+    if (s1_op_q.valid) begin
+      s2_row_q <= s1_from_s3_q ? s3_row_q : s1_row_decoded;
+      if (s1_from_s3_q) begin
+        s2_errors_q <= s3_row_write_q ? '0 : s3_errors_q;
+      end else if (s1_from_s3_at_s2_q) begin
+        s2_errors_q <= '0;
+      end else begin
+        s2_errors_q <= s1_errors_decoded;
+      end
+    end
+  end
 
 endmodule

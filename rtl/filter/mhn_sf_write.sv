@@ -5,18 +5,18 @@ module mhn_sf_write
     input logic clk,
     input logic rst_n,
 
-    // S1 row from the read side
+    // S1 op and the S2 row from the read side
     input sf_op_t s1_op_q,
-    input logic s1_from_s3_q,
     input logic s1_from_s3_at_s2_q,
-    input sf_plain_row_t s1_row_decoded,
-    input sf_row_errors_t s1_errors_decoded,
+    input sf_plain_row_t s2_row_q,
+    input sf_row_errors_t s2_errors_q,
 
     // later stages and error log room to the read side
     output sf_op_t s2_op_q,
     output sf_op_t s3_op_q,
     output logic s3_row_write_q,
     output sf_plain_row_t s3_row_q,
+    output sf_row_errors_t s3_errors_q,
     output logic [SF_RAS_COUNT_W-1:0] ras_count,
 
     // results
@@ -50,11 +50,9 @@ module mhn_sf_write
     end
   end
 
-  // S2 registers
-  sf_row_errors_t s3_errors_q;
+  // S2 registers of the op. the row and its errors are registered on the read
+  // side.
   logic s2_from_s3_q;
-  sf_plain_row_t s2_row_q;
-  sf_row_errors_t s2_errors_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -63,22 +61,6 @@ module mhn_sf_write
     end else begin
       s2_op_q <= s1_op_q;
       s2_from_s3_q <= s1_from_s3_at_s2_q;
-    end
-  end
-
-  // a row taken from an op that wrote it back is clean. a row taken from an op
-  // that wrote nothing (a debug read) still has its errors in the bank, so
-  // they are taken along and logged again.
-  always_ff @(posedge clk) begin
-    if (s1_op_q.valid) begin
-      s2_row_q <= s1_from_s3_q ? s3_row_q : s1_row_decoded;
-      if (s1_from_s3_q) begin
-        s2_errors_q <= s3_row_write_q ? '0 : s3_errors_q;
-      end else if (s1_from_s3_at_s2_q) begin
-        s2_errors_q <= '0;
-      end else begin
-        s2_errors_q <= s1_errors_decoded;
-      end
     end
   end
 
