@@ -16,6 +16,7 @@ module mhn_databuf_chk
     input db_release_t [RELEASE_PORTS-1:0] release_req,
     input logic [DB_LINES-1:0] line_free,
     input logic [DB_LINES-1:0] io_q,
+    input logic [FREE_COUNT_W-1:0] free_count_q,
     input logic dat_in_ready,
     input logic mem_db_fill_valid,
     input mem_fill_t mem_db_fill,
@@ -192,6 +193,11 @@ module mhn_databuf_chk
       release_req[port].valid |-> !line_free[release_req[port].line]);
   end
 
+  free_count_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) free_count_q == FREE_COUNT_W'($countones(
+      line_free
+  )));
+
   io_line_limit :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $countones(
       io_q
@@ -257,6 +263,7 @@ bind mhn_data_buffer mhn_databuf_chk u_databuf_chk (
     .release_req(release_req),
     .line_free(line_free),
     .io_q(u_lines.io_q),
+    .free_count_q(u_lines.free_count_q),
     .dat_in_ready(dat_in_ready),
     .mem_db_fill_valid(mem_db_fill_valid),
     .mem_db_fill(mem_db_fill),

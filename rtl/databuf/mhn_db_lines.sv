@@ -54,6 +54,7 @@ module mhn_db_lines
   logic [FREE_COUNT_W-1:0] io_count_q;
 
   logic [DB_LINES-1:0] free_next;
+  logic [DB_LINES-1:0] free_or_released;
   logic [DB_LINES-1:0] io_next;
 
   logic [LINE_GROUPS-1:0] candidate_valid;
@@ -161,8 +162,9 @@ module mhn_db_lines
           hid_reused = 1'b1;
         end
       end
-      free_next[line] = (free_q[line] || released) && !fill_hit && (reserve_hit == '0);
-      io_next[line]   = (io_q[line] && !released) || reserve_hit[ALLOC_IO];
+      free_or_released[line] = free_q[line] || released;
+      free_next[line] = free_or_released[line] && !fill_hit && (reserve_hit == '0);
+      io_next[line] = (io_q[line] && !released) || reserve_hit[ALLOC_IO];
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -217,13 +219,22 @@ module mhn_db_lines
     end
   end
 
-  // counts for the next cycle's reservations
+  // counts for the next cycle's reservations. the fill take comes late from
+  // the dat in match, so it only decrements the count of free and released
+  // lines at the end. every line taken in a cycle was free in it, so the
+  // result is the count of free_next.
+  logic [FREE_COUNT_W-1:0] free_or_released_count;
+  logic [FREE_COUNT_W-1:0] reserved_count;
+
+  assign free_or_released_count = FREE_COUNT_W'($countones(free_or_released));
+  assign reserved_count = FREE_COUNT_W'($countones(reserve_fire));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_count_q <= FREE_COUNT_W'(DB_LINES);
       io_count_q   <= '0;
     end else begin
-      free_count_q <= FREE_COUNT_W'($countones(free_next));
+      free_count_q <= free_or_released_count - reserved_count - FREE_COUNT_W'(fill_alloc_take);
       io_count_q   <= FREE_COUNT_W'($countones(io_next));
     end
   end
