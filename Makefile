@@ -223,13 +223,15 @@ generic-stat:
 # synth-small, figure in the README), so it is laid out module by module from
 # the same configuration and SDC. A unit past about 55,000 cells is laid out
 # as its submodules (the tracker table, the filter pipeline, the trace and
-# the data buffer below), the others whole.
+# the data buffer below), the others whole. The reset synchronizer is laid
+# out as a module too, so its output is held to the same budget as every
+# other module output.
 PNR_TRACKER = mhn_trk_search mhn_trk_progress
 PNR_FILTER = mhn_sf_read mhn_sf_write
 PNR_TRACE = mhn_trace_info mhn_trace_capture mhn_trace_stage mhn_trace_control mhn_trace_regs \
 	mhn_trace_snapshot
 PNR_DATA_BUFFER = mhn_db_lines mhn_db_write mhn_db_read mhn_db_dat_out
-PNR_UNITS = mhn_ingress $(PNR_TRACKER) $(PNR_FILTER) mhn_snoop mhn_bi_engine \
+PNR_UNITS = mhn_reset_sync mhn_ingress $(PNR_TRACKER) $(PNR_FILTER) mhn_snoop mhn_bi_engine \
 	$(PNR_DATA_BUFFER) mhn_mem_master mhn_atomic_alu mhn_io_slave $(PNR_TRACE) mhn_regs
 
 .PHONY: $(addprefix pnr-,$(PNR_UNITS)) pnr-table pnr-slice pnr-record

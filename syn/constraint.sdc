@@ -18,8 +18,13 @@ set_input_delay -clock clk -min $io_hold_delay $data_inputs
 set_output_delay -clock clk -max $io_max_delay [all_outputs]
 set_output_delay -clock clk -min [expr {-$io_hold_delay}] [all_outputs]
 
-# the slice's own reset is asynchronous to clk and reaches only the reset
-# synchronizer, whose output is timed like any other signal
+# The slice's own reset is asynchronous to clk and reaches only the reset
+# synchronizer, so it is false-pathed at the slice port and at the
+# synchronizer's input. The synchronizer's output is held like any other
+# module output.
 if {$::env(DESIGN_NAME) eq "mhn_slice"} {
   set_false_path -from [get_ports rst_n]
+}
+if {$::env(DESIGN_NAME) eq "mhn_reset_sync"} {
+  set_false_path -from [get_ports rst_async_n]
 }

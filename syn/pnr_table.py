@@ -226,9 +226,8 @@ def record_rows(units, build):
     return status
 
 
-# The rest of the slice is wiring and the reset synchronizer, mapped here
-# with the laid-out modules as black boxes. The selection fails on any other
-# cell outside the modules.
+# The rest of the slice is wiring, mapped here with the laid-out modules as
+# black boxes. The selection fails on any cell outside the modules.
 def slice_glue(units, netlist, settings):
     libraries = " ".join(f"-liberty {library}" for library in settings["WC_NLDM_LIB_FILES"].split())
     dont_use = " ".join(f"-dont_use {cell}" for cell in settings["DONT_USE_CELLS"].split())
@@ -237,14 +236,16 @@ def slice_glue(units, netlist, settings):
         f"read_slang -DSYNTHESIS -DMHN_SMALL -f rtl/mhn_slice.f -f rtl/macros/sim.f --top {SLICE} --keep-hierarchy "
         f"{blackboxes}",
         f"hierarchy -top {SLICE}", "proc", "opt_clean",
-        "select -assert-none t:* t:mhn_* %d mhn_reset_sync*/* %d",
+        "select -assert-none t:* t:mhn_* %d",
         "techmap", "opt -purge", f"dfflibmap {libraries} {dont_use}", f"abc {libraries} {dont_use}",
         f"hilomap -singleton -hicell {settings['TIEHI_CELL_AND_PORT']} -locell {settings['TIELO_CELL_AND_PORT']}",
         "opt_clean -purge", f"tee -o {netlist.with_suffix('.stat')} stat",
         f"write_verilog -noattr -noexpr -defparam {netlist}",
     ]
+    netlist.unlink(missing_ok=True)
     run(["yosys", "-q", "-l", str(netlist.with_suffix(".log")), "-p", "; ".join(script)],
         dict(os.environ, TMPDIR="/tmp"))
+    require(netlist)
 
 
 # The slice of the reduced build from the routed modules, each at its place
