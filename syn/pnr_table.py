@@ -227,17 +227,21 @@ def record_rows(units, build):
 
 
 # The rest of the slice is wiring, mapped here with the laid-out modules as
-# black boxes. The selection fails on any cell outside the modules.
-def slice_glue(units, netlist, settings):
+# black boxes. The selection fails on any cell outside the modules. A trial
+# on part of the layouts maps the other modules from RTL with it, unplaced
+# and without a clock tree, and skips the selection.
+def slice_glue(units, netlist, settings, rest_from_rtl=False):
     libraries = " ".join(f"-liberty {library}" for library in settings["WC_NLDM_LIB_FILES"].split())
     dont_use = " ".join(f"-dont_use {cell}" for cell in settings["DONT_USE_CELLS"].split())
-    blackboxes = " ".join(f"--blackboxed-module {module}" for module in units)
+    macros = [Path(library).stem for library in settings["WC_LIB_FILES"].split()
+              if library not in settings["WC_NLDM_LIB_FILES"].split()]
+    blackboxes = " ".join(f"--blackboxed-module {module}" for module in [*units, *macros])
+    check = [] if rest_from_rtl else ["select -assert-none t:* t:mhn_* %d"]
     script = [
         f"read_slang -DSYNTHESIS -DMHN_SMALL -f rtl/mhn_slice.f -f rtl/macros/sim.f --top {SLICE} --keep-hierarchy "
         f"{blackboxes}",
-        f"hierarchy -top {SLICE}", "proc", "opt_clean",
-        "select -assert-none t:* t:mhn_* %d",
-        "techmap", "opt -purge", f"dfflibmap {libraries} {dont_use}", f"abc {libraries} {dont_use}",
+        f"hierarchy -top {SLICE}", "proc", "opt_clean", *check,
+        "memory", "techmap", "opt -purge", f"dfflibmap {libraries} {dont_use}", f"abc {libraries} {dont_use}",
         f"hilomap -singleton -hicell {settings['TIEHI_CELL_AND_PORT']} -locell {settings['TIELO_CELL_AND_PORT']}",
         "opt_clean -purge", f"tee -o {netlist.with_suffix('.stat')} stat",
         f"write_verilog -noattr -noexpr -defparam {netlist}",
@@ -251,7 +255,7 @@ def slice_glue(units, netlist, settings):
 # The slice of the reduced build from the routed modules, each at its place
 # in the hierarchy with its own parasitics. Wires between modules are ideal,
 # and the clock reaches the clk port of every module at the same time.
-def slice_timing(units, build):
+def slice_timing(units, build, rest_from_rtl=False):
     problems = []
     for module in units:
         work, _, _, results = stage_paths(build, module)
@@ -268,11 +272,13 @@ def slice_timing(units, build):
     settings = flow_settings()
     folder = build / "slice"
     folder.mkdir(parents=True, exist_ok=True)
-    slice_glue(units, folder / f"{SLICE}.v", settings)
+    slice_glue(units, folder / f"{SLICE}.v", settings, rest_from_rtl)
     netlists = [folder / f"{SLICE}.v", *(stage_paths(build, module)[3] / "6_final.v" for module in units)]
     parasitics = [(module, stage_paths(build, module)[3] / "6_final.spef") for module in units]
     print(f"{SLICE} from {len(units)} routed modules, ideal wires between modules, "
           "the same clock arrival at every module's clk port")
+    if rest_from_rtl:
+        print("trial: the other modules are mapped from RTL, unplaced and without a clock tree")
     passed = True
     for corner in CORNERS:
         paths = folder / f"{corner.lower()}_paths.txt"
@@ -291,14 +297,18 @@ def main():
     mode = parser.add_mutually_exclusive_group()
     mode.add_argument("--record", action="store_true")
     mode.add_argument("--slice", action="store_true")
+    parser.add_argument("--rest-from-rtl", action="store_true",
+                        help="with --slice, map the modules not listed from RTL instead of failing on them")
     parser.add_argument("modules", nargs="+")
     options = parser.parse_args()
+    if options.rest_from_rtl and not options.slice:
+        parser.error("--rest-from-rtl needs --slice")
     build = options.build.resolve()
     try:
         if options.record:
             return record_rows(options.modules, build)
         if options.slice:
-            return slice_timing(options.modules, build)
+            return slice_timing(options.modules, build, options.rest_from_rtl)
         return table(options.modules, build)
     except (LayoutError, OSError, ValueError) as error:
         print(f"error: {error}", file=sys.stderr)
