@@ -265,8 +265,9 @@ PNR_UTILIZATION_mhn_db_write = 18
 
 # At 40% the core of the reset synchronizer is narrower than one
 # DFFASRHQNx1 (1.404 um) with the tap cells of its row, and detailed
-# placement fails. At 20% the rows hold both flops and their hold buffers.
-PNR_UTILIZATION_mhn_reset_sync = 20
+# placement fails. At 10% and 20% the routed output missed hold at the fast
+# corner by 0.9 ps, and at 5% it meets with 10 ps to spare.
+PNR_UTILIZATION_mhn_reset_sync = 5
 
 PNR_FLOW = $(FLOW_MAKE) BUILD=small WORK_HOME=$(PNR_BUILD)/$* DESIGN_NAME=$* DESIGN_NICKNAME=$* \
 	SYNTH_HIERARCHICAL=0 $(if $(PNR_UTILIZATION_$*),CORE_UTILIZATION=$(PNR_UTILIZATION_$*))
