@@ -266,7 +266,7 @@ PNR_UTILIZATION_mhn_db_write = 18
 # At 40% the core of the reset synchronizer is narrower than one
 # DFFASRHQNx1 (1.404 um) with the tap cells of its row, and detailed
 # placement fails. At 10% and 20% the routed output missed hold at the fast
-# corner by 0.9 ps, and at 5% it meets with 10 ps to spare.
+# corner by under 1 ps, and at 5% it meets with 10 ps to spare.
 PNR_UTILIZATION_mhn_reset_sync = 5
 
 PNR_FLOW = $(FLOW_MAKE) BUILD=small WORK_HOME=$(PNR_BUILD)/$* DESIGN_NAME=$* DESIGN_NICKNAME=$* \
