@@ -1818,8 +1818,10 @@ ns. Each input of the module, ``rst_n`` included, has a maximum input delay of
 900 ps and a minimum of 112 ps, and each output a maximum output delay of 900
 ps and a minimum of -112 ps. A module's reset input is timed like its other
 inputs, with recovery and removal checks at its flops. Only the slice's own
-``rst_n`` is false-pathed, because it is asynchronous to ``clk`` and reaches
-only the two flops of the reset synchronizer.
+reset is false-pathed, because it is asynchronous to ``clk`` and reaches only
+the two flops of the reset synchronizer. That is ``rst_n`` of ``mhn_slice``
+and ``rst_async_n`` of ``mhn_reset_sync``, which is laid out as a module of
+its own.
 
 The minimum delays are one hold budget of 112 ps on both sides of each module
 boundary. A sender keeps each output stable until 112 ps after the clock at
@@ -1885,17 +1887,17 @@ constraints and margins are those of the SDC for every module.
 ``mhn_db_write`` takes 5,287 hold buffers in clock tree synthesis under the
 raised one (below).
 
-The floorplan is sized for 40% utilization, except where the die edge
-would not hold every port. The pins are placed on M4 and M5 at two tracks
-apart, about 10.2 pins per micron of perimeter, so a module whose port count
-needs more perimeter than 40% gives is pin-limited. Its utilization is
-lowered (``PNR_UTILIZATION_<module>`` in the ``Makefile``) until the edge
-holds its ports with about 10% to spare. The port counts are the bits of
-the module's ports in the reduced build, and the area is the module's chip
-area after ``make pnr-synth-<module>``, macros included. A module of area A
-at utilization U has a core of about √(A/U) on a side, whose edge holds
-about 40.8 √(A/U) pins. The utilization below is the largest whole percent
-at which that is at least 1.1 times the port bits.
+The floorplan is sized for 40% utilization, except where the die edge would
+not hold every port and for the reset synchronizer (below). The pins are
+placed on M4 and M5 at two tracks apart, about 10.2 pins per micron of
+perimeter, so a module whose port count needs more perimeter than 40% gives is
+pin-limited. Its utilization is lowered (``PNR_UTILIZATION_<module>`` in the
+``Makefile``) until the edge holds its ports with about 10% to spare. The port
+counts are the bits of the module's ports in the reduced build, and the area
+is the module's chip area after ``make pnr-synth-<module>``, macros included.
+A module of area A at utilization U has a core of about √(A/U) on a side,
+whose edge holds about 40.8 √(A/U) pins. The utilization below is the largest
+whole percent at which that is at least 1.1 times the port bits.
 
 .. list-table::
    :header-rows: 1
@@ -1917,6 +1919,11 @@ instead (commit ab2a8a0), it passes the 32 placed lanes of 117 bits to
 ``mhn_trace_stage`` and has 6,761 port bits, which need 10% utilization. That
 is close to the port bits of ``mhn_db_read`` of commit a55b7e4, whose layout
 at 9% did not converge in global placement (below).
+
+The reset synchronizer is floorplanned at 5%. At 40% its core rows are
+narrower than one ``DFFASRHQNx1`` (1.404 µm) with the tap cells of the row,
+and detailed placement fails. At 10% and 20% its routed output missed hold at
+the fast corner by 0.9 ps and 0.8 ps, and at 5% it meets with 10.6 ps.
 
 The modules below are taken through ``make pnr-synth-<module>`` one at a time
 on commit ab2a8a0, except ``mhn_trace_capture`` and ``mhn_trace_stage``, which
@@ -2296,43 +2303,105 @@ Slice timing
 (``syn/pnr_timing.tcl``, the script of the table rows). A path that crosses
 modules is timed whole, from its launching flop to its capturing flop. Each
 module is its ``6_final.v`` with its ``6_final.spef``, read at its one
-instance (``read_spef -path``). Outside the 21 modules the slice is wiring and
-the reset synchronizer (``u_reset_sync``, two flops): the top, and the unit
-tops ``mhn_tracker_table``, ``mhn_sf_pipeline``, ``mhn_trace`` and
-``mhn_data_buffer``, which hold no logic. Yosys maps them from the RTL of the
-reduced build onto ASAP7 cells, with the 21 modules as black boxes, and fails
-on any cell outside the modules other than those of the synchronizer. The
-slice is timed with a propagated clock against the SDC of ``mhn_slice`` at its
+instance (``read_spef -path``). The reset synchronizer (``u_reset_sync``, two
+flops) is one of the 22 modules. It has its own clock tree and hold buffers,
+and its output ``rst_sync_n`` is held until 112 ps after the clock at its port
+like every other module output. Its routed output meets that budget with 10.6
+ps to spare at the fast corner. The synchronizer's only asynchronous input is
+false-pathed, so its layout has no recovery or removal path, and its table row
+fails on a check with no path.
+
+Outside the 22 modules the slice is wiring only: the top, and the unit tops
+``mhn_tracker_table``, ``mhn_sf_pipeline``, ``mhn_trace`` and
+``mhn_data_buffer``. Yosys maps them from the RTL of the reduced build onto
+ASAP7 cells, with the modules and the macros as black boxes, and fails on any
+cell outside the modules. Constants of the wiring become tie cells. The slice
+is timed with a propagated clock against the SDC of ``mhn_slice`` at its
 ports.
 
 The target prints the worst setup, hold, recovery and removal slack at each
 corner with the worst endpoints of each path group, and writes the worst
 paths in full to ``build/pnr/slice``. It fails on a negative slack at either
 corner, on a module without a routed layout or with a layout that is not
-current (the check of the table rows), and on any read or link error or
-OpenSTA warning. The assembly leaves out what lies between the modules:
+current (the check of the table rows), on a check with no path, and on any
+read or link error or OpenSTA warning. The assembly leaves out what lies
+between the modules:
 
 - The wires between modules are not extracted and are ideal. A net that
   crosses a module boundary takes no parasitics, including its part inside
   each module, which is the short wire from the port to the port buffer that
   the flow inserts at each module port.
-- The clock reaches the ``clk`` port of each module and the clock pins of the
-  synchronizer flops at the same time. The skew of a top-level clock tree is
-  not modelled. The synchronizer flops have no insertion delay, which makes
-  recovery from them optimistic, and removal pessimistic, by the insertion
-  delay they would have.
-- The synchronizer and the wiring of the unit tops are not placed.
+- The clock reaches the ``clk`` port of every module at the same time. The
+  skew of a top-level clock tree is not modelled.
+- The wiring of the unit tops is not placed.
 
-The synchronizer is not laid out, so nothing holds its outputs until 112 ps
-after the clock, as the budget promises their receivers. Its flops launch at
-the port time and drive ``rst_sync_n`` after their clock-to-output and one
-inverter, about 40 ps at the fast corner. The slice of commit cfb2397
-assembled with only the routed ``mhn_db_dat_out`` of that commit shows the
-effect. The hold of ``dat_in_ready``, which ``mhn_data_buffer`` wires straight
-from the synchronizer to the slice port, misses by 72.2 ps at the fast corner
-and 29.5 ps at the slow corner, and the removal of ``mhn_db_dat_out`` misses
-by 3.1 ps at the fast corner. ``make pnr-slice`` fails on these paths until
-the synchronizer meets the budget like the other senders.
+``syn/pnr_table.py --slice --rest-from-rtl`` times a trial assembly from part
+of the layouts. The modules not listed are then mapped from RTL with the
+wiring, unplaced and without a clock tree, and the wiring check is skipped.
+Their flops take the clock at the port time, so hold into a routed module
+from one of them is pessimistic by the routed module's insertion delay, and
+setup is optimistic by as much. ``rst_sync_n`` then drives the reset pins of
+those modules without a buffer tree and arrives nanoseconds late, which makes
+recovery from it fail and hides its hold and removal. ``make pnr-slice``
+never passes the option.
+
+The trial was run with the routed ``mhn_db_dat_out``, ``mhn_db_write``,
+``mhn_ingress`` and ``mhn_trk_search`` of commit cfb2397 and the routed
+``mhn_reset_sync`` of commit 59851df. The worst setup, hold and recovery
+endpoints that it prints all lie in modules mapped from RTL. For the paths
+from the synchronizer, the same netlists were timed again with the reset
+inputs of the mapped modules tied inactive, so that ``rst_sync_n`` drives only
+the routed modules and the slice port, as in an assembly of routed modules
+only. Every path from ``rst_sync_n`` then meets its check at both corners. The
+hold of ``dat_in_ready`` and the removal of ``mhn_db_dat_out``, which missed
+while the synchronizer was mapped with the wiring, now pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 14 14 14 14
+
+   * - Receiver
+     - Check
+     - WC slack (ps)
+     - BC slack (ps)
+     - Worst WC endpoint
+     - Worst BC endpoint
+   * - ``mhn_db_dat_out``
+     - removal
+     - 239.1
+     - 82.5
+     - ``release_line[2]``
+     - ``release_line[2]``
+   * - ``mhn_db_write``
+     - removal
+     - 249.3
+     - 94.2
+     - ``db_snp_dat_in[2]``
+     - ``db_snp_dat_in[2]``
+   * - ``mhn_ingress``
+     - removal
+     - 280.4
+     - 109.3
+     - ``u_vtime`` ``vt[84]``
+     - ``u_vtime`` ``vt[327]``
+   * - ``mhn_trk_search``
+     - removal
+     - 213.1
+     - 81.5
+     - ``u_cam`` ``insert_line[6]``
+     - ``u_cam`` ``insert_line[6]``
+   * - ``dat_in_ready`` (slice port)
+     - hold
+     - 147.3
+     - 13.2
+     - port
+     - port
+   * - ``mhn_ingress``
+     - recovery
+     - 2,024.8
+     - 2,517.3
+     - ``u_pool`` ``partition_spare_q[2]``
+     - ``u_pool`` ``partition_spare_q[2]``
 
 Layout by submodule
 ~~~~~~~~~~~~~~~~~~~
