@@ -263,10 +263,9 @@ pnr-record:
 # pin pitch of M4 and M5 with about 10% to spare.
 PNR_UTILIZATION_mhn_db_write = 18
 
-# At 40% the core of the reset synchronizer is narrower than one
-# DFFASRHQNx1 (1.404 um) with the tap cells of its row, and detailed
-# placement fails. At 10% and 20% the routed output missed hold at the fast
-# corner by under 1 ps, and at 5% it meets with 10 ps to spare.
+# The reset synchronizer's core at 40% is narrower than one DFFASRHQNx1 with
+# the tap cells of its row, so detailed placement fails. At 5% its output
+# meets the fast corner's hold with room to spare.
 PNR_UTILIZATION_mhn_reset_sync = 5
 
 PNR_FLOW = $(FLOW_MAKE) BUILD=small WORK_HOME=$(PNR_BUILD)/$* DESIGN_NAME=$* DESIGN_NICKNAME=$* \

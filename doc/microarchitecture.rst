@@ -1922,8 +1922,7 @@ at 9% did not converge in global placement (below).
 
 The reset synchronizer is floorplanned at 5%. At 40% its core rows are
 narrower than one ``DFFASRHQNx1`` (1.404 µm) with the tap cells of the row,
-and detailed placement fails. At 10% and 20% its routed output missed hold at
-the fast corner by 0.9 ps and 0.8 ps, and at 5% it meets with 10.6 ps.
+and detailed placement fails.
 
 The modules below are taken through ``make pnr-synth-<module>`` one at a time
 on commit ab2a8a0, except ``mhn_trace_capture`` and ``mhn_trace_stage``, which
@@ -2306,10 +2305,10 @@ module is its ``6_final.v`` with its ``6_final.spef``, read at its one
 instance (``read_spef -path``). The reset synchronizer (``u_reset_sync``, two
 flops) is one of the 22 modules. It has its own clock tree and hold buffers,
 and its output ``rst_sync_n`` is held until 112 ps after the clock at its port
-like every other module output. Its routed output meets that budget with 10.6
-ps to spare at the fast corner. The synchronizer's only asynchronous input is
-false-pathed, so its layout has no recovery or removal path, and its table row
-fails on a check with no path.
+like every other module output. The synchronizer's only asynchronous input is
+false-pathed, so its layout has no recovery or removal path. Its table row
+shows ``none`` for these checks, and the timing script fails if such a path
+appears.
 
 Outside the 22 modules the slice is wiring only: the top, and the unit tops
 ``mhn_tracker_table``, ``mhn_sf_pipeline``, ``mhn_trace`` and
@@ -2344,64 +2343,6 @@ setup is optimistic by as much. ``rst_sync_n`` then drives the reset pins of
 those modules without a buffer tree and arrives nanoseconds late, which makes
 recovery from it fail and hides its hold and removal. ``make pnr-slice``
 never passes the option.
-
-The trial was run with the routed ``mhn_db_dat_out``, ``mhn_db_write``,
-``mhn_ingress`` and ``mhn_trk_search`` of commit cfb2397 and the routed
-``mhn_reset_sync`` of commit 59851df. The worst setup, hold and recovery
-endpoints that it prints all lie in modules mapped from RTL. For the paths
-from the synchronizer, the same netlists were timed again with the reset
-inputs of the mapped modules tied inactive, so that ``rst_sync_n`` drives only
-the routed modules and the slice port, as in an assembly of routed modules
-only. Every path from ``rst_sync_n`` then meets its check at both corners. The
-hold of ``dat_in_ready`` and the removal of ``mhn_db_dat_out``, which missed
-while the synchronizer was mapped with the wiring, now pass.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 16 14 14 14 14
-
-   * - Receiver
-     - Check
-     - WC slack (ps)
-     - BC slack (ps)
-     - Worst WC endpoint
-     - Worst BC endpoint
-   * - ``mhn_db_dat_out``
-     - removal
-     - 239.1
-     - 82.5
-     - ``release_line[2]``
-     - ``release_line[2]``
-   * - ``mhn_db_write``
-     - removal
-     - 249.3
-     - 94.2
-     - ``db_snp_dat_in[2]``
-     - ``db_snp_dat_in[2]``
-   * - ``mhn_ingress``
-     - removal
-     - 280.4
-     - 109.3
-     - ``u_vtime`` ``vt[84]``
-     - ``u_vtime`` ``vt[327]``
-   * - ``mhn_trk_search``
-     - removal
-     - 213.1
-     - 81.5
-     - ``u_cam`` ``insert_line[6]``
-     - ``u_cam`` ``insert_line[6]``
-   * - ``dat_in_ready`` (slice port)
-     - hold
-     - 147.3
-     - 13.2
-     - port
-     - port
-   * - ``mhn_ingress``
-     - recovery
-     - 2,024.8
-     - 2,517.3
-     - ``u_pool`` ``partition_spare_q[2]``
-     - ``u_pool`` ``partition_spare_q[2]``
 
 Layout by submodule
 ~~~~~~~~~~~~~~~~~~~

@@ -21,11 +21,14 @@ SLACKS = [f"{corner.lower()}_{check}_ps" for corner in CORNERS for check in CHEC
 COLUMNS = ["module", "commit", "routed", "die_um2", "core_um2", "util_%", *SLACKS, "tns_ps", "drc", "antenna",
            "power_mw"]
 TIMING = {
-    **{check: re.compile(rf"^worst slack {check} (-?[\d.]+)$", re.M) for check in CHECKS},
+    **{check: re.compile(rf"^worst slack {check} (-?[\d.]+|none)$", re.M) for check in CHECKS},
     "setup_tns": re.compile(r"^tns max (-?[\d.]+)$", re.M),
     "hold_tns": re.compile(r"^tns min (-?[\d.]+)$", re.M),
 }
 SLICE = "mhn_slice"
+# The reset synchronizer's flops are reset only by the slice's own rst_n,
+# which the SDC false-paths, so its layout has no recovery or removal path.
+RESET_FALSE_PATHED = {"mhn_reset_sync"}
 
 
 class LayoutError(Exception):
@@ -83,7 +86,7 @@ def corner_timing(top, netlists, parasitics, libs, **extra):
     found = {name: pattern.findall(result.stdout) for name, pattern in TIMING.items()}
     if any(len(values) != 1 for values in found.values()):
         raise LayoutError(f"sta on {top} printed no complete timing summary")
-    return {name: float(values[0]) for name, values in found.items()}, result.stdout
+    return {name: None if values[0] == "none" else float(values[0]) for name, values in found.items()}, result.stdout
 
 
 def routed(odb):
@@ -107,12 +110,14 @@ def layout_row(module, build, settings):
         "finish__design__instance__utilization", "finish__power__total"))
     drc, antenna = metrics(logs / "5_2_route.json", (
         "detailedroute__route__drc_errors", "detailedroute__antenna__violating__nets"))
+    reset = {"RESET_FALSE_PATHED": "1"} if module in RESET_FALSE_PATHED else {}
     timing = {corner: corner_timing(module, [results / "6_final.v"], [(module, results / "6_final.spef")],
-                                    settings[f"{corner}_LIB_FILES"])[0] for corner in CORNERS}
+                                    settings[f"{corner}_LIB_FILES"], **reset)[0] for corner in CORNERS}
     tns = sum(t["setup_tns"] + t["hold_tns"] for t in timing.values())
     values = [module, commit[:7], "yes" if routed(results / "6_final.odb") else "no",
               f"{die:.0f}", f"{core:.0f}", f"{100 * utilization:.1f}",
-              *(f"{timing[corner][check]:.1f}" for corner in CORNERS for check in CHECKS),
+              *("none" if timing[corner][check] is None else f"{timing[corner][check]:.1f}"
+                for corner in CORNERS for check in CHECKS),
               f"{tns:.1f}", str(drc), str(antenna), f"{1000 * power:.2f}"]
     return dict(zip(COLUMNS, values))
 
@@ -140,7 +145,10 @@ def failures(row):
     if row["routed"] != "yes":
         reasons.append("unrouted nets")
     reasons += [f"{column} {row[column]}" for column in ("drc", "antenna") if int(row[column])]
-    reasons += [f"{column} {row[column]}" for column in SLACKS if float(row[column]) < 0]
+    reasons += [f"{column} {row[column]}" for column in SLACKS
+                if row[column] == "none" and not (row["module"] in RESET_FALSE_PATHED and
+                                                  column.endswith(("recovery_ps", "removal_ps")))
+                or row[column] != "none" and float(row[column]) < 0]
     return reasons
 
 

@@ -35,7 +35,17 @@ foreach delay {max min} {
     }
   }
 }
+# a design whose only asynchronous input is false-pathed must have no
+# recovery or removal path at all
+set reset_false_pathed [expr {[info exists ::env(RESET_FALSE_PATHED)] && $::env(RESET_FALSE_PATHED)}]
 foreach check {setup hold recovery removal} {
+  if {$reset_false_pathed && $check in {recovery removal}} {
+    if {[info exists worst($check)]} {
+      error "$check path in a design whose asynchronous input is false-pathed"
+    }
+    puts "worst slack $check none"
+    continue
+  }
   if {![info exists worst($check)]} {
     error "no $check check"
   }
