@@ -223,13 +223,15 @@ generic-stat:
 # synth-small, figure in the README), so it is laid out module by module from
 # the same configuration and SDC. A unit past about 55,000 cells is laid out
 # as its submodules (the tracker table, the filter pipeline, the trace and
-# the data buffer below), the others whole.
+# the data buffer below), the others whole. The reset synchronizer is laid
+# out as a module too, so its output is held to the same budget as every
+# other module output.
 PNR_TRACKER = mhn_trk_search mhn_trk_progress
 PNR_FILTER = mhn_sf_read mhn_sf_write
 PNR_TRACE = mhn_trace_info mhn_trace_capture mhn_trace_stage mhn_trace_control mhn_trace_regs \
 	mhn_trace_snapshot
 PNR_DATA_BUFFER = mhn_db_lines mhn_db_write mhn_db_read mhn_db_dat_out
-PNR_UNITS = mhn_ingress $(PNR_TRACKER) $(PNR_FILTER) mhn_snoop mhn_bi_engine \
+PNR_UNITS = mhn_reset_sync mhn_ingress $(PNR_TRACKER) $(PNR_FILTER) mhn_snoop mhn_bi_engine \
 	$(PNR_DATA_BUFFER) mhn_mem_master mhn_atomic_alu mhn_io_slave $(PNR_TRACE) mhn_regs
 
 .PHONY: $(addprefix pnr-,$(PNR_UNITS)) pnr-table pnr-slice pnr-record
@@ -260,6 +262,11 @@ pnr-record:
 # its floorplan utilization is lowered until the edge holds every port at the
 # pin pitch of M4 and M5 with about 10% to spare.
 PNR_UTILIZATION_mhn_db_write = 18
+
+# The reset synchronizer's core at 40% is narrower than one DFFASRHQNx1 with
+# the tap cells of its row, so detailed placement fails. At 5% its output
+# meets the fast corner's hold with room to spare.
+PNR_UTILIZATION_mhn_reset_sync = 5
 
 PNR_FLOW = $(FLOW_MAKE) BUILD=small WORK_HOME=$(PNR_BUILD)/$* DESIGN_NAME=$* DESIGN_NICKNAME=$* \
 	SYNTH_HIERARCHICAL=0 $(if $(PNR_UTILIZATION_$*),CORE_UTILIZATION=$(PNR_UTILIZATION_$*))

@@ -21,11 +21,14 @@ SLACKS = [f"{corner.lower()}_{check}_ps" for corner in CORNERS for check in CHEC
 COLUMNS = ["module", "commit", "routed", "die_um2", "core_um2", "util_%", *SLACKS, "tns_ps", "drc", "antenna",
            "power_mw"]
 TIMING = {
-    **{check: re.compile(rf"^worst slack {check} (-?[\d.]+)$", re.M) for check in CHECKS},
+    **{check: re.compile(rf"^worst slack {check} (-?[\d.]+|none)$", re.M) for check in CHECKS},
     "setup_tns": re.compile(r"^tns max (-?[\d.]+)$", re.M),
     "hold_tns": re.compile(r"^tns min (-?[\d.]+)$", re.M),
 }
 SLICE = "mhn_slice"
+# The reset synchronizer's flops are reset only by the slice's own rst_n,
+# which the SDC false-paths, so its layout has no recovery or removal path.
+RESET_FALSE_PATHED = {"mhn_reset_sync"}
 
 
 class LayoutError(Exception):
@@ -83,7 +86,7 @@ def corner_timing(top, netlists, parasitics, libs, **extra):
     found = {name: pattern.findall(result.stdout) for name, pattern in TIMING.items()}
     if any(len(values) != 1 for values in found.values()):
         raise LayoutError(f"sta on {top} printed no complete timing summary")
-    return {name: float(values[0]) for name, values in found.items()}, result.stdout
+    return {name: None if values[0] == "none" else float(values[0]) for name, values in found.items()}, result.stdout
 
 
 def routed(odb):
@@ -107,12 +110,14 @@ def layout_row(module, build, settings):
         "finish__design__instance__utilization", "finish__power__total"))
     drc, antenna = metrics(logs / "5_2_route.json", (
         "detailedroute__route__drc_errors", "detailedroute__antenna__violating__nets"))
+    reset = {"RESET_FALSE_PATHED": "1"} if module in RESET_FALSE_PATHED else {}
     timing = {corner: corner_timing(module, [results / "6_final.v"], [(module, results / "6_final.spef")],
-                                    settings[f"{corner}_LIB_FILES"])[0] for corner in CORNERS}
+                                    settings[f"{corner}_LIB_FILES"], **reset)[0] for corner in CORNERS}
     tns = sum(t["setup_tns"] + t["hold_tns"] for t in timing.values())
     values = [module, commit[:7], "yes" if routed(results / "6_final.odb") else "no",
               f"{die:.0f}", f"{core:.0f}", f"{100 * utilization:.1f}",
-              *(f"{timing[corner][check]:.1f}" for corner in CORNERS for check in CHECKS),
+              *("none" if timing[corner][check] is None else f"{timing[corner][check]:.1f}"
+                for corner in CORNERS for check in CHECKS),
               f"{tns:.1f}", str(drc), str(antenna), f"{1000 * power:.2f}"]
     return dict(zip(COLUMNS, values))
 
@@ -140,7 +145,10 @@ def failures(row):
     if row["routed"] != "yes":
         reasons.append("unrouted nets")
     reasons += [f"{column} {row[column]}" for column in ("drc", "antenna") if int(row[column])]
-    reasons += [f"{column} {row[column]}" for column in SLACKS if float(row[column]) < 0]
+    reasons += [f"{column} {row[column]}" for column in SLACKS
+                if row[column] == "none" and not (row["module"] in RESET_FALSE_PATHED and
+                                                  column.endswith(("recovery_ps", "removal_ps")))
+                or row[column] != "none" and float(row[column]) < 0]
     return reasons
 
 
@@ -226,31 +234,36 @@ def record_rows(units, build):
     return status
 
 
-# The rest of the slice is wiring and the reset synchronizer, mapped here
-# with the laid-out modules as black boxes. The selection fails on any other
-# cell outside the modules.
-def slice_glue(units, netlist, settings):
+# The rest of the slice is wiring, mapped here with the laid-out modules as
+# black boxes. The selection fails on any cell outside the modules. A trial
+# on part of the layouts maps the other modules from RTL with it, unplaced
+# and without a clock tree, and skips the selection.
+def slice_glue(units, netlist, settings, rest_from_rtl=False):
     libraries = " ".join(f"-liberty {library}" for library in settings["WC_NLDM_LIB_FILES"].split())
     dont_use = " ".join(f"-dont_use {cell}" for cell in settings["DONT_USE_CELLS"].split())
-    blackboxes = " ".join(f"--blackboxed-module {module}" for module in units)
+    macros = [Path(library).stem for library in settings["WC_LIB_FILES"].split()
+              if library not in settings["WC_NLDM_LIB_FILES"].split()]
+    blackboxes = " ".join(f"--blackboxed-module {module}" for module in [*units, *macros])
+    check = [] if rest_from_rtl else ["select -assert-none t:* t:mhn_* %d"]
     script = [
         f"read_slang -DSYNTHESIS -DMHN_SMALL -f rtl/mhn_slice.f -f rtl/macros/sim.f --top {SLICE} --keep-hierarchy "
         f"{blackboxes}",
-        f"hierarchy -top {SLICE}", "proc", "opt_clean",
-        "select -assert-none t:* t:mhn_* %d mhn_reset_sync*/* %d",
-        "techmap", "opt -purge", f"dfflibmap {libraries} {dont_use}", f"abc {libraries} {dont_use}",
+        f"hierarchy -top {SLICE}", "proc", "opt_clean", *check,
+        "memory", "techmap", "opt -purge", f"dfflibmap {libraries} {dont_use}", f"abc {libraries} {dont_use}",
         f"hilomap -singleton -hicell {settings['TIEHI_CELL_AND_PORT']} -locell {settings['TIELO_CELL_AND_PORT']}",
         "opt_clean -purge", f"tee -o {netlist.with_suffix('.stat')} stat",
         f"write_verilog -noattr -noexpr -defparam {netlist}",
     ]
+    netlist.unlink(missing_ok=True)
     run(["yosys", "-q", "-l", str(netlist.with_suffix(".log")), "-p", "; ".join(script)],
         dict(os.environ, TMPDIR="/tmp"))
+    require(netlist)
 
 
 # The slice of the reduced build from the routed modules, each at its place
 # in the hierarchy with its own parasitics. Wires between modules are ideal,
 # and the clock reaches the clk port of every module at the same time.
-def slice_timing(units, build):
+def slice_timing(units, build, rest_from_rtl=False):
     problems = []
     for module in units:
         work, _, _, results = stage_paths(build, module)
@@ -267,11 +280,13 @@ def slice_timing(units, build):
     settings = flow_settings()
     folder = build / "slice"
     folder.mkdir(parents=True, exist_ok=True)
-    slice_glue(units, folder / f"{SLICE}.v", settings)
+    slice_glue(units, folder / f"{SLICE}.v", settings, rest_from_rtl)
     netlists = [folder / f"{SLICE}.v", *(stage_paths(build, module)[3] / "6_final.v" for module in units)]
     parasitics = [(module, stage_paths(build, module)[3] / "6_final.spef") for module in units]
     print(f"{SLICE} from {len(units)} routed modules, ideal wires between modules, "
           "the same clock arrival at every module's clk port")
+    if rest_from_rtl:
+        print("trial: the other modules are mapped from RTL, unplaced and without a clock tree")
     passed = True
     for corner in CORNERS:
         paths = folder / f"{corner.lower()}_paths.txt"
@@ -290,14 +305,18 @@ def main():
     mode = parser.add_mutually_exclusive_group()
     mode.add_argument("--record", action="store_true")
     mode.add_argument("--slice", action="store_true")
+    parser.add_argument("--rest-from-rtl", action="store_true",
+                        help="with --slice, map the modules not listed from RTL instead of failing on them")
     parser.add_argument("modules", nargs="+")
     options = parser.parse_args()
+    if options.rest_from_rtl and not options.slice:
+        parser.error("--rest-from-rtl needs --slice")
     build = options.build.resolve()
     try:
         if options.record:
             return record_rows(options.modules, build)
         if options.slice:
-            return slice_timing(options.modules, build)
+            return slice_timing(options.modules, build, options.rest_from_rtl)
         return table(options.modules, build)
     except (LayoutError, OSError, ValueError) as error:
         print(f"error: {error}", file=sys.stderr)
