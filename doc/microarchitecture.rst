@@ -572,13 +572,14 @@ dropped by clearing its state, and its tag and presence are written back as
 they were read.
 
 ``mhn_sf_pipeline`` contains only the wiring of two parts. ``mhn_sf_read``
-holds the init walk, S0, the banks, the write queue and the S1 row register
-and decode. ``mhn_sf_write`` holds the way masks (a copy of the register
-outputs, loaded in every cycle), the S2 and S3 registers, the decision of
-``mhn_sf_update`` and the error log. The decoded S1 row goes straight into the
-S2 registers, and the S2 and S3 ops, the S3 row and the error log count come
-back from flops. The S3 row is encoded on the read side, where the codes are
-used.
+holds the init walk, S0, the banks, the write queue, the S1 row register and
+decode, and the S2 row and error registers. ``mhn_sf_write`` holds the way
+masks (a copy of the register outputs, loaded in every cycle), the S2 op
+register, the S3 registers, the decision of ``mhn_sf_update`` and the error
+log. Every signal between the two parts leaves a flop. The S2 row and errors
+go to the update side, and the S2 and S3 ops, the S3 row and errors and the
+error log count come back. The S3 row is encoded on the read side, where the
+codes are used.
 
 Data buffer
 -----------
@@ -2287,12 +2288,11 @@ the run's own commit is not stated.
 
 A module of more than 30,000 cells is laid out alone, at about an hour on the
 shared machine (``mhn_ingress``, 39,425 cells, took 61 minutes and
-``mhn_trace_capture`` 73 minutes). ``mhn_sf_read`` failed its first layout on
-the current RTL (table above). Its decoded rows leave the module as ports, so
-in a layout of the module alone the decode of a row and its wire across the 16
-macros share the 2,100 ps that the SDC's output delay leaves. A flop stage on
-the decoded rows inside ``mhn_sf_read`` would cut the path at the cost of a
-pipeline cycle. It is not made in this tree.
+``mhn_trace_capture`` 73 minutes). ``mhn_sf_read`` failed its layout of
+commit 87b11c2 (table above), when its decoded S1 rows left the module as
+ports. The S2 row and error registers have since moved into ``mhn_sf_read``,
+so the decode ends at a flop inside the module and the filter keeps its cycle
+count.
 
 Slice timing
 ~~~~~~~~~~~~
@@ -2389,14 +2389,15 @@ for ``mhn_trace_control`` and ``mhn_trace_regs``, and 9fb4a85 for
    * - ``mhn_sf_read``
      - 26,981
      - 43,100
-     - S1 row and error registers, write queue entries and the RAM macros.
-       The decoded S1 row leaves from the macros or the S1 register through
-       the SECDED decode. The S3 row enters from flops and is encoded here.
+     - S1 and S2 row registers, S2 error registers, write queue entries and
+       the RAM macros. The S1 decode ends at the S2 registers. The S3 row
+       enters from flops and is encoded here.
    * - ``mhn_sf_write``
      - 13,870
      - 20,807
-     - S2 and S3 registers, way masks and the error log. The eviction is a
-       path from the slot inputs and the S2 registers to ``sf_bi_evict``.
+     - S2 op and S3 registers, way masks and the error log. The eviction is
+       a path from the slot inputs, the S2 row inputs and the S2 op register
+       to ``sf_bi_evict``.
    * - ``mhn_trace_info``
      - 13,255
      - 15,853
@@ -2563,21 +2564,27 @@ ab2a8a0.
      - ``mhn_sf_read`` (43,100 cells)
      - ``mhn_sf_banks`` (88, the macros), ``mhn_sf_write_queue`` (12,885),
        the init walk, S0 arbitration and source choice, the S1 row register,
-       ``mhn_sf_row_encode`` (2,198) and ``mhn_sf_row_decode`` (5,712)
+       ``mhn_sf_row_encode`` (2,198), ``mhn_sf_row_decode`` (5,712) and the
+       S2 row and error registers
    * - Filter pipeline
      - ``mhn_sf_write`` (20,807 cells)
-     - The way masks, the S2 registers, ``mhn_sf_update`` (7,212), the S3
+     - The way masks, the S2 op register, ``mhn_sf_update`` (7,212), the S3
        registers and ``mhn_sf_ras`` (1,763)
 
 The tracker parts meet at the chain view of each tracker, which leaves the
 progress part from flops except for its granted flag, and at the chain, lookup
-and issue events that the search part returns. The filter parts meet at the
-decoded S1 row, which leaves the read side and enters the S2 registers, and at
-the S2 and S3 registers, which the read side takes from flops for its source
-choice, its S1 capture and its write queue. The S2 registers sit on the update
-side because the select of the S2 row mux drives every bit of the row.
-Entering as an input, it would take most of the 1.2 ns of the path to
-``sf_bi_evict``.
+and issue events that the search part returns. The filter parts meet at
+flops only. The S2 row and error registers sit on the read side, so that the
+bank select and SECDED decode of S1 end inside ``mhn_sf_read``. The S2 op and
+the select of the S2 row mux (``s2_from_s3_q``) stay on the update side,
+because the select drives every bit of the row and, entering as an input,
+would take most of the 1.2 ns of the path to ``sf_bi_evict``. The row enters
+``mhn_sf_write`` as an input and reaches ``sf_bi_evict`` through the mux and
+the decision with 192.6 ps of setup slack after ``make pnr-synth-mhn_sf_write``
+at commit 23b1e20 (14,487 cells). The S2 and S3 registers of the update side
+return to the read side from flops for its source choice, its S1 capture and
+its write queue. The cell counts above are of the parts before the S2 row
+registers moved.
 
 Verification
 ------------
