@@ -257,12 +257,6 @@ the reason. Beyond those tests:
 - The I/O port takes no part in virtual time and is granted ahead of the
   clusters, so its share of the acceptances is not weighted. Its demand is
   bounded by the 16 data buffer lines that its line requests hold.
-- `test_register_churn.ChurnMixed` on seed 6121 of the default build stays
-  listed. It failed in the reference model, whose upper pair of virtual
-  times held while no requester was certainly active under the test's cap
-  writes, and the slice's own lead was within the allowance. With the
-  changed model it passed on seeds 6121 and 8447 of both builds, but the full
-  regression with that model has not run.
 - A WriteUnique holds its I/O entry until its memory B, so I/O write
   throughput is at most 16 lines per memory write latency.
 - The reference model keeps every order of a filter set's lookups that the
