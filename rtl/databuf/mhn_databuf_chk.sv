@@ -193,6 +193,7 @@ module mhn_databuf_chk
       release_req[port].valid |-> !line_free[release_req[port].line]);
   end
 
+  // free-line count
   free_count_exact :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) free_count_q == FREE_COUNT_W'($countones(
       line_free

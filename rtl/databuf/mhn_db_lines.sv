@@ -219,22 +219,22 @@ module mhn_db_lines
     end
   end
 
-  // counts for the next cycle's reservations. the fill take comes late from
-  // the dat in match, so it only decrements the count of free and released
-  // lines at the end. every line taken in a cycle was free in it, so the
-  // result is the count of free_next.
+  // counts for the next cycle's reservations
+  // the fill take comes late from the dat in match and is subtracted last to
+  // keep it off the count path. this equals the count of free_next because
+  // every line taken in a cycle was free in it.
   logic [FREE_COUNT_W-1:0] free_or_released_count;
-  logic [FREE_COUNT_W-1:0] reserved_count;
+  logic [FREE_COUNT_W-1:0] reserve_fire_count;
 
   assign free_or_released_count = FREE_COUNT_W'($countones(free_or_released));
-  assign reserved_count = FREE_COUNT_W'($countones(reserve_fire));
+  assign reserve_fire_count = FREE_COUNT_W'($countones(reserve_fire));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_count_q <= FREE_COUNT_W'(DB_LINES);
       io_count_q   <= '0;
     end else begin
-      free_count_q <= free_or_released_count - reserved_count - FREE_COUNT_W'(fill_alloc_take);
+      free_count_q <= free_or_released_count - reserve_fire_count - FREE_COUNT_W'(fill_alloc_take);
       io_count_q   <= FREE_COUNT_W'($countones(io_next));
     end
   end

@@ -44,7 +44,7 @@ module mhn_sf_pipeline
   sf_row_errors_t s3_errors_q;
   logic [SF_RAS_COUNT_W-1:0] ras_count;
 
-  // S0 and S1
+  // S0 to the S2 row
   mhn_sf_read u_read (
       .clk                (clk),
       .rst_n              (rst_n),

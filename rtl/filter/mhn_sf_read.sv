@@ -14,7 +14,7 @@ module mhn_sf_read
     // debug read
     input line_req_t trc_sf_debug_req,
 
-    // S1 op and the S2 row to the update side
+    // S1 op and S2 row and errors to the update side
     output sf_op_t s1_op_q,
     output logic s1_from_s3_at_s2_q,
     output sf_plain_row_t s2_row_q,
@@ -210,11 +210,10 @@ module mhn_sf_read
       .errors(s1_errors_decoded)
   );
 
-  // S2 row registers. the decode ends at a flop on this side, so the row
-  // crosses to the update side from flops. a row taken from an op that wrote
-  // it back is clean. a row taken from an op that wrote nothing (a debug
-  // read) still has its errors in the bank, so they are taken along and
-  // logged again.
+  // S2 row registers
+  // a row taken from an op that wrote it back is clean. a row taken from an
+  // op that wrote nothing (a debug read) still has its errors in the bank, so
+  // they are taken along and logged again.
   always_ff @(posedge clk) begin
     if (s1_op_q.valid) begin
       s2_row_q <= s1_from_s3_q ? s3_row_q : s1_row_decoded;

@@ -5,7 +5,7 @@ module mhn_sf_write
     input logic clk,
     input logic rst_n,
 
-    // S1 op and the S2 row from the read side
+    // S1 op and S2 row and errors from the read side
     input sf_op_t s1_op_q,
     input logic s1_from_s3_at_s2_q,
     input sf_plain_row_t s2_row_q,
@@ -50,8 +50,7 @@ module mhn_sf_write
     end
   end
 
-  // S2 registers of the op. the row and its errors are registered on the read
-  // side.
+  // S2 op registers
   logic s2_from_s3_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
