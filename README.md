@@ -124,7 +124,10 @@ the RTL lands. It adds what CI leaves out:
 `make pnr` lays out every unit whole except the four below, which are past
 about 55,000 cells after synthesis of the reduced build and are laid out as
 their submodules, each from the same configuration and SDC
-(`doc/microarchitecture.rst`, Layout by submodule).
+(`doc/microarchitecture.rst`, Layout by submodule). The reset synchronizer
+(`mhn_reset_sync`) is laid out as a module of its own, so that its output is
+held like every other module output, and the slice outside the 22 modules is
+wiring only.
 
 | Unit | Modules laid out |
 |---|---|
@@ -210,21 +213,9 @@ the reason. Beyond those tests:
   The other modules are not laid out under these constraints yet. Each
   layout runs alone or beside one other, because a router takes 7 to 13 GB
   (`mhn_ingress` took 2 h 20 min beside other runs).
-- `make pnr-slice` cannot pass yet, because the reset synchronizer is part of
-  the wiring that Yosys maps for the slice timing and is not laid out. With
-  no clock tree and no hold buffers its output changes about 40 ps after the
-  clock, against the 112 ps that receivers assume. Assembled with the routed
-  `mhn_db_dat_out` alone, `dat_in_ready` (driven by the synchronized reset in
-  `mhn_data_buffer`) misses hold by 72.2 ps at the fast corner and
-  `mhn_db_dat_out` misses removal by 3.1 ps. The synchronizer must be laid
-  out as a module of its own or moved into a laid-out module.
-- `mhn_sf_read` failed its layout under the earlier constraints: its decoded
-  filter rows leave the module as ports, and after placement the decode and
-  its wires missed setup by 692.7 ps (428.6 ps after repair), after which
-  28,381 hold buffers did not fit in detailed placement. A flop stage on the
-  decoded rows would cut the path at the cost of a pipeline cycle, and is not
-  made in this release. `mhn_db_write` (3,420 port bits) is pin-limited and
-  is floorplanned at 18% utilization.
+- `mhn_db_write` (3,420 port bits) is pin-limited and is floorplanned at 18%
+  utilization. The reset synchronizer is floorplanned at 5%, because at 40%
+  its core is narrower than one flop with the tap cells of its row.
 - The trace keeps five copies of its tracker line table, because all five
   queries can be asked in one cycle and each macro has one read port
   (`doc/microarchitecture.rst`, Line copies).
