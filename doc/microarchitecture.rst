@@ -593,8 +593,10 @@ each group. A fill without a line of its own is served first, then the
 back-invalidation slots, the trackers and the I/O port, each from a different
 group, so four lines can be taken in one cycle. A reservation is granted only
 while at least four lines stay free after it, counted at the start of the
-cycle, which keeps a line for the fills in flight. The I/O port is granted
-only while it holds fewer than 16. An I/O line request binds the line it
+cycle, which keeps a line for the fills in flight. The count for the next
+cycle is that of the free and released lines less the reservations and the
+fill's take. The take comes late from the DAT in match, so it is subtracted
+last. The I/O port is granted only while it holds fewer than 16. An I/O line request binds the line it
 reserved to its tracker instead of taking a new one.
 
 A ReadOnce line stays held after its tracker retires, until the I/O port has
@@ -1305,13 +1307,11 @@ the ``rst_n`` port. These figures have limits:
   The setup figures are of the buffered netlist, not of the one the flow
   writes.
 
-The figures below are of commit 87b11c2, before the data buffer's direct queue of one entry per line and the AXI ID
-in I/O line requests, from the earlier
-timing script, which left out the reset synchronizer, did not buffer the
-netlist and read the earlier SDC. They are not rerun with the current one,
-and neither are the other synthesis figures of this document. Synthesis took
-92 min on the shared machine while layouts and simulations ran, and every
-endpoint meets 3.0 ns.
+The figures below are of commit 23b1e20, whose RTL differs from the current
+one only in comments and one signal name. Synthesis took 52 minutes and its
+metrics 11 minutes on the shared machine while layouts ran. Every endpoint
+meets 3.0 ns. Recovery from the reset synchronizer has 2,711.7 ps of slack and
+removal 202.4 ps.
 
 .. list-table::
    :header-rows: 1
@@ -1322,56 +1322,60 @@ endpoint meets 3.0 ns.
      - Worst setup slack (ps)
      - Failing endpoints
    * - ``u_tracker_table``
-     - 234,519
-     - 454.7
+     - 236,667
+     - 535.5
      - 0
    * - ``u_trace``
-     - 126,267
-     - 821.8
+     - 126,329
+     - 702.0
      - 0
    * - ``u_sf_pipeline``
-     - 87,292
-     - 215.2
+     - 85,342
+     - 998.2
      - 0
    * - ``u_data_buffer``
-     - 69,392
-     - 319.6
+     - 78,072
+     - 645.4
      - 0
    * - ``u_mem_master``
      - 51,411
-     - 1,245.0
+     - 1,197.5
      - 0
    * - ``u_io_slave``
-     - 48,459
-     - 563.2
+     - 48,940
+     - 543.9
      - 0
    * - ``u_ingress``
-     - 43,314
-     - 346.7
+     - 43,746
+     - 375.5
      - 0
    * - ``u_snoop``
-     - 40,047
-     - 1,553.6
+     - 38,891
+     - 1,363.3
      - 0
    * - ``u_atomic_alu``
      - 16,466
-     - 1,203.8
+     - 1,122.1
      - 0
    * - ``u_regs``
      - 6,630
-     - 1,159.6
+     - 1,035.5
      - 0
    * - ``u_bi_engine``
-     - 4,760
-     - 1,436.4
+     - 4,661
+     - 1,355.5
      - 0
    * - Output ports
      -
-     - 1,132.5
+     - 1,077.6
+     - 0
+   * - Reset synchronizer
+     -
+     - 2,870.8
      - 0
    * - Whole slice
-     - 731,228
-     - 215.2
+     - 739,826
+     - 375.5
      - 0
 
 The macros are 64 ``fakeram7_256x256`` (filter rows), 8
@@ -1379,18 +1383,13 @@ The macros are 64 ``fakeram7_256x256`` (filter rows), 8
 and 15 ``fakeregfile_128x64`` (the register files of the other units, as
 given under RAM mapping).
 
-The 20 worst paths are one path family of the filter pipeline. Each starts
-at bit 63 of the S2 op register (``u_sf_pipeline.u_write/s2_op_q``), runs
-through the write queue's match and the S0 source choice of
-``mhn_sf_read``, and ends at an address pin of one of the 16 macros of bank 1
-(215.2 ps of slack at the worst). Two gates on it each drive all 16 macros
-and take 540 ps apiece before placement, when the netlist is not yet
-buffered. The next units are the data buffer, whose worst endpoint is its
-free-line count (``u_data_buffer.u_lines/free_count_q``, 319.6 ps), ingress,
-at the credit arbiter's age flops (``u_credit_arb/first_older_q``,
-346.7 ps), and the tracker table, at the lookup state of an entry
-(``u_progress/g_entry[*].u_entry.lk_q``, 454.7 ps). Only the 20 worst paths
-were reported in full on this run.
+The 20 worst setup paths start at the ingress configuration flops
+(``u_ingress/cfg_q``) and end at the credit arbiter's age flops
+(``u_credit_arb/first_older_q``, 375.5 ps at the worst). The data buffer's
+worst endpoint is its free-line count (``u_lines/free_count_q``, 645.4 ps),
+whose fill take enters as a final decrement (Data buffer). Only the 20 worst
+setup paths and the 20 worst recovery and removal paths were reported in full
+on this run.
 
 The memory master alone (``make synth-unit UNIT=mhn_mem_master``, flat,
 with the port delays of the SDC on every port of the unit, recorded at
@@ -1734,12 +1733,13 @@ Reduced build
 ~~~~~~~~~~~~~
 
 ``make synth-small`` takes the reduced build (256 sets, 32 trackers) through
-the same synthesis and timing. On commit 87b11c2, before the data buffer's direct queue of one entry per line and the AXI ID
-in I/O line requests, it gives
-480,716 cells with every endpoint met. The trace, the data buffer, the
-atomics ALU and the I/O slave do not shrink with the sets and trackers. The
-macros are 16 ``fakeram7_64x256``, 8 ``fakeram7_2048x39``, 8
-``fakeregfile_64x64`` and 23 ``fakeregfile_32x46``.
+the same synthesis and timing. On commit 23b1e20, whose RTL differs from
+the current one only in comments and one signal name, it gives 489,365 cells
+with every endpoint met, recovery from the reset synchronizer at 2,734.8 ps
+and removal at 185.6 ps. The trace, the data buffer, the atomics ALU and the
+I/O slave do not shrink with the sets and trackers. The macros are 16
+``fakeram7_64x256``, 8 ``fakeram7_2048x39``, 8 ``fakeregfile_64x64`` and 23
+``fakeregfile_32x46``.
 
 .. list-table::
    :header-rows: 1
@@ -1749,54 +1749,54 @@ macros are 16 ``fakeram7_64x256``, 8 ``fakeram7_2048x39``, 8
      - Cells
      - Worst setup slack (ps)
    * - ``u_trace``
-     - 97,956
-     - 821.4
+     - 98,164
+     - 702.0
    * - ``u_data_buffer``
-     - 69,223
-     - 532.2
+     - 78,759
+     - 476.8
    * - ``u_tracker_table``
-     - 65,579
-     - 411.9
+     - 65,371
+     - 587.2
    * - ``u_sf_pipeline``
-     - 64,056
-     - 1,241.6
+     - 63,304
+     - 1,062.3
    * - ``u_mem_master``
      - 50,980
-     - 1,213.4
+     - 1,100.3
    * - ``u_io_slave``
-     - 49,300
-     - 622.7
+     - 48,836
+     - 652.9
    * - ``u_ingress``
-     - 40,196
-     - 337.9
+     - 40,466
+     - 477.7
    * - ``u_atomic_alu``
      - 16,466
-     - 1,240.3
+     - 1,090.1
    * - ``u_snoop``
-     - 13,125
-     - 1,698.8
+     - 13,184
+     - 1,615.0
    * - ``u_regs``
      - 6,581
-     - 1,166.2
+     - 1,023.0
    * - ``u_bi_engine``
      - 4,583
-     - 1,335.3
+     - 1,269.6
    * - Output ports
      -
-     - 1,083.6
+     - 1,025.3
    * - Whole slice
-     - 480,716
-     - 337.9
+     - 489,365
+     - 476.8
 
-The worst path (337.9 ps) runs from the partition free flags of the ingress
-pool (``u_ingress/u_pool/partition_free_q``) through the pool logic and the
-credit arbiter into the arbiter's age order (``u_credit_arb/first_older_q``).
-The tracker table follows at 411.9 ps, on the path from the same flags
-through the allocation of I2 and the CAM's chain link into the lookup count
-of a tracker (``u_progress/g_entry[*].u_entry.lk_q``). The lookup order
-applies the allocation valid last (Lookup order), because on commit a55b7e4,
-which applies it early, the same synthesis fails one endpoint of the lookup
-count path by 5.7 ps.
+The worst path (476.8 ps) runs from the data buffer's copy of the DAT in home
+id (``u_lines/match_hid_q``) through the line match and the fill take of
+``mhn_db_write`` to the free-line count (``u_lines/free_count_q``). The fill
+take enters the count as its last decrement (Data buffer). Ingress follows at
+477.7 ps, from its configuration flops (``u_ingress/cfg_q``) to the credit
+arbiter's age order (``u_credit_arb/first_older_q``). The lookup order of the
+tracker table applies the allocation valid last (Lookup order), because on
+commit a55b7e4, which applies it early, the same synthesis fails one endpoint
+of the lookup count path by 5.7 ps.
 
 The reduced build is far past the 40,000 cells that the layout flow takes
 whole, so ``make pnr`` lays out each unit on its own (``make pnr-<module>``),

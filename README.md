@@ -183,8 +183,8 @@ What is measured:
 | CI on the eight-core machine at JOBS=6, fresh clone, empty HOME, cold ccache, commit da745bd (before the data buffer's direct queue of one entry per line and the AXI ID in I/O line requests), while a layout ran for its first 25 minutes | passed, 2,339 s in all: `make test` 1,618 s (370 tests with coverage, 367 passed, 3 failed as listed), `make mutants` 326 s (52 of 52), `make formal` 91 s (14 of 14), `make coverage` 68 s (passed), `make lint` 165 s, `make elab` 39 s | `.ci/run` |
 | CI on the eight-core machine at JOBS=4, fresh clone, empty HOME, cold ccache, commit cfb2397 (the current RTL), beside two layouts, two syntheses and simulations | 5,705 s in all: `make test` 4,324 s (373 tests with coverage, 370 passed, 2 failed as listed, and `test_register_churn.ChurnMixed` failed on the earlier reference model, Known issues), `make mutants` 691 s (52 of 52), `make formal` 185 s (14 of 14), `make coverage` 130 s (passed), `make lint` 238 s, `make elab` 77 s | `.ci/run` |
 | Line and branch coverage per unit, every test of `make test` (target 90%) | at least 97.8% of the lines and 97.9% of the branches of every unit (trace lowest), after 51 points excluded as unreachable with reasons; all 125 cover points reached; 8 code points not reached, each listed with its reason; measured by the `.ci/run` of commit cfb2397 (the current RTL) | `make test`, `make coverage` |
-| Full-size synthesis at 3.0 ns, slow corner, data pins, commit 87b11c2 (before the data buffer's direct queue of one entry per line and the AXI ID in I/O line requests), timed by the earlier script, which left out the reset synchronizer and did not buffer the netlist | 731,228 cells, every endpoint met, worst slack 215.2 ps (filter S2 op through the write queue match to the bank macro addresses), 319.6 ps in the data buffer, 346.7 ps in ingress, 454.7 ps in the tracker table; 92 min on the shared machine | `make synth` |
-| Reduced build after synthesis, commit cfb2397 (the current RTL), netlist buffered by gain without placement, slow corner | 490,101 cells, every endpoint met, worst setup slack 26.0 ps (data buffer, the DAT in match to the free-line count), 477.7 ps in ingress, 613.5 ps in the tracker table; recovery 2,734.8 ps and removal 185.6 ps from the reset synchronizer | `make synth-small` |
+| Full-size synthesis at 3.0 ns, slow corner, commit 23b1e20 (the current RTL but for comments and one signal name), netlist buffered by gain without placement | 739,826 cells, every endpoint met, worst setup slack 375.5 ps (ingress, configuration flops to the credit arbiter's age order), 535.5 ps in the tracker table, 645.4 ps in the data buffer, 998.2 ps in the filter pipeline; recovery 2,711.7 ps and removal 202.4 ps from the reset synchronizer; 52 min of synthesis and 11 min of metrics on the shared machine | `make synth` |
+| Reduced build after synthesis, commit 23b1e20 (the current RTL but for comments and one signal name), netlist buffered by gain without placement, slow corner | 489,365 cells, every endpoint met, worst setup slack 476.8 ps (data buffer, the DAT in match to the free-line count), 477.7 ps in ingress, 587.2 ps in the tracker table; recovery 2,734.8 ps and removal 185.6 ps from the reset synchronizer | `make synth-small` |
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
 | Netlist of `make synth-small` of commit cfb2397 (the current RTL) in Icarus 13 with the ASAP7 cell models, the same test | pass, every control output known in all 293 cycles from reset release; 117 s to compile and 432 s to simulate on the shared machine, 5.0 GB | `make gls` |
 | Layout of the reduced build, module by module, slow and fast corners, commit cfb2397 (the current RTL and constraints) | 3 of 21 modules (`mhn_ingress`, `mhn_db_write` and `mhn_db_dat_out`) routed with no DRC or antenna violation, setup, hold, recovery and removal met at both corners (worst setup 55.3 ps, `mhn_ingress` at the slow corner), and current; the others not laid out under the current constraints, and `make pnr-slice` not passed (Known issues) | `make pnr-<module>`, `make pnr-table` |
