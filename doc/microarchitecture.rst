@@ -2239,9 +2239,9 @@ delays leave.
      - 228.5
      - 971.5
 
-The layouts below, all under earlier constraints, did not complete. The
-commit is the one the run used, or the one that recorded the result where
-the run's own commit is not stated.
+The layouts below did not complete. All but the second ``mhn_sf_read`` row
+ran under earlier constraints. The commit is the one the run used, or the
+one that recorded the result where the run's own commit is not stated.
 
 .. list-table::
    :header-rows: 1
@@ -2270,6 +2270,17 @@ the run's own commit is not stated.
        left -428.6 ps, hold repair then inserted 28,381 buffers, and
        detailed placement failed for 150 of them (DPL-0036), which ended
        the run in clock tree synthesis after 47 minutes.
+   * - ``mhn_sf_read``
+     - 82700f7
+     - The current constraints, with the S2 row registers in the module.
+       Placement meets setup. The register clock tree is balanced with the
+       16 bank macros across a 281 µm die (six buffer levels, about 280 ps
+       at the slow corner before wire delay), and 10,017 endpoints fed from
+       inputs miss hold against the 112 ps minimum input delay (-569.3 ps at
+       the worst). Hold repair in clock tree synthesis grew the module from
+       50,728 to 84,107 cells in 59 minutes, left -447.6 ps at
+       ``s1_op_q[10]`` (TNS -92.9 ns), and 27 cells did not fit in detailed
+       placement (DPL-0036), which ended the run.
    * - ``mhn_atomic_alu`` (whole-line form)
      - recorded at e362dcc
      - 50 ps minimum delays. Stopped in clock tree synthesis at the buffer
@@ -2292,7 +2303,10 @@ shared machine (``mhn_ingress``, 39,425 cells, took 61 minutes and
 commit 87b11c2 (table above), when its decoded S1 rows left the module as
 ports. The S2 row and error registers have since moved into ``mhn_sf_read``,
 so the decode ends at a flop inside the module and the filter keeps its cycle
-count.
+count, and the layout of commit 82700f7 meets setup after placement. It fails
+on hold instead. A module whose clock tree reaches macros spread across a
+large die has an insertion delay far above the 112 ps that the minimum input
+delay of every module assumes, and the hold buffers on its inputs do not fit.
 
 Slice timing
 ~~~~~~~~~~~~
