@@ -186,12 +186,13 @@ What is measured:
 | Full-size synthesis at 3.0 ns, slow corner, commit 23b1e20 (the current RTL but for comments and one signal name), netlist buffered by gain without placement | 739,826 cells, every endpoint met, worst setup slack 375.5 ps (ingress, configuration flops to the credit arbiter's age order), 535.5 ps in the tracker table, 645.4 ps in the data buffer, 998.2 ps in the filter pipeline; recovery 2,711.7 ps and removal 202.4 ps from the reset synchronizer; 52 min of synthesis and 11 min of metrics on the shared machine | `make synth` |
 | Reduced build after synthesis, commit 23b1e20 (the current RTL but for comments and one signal name), netlist buffered by gain without placement, slow corner | 489,365 cells, every endpoint met, worst setup slack 476.8 ps (data buffer, the DAT in match to the free-line count), 477.7 ps in ingress, 587.2 ps in the tracker table; recovery 2,734.8 ps and removal 185.6 ps from the reset synchronizer | `make synth-small` |
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
-| Netlist of `make synth-small` of commit cfb2397 (the current RTL) in Icarus 13 with the ASAP7 cell models, the same test | pass, every control output known in all 293 cycles from reset release; 117 s to compile and 432 s to simulate on the shared machine, 5.0 GB | `make gls` |
+| Netlist of `make synth-small` of commit 23b1e20 (the current RTL but for comments and one signal name) in Icarus 13 with the ASAP7 cell models, the same test | pass, every control output known in all 293 cycles from reset release; 78 s to compile and 128 s to simulate on the shared machine, 5.0 GB | `make gls` |
 | Layout of the reduced build, module by module, slow and fast corners, commit cfb2397 (the current RTL and constraints) | 3 of 21 modules (`mhn_ingress`, `mhn_db_write` and `mhn_db_dat_out`) routed with no DRC or antenna violation, setup, hold, recovery and removal met at both corners (worst setup 55.3 ps, `mhn_ingress` at the slow corner), and current; the others not laid out under the current constraints, and `make pnr-slice` not passed (Known issues) | `make pnr-<module>`, `make pnr-table` |
 | Synthesis for layout of the modules over 30,000 cells, reduced build, slow corner, commit ab2a8a0, commit 6d271c6 for `mhn_trace_capture` and `mhn_trace_stage`, and commit 076babb for `mhn_io_slave` (each the module's RTL before the data buffer's direct queue of one entry per line and the AXI ID in I/O line requests, and the earlier constraints) | `mhn_ingress`, `mhn_trk_progress`, `mhn_sf_read`, `mhn_trace_capture`, `mhn_trace_stage`, `mhn_db_lines`, `mhn_io_slave` and `mhn_mem_master` meet every endpoint, worst slack 275.0 ps (`mhn_ingress`, configuration flops to `ing_io_admit`), none under 150 ps; 31,167 to 52,751 cells each, 339,568 in all (`doc/microarchitecture.rst`, Layout) | `make pnr-synth-<module>` |
 
 The figures of the performance tests are also written to `build/results/`.
-`make synth-small` and `make gls` ran on commit cfb2397, the current RTL.
+`make synth`, `make synth-small` and `make gls` ran on commit 23b1e20, whose RTL
+differs from the current one only in comments and one signal name.
 
 ## Known issues
 
