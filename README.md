@@ -182,8 +182,8 @@ What is measured:
 | The first fixed seed of the filter, data buffer, SECDED, RAS, smoke, random, ReadShared, memory, WriteBack, forwarding and I/O tests and of `test_probe_filter`, `test_probe_memory` and `test_probe_snoop`, both builds, commit 23b1e20 (the current RTL but for comments and one signal name) | 205 runs, 205 passed | `dv/run_tests.py --first-seed` |
 | CI on two cores (`taskset -c 0,1`, JOBS=2), fresh clone, empty HOME, cold ccache, commit a48cdb5 (before the data buffer's direct queue of one entry per line and the AXI ID in I/O line requests, the snoop probe module and the shared test helpers), while a layout, a synthesis and simulations ran on the other cores | passed, 4,086 s in all: `make test` 2,805 s (360 tests with coverage, 358 passed, 2 failed as listed), `make mutants` 1,018 s (52 of 52), `make formal` 87 s (14 of 14), `make coverage` 72 s (passed), `make lint` 56 s, `make elab` 36 s | `.ci/run` |
 | CI on the eight-core machine at JOBS=6, fresh clone, empty HOME, cold ccache, commit da745bd (before the data buffer's direct queue of one entry per line and the AXI ID in I/O line requests), while a layout ran for its first 25 minutes | passed, 2,339 s in all: `make test` 1,618 s (370 tests with coverage, 367 passed, 3 failed as listed), `make mutants` 326 s (52 of 52), `make formal` 91 s (14 of 14), `make coverage` 68 s (passed), `make lint` 165 s, `make elab` 39 s | `.ci/run` |
-| CI on the eight-core machine at JOBS=4, fresh clone, empty HOME, cold ccache, commit cfb2397 (the current RTL), beside two layouts, two syntheses and simulations | 5,705 s in all: `make test` 4,324 s (373 tests with coverage, 370 passed, 2 failed as listed, and `test_register_churn.ChurnMixed` failed on the earlier reference model, Known issues), `make mutants` 691 s (52 of 52), `make formal` 185 s (14 of 14), `make coverage` 130 s (passed), `make lint` 238 s, `make elab` 77 s | `.ci/run` |
-| Line and branch coverage per unit, every test of `make test` (target 90%) | at least 97.8% of the lines and 97.9% of the branches of every unit (trace lowest), after 51 points excluded as unreachable with reasons; all 125 cover points reached; 8 code points not reached, each listed with its reason; measured by the `.ci/run` of commit cfb2397 (the current RTL) | `make test`, `make coverage` |
+| CI on the eight-core machine at JOBS=4, fresh clone, empty HOME, cold ccache, commit 57a12bb (the current RTL, tests and reference model), beside three layouts | passed, 3,712 s in all: `make test` 2,731 s (373 tests with coverage, 371 passed, 2 failed as listed), `make mutants` 624 s (52 of 52), `make formal` 123 s (14 of 14), `make coverage` 95 s (passed), `make lint` 70 s, `make elab` 55 s | `.ci/run` |
+| Line and branch coverage per unit, every test of `make test` (target 90%) | at least 97.8% of the lines and 97.9% of the branches of every unit (trace lowest), after 51 points excluded as unreachable with reasons; all 125 cover points reached; 8 code points not reached, each listed with its reason; measured by the `.ci/run` of commit 57a12bb (the current RTL) | `make test`, `make coverage` |
 | Full-size synthesis at 3.0 ns, slow corner, commit 23b1e20 (the current RTL but for comments and one signal name), netlist buffered by gain without placement | 739,826 cells, every endpoint met, worst setup slack 375.5 ps (ingress, configuration flops to the credit arbiter's age order), 535.5 ps in the tracker table, 645.4 ps in the data buffer, 998.2 ps in the filter pipeline; recovery 2,711.7 ps and removal 202.4 ps from the reset synchronizer; 52 min of synthesis and 11 min of metrics on the shared machine | `make synth` |
 | Reduced build after synthesis, commit 23b1e20 (the current RTL but for comments and one signal name), netlist buffered by gain without placement, slow corner | 489,365 cells, every endpoint met, worst setup slack 476.8 ps (data buffer, the DAT in match to the free-line count), 477.7 ps in ingress, 587.2 ps in the tracker table; recovery 2,734.8 ps and removal 185.6 ps from the reset synchronizer | `make synth-small` |
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
