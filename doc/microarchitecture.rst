@@ -3029,10 +3029,10 @@ not yet tested stay in the figures.
 Results
 ^^^^^^^
 
-The figures below were measured by the ``.ci/run`` of commit cfb2397, the
+The figures below were measured by the ``.ci/run`` of commit 57a12bb, the
 current RTL (``make test`` and then ``make coverage``), with 373 tests, of
-which 370 passed, 2 failed as listed in ``dv/known_issues.txt`` and
-``test_register_churn.ChurnMixed`` failed (README, Known issues). Lines and branches are given after the exclusion of
+which 371 passed and 2 failed as listed in ``dv/known_issues.txt``. Lines and
+branches are given after the exclusion of
 the blocks listed as unreachable, most of them in ``rtl/common`` functions
 that run only during elaboration. All 125 cover points were reached.
 
@@ -3057,7 +3057,7 @@ that run only during elaboration. All 125 cover points were reached.
      - 29 of 29 (100.0%)
      - 49
    * - ``databuf``
-     - 353 of 353 (100.0%)
+     - 354 of 354 (100.0%)
      - 94 of 94 (100.0%)
      - 0
    * - ``filter``
