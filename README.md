@@ -188,7 +188,7 @@ What is measured:
 | Reduced build after synthesis, commit 23b1e20 (the current RTL but for comments and one signal name), netlist buffered by gain without placement, slow corner | 489,365 cells, every endpoint met, worst setup slack 476.8 ps (data buffer, the DAT in match to the free-line count), 477.7 ps in ingress, 587.2 ps in the tracker table; recovery 2,734.8 ps and removal 185.6 ps from the reset synchronizer | `make synth-small` |
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
 | Netlist of `make synth-small` of commit 23b1e20 (the current RTL but for comments and one signal name) in Icarus 13 with the ASAP7 cell models, the same test | pass, every control output known in all 293 cycles from reset release; 78 s to compile and 128 s to simulate on the shared machine, 5.0 GB | `make gls` |
-| Layout of the reduced build, module by module, slow and fast corners, commit cfb2397 (the current RTL and constraints) | 3 of 21 modules (`mhn_ingress`, `mhn_db_write` and `mhn_db_dat_out`) routed with no DRC or antenna violation, setup, hold, recovery and removal met at both corners (worst setup 55.3 ps, `mhn_ingress` at the slow corner), and current; the others not laid out under the current constraints, and `make pnr-slice` not passed (Known issues) | `make pnr-<module>`, `make pnr-table` |
+| Layout of the reduced build, module by module, slow and fast corners, under the current constraints; commit cfb2397 for the modules whose RTL has not changed since, 82700f7 for `mhn_sf_read`, `mhn_sf_write` and `mhn_db_lines`, 59851df for `mhn_reset_sync` (rows in `syn/pnr_rows.tsv`) | 15 of 22 modules routed with no DRC or antenna violation, setup, hold, recovery and removal met at both corners, and current (worst setup 15.2 ps, `mhn_sf_write` at the slow corner; worst hold 0.0 ps, `mhn_trace_capture` at both corners); `mhn_sf_read` failed on hold; `mhn_regs`, `mhn_trk_progress`, `mhn_io_slave`, `mhn_trace_stage`, `mhn_mem_master` and `mhn_trace_control` not laid out under the current constraints; `make pnr-slice` not run (Known issues) | `make pnr-<module>`, `make pnr-table` |
 | Synthesis for layout of the modules over 30,000 cells, reduced build, slow corner, commit ab2a8a0, commit 6d271c6 for `mhn_trace_capture` and `mhn_trace_stage`, and commit 076babb for `mhn_io_slave` (each the module's RTL before the data buffer's direct queue of one entry per line and the AXI ID in I/O line requests, and the earlier constraints) | `mhn_ingress`, `mhn_trk_progress`, `mhn_sf_read`, `mhn_trace_capture`, `mhn_trace_stage`, `mhn_db_lines`, `mhn_io_slave` and `mhn_mem_master` meet every endpoint, worst slack 275.0 ps (`mhn_ingress`, configuration flops to `ing_io_admit`), none under 150 ps; 31,167 to 52,751 cells each, 339,568 in all (`doc/microarchitecture.rst`, Layout) | `make pnr-synth-<module>` |
 
 The figures of the performance tests are also written to `build/results/`.
@@ -206,15 +206,29 @@ the reason. Beyond those tests:
   on the other cores, and 2,339 s (39 minutes) at JOBS=6 on the eight-core machine at commit da745bd while a layout ran, within CI's limit of 120 minutes.
   `make test` builds 13 coverage models, and `make mutants` builds a whole
   slice for each of its four rows of `rtl/top`.
-- Layout. `make pnr-table` fails, because the layout under the current
-  constraints is not complete. Every module takes a minimum input delay of
-  112 ps and holds its outputs for 112 ps, and crossing paths are signed off
-  whole by `make pnr-slice`, so no row of an earlier SDC is current.
-  `mhn_ingress`, `mhn_db_write` and `mhn_db_dat_out` are laid out clean and
-  current.
-  The other modules are not laid out under these constraints yet. Each
-  layout runs alone or beside one other, because a router takes 7 to 13 GB
-  (`mhn_ingress` took 2 h 20 min beside other runs).
+- Layout. `make pnr-table` fails, so the ID register reads 0.9. Under the
+  current constraints 15 of the 22 modules are laid out clean and current
+  (Status). Six are not laid out under them: `mhn_regs`, `mhn_trk_progress`,
+  `mhn_io_slave`, `mhn_trace_stage`, `mhn_mem_master` and
+  `mhn_trace_control`. Under the earlier constraints, which took minimum
+  input delays from each module's own routed clock tree, `mhn_regs`,
+  `mhn_trk_progress` and `mhn_trace_stage` were clean, `mhn_trace_control`
+  missed, and `mhn_io_slave` and `mhn_mem_master` were not laid out
+  (`doc/microarchitecture.rst`, Layout). `make pnr-slice` needs every module
+  and has not run. A router takes 7 to 15 GB, so at most two or three
+  layouts run beside each other, and the ones above did not fit in the time.
+- `mhn_sf_read` misses hold, after two layouts. Its clock tree is balanced
+  with the 16 bank macros across a 281 µm die (about 280 ps of insertion at
+  the slow corner before wire delay), far above the 112 ps minimum input
+  delay that every module takes. After placement, which meets setup, 10,017
+  endpoints fed from inputs miss hold (-569.3 ps at the worst). Hold repair
+  grew the module from 50,728 to 84,107 cells and left -447.6 ps at
+  `s1_op_q[10]`, and 27 cells did not fit in detailed placement, which ended
+  the layout of commit 82700f7 in clock tree synthesis. The first layout
+  (commit 87b11c2) failed on setup at its decoded outputs, which now end at
+  flops inside the module. Macros placed close to the register logic, or a
+  minimum input delay for the module from its own tree with the sending
+  modules held to match, would shorten the repair. Neither is made.
 - `mhn_db_write` (3,420 port bits) is pin-limited and is floorplanned at 18%
   utilization. The reset synchronizer is floorplanned at 5%, because at 40%
   its core is narrower than one flop with the tap cells of its row.
