@@ -188,7 +188,7 @@ What is measured:
 | Reduced build after synthesis, commit 23b1e20 (the current RTL but for comments and one signal name), netlist buffered by gain without placement, slow corner | 489,365 cells, every endpoint met, worst setup slack 476.8 ps (data buffer, the DAT in match to the free-line count), 477.7 ps in ingress, 587.2 ps in the tracker table; recovery 2,734.8 ps and removal 185.6 ps from the reset synchronizer | `make synth-small` |
 | Reduced build elaborated by Yosys, in Icarus 13 from X, memory fill, forward, WriteBack and I/O read | pass, every control output known in all 293 cycles from reset release, 488 s to compile and 100 s to simulate on the shared machine, 0.6 GB | `make gls-elab` |
 | Netlist of `make synth-small` of commit 23b1e20 (the current RTL but for comments and one signal name) in Icarus 13 with the ASAP7 cell models, the same test | pass, every control output known in all 293 cycles from reset release; 78 s to compile and 128 s to simulate on the shared machine, 5.0 GB | `make gls` |
-| Layout of the reduced build, module by module, slow and fast corners, under the current constraints; commit cfb2397 for the modules whose RTL has not changed since, 82700f7 for `mhn_sf_read`, `mhn_sf_write` and `mhn_db_lines`, 59851df for `mhn_reset_sync` (rows in `syn/pnr_rows.tsv`) | 15 of 22 modules routed with no DRC or antenna violation, setup, hold, recovery and removal met at both corners, and current (worst setup 15.2 ps, `mhn_sf_write` at the slow corner; worst hold 0.0 ps, `mhn_trace_capture` at both corners); `mhn_sf_read` failed on hold; `mhn_regs`, `mhn_trk_progress`, `mhn_io_slave`, `mhn_trace_stage`, `mhn_mem_master` and `mhn_trace_control` not laid out under the current constraints; `make pnr-slice` not run (Known issues) | `make pnr-<module>`, `make pnr-table` |
+| Layout of the reduced build, module by module, slow and fast corners, under the current constraints; commit cfb2397 for the modules whose RTL has not changed since, 82700f7 for `mhn_sf_read`, `mhn_sf_write` and `mhn_db_lines`, 59851df for `mhn_reset_sync` (rows in `syn/pnr_rows.tsv`) | 16 of 22 modules routed with no DRC or antenna violation, setup, hold, recovery and removal met at both corners, and current (worst setup 15.2 ps, `mhn_sf_write` at the slow corner; worst hold 0.0 ps, `mhn_trace_capture` at both corners); `mhn_sf_read` failed on hold; `mhn_trk_progress`, `mhn_io_slave`, `mhn_trace_stage`, `mhn_mem_master` and `mhn_trace_control` not laid out under the current constraints; `make pnr-slice` not run (Known issues) | `make pnr-<module>`, `make pnr-table` |
 | Synthesis for layout of the modules over 30,000 cells, reduced build, slow corner, commit ab2a8a0, commit 6d271c6 for `mhn_trace_capture` and `mhn_trace_stage`, and commit 076babb for `mhn_io_slave` (each the module's RTL before the data buffer's direct queue of one entry per line and the AXI ID in I/O line requests, and the earlier constraints) | `mhn_ingress`, `mhn_trk_progress`, `mhn_sf_read`, `mhn_trace_capture`, `mhn_trace_stage`, `mhn_db_lines`, `mhn_io_slave` and `mhn_mem_master` meet every endpoint, worst slack 275.0 ps (`mhn_ingress`, configuration flops to `ing_io_admit`), none under 150 ps; 31,167 to 52,751 cells each, 339,568 in all (`doc/microarchitecture.rst`, Layout) | `make pnr-synth-<module>` |
 
 The figures of the performance tests are also written to `build/results/`.
@@ -207,12 +207,12 @@ the reason. Beyond those tests:
   `make test` builds 13 coverage models, and `make mutants` builds a whole
   slice for each of its four rows of `rtl/top`.
 - Layout. `make pnr-table` fails, so the ID register reads 0.9. Under the
-  current constraints 15 of the 22 modules are laid out clean and current
-  (Status). Six are not laid out under them: `mhn_regs`, `mhn_trk_progress`,
+  current constraints 16 of the 22 modules are laid out clean and current
+  (Status). Five are not laid out under them: `mhn_trk_progress`,
   `mhn_io_slave`, `mhn_trace_stage`, `mhn_mem_master` and
   `mhn_trace_control`. Under the earlier constraints, which took minimum
-  input delays from each module's own routed clock tree, `mhn_regs`,
-  `mhn_trk_progress` and `mhn_trace_stage` were clean, `mhn_trace_control`
+  input delays from each module's own routed clock tree, `mhn_trk_progress`
+  and `mhn_trace_stage` were clean, `mhn_trace_control`
   missed, and `mhn_io_slave` and `mhn_mem_master` were not laid out
   (`doc/microarchitecture.rst`, Layout). `make pnr-slice` needs every module
   and has not run. A router takes 7 to 15 GB, so at most two or three
